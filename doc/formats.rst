@@ -766,6 +766,169 @@ An OVERRUN record carries the partial sums up to the point where the channel sto
 loop fields (E_P, E_F, D_DLL, CODE_CORR, CAR_LOOP) are 0, CAR_FW_NEXT and CODE_STEP_NEXT
 repeat the epoch's words, and no loop state is updated.
 
+Acquisition engine
+------------------
+
+The group correlator of the acquisition engine (Eerola, Design and Silicon Area Optimization
+of Time-Domain GNSS Receiver Baseband Architectures, section 4.4, Figures 24 to 29), its
+input decimation (same thesis, section 4.3.5) and its post-integrator (sections 4.1 and
+4.3.4). Notation: ``S = CFG.acq_sections``, ``N = CFG.acq_taps`` (even), ``B =
+CFG.acq_bins`` (a power of two, at least 4). A job's fields are those of the descriptor (job
+queue chapter); ``SPC = 2^LOG2_SPC`` samples per chip (1, 2 or 4) and ``LC = CODE_LEN * SPC``
+replica samples per code period.
+
+Job checks. A job is refused with STATUS 7 (descriptor error, no sample read) when
+LOG2_SPC = 3, GROUP > log2 S, COH = 0, NONCOH = 0, DOP_PASSES = 0, PHASE_COUNT = 0,
+``PHASE_START >= LC``, ``PHASE_COUNT > LC``, CODE_LEN < 32, ``CODE_STEP * SPC >= 2^32``, BAND
+>= ``CFG.num_ports``, or, for a memory code, CODE_LEN > ``CFG.code_chips`` or a slot of any
+code group at or above ``CFG.code_slots``.
+
+Code groups. The sections form ``NG = S / G`` groups of ``G = 2^GROUP`` sections; section s
+is rank ``r = s mod G`` of group ``g = s >> GROUP``. Group 0 uses the descriptor's code.
+Group g >= 1 uses it with, for a memory code, slot ``MEM_SLOT + g``, and for a dual LFSR,
+LFSR 2's INIT and OUT fields taken from the engine register ACQ_GRP_L2 g. A group covers
+``G * N`` code phases per pass.
+
+Input levels and coarse carrier removal. Band samples are converted to levels as in section
+*Sample levels* (``x = xI + j xQ``). Within a pass, input sample n (n = 0 for the pass's first
+sample) is mixed with the pass's carrier word FW (turns per input sample, 2^-32):
+
+::
+
+    psi[n] = (n * FW) mod 2^32;   k = psi[n] >> 26                 # table of section Lane accumulation
+    yI[n]  = xI[n] * COS[k] + xQ[n] * SIN[k]                        # |y| <= 15 * 179: 13-bit signed
+    yQ[n]  = xQ[n] * COS[k] - xI[n] * SIN[k]
+
+Decimation to SPC samples per chip (integrate and dump with a code-rate NCO). State: residue
+RES (32 bits, 0 at the pass start unless stated below) and the sums (aI, aQ), 0 at the pass
+start. Step ``DS = CODE_STEP * SPC`` (below 2^32). For every input sample n in order:
+
+::
+
+    aI += yI[n];  aQ += yQ[n];  T = RES + DS
+    if T >= 2^32:                                   # dump: decimated sample m is complete
+        zI[m] = q(aI);  zQ[m] = q(aQ);  m += 1;  aI = aQ = 0
+    RES = T mod 2^32
+    q(a) = ssat_4(RQ_SHIFT == 0 ? a : rhu(a, RQ_SHIFT))            # -7 .. +7
+
+The first input sample of decimated sample m is the one after the dump of m - 1 (n = 0 for
+m = 0). A pass takes ``MP = NONCOH * COH * N`` decimated samples (NONCOH coherent intervals
+of COH data blocks of N samples). The pass reads input samples only until its last dump.
+
+Code replica. ``c[u]`` for ``u = 0 .. LC - 1``: chip ``i = u >> LOG2_SPC``, sub-sample ``h = u
+mod SPC``; ``c[u] = p[i] XOR (BOC_EN and SPC >= 2 and h >= SPC / 2)`` (1 stands for -1),
+with p the group's primary code (section *Primary code chips*). No secondary code is applied.
+
+Phases. Let W be the pass's phase window offset (below). Section s tap position t
+(0 .. N - 1) in cycle j (0 .. N - 1) of block k (data samples ``kN .. kN + N - 1``) correlates
+with the replica advanced by the *cell phase*
+
+::
+
+    ph[s][j] = W + r * N + j                        # offset from PHASE_START, 1/SPC chip
+    u(s, j, k, t) = (PHASE_START + ph[s][j] + kN + t) mod LC
+    P[s][j][k] = sum over t < N of z[kN + t] * (c[u(s, j, k, t)] ? -1 : +1)   # |P| <= 7 N
+
+so that a cell phase ph means: data sample m lines up with replica sample
+``(PHASE_START + ph + m) mod LC``. In hardware each section's code holding register holds
+``c[(PHASE_START + W + r N + kN + j + t) mod LC]`` at tap t in cycle j of block k: it shifts by
+one replica sample a cycle and runs on unbroken from block to block (the delay hypothesis
+``-ph`` falls by one every cycle, the sweep of section 4.4.1 of the thesis), fed by one code
+feeder per section that starts at ``(PHASE_START + W + r N) mod LC``.
+
+Doppler bins. The signed bin number of bin b (0 .. B - 1) is ``beta = b - B/2``. For block k,
+``nk`` is the index (from the pass start) of the first input sample of decimated sample kN.
+The partial correlation of every section is rotated for each bin:
+
+::
+
+    theta1[k] = (nk * DOP_STEP) mod 2^32;   th = (beta * theta1[k]) mod 2^32;   e = th >> 26
+    RI[s][j][k][b] = rhu(PI * COS[e] + PQ * SIN[e], 7)             # 12-bit signed (|.| <= 1254)
+    RQ[s][j][k][b] = rhu(PQ * COS[e] - PI * SIN[e], 7)
+
+Post-integrator, per cell (s, j, b) of a pass. Coherent sums CI, CQ (16-bit signed) and the
+non-coherent sum NC (32-bit unsigned):
+
+::
+
+    at the first block of a coherent interval:  CI = CQ = 0 (before the addition)
+    CI = ssat_16(CI + RI);  CQ = ssat_16(CQ + RQ)            # SAT flag when a clamp acts
+    at the last block of a coherent interval:
+        mx = max(|CI|, |CQ|);  mn = min(|CI|, |CQ|)
+        A  = mx + (mn >> 2) + (mn >> 3)                        # amplitude, 17 bits
+        NC = usat_32((first interval ? 0 : NC) + A)            # NC_SAT flag when it clamps
+
+After the pass's last block, MAG = NC of each cell.
+
+Passes. ``NW = ceil(PHASE_COUNT / (G * N))`` phase windows (a shift: G N is a power of two)
+and DOP_PASSES Doppler passes give ``NW * DOP_PASSES`` search passes, numbered
+``p = d * NW + w``: window ``W = w * G * N`` and carrier word ``FW = DOP_CENTRE + d * B *
+DOP_STEP`` (mod 2^32). Every search pass reads the same input samples from the job's start
+sample with RES = 0. A cell is *valid* when ``ph < PHASE_COUNT``; cells of the last window at
+or above PHASE_COUNT are computed and ignored.
+
+Peak list and noise. Over the valid cells of all search passes: SUM (64-bit) and CNT of
+their MAG values, and the top-eight list in the order: larger MAG first; equal MAG: lower p,
+then lower g, then lower ph, then lower b. Each entry records ph (PHASE, 16 bits), beta (BIN),
+g (SECTION), p (PASS) and MAG. ``NOISE = trunc(SUM / CNT)`` (``acg_div``), saturated to 32
+bits.
+
+Detection: the best entry is detected when ``MAG * 256 >= DET * NOISE`` (THRESH [15:0],
+2^-8), otherwise STATUS 0. RATIO = ``NOISE == 0 ? 2^32 - 1 : usat_32(trunc(MAG * 256 /
+NOISE))``.
+
+Verification dwell (VERIFY_EN and detected). One more pass, numbered ``p = NW * DOP_PASSES``,
+with every section running the best entry's group code as one group of S sections (window
+start ``PHASE_START + ph - 1`` (mod LC), that is cell phases ``ph - 1 + r N + j``), carrier
+word ``FW_v = FW(best pass) + BIN * DOP_STEP`` and the data that follow the search data: it
+starts at the input sample and residue RES at which the search passes' MP-th decimated sample
+ended, and its replica index is advanced by MP (so ``u = (PHASE_START + ph - 1 + r N + j +
+MP + kN + t) mod LC``; the engine counts MP mod LC while the first pass runs, no modulo
+operator). Its cells with ``r N + j`` in 0 .. 2 and beta in -1 .. 1 are the candidates; the
+largest MAG wins (ties: lower phase, then lower beta). Confirmed when ``MAG_v * 256 >= CONF *
+NOISE`` (THRESH [31:16]): STATUS 2 and the best peak fields report the verification cell:
+PHASE = ``(ph - 1 + r N + j) mod 2^16``, BIN = ``BIN + beta_v``, PASS = the verification pass,
+CAR_FW = ``FW_v + beta_v * DOP_STEP``, MAG = MAG_v, RATIO from MAG_v. Not confirmed: STATUS 1
+and the best peak fields stay those of the search. Without VERIFY_EN a detection is STATUS 1.
+
+Handover start values (confirmed peaks). From the verification data's first input sample
+``SV`` (band sample index), the replica chip phase of each candidate phase ``q = ph - 1 + i``
+(i = 0, 1, 2) at SV is ``U = (PHASE_START + q + MP) mod LC`` replica samples plus the fraction that the decimation
+NCO has reached at SV, ``(RES_v + DS) / 2^32`` of a replica sample (RES_v the residue after the
+last search dump): in code NCO units ``V = (U << (32 - LOG2_SPC)) + ((RES_v + DS) >>
+LOG2_SPC)`` (2^-32 chip, 47 bits), ``CF = V mod 2^32`` and ``CI = V >> 32``, less CODE_LEN
+if it reaches CODE_LEN. Three trackers advance these phases over
+the band's samples as the writer writes them, one input sample at a time in model terms:
+
+::
+
+    A = CF + CODE_STEP;  CF = A mod 2^32;  CI = CI + (A >> 32)
+    if CI >= CODE_LEN:  CI = CI - CODE_LEN;  EPOCH_SIDX = this sample's index;  EPOCH_CF = CF
+
+so each tracker keeps the most recent sample at which its code period started (EPOCH_SIDX,
+with the code fraction EPOCH_CF there). A tracker processes every sample the writer has
+written, up to ``wr_sidx``; at confirmation the winner's tracker gives the handover start
+values: HO_SIDX = EPOCH_SIDX, HO_CP_FRAC = EPOCH_CF, HO_FW = the confirmed CAR_FW and HO_STEP
+``= CODE_STEP + (((CAR_FW - DOP_CENTRE) * CAR_AID) >>> 28)`` (CAR_FW - DOP_CENTRE as a 32-bit
+signed difference, CAR_AID the engine register ACQ_CAR_AID). The start values are valid only
+if EPOCH_SIDX is still in the buffer (within ``CFG.sbuf_words * 8`` samples of the writer) and
+a period start has been seen; otherwise the result is STATUS 2 without handover values.
+
+Overrun and waiting. A reader word that reports overrun (its samples were overwritten before
+they were read, or a discontinuity) ends the job with STATUS 6; nothing of the pass is
+reported. Samples not yet written are waited for; the cycles spent waiting are counted
+(CYC_WAIT) and excluded from the busy fraction.
+
+Busy. CYC_BUSY counts the cycles in which the sections produce partial correlations of the
+job; CYC_JOB the cycles from the job's start to its result, less the CYC_WAIT cycles.
+
+Correlation-map dump (MAP_DUMP). After each search pass the MAG values of all its cells go to
+ring 2 as records of ``1 + B`` beats, one record per section and four consecutive j (``j0 =
+4 i``): beat 0 [7:0] TYPE = 0x03, [11:8] LEN_M1 = B, [23:16] JOB_ID, [31:24] PASS, [35:32]
+section s, [47:40] j0, [63:48] ph of j0; beat ``1 + q * B / 4 + b / 4`` holds the MAG of
+(j0 + q, b) at bits ``[32 (b mod 4) +: 32]``. A record that finds ring 2's staging full is
+dropped whole and counted by the DMA; the engine never waits for the dump.
+
 Acquisition result record
 -------------------------
 
@@ -783,8 +946,10 @@ Beat 0:
 [23:16]     8     JOB_ID
 [27:24]     4     STATUS: 0 no detection, 1 detected not confirmed, 2 confirmed, 3 confirmed
                   and handed over, 4 confirmed, handover failed (no free channel), 5 aborted
-                  by software, 6 samples overwritten before use
-[31:28]     4     reserved
+                  by software, 6 samples overwritten before use, 7 descriptor error
+[28]        1     SAT: a coherent sum was clamped
+[29]        1     NC_SAT: a non-coherent sum was clamped
+[31:30]     2     reserved
 [38:32]     7     HO_CHAN: channel of the handover (STATUS 3)
 [42:39]     4     HO_GEN: its generation
 [47:43]     5     reserved
@@ -807,13 +972,15 @@ Beats 2 .. 5: the top-eight list, peak q (q = 0 .. 7, largest first) in beat ``2
 bits [63:0] (even q) or [127:64] (odd q): [15:0] PHASE, [23:16] BIN, [27:24] SECTION,
 [31:28] PASS (low 4 bits), [63:32] MAG.
 
-Beat 6 (handover, STATUS 3): [47:0] HO_SIDX, the channel's start sample; [79:48] HO_STEP,
-the aided code step; [111:80] HO_FW, the carrier word; [127:112] reserved.
+Beat 6 (handover start values, STATUS 2 to 4 when valid): [47:0] HO_SIDX, the channel's start
+sample; [79:48] HO_STEP, the aided code step; [111:80] HO_FW, the carrier word; [112]
+HO_VALID; [127:113] reserved.
 
 Beat 7 (throughput): [31:0] CYC_BUSY, cycles in which the engine computed partial
 correlations; [63:32] CYC_JOB, cycles from job start to result; [95:64] BLOCKS, data blocks
-processed; [127:96] reserved. CYC_BUSY / CYC_JOB is the busy fraction measured against the
-target of at least 90%.
+processed; [127:96] HO_CP_FRAC, the code fraction at HO_SIDX (2^-32 chip). CYC_BUSY / CYC_JOB
+is the busy fraction measured against the target of at least 90% (CYC_JOB excludes the cycles
+spent waiting for the writer).
 
 Status
 ------

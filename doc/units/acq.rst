@@ -6,8 +6,9 @@ for the jobs that the job queue starts. It is a group correlator (Eerola, Design
 Area Optimization of Time-Domain GNSS Receiver Baseband Architectures, section 4.4, Figures 24
 to 29) followed by a Doppler mixer bank and a post-integrator with coherent and non-coherent
 memories (same thesis, sections 4.1 and 4.3.4, Figures 10 and 21), a peak list and a
-verification dwell. This chapter fixes the interfaces and the budgets; the internal numeric
-formats of the correlator and post-integrator are specified with the unit's design.
+verification dwell. This chapter fixes the interfaces, the module split and the budgets; the
+numeric formats are in the chapter *Numeric formats and record layouts*, section *Acquisition
+engine*.
 
 .. contents::
    :local:
@@ -42,6 +43,55 @@ Function
   still in the buffer, tracked incrementally as the writer advances, with the peak's carrier
   word and the aided code step, for the job queue's handover request.
 * Optional correlation-map dump on ring 2.
+
+Modules
+-------
+
+==================== ===========================================================================
+Module               Function
+==================== ===========================================================================
+acg_acq              top: datapath, post-integrator, search, control, registers
+acg_acq_dp           datapath wrapper: reader, data block, code registers, sections, bin mixers
+acg_acq_rd           input reader: read commands (64-word streams, tail drained), levels,
+                     coarse carrier removal, integrate and dump, requantization, compaction of
+                     up to 8 decimated samples a cycle into the block loader
+acg_acq_blk          double-buffered data block (N complex 4-bit samples) with the block's
+                     ``theta1``; swaps when the computing block ends and the next one is full
+acg_acq_code         S code feeders (``acg_code_feed``), the code holding registers (N replica
+                     samples each, one shift a cycle) and the feeders' code-RAM arbiter
+acg_acq_sec          one section: N products of a 4-bit sample by a replica sign, pipelined
+                     adder trees for I and Q (one partial correlation a cycle)
+acg_acq_bin          bin phases ``beta * theta1`` and the S x B rotations with the 64-entry table
+acg_acq_pi           post-integrator: per section two parity banks per pass buffer (main), the
+                     read-modify-write pipeline, the search read port
+acg_acq_peak         pass search: per-section top-eight and noise sums over valid cells, merge
+                     into the job's list; map-dump record beats
+acg_acq_ho           three handover trackers (epoch start of the candidate phases)
+acg_acq_ctl          job checks, pass sequencing, section feeder starts, verification dwell,
+                     noise and ratio divisions, result, cycle counters, abort
+acg_acq_regs         engine registers
+==================== ===========================================================================
+
+Internal interfaces (``rtl/acq/acg_acq_pkg.sv``):
+
+* Pass command, control to datapath (``acg_acq_pass_t``, valid/ready; ready only while the
+  datapath is idle): band, first input sample, decimation residue and step, carrier word,
+  bin step, RQ_SHIFT, COH, NONCOH, pass buffer and one ``acg_feed_init_t`` per section (code
+  fields with the group's overrides, SPC and the section's first replica sample).
+* Datapath result: ``pass_done`` (one cycle, after the pass's last partial correlation) with
+  the reader's end state (next input sample and residue after the last dump), ``overrun``
+  (one cycle: a word with overrun was read; the job ends with STATUS 6), ``wait`` (level:
+  the reader waits for the writer), ``abort`` input (flushes the datapath in a few cycles).
+* Post-integrator stream (``acg_acq_pi_t`` plus the S x B rotated values, valid only): within
+  a block valid is high on N consecutive cycles, j = 0 .. N - 1; a block starts only in a
+  cycle in which the free-running parity toggle of ``acg_acq_dp`` is 0, so phase j is always
+  presented in a cycle of parity j mod 2 and the post-integrator's single-port parity banks
+  read on one parity and write on the other (write latency odd). Flags per block: first and
+  last block of a coherent interval, first and last interval of the pass, pass buffer.
+* Post-integrator to search: ``pi_done`` (the pass buffer's last write is done); the search
+  reads a pass buffer cell by cell (one cell a cycle per section, a RAM word every B cycles)
+  while the other pass buffer computes (main), or after the pass (smallest, both buffers in
+  one bank).
 
 Ports
 -----
@@ -120,9 +170,22 @@ Throughput and busy budget
 Registers
 ---------
 
-0x70000 .. 0x77FFF (the job queue has 0x78000 .. 0x7FFFF): engine status, counters and the
-correlator's numeric settings, specified with the unit's design. Unlisted offsets answer
-err = 1.
+0x70000 .. 0x77FFF (the job queue has 0x78000 .. 0x7FFFF). Unlisted offsets answer err = 1.
+
+====== ============== ==== =========== ==========================================================
+Offset Name           Type Reset       Fields
+====== ============== ==== =========== ==========================================================
+0x000  ACQ_INFO       RO   see fields  [4:0] S - 1, [15:8] log2 N, [19:16] B - 1
+0x004  ACQ_STATUS     RO   0           [0] BUSY, [1] WAIT (reader waits for the writer), [2]
+                                       SEARCH, [3] VERIFY, [15:8] current pass, [23:16] JOB_ID
+0x008  ACQ_CAR_AID    RW   174309      [23:0] CAR_AID for HO_STEP (formats chapter)
+0x010  ACQ_JOBS       RO   0           jobs finished (wraps)
+0x014  ACQ_CYC_BUSY   RO   0           CYC_BUSY of the last job
+0x018  ACQ_CYC_JOB    RO   0           CYC_JOB of the last job
+0x01C  ACQ_CYC_WAIT   RO   0           CYC_WAIT of the last job
+0x100  ACQ_GRP_L2 g   RW   0           at 0x100 + 4 g, 1 <= g < S: [13:0] LFSR 2 INIT, [29:16]
+                                       LFSR 2 OUT of code group g (dual-LFSR jobs)
+====== ============== ==== =========== ==========================================================
 
 Cover points
 ------------
@@ -143,5 +206,6 @@ cp_acq_map_dump                     map dump with ring 2 staging full
 Status
 ------
 
-Interfaces and budgets are specified here; the internal formats are not yet specified. Not
-built: no RTL, model or test exists yet.
+Interfaces, module split, formats and budgets are specified. Secondary-code wipe-off is not
+part of the acquisition replica (pilot jobs keep the coherent interval within one primary
+period or accept the loss).

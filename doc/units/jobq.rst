@@ -37,20 +37,21 @@ Word   Name         Fields
 ====== ============ ======================================================================
 0      CTRL         [0] VALID (write 1 to submit; cleared by the queue at start; a write
                     while RUNNING is refused with err), [3:1] PRIO (7 highest), [4] HO_EN,
-                    [5] MAP_DUMP, [6] VERIFY_EN, [8:7] BAND, [10:9] SPC - 1, [13:11]
-                    GROUP (log2 of sections per code), [15:14] TPL (handover template),
-                    [23:16] JOB_ID
+                    [5] MAP_DUMP, [6] VERIFY_EN, [8:7] BAND, [10:9] LOG2_SPC (SPC 1, 2,
+                    4; 3 reserved), [13:11] GROUP (log2 of sections per code), [15:14]
+                    TPL (handover template), [23:16] JOB_ID
 1      CODE_CFG     [0] CODE_SRC, [1] BOC_EN, [7:2] MEM_SLOT, [21:8] CODE_LEN
 2 .. 5 LFSR         L1_TAPS, L1_INIT, L2_TAPS, L2_INIT (as the channel window)
 6      PHASE        [15:0] PHASE_START (1/SPC chip), [31:16] PHASE_COUNT
 7      DOP_CENTRE   carrier word of the first pass's centre (band carrier NCO units)
 8      DOP_STEP     carrier word between bins
-9      DWELL        [7:0] COH (coherent interval in code periods), [23:8] NONCOH (non-coherent
-                    count), [31:24] DOP_PASSES
+9      DWELL        [7:0] COH (coherent interval in data blocks of ``acq_taps`` decimated
+                    samples), [23:8] NONCOH (coherent intervals per pass), [31:24]
+                    DOP_PASSES
 10, 11 START        start sample index [31:0], [47:32]; all ones: the writer's index at start
 12     THRESH       [15:0] detection ratio (2^-8), [31:16] confirmation ratio (2^-8)
 13     CODE_STEP    the reader's code-rate NCO step (code NCO units, includes code Doppler)
-14     -            reserved (err)
+14     ACQ_CFG      [3:0] RQ_SHIFT (requantization shift, formats chapter); [31:4] reserved
 15     STATUS       RO: [1:0] state (0 empty, 1 pending, 2 running, 3 done), [7:4] last STATUS
 ====== ============ ======================================================================
 

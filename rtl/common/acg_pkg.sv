@@ -629,6 +629,94 @@ package acg_pkg;
   } acg_lock_rsp_t;
 
   // ------------------------------------------------------------------------------------------
+  // Acquisition: job queue -> engine (valid/ready, payload stable until accepted) and engine ->
+  // job queue result (valid only). Fields as the descriptor (job queue chapter) and the
+  // acquisition result record (formats chapter).
+  // ------------------------------------------------------------------------------------------
+  localparam int unsigned ACQ_TOP = 8;  // peak list length
+  localparam int unsigned ACQ_PH_W = 16;  // code phase, 1/SPC chip
+
+  // Acquisition result statuses (record beat 0 [27:24])
+  typedef enum logic [3:0] {
+    ACQ_ST_NONE      = 4'd0,  // no detection
+    ACQ_ST_DETECTED  = 4'd1,  // detected, not confirmed
+    ACQ_ST_CONFIRMED = 4'd2,  // confirmed
+    ACQ_ST_HANDED    = 4'd3,  // confirmed and handed over (job queue)
+    ACQ_ST_HO_FAIL   = 4'd4,  // confirmed, no free channel (job queue)
+    ACQ_ST_ABORTED   = 4'd5,  // aborted by software
+    ACQ_ST_OVERRUN   = 4'd6,  // samples overwritten before use
+    ACQ_ST_DESC_ERR  = 4'd7   // descriptor error, nothing read
+  } acg_acq_status_e;
+
+  typedef struct packed {
+    logic [7:0]            job_id;
+    logic [PORT_ID_W-1:0]  band;
+    logic [1:0]            log2_spc;     // SPC = 1, 2, 4; 3 reserved
+    logic [2:0]            group;        // log2 of sections per code
+    logic                  verify_en;
+    logic                  map_dump;
+    logic                  code_src;     // 0 dual LFSR, 1 memory code
+    logic                  boc_en;
+    logic [5:0]            mem_slot;
+    logic [CODE_IDX_W-1:0] code_len;
+    logic [13:0]           l1_fb;
+    logic [13:0]           l1_out;
+    logic [13:0]           l1_init;
+    logic [13:0]           l1_short;
+    logic [13:0]           l2_fb;
+    logic [13:0]           l2_out;
+    logic [13:0]           l2_init;
+    logic [13:0]           l2_short;
+    logic [ACQ_PH_W-1:0]   phase_start;  // 1/SPC chip
+    logic [ACQ_PH_W-1:0]   phase_count;
+    logic [NCO_W-1:0]      dop_centre;   // carrier word of the first pass's centre
+    logic [NCO_W-1:0]      dop_step;     // carrier word between bins
+    logic [7:0]            coh;          // data blocks per coherent interval
+    logic [15:0]           noncoh;       // coherent intervals per pass
+    logic [7:0]            dop_passes;
+    logic                  start_now;    // start at the writer's index (START all ones)
+    logic [SIDX_W-1:0]     start_sidx;
+    logic [15:0]           det_thr;      // 2^-8
+    logic [15:0]           conf_thr;     // 2^-8
+    logic [NCO_W-1:0]      code_step;    // chips per input sample, 2^-32
+    logic [3:0]            rq_shift;
+  } acg_acq_job_t;
+
+  typedef struct packed {
+    logic [ACQ_PH_W-1:0] phase;
+    logic [7:0]          bin;      // signed bin number
+    logic [3:0]          section;  // code group
+    logic [7:0]          pass;
+    logic [31:0]         mag;
+  } acg_acq_peak_t;
+
+  typedef struct packed {
+    logic                        valid;
+    acg_acq_status_e             status;       // 0, 1, 2, 5, 6 or 7
+    logic                        sat;
+    logic                        nc_sat;
+    logic [SIDX_W-1:0]           start_sidx;
+    logic [31:0]                 noise;
+    acg_acq_peak_t               best;         // confirmed value when status 2
+    logic [NCO_W-1:0]            best_fw;
+    logic [31:0]                 best_ratio;
+    acg_acq_peak_t [ACQ_TOP-1:0] top;          // [0] largest
+    // Handover start values and the code of the peak's group
+    logic                        ho_valid;
+    logic [SIDX_W-1:0]           ho_sidx;
+    logic [NCO_W-1:0]            ho_cp_frac;
+    logic [NCO_W-1:0]            ho_step;
+    logic [NCO_W-1:0]            ho_fw;
+    logic [5:0]                  ho_mem_slot;
+    logic [13:0]                 ho_l2_init;
+    logic [13:0]                 ho_l2_out;
+    // Throughput
+    logic [31:0]                 cyc_busy;
+    logic [31:0]                 cyc_job;
+    logic [31:0]                 blocks;
+  } acg_acq_res_t;
+
+  // ------------------------------------------------------------------------------------------
   // Channel unit interfaces: channel events and the handover from the job queue.
   // ------------------------------------------------------------------------------------------
   // Channel events, channel unit -> scheduler (valid only).

@@ -1,0 +1,57 @@
+// acg_acq_pkg: internal interfaces of the group-correlator acquisition engine.
+// Function: widths of the correlator and post-integrator values (formats chapter, section
+//   Acquisition engine), the pass command from the control to the datapath and the
+//   post-integrator stream from the datapath.
+// Latency: none (package).
+// Handshakes: acg_acq_pass_t valid/ready (ready only while the datapath is idle);
+//   acg_acq_pi_t valid only, N consecutive valid cycles per block, a block starting only in
+//   a cycle of parity 0 of the datapath's free-running toggle.
+package acg_acq_pkg;
+
+  import acg_pkg::*;
+
+  localparam int unsigned MAX_SEC = 16;  // sections, largest configuration
+  localparam int unsigned MAX_BINS = 8;  // Doppler bins, largest configuration
+  localparam int unsigned MAX_TAPS = 128;  // taps per section, largest configuration
+  localparam int unsigned ZQ_W = 4;  // decimated sample component, -7 .. +7
+  localparam int unsigned Y_W = 13;  // carrier-mixed input sample component
+  localparam int unsigned R_W = 12;  // rotated partial correlation component
+  localparam int unsigned COH_W = 16;  // coherent sum component
+  localparam int unsigned AMP_W = 17;  // amplitude of a coherent sum
+  localparam int unsigned NC_W = 32;  // non-coherent sum
+  localparam int unsigned CELL_W = 2 * COH_W + NC_W;  // one cell of the integration memory
+
+  // Pass command, control -> datapath.
+  typedef struct packed {
+    logic [PORT_ID_W-1:0]                          band;
+    logic [SIDX_W-1:0]                             start_sidx;  // first input sample
+    logic [NCO_W-1:0]                              res0;        // decimation residue at start
+    logic [NCO_W-1:0]                              ds;          // CODE_STEP << LOG2_SPC
+    logic [NCO_W-1:0]                              fw;          // pass carrier word
+    logic [NCO_W-1:0]                              dop_step;    // bin step
+    logic [3:0]                                    rq_shift;
+    logic [7:0]                                    coh;         // blocks per coherent interval
+    logic [15:0]                                   noncoh;      // intervals per pass
+    logic                                          pbuf;        // pass buffer
+    acg_codegen_pkg::acg_feed_init_t [MAX_SEC-1:0] feed;        // per section
+  } acg_acq_pass_t;
+
+  // Reader end state after a pass's last dump, datapath -> control (with pass_done).
+  typedef struct packed {
+    logic [SIDX_W-1:0] next_sidx;  // input sample after the last dump
+    logic [NCO_W-1:0]  res;        // residue after the last dump
+  } acg_acq_rd_end_t;
+
+  // Post-integrator stream control, datapath -> post-integrator (valid only). The rotated
+  // values travel beside it as logic signed [S][B][2][R_W] ([.][.][0] I, [1] Q).
+  typedef struct packed {
+    logic                        valid;
+    logic [$clog2(MAX_TAPS)-1:0] j;          // cycle within the block (phase of the cell)
+    logic                        coh_first;  // first block of a coherent interval
+    logic                        coh_last;   // last block of a coherent interval
+    logic                        nc_first;   // first coherent interval of the pass
+    logic                        nc_last;    // last coherent interval of the pass
+    logic                        pbuf;       // pass buffer
+  } acg_acq_pi_t;
+
+endpackage
