@@ -28,11 +28,14 @@ Missed targets and measured weaknesses
 --------------------------------------
 
 - Slots back to back at the top level: the architecture runs consecutive slots with no idle
-  cycle; the lane adds none (test_lane), but at the top level 8 to 13 idle cycles (mean 9.3)
-  separate back-to-back slots on each lane under the 64 + 64 channel load (test_top_load).
-  About half waits for the next stream's first sample-buffer word (a read port accepts a new
-  command only after the previous stream's last word, then needs 7 or 8 cycles), the rest for
-  the stream command and the next context. Lane busy stays at 30% against the 50% target.
+  cycle; the lane adds none (test_lane) and a read port now delivers back-to-back streams
+  with no gap (test_sbuf, SBUF B2B), but at the top level under the 64 + 64 channel load with
+  32 us epochs 1 to 14 idle cycles (mean 4.2 and 4.0 on the two lanes, 424 and 426 slot pairs)
+  separate back-to-back slots (test_top_load). Almost all of them wait for the next context
+  load and the code generator's fast-forward (short slots of 32 us epochs leave less time than
+  a load needs) or for the drain of the words prefetched past an epoch boundary; 14 cycles in
+  all wait for sample-buffer data. Two attempts have been made (lane side, read port); the
+  figure stays open with this best value.
 - The full test run took 15.6 minutes of pytest on 8 workers (``make test``; the top-level
   tracking and load tests simulate several minutes each), over the 10-minute aim for the
   CI; a 2-core machine will take several times longer.

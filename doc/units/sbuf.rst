@@ -191,11 +191,17 @@ with valid and ready both high; ``cmd_valid_i`` and ``cmd_i`` must stay stable u
 (asserted); ``data_valid_o`` and ``data_o`` stay stable until taken. ``words`` must be at
 least 1 (asserted; a command with ``words = 0`` is served as 65,536 words).
 
-Command acceptance. ``cmd_ready_o[r]`` is 1 while port ``r`` has no stream open, which
-includes the cycles after reset. It falls in the cycle after the command is accepted and rises
-again in the cycle after the stream's last word (the word with ``last = 1``) is taken, or up
-to one cycle later when RAM reads issued past a discontinuity are still being discarded
-(below). A new command is therefore never accepted in the cycle the last word is taken.
+Command acceptance. ``cmd_ready_o[r]`` is 1 while port ``r`` has no stream requesting RAM
+entries, which includes the cycles after reset. It falls in the cycle after the command is
+accepted and rises again in the cycle after the stream's last entry request (or after the
+aligner has ended the stream at an overwritten entry or a discontinuity, below), while the
+stream's prefetched words are still being delivered. A consumer that offers the next command
+early (the lanes offer it as soon as they hold the next grant) therefore has the next stream's
+distance computed and its first entries requested while the previous stream drains: its first
+word follows the previous stream's last word on ``data_o`` with no idle cycle whenever the
+prefetch FIFO held at least as many words as the next stream's first-word latency. Each entry
+carries its stream's offset and parity through the return pipeline, so the aligner switches
+streams at the new stream's first entry; at most two streams are open at a port (asserted).
 
 Command to band ``band >= CFG.num_ports``: the stream is one word with ``overrun = 1`` and
 ``last = 1``.

@@ -29,29 +29,62 @@ def bits(v, k, w):
     return (v >> (w * k)) & ((1 << w) - 1)
 
 
+# cmd_ready stays low for at least this many cycles after an acceptance: two distance stages
+# and the load (sample-buffer chapter, cycle behaviour).
+CMD_BUSY_MIN = 3
+
+
+class Stream:
+    """One accepted read stream: its command, acceptance cycle and the words taken."""
+
+    def __init__(self, cmd, accept):
+        self.cmd = cmd
+        self.accept = accept
+        self.taken = []
+        self.first_valid = None
+
+
 class Reader:
-    """One read port's stimulus and collected stream."""
+    """One read port's stimulus and collected streams. A port may hold two streams: the one
+    delivering words and, once that one has requested all its entries, the next accepted one
+    (sample-buffer chapter, command acceptance). With early = True the next command is offered
+    as soon as the previous one is accepted, as the lanes do; otherwise only when no stream is
+    open."""
 
     def __init__(self, port, rng):
         self.port = port
         self.rng = rng
         self.ready_prob = 1.0
         self.ready_fn = None  # optional function(cycle) -> bool, overrides ready_prob
-        self.cmd = None  # command being offered or streaming
-        self.offered = False
-        self.accept = None
-        self.taken = []
+        self.early = False
+        self.offer = None  # command being offered, not yet accepted
+        self.streams = []  # accepted streams, oldest (delivering) first
         self.queue = []  # commands still to issue: (ReadCmd, idle cycles before it)
         self.start_at = None
         self.gen = None  # optional function(reader, cycle) -> (ReadCmd, idle) or None
-        self.done = []  # (cmd, accept cycle, taken)
+        self.done = []  # (cmd, accept cycle, taken, first valid cycle)
         self.ready_now = 0
         self.last_taken_cycle = None
         self.words = 0
-        self.first_valid = None
+
+    @property
+    def cmd(self):
+        """The delivering stream's command, or the offered one when no stream is open."""
+        return self.streams[0].cmd if self.streams else self.offer
+
+    @property
+    def taken(self):
+        return self.streams[0].taken if self.streams else []
+
+    def may_offer(self):
+        if self.offer is not None:
+            return False
+        if self.early:
+            return len(self.streams) <= 1
+        return not self.streams
 
     def busy(self):
-        return self.cmd is not None or bool(self.queue)
+        return self.offer is not None or bool(self.streams) or bool(self.queue)
 
 
 class SbufBench(pyuvm.uvm_component):
@@ -99,11 +132,9 @@ class SbufBench(pyuvm.uvm_component):
         for b in self.bands:
             b.reset()
         for r in self.readers:
-            r.cmd = None
-            r.offered = False
-            r.accept = None
+            r.offer = None
+            r.streams = []
             r.queue = []
-            r.taken = []
             r.start_at = None
             r.last_taken_cycle = None
         self.wr_queue = [[] for _ in range(self.np)]
@@ -156,23 +187,19 @@ class SbufBench(pyuvm.uvm_component):
             words_v = 0
             rdy = 0
             for r in self.readers:
-                if r.cmd is None and not r.queue and r.gen is not None:
+                if r.may_offer() and not r.queue and r.gen is not None:
                     nxt = r.gen(r, cyc)
                     if nxt is not None:
                         r.queue.append(nxt)
-                if r.cmd is None and r.queue:
+                if r.may_offer() and r.queue:
                     if r.start_at is None:
                         r.start_at = cyc + r.queue[0][1]
                     if cyc >= r.start_at:
-                        r.cmd = r.queue.pop(0)[0]
+                        r.offer = r.queue.pop(0)[0]
                         r.start_at = None
-                        r.offered = True
-                        r.accept = None
-                        r.taken = []
-                        r.first_valid = None
-                if r.cmd is not None and r.offered:
+                if r.offer is not None:
                     cv |= 1 << r.port
-                c = r.cmd
+                c = r.offer
                 if c is not None:
                     band_v |= (c.band & 3) << (BAND_W * r.port)
                     start_v |= (c.start & sbm.SIDX_MASK) << (SIDX_W * r.port)
@@ -223,24 +250,31 @@ class SbufBench(pyuvm.uvm_component):
         for r in self.readers:
             p = r.port
             valid = (dv >> p) & 1
-            if r.cmd is not None and r.offered and (cv >> p) & 1 and (cmd_ready >> p) & 1:
-                r.offered = False
-                r.accept = cyc
-            elif r.accept is None and not (cmd_ready >> p) & 1:
+            rdy_p = (cmd_ready >> p) & 1
+            newest = r.streams[-1].accept if r.streams else None
+            # The distance pipeline and at least one entry request follow every acceptance.
+            if newest is not None and cyc <= newest + CMD_BUSY_MIN and rdy_p:
+                self.error(f"cycle {cyc}: port {p} cmd_ready high {cyc - newest} cycles "
+                           f"after a command was accepted")
+            if len(r.streams) >= 2 and rdy_p:
+                self.error(f"cycle {cyc}: port {p} cmd_ready high with two streams open")
+            if not r.streams and not rdy_p:
                 if r.last_taken_cycle is None or cyc > r.last_taken_cycle + 2:
                     self.error(f"cycle {cyc}: port {p} cmd_ready low with no stream open")
-            if r.accept is not None and cyc > r.accept and (cmd_ready >> p) & 1:
-                self.error(f"cycle {cyc}: port {p} cmd_ready high while its stream is open")
-            if valid and r.accept is None:
+            if r.offer is not None and (cv >> p) & 1 and rdy_p:
+                r.streams.append(Stream(r.offer, cyc))
+                r.offer = None
+            if valid and not r.streams:
                 self.error(f"cycle {cyc}: port {p} data_valid with no stream open")
                 continue
-            if valid and r.first_valid is None:
-                r.first_valid = cyc
+            s = r.streams[0] if r.streams else None
+            if valid and s.first_valid is None:
+                s.first_valid = cyc
             if valid and (rdy >> p) & 1:
                 smp = bits(smp_all, p, SMP_W)
                 ovr = (ovr_all >> p) & 1
                 last = (last_all >> p) & 1
-                r.taken.append((cyc, smp, ovr, last))
+                s.taken.append((cyc, smp, ovr, last))
                 r.words += 1
                 if ovr:
                     self.ovr_expect.add(cyc + 1)
@@ -248,17 +282,16 @@ class SbufBench(pyuvm.uvm_component):
                     self.finish(r, cyc)
 
     def finish(self, r, cyc):
-        cmd = r.cmd
+        s = r.streams.pop(0)
+        cmd = s.cmd
         band = self.bands[cmd.band] if cmd.band < self.np else None
-        errs = sbm.check_stream(band, cmd, r.accept, r.taken, self.np)
+        errs = sbm.check_stream(band, cmd, s.accept, s.taken, self.np)
         for e in errs:
             self.error(f"port {r.port} cmd (band {cmd.band}, start {cmd.start}, words "
-                       f"{cmd.words}) accepted in cycle {r.accept}: {e}")
-        r.done.append((cmd, r.accept, r.taken, r.first_valid))
+                       f"{cmd.words}) accepted in cycle {s.accept}: {e}")
+        r.done.append((cmd, s.accept, s.taken, s.first_valid))
         if self.stream_hook is not None:
-            self.stream_hook(r, cmd, r.accept, r.taken)
-        r.cmd = None
-        r.accept = None
+            self.stream_hook(r, cmd, s.accept, s.taken)
         r.last_taken_cycle = cyc
 
 

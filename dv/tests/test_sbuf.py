@@ -17,6 +17,7 @@ SBUF_TESTS = [
     "sbuf.sbuf_disc",
     "sbuf.sbuf_rate",
     "sbuf.sbuf_regs",
+    "sbuf.sbuf_b2b",
 ]
 
 

@@ -309,8 +309,9 @@ package acg_pkg;
   // start + 8k .. start + 8k + 7, smp[0] first. A word whose samples are not yet written is
   // waited for (data valid stays low). overrun = 1 marks a word whose samples were
   // overwritten before they were read, or that spans a stream discontinuity: its samples are
-  // zero and the stream ends with it (last = 1). A new command is accepted only after the
-  // previous stream's last word has been taken.
+  // zero and the stream ends with it (last = 1). A new command is accepted once the
+  // previous stream has requested all its entries, while its last words are still being
+  // delivered: the next stream's words follow the previous stream's last word.
   // ------------------------------------------------------------------------------------------
   localparam int unsigned SBUF_LEN_W = 16;  // words per read command
 

@@ -9,7 +9,9 @@
 //   the next; slot 1 is never the stream's first entry.
 // Latency: 0 cycles from ent_* to out_* (the entry registers are in the reader).
 // Handshakes: none; the reader reserves prefetch FIFO room before it requests an entry, so
-//   every out_valid_o is taken. start_i (command accepted) clears the end-of-stream state.
+//   every out_valid_o is taken. Each entry carries its stream's offset and parity; a
+//   stream's first entry (slot 0 with ent_first_i) clears the end-of-stream state, so the
+//   entries of the next stream may follow the previous stream's last entry at once.
 module acg_sbuf_align #(
     parameter  int unsigned SB     = 4,
     localparam int unsigned DATA_W = 16 * SB,
@@ -18,9 +20,9 @@ module acg_sbuf_align #(
     // Clock and reset
     input  logic                   clk_i,
     input  logic                   rst_ni,
-    // Stream control from the reader
-    input  logic                   start_i,
+    // Stream of the entries: sample offset and stream parity
     input  logic [2:0]             off_i,
+    input  logic                   sid_i,
     // RAM entries (registered RAM outputs), slot 0 older than slot 1
     input  logic [1:0]             ent_valid_i,
     input  logic [1:0]             ent_ovr_i,
@@ -32,14 +34,17 @@ module acg_sbuf_align #(
     output logic [1:0][DATA_W-1:0] out_data_o,
     output logic [1:0]             out_overrun_o,
     output logic [1:0]             out_last_o,
-    // The stream's last word has been produced (registered)
-    output logic                   ended_o
+    // The last word of the stream with parity ended_sid_o has been produced (registered)
+    output logic                   ended_o,
+    output logic                   ended_sid_o
 );
 
   localparam int unsigned SMP_W = 2 * SB;
   localparam int unsigned NSMP = acg_pkg::SMP_PER_WORD;
 
   logic                          ended_q;
+  logic                          ended_sid_q;
+  logic                          new_stream;
   logic [DATA_W-1:0]             held_q;
   logic [       1:0][DATA_W-1:0] ent_smp;
   logic [       1:0][DATA_W-1:0] ent_prev;
@@ -62,8 +67,10 @@ module acg_sbuf_align #(
   assign ent_bad[1]    = ent_ovr_i[1] | ent_seg[1];
   // Slot 0 ends the stream: slot 1 of the same cycle is then discarded.
   assign ent_end0      = ent_bad[0] | ent_last_i[0];
-  assign ent_take[0]   = ent_valid_i[0] & ~ended_q;
-  assign ent_take[1]   = ent_valid_i[1] & ~ended_q & ~(ent_valid_i[0] & ent_end0);
+  // A new stream's first entry is taken whatever the previous stream's end state.
+  assign new_stream    = ent_valid_i[0] & ent_first_i;
+  assign ent_take[0]   = ent_valid_i[0] & (~ended_q | ent_first_i);
+  assign ent_take[1]   = ent_valid_i[1] & (~ended_q | new_stream) & ~(ent_valid_i[0] & ent_end0);
   // The first entry of an unaligned stream only supplies samples to output word 0.
   assign ent_hold_only = ent_first_i & (off_i != 3'd0) & ~ent_bad[0];
 
@@ -100,11 +107,13 @@ module acg_sbuf_align #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ended_q <= 1'b0;
-    end else if (start_i) begin
-      ended_q <= 1'b0;
+      ended_q     <= 1'b0;
+      ended_sid_q <= 1'b0;
     end else if ((out_valid_o & out_last_o) != 2'b00) begin
-      ended_q <= 1'b1;
+      ended_q     <= 1'b1;
+      ended_sid_q <= sid_i;
+    end else if (new_stream) begin
+      ended_q <= 1'b0;
     end
   end
 
@@ -117,13 +126,26 @@ module acg_sbuf_align #(
     end
   end
 
-  assign ended_o = ended_q;
+  assign ended_o     = ended_q;
+  assign ended_sid_o = ended_sid_q;
 
   // Assertions
 `ifndef SYNTHESIS
-  a_no_start_in_stream :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> (ent_valid_i == 2'b00))
-  else $error("acg_sbuf_align: stream started with an entry in flight");
+  // An entry that is not a stream's first belongs to the stream of the previous entry.
+  logic sid_prev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sid_prev_q <= 1'b0;
+    end else if (ent_valid_i[0]) begin
+      sid_prev_q <= sid_i;
+    end
+  end
+
+  a_same_stream :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ent_valid_i[0] && !ent_first_i) |-> (sid_i == sid_prev_q))
+  else $error("acg_sbuf_align: entry of a new stream without the first-entry flag");
 
   a_slot1_with_slot0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -10,9 +10,13 @@
 // Latency: command accepted in cycle A; distance in A+1 and A+2, loaded in A+3, first RAM
 //   request in A+4; a request in cycle t reaches data_o in t+3. First word in A+7 (aligned
 //   start) or A+8 (unaligned start) when the samples are written and the banks are free.
-// Handshakes: valid/ready on cmd_* and data_*; cmd_ready_o is high while no stream is open
-//   and rises in the cycle after the last word is taken. ram_req_o[s] is held until
-//   ram_gnt_i[s]; slot 1 counts only with slot 0 granted. RAM reads at the grant cycle end.
+// Handshakes: valid/ready on cmd_* and data_*; cmd_ready_o is high while no stream is
+//   requesting entries, and in the cycle in which the requesting stream issues its last
+//   entry request (or ends at an overwritten entry), as long as at most one accepted stream
+//   has words still to deliver: the next stream's distance and first requests overlap the
+//   delivery of the previous stream's prefetched words, so the words of back-to-back
+//   streams follow each other on data_o without a gap.
+//   ram_req_o[s] is held until ram_gnt_i[s]; slot 1 counts only with slot 0 granted.
 module acg_sbuf_reader #(
     parameter  acg_pkg::acg_cfg_t CFG       = acg_pkg::ACG_CFG_MAIN,
     localparam int unsigned       NP        = CFG.num_ports,
@@ -110,6 +114,10 @@ module acg_sbuf_reader #(
   logic        [     LEFT_W-1:0]             left_q;
   logic                                      first_q;
   logic        [     LEFT_W-1:0]             left_init;
+  logic                                      sid_q;  // stream parity, per command
+  logic                                      req_end;  // the stream requests no entry
+  logic                                      req_last;  // this cycle ends its requests
+  logic        [            1:0]             open_q;  // accepted streams not delivered
 
   // Writer of the stream's band
   logic        [     WIDX_W-1:0]             widx_sel;
@@ -149,6 +157,8 @@ module acg_sbuf_reader #(
   logic        [            1:0]             p1_valid_q;
   logic                                      p1_ovr_q;
   logic                                      p1_first_q;
+  logic        [            2:0]             p1_off_q;
+  logic                                      p1_sid_q;
   logic        [            1:0]             p1_last_q;
   logic        [  PORT_ID_W-1:0]             p1_band_q;
   logic        [            1:0][BANK_W-1:0] p1_bank_q;
@@ -156,6 +166,8 @@ module acg_sbuf_reader #(
   logic        [            1:0]             p2_valid_q;
   logic                                      p2_ovr_q;
   logic                                      p2_first_q;
+  logic        [            2:0]             p2_off_q;
+  logic                                      p2_sid_q;
   logic        [            1:0]             p2_last_q;
   logic        [            1:0][ RAM_W-1:0] p2_data_q;
 
@@ -165,6 +177,8 @@ module acg_sbuf_reader #(
   logic        [            1:0]             al_overrun;
   logic        [            1:0]             al_last;
   logic                                      al_ended;
+  logic                                      al_ended_sid;
+  logic                                      al_end_same;
   logic        [            1:0][FIFO_W-1:0] al_word;
   logic        [     FIFO_W-1:0]             wr_first;
   logic                                      wr_one;
@@ -184,23 +198,28 @@ module acg_sbuf_reader #(
   logic                                      out_last;
   logic                                      data_take;
   logic                                      last_pop;
-  logic                                      done_q;
 
   // ------------------------------------------------------------------------------------------
   // Command and state
   // ------------------------------------------------------------------------------------------
-  assign cmd_take = cmd_valid_i & (state_q == RD_IDLE);
+  assign cmd_take = cmd_valid_i & cmd_ready_o;
 
   // Far-future starts (more than N words ahead of the writer) recompute the distance until
   // they come within range, so the narrow counter never wraps.
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      RD_IDLE:    if (cmd_valid_i) state_d = RD_DIST_LO;
+      RD_IDLE:    if (cmd_take) state_d = RD_DIST_LO;
       RD_DIST_LO: state_d = RD_DIST_HI;
       RD_DIST_HI: state_d = RD_LOAD;
       RD_LOAD:    state_d = (band_ok_q && d_far) ? RD_DIST_LO : RD_STREAM;
-      RD_STREAM:  if ((last_pop || done_q) && !p1_valid_q[0]) state_d = RD_IDLE;
+      RD_STREAM: begin
+        if (cmd_take) begin
+          state_d = RD_DIST_LO;
+        end else if (req_end || req_last) begin
+          state_d = RD_IDLE;
+        end
+      end
       default:    state_d = RD_IDLE;
     endcase
   end
@@ -222,26 +241,18 @@ module acg_sbuf_reader #(
       band_q    <= '0;
       band_ok_q <= 1'b0;
       off_q     <= '0;
+      sid_q     <= 1'b0;
     end else if (cmd_take) begin
       band_q    <= cmd_i.band;
       band_ok_q <= (32'(cmd_i.band) < NP);
       off_q     <= cmd_i.start[2:0];
+      sid_q     <= ~sid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (cmd_take) begin
       w0_q <= cmd_i.start[SIDX_W-1:3];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_q <= 1'b0;
-    end else if (state_q != RD_STREAM) begin
-      done_q <= 1'b0;
-    end else if (last_pop) begin
-      done_q <= 1'b1;
     end
   end
 
@@ -328,7 +339,15 @@ module acg_sbuf_reader #(
   assign resv = 4'(fifo_count) + 4'(p1_valid_q[0]) + 4'(p1_valid_q[1]) + 4'(p2_valid_q[0]) +
       4'(p2_valid_q[1]);
 
-  assign stream_open = (state_q == RD_STREAM) & (left_q != '0) & ~al_ended;
+  // The aligner's end of stream stops the requests only of the stream it belongs to: the
+  // next stream may already be requesting while the previous one's entries are in flight.
+  assign al_end_same = al_ended & (al_ended_sid == sid_q);
+  assign req_end = (left_q == '0) | al_end_same;
+  assign stream_open = (state_q == RD_STREAM) & ~req_end;
+  // The stream issues its last request now: one entry left and read, two left and both read,
+  // or its overrun word.
+  assign req_last = issue_ovr | (issue_rd & (left_q == LEFT_W'(1))) |
+      (issue_rd2 & (left_q == LEFT_W'(2)));
   assign credit_ok = (32'(resv) < P);
   assign credit2_ok = (32'(resv) + 2 <= P);
   assign ovr_now = (dist_q > DIST_N);
@@ -390,6 +409,8 @@ module acg_sbuf_reader #(
       p1_valid_q <= '0;
       p1_ovr_q   <= 1'b0;
       p1_first_q <= 1'b0;
+      p1_off_q   <= '0;
+      p1_sid_q   <= 1'b0;
       p1_last_q  <= '0;
       p1_band_q  <= '0;
       p1_bank_q  <= '0;
@@ -398,6 +419,8 @@ module acg_sbuf_reader #(
       if (issue) begin
         p1_ovr_q     <= issue_ovr;
         p1_first_q   <= first_q;
+        p1_off_q     <= off_q;
+        p1_sid_q     <= sid_q;
         p1_last_q[0] <= issue_ovr | (left_q == LEFT_W'(1));
         p1_last_q[1] <= (left_q == LEFT_W'(2));
         p1_band_q    <= band_q;
@@ -425,12 +448,16 @@ module acg_sbuf_reader #(
       p2_valid_q <= '0;
       p2_ovr_q   <= 1'b0;
       p2_first_q <= 1'b0;
+      p2_off_q   <= '0;
+      p2_sid_q   <= 1'b0;
       p2_last_q  <= '0;
     end else begin
       p2_valid_q <= p1_valid_q;
       if (p1_valid_q[0]) begin
         p2_ovr_q   <= p1_ovr_q;
         p2_first_q <= p1_first_q;
+        p2_off_q   <= p1_off_q;
+        p2_sid_q   <= p1_sid_q;
         p2_last_q  <= p1_last_q;
       end
     end
@@ -456,8 +483,8 @@ module acg_sbuf_reader #(
   ) u_align (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .start_i      (cmd_take),
-      .off_i        (off_q),
+      .off_i        (p2_off_q),
+      .sid_i        (p2_sid_q),
       .ent_valid_i  (p2_valid_q),
       .ent_ovr_i    ({1'b0, p2_ovr_q}),
       .ent_first_i  (p2_first_q),
@@ -467,7 +494,8 @@ module acg_sbuf_reader #(
       .out_data_o   (al_data),
       .out_overrun_o(al_overrun),
       .out_last_o   (al_last),
-      .ended_o      (al_ended)
+      .ended_o      (al_ended),
+      .ended_sid_o  (al_ended_sid)
   );
 
   // Up to two aligned words a cycle, in order: the first goes to half wsel_q, the second to
@@ -546,9 +574,20 @@ module acg_sbuf_reader #(
   assign data_take      = data_valid_o & data_ready_i;
   assign last_pop       = data_take & out_last;
 
-  assign cmd_ready_o    = (state_q == RD_IDLE);
-  assign busy_o         = (state_q != RD_IDLE);
-  assign ovr_evt_o      = data_take & out_overrun;
+  // Streams accepted and not yet delivered to their last word: at most two (the one
+  // delivering and the one requesting), so a command needs at most one open before it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+    end else begin
+      open_q <= open_q + 2'(cmd_take) - 2'(last_pop);
+    end
+  end
+
+  assign cmd_ready_o = (open_q <= 2'd1) &
+      ((state_q == RD_IDLE) | ((state_q == RD_STREAM) & (req_end | req_last)));
+  assign busy_o = (state_q != RD_IDLE) | (fifo_count != '0) | (|p1_valid_q) | (|p2_valid_q);
+  assign ovr_evt_o = data_take & out_overrun;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -636,9 +675,15 @@ module acg_sbuf_reader #(
       (issue_ovr && band_ok_q) |-> (chk_dist > D_N))
   else $error("acg_sbuf_reader: overrun flagged for an entry that is not overwritten");
 
-  a_end_of_stream :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) last_pop |=> !data_valid_o)
-  else $error("acg_sbuf_reader: word delivered after the last word of the stream");
+  // A word is delivered only for an accepted stream; never more than two streams open.
+  a_stream_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (open_q <= 2'd2) && (!data_valid_o || (open_q != '0)))
+  else $error("acg_sbuf_reader: word delivered for no accepted stream, or three streams open");
+
+  a_cmd_one_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_take |-> (open_q <= 2'd1))
+  else $error("acg_sbuf_reader: command accepted with two streams open");
 
   a_overrun_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

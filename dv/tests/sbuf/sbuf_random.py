@@ -68,6 +68,8 @@ class SbufRandom(SbufTestBase):
             b.wr_prob[band] = 0.6 + 0.1 * band
         for r in b.readers:
             r.gen = self.gen_cmd
+            # Even ports offer the next command as soon as the previous one is accepted.
+            r.early = r.port % 2 == 0
         await self.wait_writer()
         self.stop_gen = True
         await self.wait_idle()
