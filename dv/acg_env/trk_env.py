@@ -8,7 +8,7 @@ TrkTestBase plays the engine's neighbours one core cycle at a time:
   all within 12 cycles; random request ready;
 - lock unit: answers each lock request exactly LOCK_LAT cycles later with a response made by
   the test's policy (random flags, a false-lock correction, synchronization events, or the
-  lock detectors of the formats chapter for closed loops); drives pess_lock_i;
+  lock-unit model acg_model.lock for closed loops); drives pess_lock_i;
 - channel unit and DMA: take the NCO write-backs and the 8-beat records.
 Every lock request, write-back and record is checked bit-exact against the loop-engine model
 (acg_model.trk): the lock request when it appears, the write-back and record with the lock
@@ -29,6 +29,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from acg_env.env_base import PERIOD_CORE_PS, AcgTestBase, RegPortMaster
 from acg_model import cfg as acg_cfg
+from acg_model import lock as lm
 from acg_model import trk as tm
 
 MASK32 = (1 << 32) - 1
@@ -70,33 +71,6 @@ class Close:
     on_wb: object = None  # callback(test, close)
 
 
-@dataclass
-class LockDet:
-    """Phase lock detectors of one channel (formats chapter, Lock detectors)."""
-
-    li: int = 0
-    lq: int = 0
-    c_opt: int = 0
-    c_pess: int = 0
-    opt: int = 0
-    pess: int = 0
-
-    def update(self, i_p, q_p, lf):
-        self.li += (lf["k1"] * ((abs(i_p) << 8) - self.li)) >> 16
-        self.lq += (lf["k1"] * ((abs(q_p) << 8) - self.lq)) >> 16
-        good = ((lf["k2"] * self.li) >> 16) > self.lq
-        if good:
-            self.opt, self.c_opt = 1, 0
-            self.c_pess = min(self.c_pess + 1, 255)
-            if self.c_pess > lf["lp"]:
-                self.pess = 1
-        else:
-            self.pess, self.c_pess = 0, 0
-            self.c_opt = min(self.c_opt + 1, 255)
-            if self.c_opt > lf["lo"]:
-                self.opt = 0
-
-
 class TrkTestBase(AcgTestBase):
     CLOCKS = {"clk_i": PERIOD_CORE_PS}
     RESETS = {"rst_ni": "clk_i"}
@@ -133,7 +107,7 @@ class TrkTestBase(AcgTestBase):
         self.wb_cycles = []
         self.last_tag = {}
         self.rsp_policy = lambda close: tm.quiet_rsp()
-        self.lockdet = {}
+        self.lock_model = lm.LockModel(self.NCH)
         self.recs = 0
         self.stop_loop = False
         self.cover = {}
@@ -539,17 +513,10 @@ class TrkTestBase(AcgTestBase):
         self._loop_offer(ch)
 
     def lockdet_rsp(self, cl):
-        """Lock response with the phase lock detectors of the formats chapter (profile K1,
-        K2, LO, LP) and nothing else to report."""
-        ch = cl.msg["chan"]
-        det = self.lockdet.setdefault(ch, LockDet())
-        if cl.msg["first"]:
-            self.lockdet[ch] = det = LockDet()
-        i_p, q_p = cl.msg["acc"][cl.cfg.fsel_p]
-        det.update(i_p, q_p, cl.prof.lock_fields())
-        r = tm.quiet_rsp()
-        r.update(opt_lock=det.opt, pess_lock=det.pess)
-        return r
+        """Lock response of the lock-unit model (acg_model.lock) to the engine's lock request
+        (which the test has checked against the engine model); with the enables of the loop
+        configuration (all 0 by default) only the lock flags are then reported."""
+        return lm.rsp_only(self.lock_model.request(cl.pre.lock_req))
 
     # ---------------------------------------------------------------- figures
     def latency_figures(self, closes, t0=None):
