@@ -1,0 +1,802 @@
+// acg_lock: lock, C/N0 and bit-sync unit (doc/units/lock.rst).
+// Function: per lock request (one per epoch close of the loop engine) reads the channel's
+//   lock state (main word, C/N0 average word, lock flags), runs the phase-lock detectors,
+//   the C/N0 estimator, the false-lock detector, bit synchronization with a pool of search
+//   contexts, secondary-code synchronization and symbol extraction in the order of the
+//   formats chapter, writes the state back and answers. FIRST resets the channel's state
+//   before the update; OVERRUN (report only) changes nothing. Keeps PESS_LOCK per channel for
+//   the loop engine's bank selection, the change mask and the lock-change event, and the
+//   registers (acg_lock_regs).
+// Latency: lock_rsp_o exactly LOCK_LAT = 96 cycles after each request; fixed schedule in
+//   acg_lock_pkg (state read at 0, main word written at 24, average word read at 30 and
+//   written at 74, CN0 at 74).
+// Handshakes: lock_req_i valid only, at most one request per 8 cycles and one per channel per
+//   150 cycles (asserted); lock_rsp_o valid only; acg_pkg register port.
+module acg_lock #(
+    parameter  acg_pkg::acg_cfg_t                           CFG        = acg_pkg::ACG_CFG_MAIN,
+    parameter  type                                         req_t      = acg_pkg::acg_reg_req_t,
+    parameter  type                                         rsp_t      = acg_pkg::acg_reg_rsp_t,
+    parameter  type                                         lock_req_t = acg_pkg::acg_lock_req_t,
+    parameter  type                                         lock_rsp_t = acg_pkg::acg_lock_rsp_t,
+    parameter  logic              [acg_pkg::REG_ADDR_W-1:0] BASE_ADDR  = 20'h9_8000,
+    localparam int unsigned                                 NCH        = CFG.num_chan
+) (
+    // Clock and reset (core clock, gated with the loop engine)
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    // Lock requests and responses (loop engine)
+    input  lock_req_t           lock_req_i,
+    output lock_rsp_t           lock_rsp_o,
+    // Pessimistic lock per channel (loop engine bank selection)
+    output logic      [NCH-1:0] pess_lock_o,
+    // Channels in RUN (channel unit): a stopped channel's search context is released
+    input  logic      [NCH-1:0] run_i,
+    // Lock-change event (IRQB_LOCK_CHANGE)
+    output logic                lock_evt_o,
+    // Register port
+    input  req_t                reg_req_i,
+    output rsp_t                reg_rsp_o
+);
+
+  import acg_pkg::*;
+  import acg_lock_pkg::*;
+
+  localparam int unsigned CH_W = $clog2(NCH);
+  localparam int unsigned NCTX = bs_ctx(CFG.num_chan);
+  localparam int unsigned RSP_HOPS = 9;  // c24 .. c95
+  localparam int unsigned CN0_OUT = C_CN0 + CN0_LAT;  // 74
+  localparam int unsigned CN0_HOPS = 2;  // c82 .. c97
+
+  if (!cfg_ok(CFG)) begin : g_cfg_check
+    $error("acg_lock: invalid configuration");
+  end
+  // Each consumer reads its producer's registers within their 8-cycle hold window, and the
+  // last hops of the response fields and of CN0 hold the cycle before the response.
+  if ((C_PLL + PLL_LAT > C_MRG) || (C_MRG > C_PLL + PLL_LAT + 7) ||
+      (C_FL + FL_LAT > C_MRG) || (C_MRG > C_FL + FL_LAT + 7) ||
+      (C_SS + SS_LAT > C_MRG) || (C_MRG > C_SS + SS_LAT + 7) ||
+      (C_CN0 + CN0_EARLY_LAT > C_MRG) || (C_MRG > C_CN0 + CN0_EARLY_LAT + 7) ||
+      (C_PLL + PLL_LAT > C_BS) || (C_BS + 5 > C_REQ2 + 8) || (C_REQ2 + 8 != C_MRG) ||
+      (C_BS + BS_LAT != C_SYM) || (C_SYM + SYM_LAT > C_ASM) || (C_ASM > C_MRG + 8) ||
+      (C_WR != C_ASM + 1) ||
+      (C_ASM + 8 * (RSP_HOPS - 1) + 1 > LOCK_LAT - 1) ||
+      (C_ASM + 8 * (RSP_HOPS - 1) + 8 < LOCK_LAT - 1) ||
+      (CN0_OUT + 7 + 8 * (CN0_HOPS - 1) + 1 > LOCK_LAT - 1) ||
+      (CN0_OUT + 7 + 8 * (CN0_HOPS - 1) + 8 < LOCK_LAT - 1)) begin : g_sched_check
+    $error("acg_lock: inconsistent schedule in acg_lock_pkg");
+  end
+
+  typedef logic [CH_W-1:0] ch_t;
+
+  // Lock flags of one channel: the five written with the main word, CN0_VALID beside them.
+  typedef struct packed {
+    logic opt;
+    logic pess;
+    logic bit_sync;
+    logic bs_fail;
+    logic sec_sync;
+  } lflags_t;
+
+  typedef struct packed {
+    lflags_t l;
+    logic    cn0_valid;
+  } flags_t;
+
+  // ------------------------------------------------------------------------------------------
+  // Request valid pipeline: v[c] is the request valid c cycles later.
+  // ------------------------------------------------------------------------------------------
+  logic [LOCK_LAT:1] vq;
+  logic [LOCK_LAT:0] v;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vq <= '0;
+    end else begin
+      vq <= {vq[LOCK_LAT-1:1], lock_req_i.valid};
+    end
+  end
+
+  always_comb begin
+    v[0] = lock_req_i.valid;
+    for (int i = 1; i <= LOCK_LAT; i++) begin
+      v[i] = vq[i];
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Lock state RAMs and flags
+  // ------------------------------------------------------------------------------------------
+  logic                    st_rd_en;
+  ch_t                     st_rd_addr;
+  acg_lock_st_t            st_rd_data;
+  logic                    st_wr_en_q;
+  ch_t                     st_wr_addr_q;
+  acg_lock_st_t            st_wr_data_q;
+  logic                    avg_rd_en;
+  ch_t                     avg_rd_addr;
+  acg_lock_avg_t           avg_rd_data;
+  logic                    avg_rd_en_cn0;
+  ch_t                     avg_rd_addr_cn0;
+  logic                    avg_wr_en;
+  ch_t                     avg_wr_addr;
+  acg_lock_avg_t           avg_wr_data;
+  logic                    rb_req;
+  logic                    rb_avg;
+  ch_t                     rb_chan;
+  logic                    rb_gnt;
+  logic          [    6:0] rb_flags_q;
+  logic                    rb_search;
+  logic          [NCH-1:0] opt_q;
+  logic          [NCH-1:0] pess_q;
+  logic          [NCH-1:0] bsync_q;
+  logic          [NCH-1:0] bfail_q;
+  logic          [NCH-1:0] ssync_q;
+  logic          [NCH-1:0] cn0v_q;
+
+  // Register reads use a read port in a cycle without a pipeline read or write of that RAM
+  // (a read of the address being written is not allowed).
+  assign rb_gnt = rb_req && (rb_avg ? (!avg_rd_en_cn0 && !avg_wr_en) :
+                                      (!lock_req_i.valid && !st_wr_en_q));
+
+  assign st_rd_en = lock_req_i.valid || (rb_gnt && !rb_avg);
+  assign st_rd_addr = lock_req_i.valid ? ch_t'(lock_req_i.chan) : rb_chan;
+  assign avg_rd_en = avg_rd_en_cn0 || (rb_gnt && rb_avg);
+  assign avg_rd_addr = avg_rd_en_cn0 ? avg_rd_addr_cn0 : rb_chan;
+
+  acg_ram_1r1w #(
+      .WORDS(NCH),
+      .WIDTH(ST_W)
+  ) u_st_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (st_wr_en_q),
+      .wr_addr_i(st_wr_addr_q),
+      .wr_data_i(st_wr_data_q),
+      .rd_en_i  (st_rd_en),
+      .rd_addr_i(st_rd_addr),
+      .rd_data_o(st_rd_data)
+  );
+
+  acg_ram_1r1w #(
+      .WORDS(NCH),
+      .WIDTH(AVG_W)
+  ) u_avg_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (avg_wr_en),
+      .wr_addr_i(avg_wr_addr),
+      .wr_data_i(avg_wr_data),
+      .rd_en_i  (avg_rd_en),
+      .rd_addr_i(avg_rd_addr),
+      .rd_data_o(avg_rd_data)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // c0 .. c1: request, state read, FIRST reset, magnitudes.
+  //   req_q holds c1 .. c8; st_q, flg_q, abs and bs_align hold c2 .. c9.
+  // ------------------------------------------------------------------------------------------
+  lock_req_t           req_q;
+  logic                unused_req;  // valid is v[0]; the other fields are read by the stages
+  ch_t                 chan1;
+  acg_lock_st_t        st_q;
+  flags_t              flg_q;
+  logic         [31:0] abs_i_q;
+  logic         [31:0] abs_q_q;
+  logic                bs_align_q;
+  flags_t              flg_rd;
+  logic         [ 4:0] bpos_inc;
+
+  always_ff @(posedge clk_i) begin
+    if (v[0]) begin
+      req_q <= lock_req_i;
+    end
+  end
+
+  assign chan1 = ch_t'(req_q.chan);
+  assign unused_req = req_q.valid;
+  assign flg_rd.l.opt = opt_q[chan1];
+  assign flg_rd.l.pess = pess_q[chan1];
+  assign flg_rd.l.bit_sync = bsync_q[chan1];
+  assign flg_rd.l.bs_fail = bfail_q[chan1];
+  assign flg_rd.l.sec_sync = ssync_q[chan1];
+  assign flg_rd.cn0_valid = cn0v_q[chan1];
+  assign bpos_inc = ((6'(st_rd_data.bit_pos) + 6'd1) >= 6'(req_q.prof.bs_epochs)) ? '0 :
+      st_rd_data.bit_pos + 5'd1;
+
+  always_ff @(posedge clk_i) begin
+    if (v[1]) begin
+      st_q       <= req_q.first ? '0 : st_rd_data;
+      flg_q      <= req_q.first ? '0 : flg_rd;
+      abs_i_q    <= req_q.i_p[31] ? -req_q.i_p : req_q.i_p;
+      abs_q_q    <= req_q.q_p[31] ? -req_q.q_p : req_q.q_p;
+      // This epoch is the first of a data bit of a synchronized channel (C/N0 alignment).
+      bs_align_q <= !req_q.first && flg_rd.l.bit_sync && (bpos_inc == '0);
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Phase lock (c2 .. c10), false lock (c2 .. c11), secondary code (c4 .. c9), C/N0 (c5 ..).
+  // ------------------------------------------------------------------------------------------
+  acg_lock_pll_st_t        pll_st;
+  logic                    pll_opt;
+  logic                    pll_pess;
+  acg_lock_fl_st_t         fl_st;
+  logic                    fl_false;
+  logic             [31:0] fl_corr;
+  acg_lock_ss_st_t         ss_st;
+  logic                    ss_sync;
+  logic                    ss_new;
+  logic                    ss_neg;
+  acg_lock_cn0_st_t        cn0_st;
+  // The sub-units' valid outputs: the fixed schedule (v) times every stage; each sub-unit
+  // checks its own schedule.
+  logic             [ 6:0] unused_valid;
+  logic                    cn0_valid_out;
+  logic             [15:0] cn0_out;
+
+  acg_lock_pll u_pll (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (v[C_PLL]),
+      .update_i(!req_q.overrun),
+      .st_i    (st_q.pll),
+      .opt_i   (flg_q.l.opt),
+      .pess_i  (flg_q.l.pess),
+      .abs_i_i (abs_i_q),
+      .abs_q_i (abs_q_q),
+      .k1_i    (req_q.prof.k1),
+      .k2_i    (req_q.prof.k2),
+      .lo_i    (req_q.prof.lo),
+      .lp_i    (req_q.prof.lp),
+      .valid_o (unused_valid[0]),
+      .st_o    (pll_st),
+      .opt_o   (pll_opt),
+      .pess_o  (pll_pess)
+  );
+
+  acg_lock_fll u_fll (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (v[C_FL]),
+      .update_i    (!req_q.overrun),
+      .fl_en_i     (req_q.fl_en),
+      .st_i        (st_q.fl),
+      .code_corr_i (req_q.code_corr),
+      .log2n_i     (req_q.prof.fl_log2n),
+      .ratio_i     (req_q.prof.fl_ratio),
+      .thr_i       (req_q.prof.fl_thr),
+      .opt_i       (pll_opt),
+      .valid_o     (unused_valid[1]),
+      .st_o        (fl_st),
+      .false_lock_o(fl_false),
+      .fl_corr_o   (fl_corr)
+  );
+
+  acg_lock_ssync u_ssync (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (v[C_SS]),
+      .update_i    (!req_q.overrun),
+      .sc_en_i     (req_q.sc_en),
+      .st_i        (st_q.ss),
+      .sec_sync_i  (flg_q.l.sec_sync),
+      .neg_i       (req_q.i_p[31]),
+      .sec_len_i   (req_q.sec_len),
+      .sec_code_i  (req_q.sec_code),
+      .sc_err_i    (req_q.prof.sc_err),
+      .sc_confirm_i(req_q.prof.sc_confirm),
+      .valid_o     (unused_valid[2]),
+      .st_o        (ss_st),
+      .sec_sync_o  (ss_sync),
+      .sec_new_o   (ss_new),
+      .sec_neg_o   (ss_neg)
+  );
+
+  acg_lock_cn0 #(
+      .CFG(CFG)
+  ) u_cn0 (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (v[C_CN0]),
+      .update_i     (!req_q.overrun),
+      .first_i      (req_q.first),
+      .cn0_en_i     (req_q.cn0_en),
+      .chan_i       (chan1),
+      .st_i         (st_q.cn0),
+      .cn0_valid_i  (flg_q.cn0_valid),
+      .li_sh_i      (st_q.pll.li[LF_W-1:8]),
+      .lq_sh_i      (st_q.pll.lq[LF_W-1:8]),
+      .abs_i_i      (abs_i_q),
+      .abs_q_i      (abs_q_q),
+      .i_p_i        (req_q.i_p),
+      .q_p_i        (req_q.q_p),
+      .bs_align_i   (bs_align_q),
+      .m_i          (req_q.prof.cn0_m),
+      .log2k_i      (req_q.prof.cn0_log2k),
+      .ofs_i        (req_q.prof.cn0_ofs),
+      .valid_e_o    (unused_valid[3]),
+      .st_o         (cn0_st),
+      .avg_rd_en_o  (avg_rd_en_cn0),
+      .avg_rd_addr_o(avg_rd_addr_cn0),
+      .avg_rd_data_i(avg_rd_data),
+      .avg_wr_en_o  (avg_wr_en),
+      .avg_wr_addr_o(avg_wr_addr),
+      .avg_wr_data_o(avg_wr_data),
+      .valid_o      (unused_valid[4]),
+      .cn0_valid_o  (cn0_valid_out),
+      .cn0_o        (cn0_out)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // c8: second copy of the request fields (holds c9 .. c16) for bit sync and symbols;
+  // c16: merged early results and a third copy (both hold c17 .. c24).
+  // ------------------------------------------------------------------------------------------
+  typedef struct packed {
+    ch_t              chan;
+    logic [GEN_W-1:0] gen;
+    logic             first;
+    logic             update;
+    logic             bs_en;
+    logic             sym_en;
+    logic [31:0]      i_p;
+    logic [31:0]      q_p;
+    logic [31:0]      abs_i;
+    logic [31:0]      abs_q;
+    logic [6:0]       sec_idx;
+    logic [4:0]       bs_epochs;
+    logic [6:0]       bs_win;
+    logic [2:0]       bs_confirm;
+    logic [3:0]       bs_max;
+    logic [4:0]       sym_epochs;
+    logic [4:0]       sym_shift;
+    flags_t           flg;
+    logic [4:0]       bit_pos;
+    acg_lock_sym_st_t sym;
+  } req2_t;
+
+  typedef struct packed {
+    acg_lock_pll_st_t pll;
+    logic             opt;
+    logic             pess;
+    acg_lock_fl_st_t  fl;
+    logic             false_lock;
+    logic [31:0]      fl_corr;
+    acg_lock_ss_st_t  ss;
+    logic             sec_sync;
+    logic             sec_new;
+    logic             sec_neg;
+    acg_lock_cn0_st_t cn0;
+  } mrg_t;
+
+  // Fields of the third copy (symbols, state write, response).
+  typedef struct packed {
+    ch_t              chan;
+    logic [GEN_W-1:0] gen;
+    logic             first;
+    logic             update;
+    logic             sym_en;
+    logic [31:0]      i_p;
+    logic [6:0]       sec_idx;
+    logic [4:0]       sym_epochs;
+    logic [4:0]       sym_shift;
+    flags_t           flg;
+    acg_lock_sym_st_t sym;
+  } req3_t;
+
+  req2_t req2_q;
+  req3_t req3_q;
+  mrg_t  mrg_q;
+
+  always_ff @(posedge clk_i) begin
+    if (v[C_REQ2]) begin
+      req2_q.chan       <= chan1;
+      req2_q.gen        <= req_q.gen;
+      req2_q.first      <= req_q.first;
+      req2_q.update     <= !req_q.overrun;
+      req2_q.bs_en      <= req_q.bs_en;
+      req2_q.sym_en     <= req_q.sym_en;
+      req2_q.i_p        <= req_q.i_p;
+      req2_q.q_p        <= req_q.q_p;
+      req2_q.abs_i      <= abs_i_q;
+      req2_q.abs_q      <= abs_q_q;
+      req2_q.sec_idx    <= req_q.sec_idx;
+      req2_q.bs_epochs  <= req_q.prof.bs_epochs;
+      req2_q.bs_win     <= req_q.prof.bs_win;
+      req2_q.bs_confirm <= req_q.prof.bs_confirm;
+      req2_q.bs_max     <= req_q.prof.bs_max;
+      req2_q.sym_epochs <= req_q.prof.sym_epochs;
+      req2_q.sym_shift  <= req_q.prof.sym_shift;
+      req2_q.flg        <= flg_q;
+      req2_q.bit_pos    <= st_q.bit_pos;
+      req2_q.sym        <= st_q.sym;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (v[C_MRG]) begin
+      req3_q.chan       <= req2_q.chan;
+      req3_q.gen        <= req2_q.gen;
+      req3_q.first      <= req2_q.first;
+      req3_q.update     <= req2_q.update;
+      req3_q.sym_en     <= req2_q.sym_en;
+      req3_q.i_p        <= req2_q.i_p;
+      req3_q.sec_idx    <= req2_q.sec_idx;
+      req3_q.sym_epochs <= req2_q.sym_epochs;
+      req3_q.sym_shift  <= req2_q.sym_shift;
+      req3_q.flg        <= req2_q.flg;
+      req3_q.sym        <= req2_q.sym;
+      mrg_q.pll         <= pll_st;
+      mrg_q.opt         <= pll_opt;
+      mrg_q.pess        <= pll_pess;
+      mrg_q.fl          <= fl_st;
+      mrg_q.false_lock  <= fl_false;
+      mrg_q.fl_corr     <= fl_corr;
+      mrg_q.ss          <= ss_st;
+      mrg_q.sec_sync    <= ss_sync;
+      mrg_q.sec_new     <= ss_new;
+      mrg_q.sec_neg     <= ss_neg;
+      mrg_q.cn0         <= cn0_st;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Bit synchronization (c11 .. c17) and symbols (c18 .. c20).
+  // ------------------------------------------------------------------------------------------
+  logic                        bs_sync;
+  logic                        bs_fail;
+  logic             [     4:0] bs_pos;
+  logic                        bs_new;
+  logic             [NCTX-1:0] bs_busy;
+  acg_lock_sym_st_t            sym_st;
+  logic                        sym_valid;
+  logic                        sym_bit;
+  logic             [    15:0] sym_soft;
+
+  acg_lock_bsync #(
+      .CFG(CFG)
+  ) u_bsync (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .run_i       (run_i),
+      .valid_i     (v[C_BS]),
+      .update_i    (req2_q.update),
+      .first_i     (req2_q.first),
+      .bs_en_i     (req2_q.bs_en),
+      .chan_i      (req2_q.chan),
+      .bit_sync_i  (req2_q.flg.l.bit_sync),
+      .bs_fail_i   (req2_q.flg.l.bs_fail),
+      .bit_pos_i   (req2_q.bit_pos),
+      .i_p_i       (req2_q.i_p),
+      .q_p_i       (req2_q.q_p),
+      .abs_i_i     (req2_q.abs_i),
+      .abs_q_i     (req2_q.abs_q),
+      .li_sh_i     (pll_st.li[LF_W-1:8]),
+      .lq_sh_i     (pll_st.lq[LF_W-1:8]),
+      .nb_i        (req2_q.bs_epochs),
+      .win_i       (req2_q.bs_win),
+      .confirm_i   (req2_q.bs_confirm),
+      .max_i       (req2_q.bs_max),
+      .valid_o     (unused_valid[5]),
+      .bit_sync_o  (bs_sync),
+      .bs_fail_o   (bs_fail),
+      .bit_pos_o   (bs_pos),
+      .bs_new_o    (bs_new),
+      .busy_o      (bs_busy),
+      .reg_chan_i  (rb_chan),
+      .reg_search_o(rb_search)
+  );
+
+  acg_lock_sym u_sym (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (v[C_SYM]),
+      .update_i   (req3_q.update),
+      .sym_en_i   (req3_q.sym_en),
+      .st_i       (req3_q.sym),
+      .i_p_i      (req3_q.i_p),
+      .epochs_i   (req3_q.sym_epochs),
+      .shift_i    (req3_q.sym_shift),
+      .bs_new_i   (bs_new),
+      .bit_sync_i (bs_sync),
+      .bit_pos_i  (bs_pos),
+      .sec_new_i  (mrg_q.sec_new),
+      .sec_sync_i (mrg_q.sec_sync),
+      .sec_idx_i  (req3_q.sec_idx),
+      .valid_o    (unused_valid[6]),
+      .st_o       (sym_st),
+      .sym_valid_o(sym_valid),
+      .sym_bit_o  (sym_bit),
+      .sym_soft_o (sym_soft)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // c23: state word, flags, change, response fields; c24: write.
+  // ------------------------------------------------------------------------------------------
+  typedef struct packed {
+    ch_t              chan;
+    logic [GEN_W-1:0] gen;
+    logic             opt;
+    logic             pess;
+    logic             false_lock;
+    logic [31:0]      fl_corr;
+    logic             bit_sync;
+    logic [4:0]       bit_pos;
+    logic             sec_sync;
+    logic             sec_new;
+    logic             sec_neg;
+    logic             sym_valid;
+    logic             sym_bit;
+    logic [15:0]      sym_soft;
+  } rsp_f_t;
+
+  acg_lock_st_t st_new;
+  lflags_t      flg_new;
+  logic         wr_en;
+  logic         changed;
+  rsp_f_t       rsp_in;
+  rsp_f_t       rsp_q    [RSP_HOPS];
+  lflags_t      flg_wr_q;
+  logic         chg_q;
+
+  always_comb begin
+    st_new         = '0;
+    st_new.pll     = mrg_q.pll;
+    st_new.cn0     = mrg_q.cn0;
+    st_new.fl      = mrg_q.fl;
+    st_new.bit_pos = bs_pos;
+    st_new.ss      = mrg_q.ss;
+    st_new.sym     = sym_st;
+    // Bit synchronization discards the open C/N0 block; the next one starts at bit position 0.
+    if (bs_new) begin
+      st_new.cn0.pos = CN0_POS_WAIT;
+      st_new.cn0.si  = '0;
+      st_new.cn0.sq  = '0;
+      st_new.cn0.wb  = '0;
+    end
+  end
+
+  assign flg_new.opt       = mrg_q.opt;
+  assign flg_new.pess      = mrg_q.pess;
+  assign flg_new.bit_sync  = bs_sync;
+  assign flg_new.bs_fail   = bs_fail;
+  assign flg_new.sec_sync  = mrg_q.sec_sync;
+
+  // A FIRST request compares with the reset state (flg is 0 then). CN0_VALID, taken with the
+  // request, goes with the C/N0 result and is not a lock change.
+  assign wr_en             = req3_q.update || req3_q.first;
+  assign changed           = (flg_new != req3_q.flg.l) || mrg_q.false_lock;
+
+  assign rsp_in.chan       = req3_q.chan;
+  assign rsp_in.gen        = req3_q.gen;
+  assign rsp_in.opt        = mrg_q.opt;
+  assign rsp_in.pess       = mrg_q.pess;
+  assign rsp_in.false_lock = mrg_q.false_lock;
+  assign rsp_in.fl_corr    = mrg_q.fl_corr;
+  assign rsp_in.bit_sync   = bs_sync;
+  assign rsp_in.bit_pos    = bs_pos;
+  assign rsp_in.sec_sync   = mrg_q.sec_sync;
+  assign rsp_in.sec_new    = mrg_q.sec_new;
+  assign rsp_in.sec_neg    = mrg_q.sec_neg;
+  assign rsp_in.sym_valid  = sym_valid;
+  assign rsp_in.sym_bit    = sym_bit;
+  assign rsp_in.sym_soft   = sym_soft;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_wr_en_q <= 1'b0;
+      chg_q      <= 1'b0;
+    end else begin
+      st_wr_en_q <= v[C_ASM] && wr_en;
+      chg_q      <= v[C_ASM] && wr_en && changed;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (v[C_ASM]) begin
+      st_wr_addr_q <= req3_q.chan;
+      st_wr_data_q <= st_new;
+      flg_wr_q     <= flg_new;
+      rsp_q[0]     <= rsp_in;
+    end
+  end
+
+  for (genvar h = 1; h < RSP_HOPS; h++) begin : g_rsp_hop
+    always_ff @(posedge clk_i) begin
+      if (v[C_ASM+8*h]) begin
+        rsp_q[h] <= rsp_q[h-1];
+      end
+    end
+  end
+
+  // Lock flags: written at c24 (CN0_VALID with the average word at c74).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      opt_q   <= '0;
+      pess_q  <= '0;
+      bsync_q <= '0;
+      bfail_q <= '0;
+      ssync_q <= '0;
+    end else if (st_wr_en_q) begin
+      opt_q[st_wr_addr_q]   <= flg_wr_q.opt;
+      pess_q[st_wr_addr_q]  <= flg_wr_q.pess;
+      bsync_q[st_wr_addr_q] <= flg_wr_q.bit_sync;
+      bfail_q[st_wr_addr_q] <= flg_wr_q.bs_fail;
+      ssync_q[st_wr_addr_q] <= flg_wr_q.sec_sync;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cn0v_q <= '0;
+    end else if (avg_wr_en) begin
+      cn0v_q[avg_wr_addr] <= cn0_valid_out;
+    end
+  end
+
+  assign pess_lock_o = pess_q;
+
+  // ------------------------------------------------------------------------------------------
+  // Response: C/N0 hops (c82 .. c97) and the response register (valid at c96).
+  // ------------------------------------------------------------------------------------------
+  logic      [16:0] cn0_hop_q   [CN0_HOPS];
+  logic             rsp_valid_q;
+  lock_rsp_t        rsp_data_q;
+  rsp_f_t           rsp_last;
+
+  always_ff @(posedge clk_i) begin
+    if (v[CN0_OUT+7]) begin
+      cn0_hop_q[0] <= {cn0_valid_out, cn0_out};
+    end
+  end
+
+  for (genvar h = 1; h < CN0_HOPS; h++) begin : g_cn0_hop
+    always_ff @(posedge clk_i) begin
+      if (v[CN0_OUT+7+8*h]) begin
+        cn0_hop_q[h] <= cn0_hop_q[h-1];
+      end
+    end
+  end
+
+  assign rsp_last = rsp_q[RSP_HOPS-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= v[LOCK_LAT-1];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (v[LOCK_LAT-1]) begin
+      rsp_data_q            <= '0;
+      rsp_data_q.chan       <= CHAN_ID_W'(rsp_last.chan);
+      rsp_data_q.gen        <= rsp_last.gen;
+      rsp_data_q.opt_lock   <= rsp_last.opt;
+      rsp_data_q.pess_lock  <= rsp_last.pess;
+      rsp_data_q.false_lock <= rsp_last.false_lock;
+      rsp_data_q.fl_corr    <= rsp_last.fl_corr;
+      rsp_data_q.bit_sync   <= rsp_last.bit_sync;
+      rsp_data_q.bit_pos    <= rsp_last.bit_pos;
+      rsp_data_q.sec_sync   <= rsp_last.sec_sync;
+      rsp_data_q.sec_new    <= rsp_last.sec_new;
+      rsp_data_q.sec_neg    <= rsp_last.sec_neg;
+      rsp_data_q.cn0_valid  <= cn0_hop_q[CN0_HOPS-1][16];
+      rsp_data_q.cn0        <= cn0_hop_q[CN0_HOPS-1][15:0];
+      rsp_data_q.sym_valid  <= rsp_last.sym_valid;
+      rsp_data_q.sym_bit    <= rsp_last.sym_bit;
+      rsp_data_q.sym_soft   <= rsp_last.sym_soft;
+    end
+  end
+
+  always_comb begin
+    lock_rsp_o       = rsp_data_q;
+    lock_rsp_o.valid = rsp_valid_q;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Registers
+  // ------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (rb_gnt) begin
+      rb_flags_q <= {
+        cn0v_q[rb_chan],
+        ssync_q[rb_chan],
+        rb_search,
+        bfail_q[rb_chan],
+        bsync_q[rb_chan],
+        pess_q[rb_chan],
+        opt_q[rb_chan]
+      };
+    end
+  end
+
+  acg_lock_regs #(
+      .CFG      (CFG),
+      .req_t    (req_t),
+      .rsp_t    (rsp_t),
+      .BASE_ADDR(BASE_ADDR)
+  ) u_regs (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .reg_req_i  (reg_req_i),
+      .reg_rsp_o  (reg_rsp_o),
+      .chg_valid_i(chg_q),
+      .chg_chan_i (st_wr_addr_q),
+      .lock_evt_o (lock_evt_o),
+      .bs_busy_i  (bs_busy),
+      .rb_req_o   (rb_req),
+      .rb_avg_o   (rb_avg),
+      .rb_chan_o  (rb_chan),
+      .rb_gnt_i   (rb_gnt),
+      .rb_st_i    (st_rd_data),
+      .rb_avg_i   (avg_rd_data),
+      .rb_flags_i (rb_flags_q)
+  );
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_req_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lock_req_i.valid |-> (vq[LOCK_II-1:1] == '0))
+  else $error("acg_lock: requests closer than 8 cycles");
+
+  a_req_chan_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lock_req_i.valid |-> (32'(lock_req_i.chan) < NCH))
+  else $error("acg_lock: request for a channel beyond CFG.num_chan");
+
+  a_rsp_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lock_rsp_o.valid == v[LOCK_LAT])
+  else $error("acg_lock: response not exactly LOCK_LAT cycles after the request");
+
+  a_no_rd_wr_conflict :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(lock_req_i.valid && st_wr_en_q && (ch_t'(lock_req_i.chan) == st_wr_addr_q)))
+  else $error("acg_lock: state read of the channel being written");
+
+  // One channel's requests are at least SAME_CH_GAP cycles apart, so every state write of a
+  // request precedes the next state read of its channel and no bypass is needed.
+  logic [   31:0] cycle_q;
+  logic [   31:0] last_req_q[NCH];
+  logic [NCH-1:0] seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_q <= '0;
+      seen_q  <= '0;
+    end else begin
+      cycle_q <= cycle_q + 32'd1;
+      if (lock_req_i.valid) begin
+        seen_q[ch_t'(lock_req_i.chan)]     <= 1'b1;
+        last_req_q[ch_t'(lock_req_i.chan)] <= cycle_q;
+      end
+    end
+  end
+
+  a_same_chan_gap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lock_req_i.valid && seen_q[ch_t'(lock_req_i.chan)] |->
+      ((cycle_q - last_req_q[ch_t'(lock_req_i.chan)]) >= 32'(SAME_CH_GAP)))
+  else $error("acg_lock: requests of one channel closer than %0d cycles", SAME_CH_GAP);
+
+  // Cover points
+  cp_opt_lock_set :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      v[C_ASM] && wr_en && flg_new.opt && !req3_q.flg.l.opt);
+
+  cp_opt_lock_lost :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      v[C_ASM] && wr_en && !flg_new.opt && req3_q.flg.l.opt);
+
+  cp_pess_lock_set :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      v[C_ASM] && wr_en && flg_new.pess && !req3_q.flg.l.pess);
+
+  cp_pess_lock_lost :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      v[C_ASM] && wr_en && !flg_new.pess && req3_q.flg.l.pess);
+
+  cp_false_lock :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) v[C_ASM] && mrg_q.false_lock);
+`endif
+
+endmodule
