@@ -10,5 +10,6 @@
 -f rtl/chan/chan.f
 -f rtl/sched/sched.f
 -f rtl/trk/trk.f
+-f rtl/lock/lock.f
 -f rtl/dma/dma.f
 rtl/top/acg_top.sv

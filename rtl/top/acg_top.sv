@@ -68,7 +68,8 @@ module acg_top #(
   localparam int unsigned CT_SCHED = 2;
   localparam int unsigned CT_CODE = 3;
   localparam int unsigned CT_TRK = 4;
-  localparam int unsigned N_CORE_TGT = 5;
+  localparam int unsigned CT_LOCK = 5;
+  localparam int unsigned N_CORE_TGT = 6;
   localparam logic [REG_ADDR_W-1:0] RA_SBUF_BASE = 20'h2_0000;
   localparam logic [REG_ADDR_W-1:0] RA_SBUF_LAST = 20'h3_FFFF;
   localparam logic [REG_ADDR_W-1:0] RA_CHAN_BASE = 20'h4_0000;
@@ -79,11 +80,13 @@ module acg_top #(
   localparam logic [REG_ADDR_W-1:0] RA_CODE_LAST = 20'h8_FFFF;
   localparam logic [REG_ADDR_W-1:0] RA_TRK_BASE = 20'h9_0000;
   localparam logic [REG_ADDR_W-1:0] RA_TRK_LAST = 20'h9_7FFF;
+  localparam logic [REG_ADDR_W-1:0] RA_LOCK_BASE = 20'h9_8000;
+  localparam logic [REG_ADDR_W-1:0] RA_LOCK_LAST = 20'h9_FFFF;
   localparam logic [N_CORE_TGT-1:0][REG_ADDR_W-1:0] CORE_BASES = {
-    RA_TRK_BASE, RA_CODE_BASE, RA_SCHED_BASE, RA_CHAN_BASE, RA_SBUF_BASE
+    RA_LOCK_BASE, RA_TRK_BASE, RA_CODE_BASE, RA_SCHED_BASE, RA_CHAN_BASE, RA_SBUF_BASE
   };
   localparam logic [N_CORE_TGT-1:0][REG_ADDR_W-1:0] CORE_LASTS = {
-    RA_TRK_LAST, RA_CODE_LAST, RA_SCHED_LAST, RA_CHAN_LAST, RA_SBUF_LAST
+    RA_LOCK_LAST, RA_TRK_LAST, RA_CODE_LAST, RA_SCHED_LAST, RA_CHAN_LAST, RA_SBUF_LAST
   };
 
   typedef logic [N_SMP_TGT-1:0][REG_ADDR_W-1:0] smp_ranges_t;
@@ -417,6 +420,9 @@ module acg_top #(
   logic                      chan_overrun_evt;
   logic                      sched_parked;
   acg_lock_req_t             lock_req;
+  acg_lock_rsp_t             lock_rsp;
+  logic            [NCH-1:0] pess_lock;
+  logic                      lock_evt;
 
   // The job queue's hardware handover is not built yet: no handover request is raised.
   acg_chan #(
@@ -476,14 +482,13 @@ module acg_top #(
       .reg_rsp_o    (core_tgt_rsp[CT_SCHED])
   );
 
-  // The lock unit is not built yet: its response is tied to zero (LOCK_PRESENT = 0) and no
-  // channel reports pessimistic lock. The duty-cycled idle (RESUME) is not built either.
+  // The duty-cycled idle (RESUME) is not built yet.
   acg_trk #(
       .CFG         (CFG),
       .req_t       (acg_reg_req_t),
       .rsp_t       (acg_reg_rsp_t),
       .BASE_ADDR   (RA_TRK_BASE),
-      .LOCK_PRESENT(1'b0)
+      .LOCK_PRESENT(1'b1)
   ) u_trk (
       .clk_i         (clk_core_i),
       .rst_ni        (rst_core_n),
@@ -497,15 +502,36 @@ module acg_top #(
       .cfg_rd_beat_i (trk_cfg_rd_beat),
       .nco_wb_o      (nco_wb),
       .lock_req_o    (lock_req),
-      .lock_rsp_i    ('0),
-      .pess_lock_i   ('0),
+      .lock_rsp_i    (lock_rsp),
+      .pess_lock_i   (pess_lock),
       .rec_o         (rec_epoch),
       .reg_req_i     (core_tgt_req[CT_TRK]),
       .reg_rsp_o     (core_tgt_rsp[CT_TRK])
   );
 
+  // Lock, C/N0 and bit-sync unit: answers every lock request exactly LOCK_LAT cycles later.
+  acg_lock #(
+      .CFG       (CFG),
+      .req_t     (acg_reg_req_t),
+      .rsp_t     (acg_reg_rsp_t),
+      .lock_req_t(acg_lock_req_t),
+      .lock_rsp_t(acg_lock_rsp_t),
+      .BASE_ADDR (RA_LOCK_BASE)
+  ) u_lock (
+      .clk_i      (clk_core_i),
+      .rst_ni     (rst_core_n),
+      .lock_req_i (lock_req),
+      .lock_rsp_o (lock_rsp),
+      .pess_lock_o(pess_lock),
+      .run_i      (chan_run),
+      .lock_evt_o (lock_evt),
+      .reg_req_i  (core_tgt_req[CT_LOCK]),
+      .reg_rsp_o  (core_tgt_rsp[CT_LOCK])
+  );
+
   always_comb begin : p_irq_evt_core
     irq_evt_core                    = '0;
+    irq_evt_core[IRQB_LOCK_CHANGE]  = lock_evt;
     irq_evt_core[IRQB_SBUF_OVERRUN] = sbuf_overrun_evt;
     irq_evt_core[IRQB_CHAN_OVERRUN] = chan_overrun_evt;
     irq_evt_core[IRQB_REC_DROP]     = rec_drop_evt;
@@ -560,6 +586,9 @@ module acg_top #(
   // ------------------------------------------------------------------------------------------
   if (!cfg_ok(CFG)) begin : g_cfg_check
     $error("acg_top: configuration fails acg_pkg::cfg_ok");
+  end
+  if (acg_lock_pkg::LOCK_LAT != acg_trk_pkg::LOCK_LAT) begin : g_lock_lat_check
+    $error("acg_top: the lock unit's latency differs from the loop engine's LOCK_LAT");
   end
 
 endmodule
