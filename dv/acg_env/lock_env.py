@@ -15,9 +15,10 @@ LockTestBase plays the loop engine and the channel unit one core cycle at a time
   cycles apart;
 - run_i is driven by the test (run_set); a channel that leaves RUN releases its search
   context in the model at once;
-- registers: per-channel words are compared with the model when the channel had no request in
-  the LOCK_LAT + 8 cycles before the read or during it; global words (CHG_MASK, BS_BUSY) when no
-  request at all was in that window. Reads must answer within 12 cycles.
+- registers: per-channel words are compared with the model when the channel had no request
+  and no stop in the LOCK_LAT + 8 cycles before the read or during it; global words (CHG_MASK,
+  BS_BUSY) when no request and no stop at all was in that window. Reads must answer within 12
+  cycles.
 Mismatches are collected (self.errors) and fail the test; each test leaves lock_errors_<test>.txt
 in the run folder.
 
@@ -96,6 +97,9 @@ class LockTestBase(AcgTestBase):
         self.in_reset = False
         self.reg_skipped = 0
         self.old_events = []  # model events before a reset
+        self.ev_log = []  # (cycle, chan, event) of the model events, for messages
+        self.last_stop_ch = {}  # chan -> cycle of its last run_i fall
+        self.last_stop = -(1 << 30)
         self.reset_cycle = 0
 
     def cov(self, name, n=1):
@@ -128,7 +132,11 @@ class LockTestBase(AcgTestBase):
         else:
             self.run_bits &= ~(1 << ch)
             if old:
+                self.last_stop_ch[ch] = self.cycle
+                self.last_stop = self.cycle
+                n_ev = len(self.model.events)
                 self.model.stop(ch)
+                self.ev_log += [(self.cycle, c, n) for c, n in self.model.events[n_ev:]]
         self.dut.run_i.value = self.run_bits
 
     def add_stream(self, st):
@@ -166,7 +174,9 @@ class LockTestBase(AcgTestBase):
             return None
         assert req["chan"] == st.ch
         self.check_pess_at_req(st.ch, cyc)
+        n_ev = len(self.model.events)
         rsp = self.model.request(req)
+        self.ev_log += [(cyc, c, n) for c, n in self.model.events[n_ev:]]
         st.log.append((cyc, req, rsp))
         if st.on_rsp is not None:
             st.on_rsp(st.k, req, rsp, cyc)
@@ -316,11 +326,13 @@ class LockTestBase(AcgTestBase):
         return v, err, t0, self.cycle
 
     def chan_busy(self, ch, t0, t1):
-        t = self.last_req_ch.get(ch)
-        return t is not None and t >= t0 - REG_SETTLE and t <= t1
+        """A request or a stop of the channel in the REG_SETTLE cycles before the read or
+        during it: the register may show the state before or after it."""
+        t = max(self.last_req_ch.get(ch, -(1 << 30)), self.last_stop_ch.get(ch, -(1 << 30)))
+        return t >= t0 - REG_SETTLE
 
     def any_busy(self, t0, t1):
-        return self.last_req >= t0 - REG_SETTLE
+        return max(self.last_req, self.last_stop) >= t0 - REG_SETTLE
 
     async def check_reg(self, off, what=None):
         """Read one register and compare with the model (when settled); returns the value."""
@@ -339,7 +351,11 @@ class LockTestBase(AcgTestBase):
         if err != eerr:
             self.error(f"register {name}: err {err}, expected {eerr}")
         elif not err and v != ev:
-            self.error(f"register {name}: 0x{v:08x}, expected 0x{ev:08x}")
+            hist = [e for e in self.ev_log if ch is None or e[1] == ch][-4:]
+            self.error(f"register {name}: 0x{v:08x}, expected 0x{ev:08x} (read in cycles "
+                       f"{t0} .. {t1}; last request of the channel at "
+                       f"{self.last_req_ch.get(ch) if ch is not None else self.last_req}; "
+                       f"model events {hist})")
         return v
 
     async def check_chan_regs(self, chans):

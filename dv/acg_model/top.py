@@ -15,9 +15,12 @@ never changes a result) into:
 Written from the chapters "Numeric formats and record layouts", "Channel state", "Channel
 scheduler", "Correlator lane", "Code generator", "Tracking-loop engine", "Results DMA" and the
 register map. Readings taken where the text leaves a choice (reported with the tests):
-- The lock unit is not built: its response is taken as quiet (no lock, no synchronization,
-  FL_CORR 0; pessimistic lock 0, so bank 0 with BANK_MODE 0), as acg_top ties it off. A
-  lock model can be passed in (ChannelModel lock=) when it exists.
+- The lock unit's response is that of the lock-unit model (acg_model.lock) of the channel's
+  lock requests, and the engine's bank follows the model's pessimistic lock after the
+  previous epoch (pess_lock_i). Each ChannelModel has its own lock model unless one is shared
+  (lock=): channels whose bit synchronizations compete for the search contexts need the
+  shared model and their requests in the block's order, which a per-channel run does not
+  give; the tests keep such channels within the BS_CTX contexts.
 - GEN after the first START since reset is 1 (STATUS.GEN resets to 0, START adds 1).
 - Band sample index 0 is the first sample the front end produces after its enable (the write
   index of a band starts at 0 after reset).
@@ -31,6 +34,7 @@ import numpy as np
 from . import codegen as cg
 from . import fe as fem
 from . import lane as lanem
+from . import lock as lockm
 from . import signal as sg
 from . import trk as trkm
 
@@ -334,6 +338,7 @@ class EpochResult:
 
 
 def quiet_lock(_req):
+    """A lock unit that reports nothing (acg_top with LOCK_PRESENT = 0)."""
     return trkm.quiet_rsp()
 
 
@@ -341,14 +346,20 @@ class ChannelModel:
     """One channel from its START to the last epoch whose boundary is in the given samples.
 
     hw: dict(lane_smp, num_fingers, smp_bits); profiles: list of trk.Profile (active sets);
-    mem: memory-code slots (slot -> chip array); lock: function lock_req -> lock_rsp dict."""
+    mem: memory-code slots (slot -> chip array); lock: None (a lock-unit model of its own),
+    a lock.LockModel (shared), or a function lock_req -> lock_rsp dict (pessimistic lock then
+    0)."""
 
-    def __init__(self, setup, hw, profiles, num_chan, mem=None, lock=quiet_lock):
+    def __init__(self, setup, hw, profiles, num_chan, mem=None, lock=None):
         self.s = setup
         self.hw = hw
         self.num_chan = num_chan
         self.mem = mem or {}
+        if lock is None:
+            lock = lockm.LockModel(num_chan)
+        self.lockm = lock if isinstance(lock, lockm.LockModel) else None
         self.lock = lock
+        self.lock_log = []  # (lock request, lock response) of each epoch
         self.trk = trkm.TrkModel(num_chan, hw["num_fingers"])
         self.trk.prof = [p.copy() for p in profiles]
         self._codes = {}
@@ -452,13 +463,21 @@ class ChannelModel:
                 res, words_in = r
             trk_cfg.sec_len = lane_cfg.code.sec_len
             trk_cfg.sec_code = lane_cfg.code.sec_code
-            pre = self.trk.pre(res.close_msg, trk_cfg, pess_lock=0)
-            rsp = self.lock(pre.lock_req)
+            if self.lockm is not None:
+                pess = self.lockm.ch[self.s.chan].pess
+                pre = self.trk.pre(res.close_msg, trk_cfg, pess_lock=pess)
+                rsp = lockm.rsp_only(self.lockm.request(pre.lock_req))
+            else:
+                pre = self.trk.pre(res.close_msg, trk_cfg, pess_lock=0)
+                rsp = self.lock(pre.lock_req)
+            self.lock_log.append((pre.lock_req, rsp))
             post = self.trk.post(pre, rsp)
             out.append(EpochResult(k, start, res.close_msg, pre, post, post.beats,
                                    replace(lane_cfg, code=replace(lane_cfg.code)),
                                    trk_cfg.copy(), words_in))
             if res.overrun:
+                if self.lockm is not None:
+                    self.lockm.stop(self.s.chan)  # the channel leaves RUN
                 break
             st = res.wb
             wb = post.wb

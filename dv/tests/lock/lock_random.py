@@ -7,12 +7,14 @@ phase and frequency errors, data bits of BS_EPOCHS epochs or the secondary code'
 32-bit value (full scale included), or a few LSB (zeros included). CODE_CORR has a random mean
 and noise; SEC_LEN is that of a real code, 0 (128) or random, SEC_IDX counts or is random.
 About one request in 25 is an OVERRUN (random fields). Between generations the channel leaves
-RUN for 2 LOCK_LAT cycles, then starts with FIRST. Registers of random channels are read all
-along (compared when settled); the global words and CHG_MASK write-one-to-clear at the end.
+RUN for 2 LOCK_LAT cycles, then starts with FIRST. Registers of random channels that have
+started are read all along (compared when settled); the global words and CHG_MASK
+write-one-to-clear at the end.
 Limits that keep every check on what the specification fixes: symbols are not combined with
 bit or secondary synchronization here, nor C/N0 with bit synchronization (their decision
-epochs are covered by the directed tests), at most BS_CTX + 1 channels search at once (one waiter at a time), and no waiting
-channel sends a request within 2 LOCK_LAT cycles of a stop that frees a context."""
+epochs are covered by the directed tests), at most BS_CTX + 1 channels search at once (one
+waiter at a time), and no waiting channel sends a request within 2 LOCK_LAT cycles of a stop
+that frees a context."""
 
 import cocotb
 import numpy as np
@@ -68,6 +70,10 @@ class LockRandom(LockTestBase):
         rng = self.rng
         while self.chans_done < len(self.chans):
             ch = self.chans[int(rng.integers(0, len(self.chans)))]
+            if ch not in self.last_req_ch:
+                # not started since reset: the reset values are checked by lock_regs
+                await self.cycles(1)
+                continue
             w = [lm.R_CH_LOCK, lm.R_CH_CN0, lm.R_CH_FL, lm.R_CH_FLCNT][int(rng.integers(0, 4))]
             await self.check_reg(lm.R_CH_BASE + lm.R_CH_STRIDE * ch + w, f"chan {ch} +{w:x}")
 

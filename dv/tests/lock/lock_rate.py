@@ -41,9 +41,9 @@ class LockRate(LockTestBase):
         if self.rsp_count != n_req:
             self.error(f"{self.rsp_count} responses to {n_req} requests")
         span = self.req_cycles[-1] - self.req_cycles[0]
+        events = sum(1 for s in self.streams for _, _, r in s.log if r["changed"])
         self.logger.info(f"LOCK_RATE cfg={self.cfg_name} requests={n_req} channels="
                          f"{len(chans)} gap8={at8}/{n_req - 1} mean_gap={span / (n_req - 1):.2f}"
-                         f" latency={LOCK_LAT} (every response, exact) "
-                         f"lock_events={sum(1 for _, _, r in sum((s.log for s in self.streams), []) if r['changed'])}")
+                         f" latency={LOCK_LAT} (every response, exact) lock_events={events}")
         await self.finish()
         self.need_cover(["random_overrun"])
