@@ -124,7 +124,7 @@ module acg_lock #(
   logic                    rb_avg;
   ch_t                     rb_chan;
   logic                    rb_gnt;
-  logic          [    6:0] rb_flags_q;
+  logic          [    7:0] rb_flags_q;
   logic                    rb_search;
   logic          [NCH-1:0] opt_q;
   logic          [NCH-1:0] pess_q;
@@ -132,6 +132,9 @@ module acg_lock #(
   logic          [NCH-1:0] bfail_q;
   logic          [NCH-1:0] ssync_q;
   logic          [NCH-1:0] cn0v_q;
+  // The state RAMs hold no value until a channel's first write: until then its state reads as
+  // the reset state (registers read 0, a request starts as after FIRST).
+  logic          [NCH-1:0] st_ok_q;
 
   // Register reads use a read port in a cycle without a pipeline read or write of that RAM
   // (a read of the address being written is not allowed).
@@ -181,6 +184,8 @@ module acg_lock #(
   logic         [31:0] abs_i_q;
   logic         [31:0] abs_q_q;
   logic                bs_align_q;
+  logic                fresh;
+  logic                fresh_q;
   flags_t              flg_rd;
   logic         [ 4:0] bpos_inc;
 
@@ -192,6 +197,7 @@ module acg_lock #(
 
   assign chan1 = ch_t'(req_q.chan);
   assign unused_req = req_q.valid;
+  assign fresh = req_q.first || !st_ok_q[chan1];
   assign flg_rd.l.opt = opt_q[chan1];
   assign flg_rd.l.pess = pess_q[chan1];
   assign flg_rd.l.bit_sync = bsync_q[chan1];
@@ -203,12 +209,13 @@ module acg_lock #(
 
   always_ff @(posedge clk_i) begin
     if (v[1]) begin
-      st_q       <= req_q.first ? '0 : st_rd_data;
-      flg_q      <= req_q.first ? '0 : flg_rd;
+      st_q       <= fresh ? '0 : st_rd_data;
+      flg_q      <= fresh ? '0 : flg_rd;
+      fresh_q    <= fresh;
       abs_i_q    <= req_q.i_p[31] ? -req_q.i_p : req_q.i_p;
       abs_q_q    <= req_q.q_p[31] ? -req_q.q_p : req_q.q_p;
       // This epoch is the first of a data bit of a synchronized channel (C/N0 alignment).
-      bs_align_q <= !req_q.first && flg_rd.l.bit_sync && (bpos_inc == '0);
+      bs_align_q <= !fresh && flg_rd.l.bit_sync && (bpos_inc == '0);
     end
   end
 
@@ -297,7 +304,7 @@ module acg_lock #(
       .rst_ni       (rst_ni),
       .valid_i      (v[C_CN0]),
       .update_i     (!req_q.overrun),
-      .first_i      (req_q.first),
+      .first_i      (fresh_q),
       .cn0_en_i     (req_q.cn0_en),
       .chan_i       (chan1),
       .st_i         (st_q.cn0),
@@ -625,6 +632,14 @@ module acg_lock #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      st_ok_q <= '0;
+    end else if (st_wr_en_q) begin
+      st_ok_q[st_wr_addr_q] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       cn0v_q <= '0;
     end else if (avg_wr_en) begin
       cn0v_q[avg_wr_addr] <= cn0_valid_out;
@@ -698,6 +713,7 @@ module acg_lock #(
   always_ff @(posedge clk_i) begin
     if (rb_gnt) begin
       rb_flags_q <= {
+        st_ok_q[rb_chan],
         cn0v_q[rb_chan],
         ssync_q[rb_chan],
         rb_search,

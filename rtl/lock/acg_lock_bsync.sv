@@ -63,6 +63,8 @@ module acg_lock_bsync #(
   import acg_lock_pkg::*;
 
   localparam int unsigned STAGES = BS_LAT;
+  // Stages that a start 7 or fewer cycles after the previous one would find busy.
+  localparam int unsigned SPACE_CHK = (STAGES < LOCK_II - 1) ? STAGES : LOCK_II - 1;
   localparam int unsigned RAM_WORDS = NCTX * BS_ENTRIES;
   localparam int unsigned RAM_A_W = $clog2(RAM_WORDS);
 
@@ -411,7 +413,7 @@ module acg_lock_bsync #(
   // Assertions
 `ifndef SYNTHESIS
   a_start_spacing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> (vq[STAGES-1:1] == '0))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> (vq[SPACE_CHK:1] == '0))
   else $error("acg_lock_bsync: starts closer than 8 cycles");
 
   // A channel holds at most one context.

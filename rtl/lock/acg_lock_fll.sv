@@ -35,6 +35,8 @@ module acg_lock_fll (
   import acg_lock_pkg::*;
 
   localparam int unsigned STAGES = FL_LAT;
+  // Stages that a start 7 or fewer cycles after the previous one would find busy.
+  localparam int unsigned SPACE_CHK = (STAGES < LOCK_II - 1) ? STAGES : LOCK_II - 1;
   localparam int unsigned OPT_STAGE = 8;
 
   logic            [    STAGES:1] vq;
@@ -156,7 +158,7 @@ module acg_lock_fll (
   // Assertions
 `ifndef SYNTHESIS
   a_start_spacing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> (vq[STAGES-1:1] == '0))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> (vq[SPACE_CHK:1] == '0))
   else $error("acg_lock_fll: starts closer than 8 cycles");
 
   a_corr_only_with_event :

@@ -35,6 +35,8 @@ module acg_lock_pll (
   import acg_lock_pkg::*;
 
   localparam int unsigned STAGES = PLL_LAT;
+  // Stages that a start 7 or fewer cycles after the previous one would find busy.
+  localparam int unsigned SPACE_CHK = (STAGES < LOCK_II - 1) ? STAGES : LOCK_II - 1;
   localparam int unsigned DIFF_W = LF_W + 2;  // (|x| << 8) - L: [-2^39, 2^40)
 
   logic        [  STAGES:1] vq;
@@ -207,7 +209,7 @@ module acg_lock_pll (
   // Assertions
 `ifndef SYNTHESIS
   a_start_spacing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> (vq[STAGES-1:1] == '0))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> (vq[SPACE_CHK:1] == '0))
   else $error("acg_lock_pll: starts closer than 8 cycles");
 
   // The filters stay in [0, 2^39) (K1 < 2^16): the 39-bit state holds every value.

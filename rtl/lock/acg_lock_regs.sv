@@ -39,8 +39,8 @@ module acg_lock_regs #(
     input  logic                                   rb_gnt_i,
     input  acg_lock_pkg::acg_lock_st_t             rb_st_i,
     input  acg_lock_pkg::acg_lock_avg_t            rb_avg_i,
-    // {CN0_VALID, SEC_SYNC, BS_SEARCH, BS_FAIL, BIT_SYNC, PESS_LOCK, OPT_LOCK}
-    input  logic                        [     6:0] rb_flags_i
+    // {state written, CN0_VALID, SEC_SYNC, BS_SEARCH, BS_FAIL, BIT_SYNC, PESS_LOCK, OPT_LOCK}
+    input  logic                        [     7:0] rb_flags_i
 );
 
   import acg_pkg::*;
@@ -128,18 +128,24 @@ module acg_lock_regs #(
   // ------------------------------------------------------------------------------------------
   // Per-channel read values (the cycle after the grant)
   // ------------------------------------------------------------------------------------------
-  logic [31:0] rb_value;
-  logic [31:0] ch_lock;
-  logic [ 7:0] c_opt;
-  logic [ 7:0] c_pess;
-  logic        unused_rb;
+  logic         [31:0] rb_value;
+  logic         [31:0] ch_lock;
+  logic         [ 7:0] c_opt;
+  logic         [ 7:0] c_pess;
+  logic                unused_rb;
+  logic                st_ok;
+  acg_lock_st_t        rb_st;
 
   // The other state fields have no register.
-  assign unused_rb = ^{rb_st_i.pll.li, rb_st_i.pll.lq, rb_st_i.cn0, rb_st_i.fl.acc, rb_st_i.fl.cnt,
-                       rb_st_i.ss.sh, rb_st_i.ss.age, rb_st_i.ss.cnt, rb_st_i.sym, rb_avg_i.mu_sum,
+  assign unused_rb = ^{rb_st.pll.li, rb_st.pll.lq, rb_st.cn0, rb_st.fl.acc, rb_st.fl.cnt,
+                       rb_st.ss.sh, rb_st.ss.age, rb_st.ss.cnt, rb_st.sym, rb_avg_i.mu_sum,
                        rb_avg_i.blk};
-  assign c_opt = rb_st_i.pll.run_good ? '0 : rb_st_i.pll.run;
-  assign c_pess = rb_st_i.pll.run_good ? rb_st_i.pll.run : '0;
+  // A channel whose state was never written reads its reset state (0); CN0 is 0 until the
+  // first average (CN0_VALID), as after FIRST.
+  assign st_ok = rb_flags_i[7];
+  assign rb_st = st_ok ? rb_st_i : '0;
+  assign c_opt = rb_st.pll.run_good ? '0 : rb_st.pll.run;
+  assign c_pess = rb_st.pll.run_good ? rb_st.pll.run : '0;
 
   always_comb begin
     ch_lock        = '0;
@@ -149,9 +155,9 @@ module acg_lock_regs #(
     ch_lock[3]     = rb_flags_i[3];  // BS_FAIL
     ch_lock[4]     = rb_flags_i[4];  // BS_SEARCH
     ch_lock[5]     = rb_flags_i[5];  // SEC_SYNC
-    ch_lock[6]     = rb_flags_i[5] && rb_st_i.ss.pol;  // SEC_NEG
+    ch_lock[6]     = rb_flags_i[5] && rb_st.ss.pol;  // SEC_NEG
     ch_lock[7]     = rb_flags_i[6];  // CN0_VALID
-    ch_lock[12:8]  = rb_st_i.bit_pos;
+    ch_lock[12:8]  = rb_st.bit_pos;
     ch_lock[23:16] = c_opt;
     ch_lock[31:24] = c_pess;
   end
@@ -159,9 +165,9 @@ module acg_lock_regs #(
   always_comb begin
     unique case (rb_word_q)
       2'd0:    rb_value = ch_lock;
-      2'd1:    rb_value = 32'(rb_avg_i.cn0);
-      2'd2:    rb_value = rb_st_i.fl.f_err;
-      default: rb_value = 32'(rb_st_i.fl.fl_cnt);
+      2'd1:    rb_value = rb_flags_i[6] ? 32'(rb_avg_i.cn0) : '0;
+      2'd2:    rb_value = rb_st.fl.f_err;
+      default: rb_value = 32'(rb_st.fl.fl_cnt);
     endcase
   end
 

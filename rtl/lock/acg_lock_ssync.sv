@@ -35,6 +35,8 @@ module acg_lock_ssync (
   import acg_lock_pkg::*;
 
   localparam int unsigned STAGES = SS_LAT;
+  // Stages that a start 7 or fewer cycles after the previous one would find busy.
+  localparam int unsigned SPACE_CHK = (STAGES < LOCK_II - 1) ? STAGES : LOCK_II - 1;
   localparam int unsigned GROUPS = SH_W / 16;
 
   logic [STAGES:1] vq;
@@ -189,7 +191,7 @@ module acg_lock_ssync (
   // Assertions
 `ifndef SYNTHESIS
   a_start_spacing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> (vq[STAGES-1:1] == '0))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> (vq[SPACE_CHK:1] == '0))
   else $error("acg_lock_ssync: starts closer than 8 cycles");
 
   a_mis_range :

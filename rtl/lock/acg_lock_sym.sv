@@ -39,6 +39,8 @@ module acg_lock_sym (
   import acg_lock_pkg::*;
 
   localparam int unsigned STAGES = SYM_LAT;
+  // Stages that a start 7 or fewer cycles after the previous one would find busy.
+  localparam int unsigned SPACE_CHK = (STAGES < LOCK_II - 1) ? STAGES : LOCK_II - 1;
 
   logic [STAGES:1] vq;
   logic [STAGES:0] v;
@@ -136,7 +138,7 @@ module acg_lock_sym (
   // Assertions
 `ifndef SYNTHESIS
   a_start_spacing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> (vq[STAGES-1:1] == '0))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> (vq[SPACE_CHK:1] == '0))
   else $error("acg_lock_sym: starts closer than 8 cycles");
 
   // Cover points
