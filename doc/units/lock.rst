@@ -84,6 +84,21 @@ BS_FAIL, when BS_EN is cleared, or when the channel leaves RUN. A bit-synchroniz
 takes ``NB * (BS_WIN + 1)`` epochs at least (1.02 s with the reset values), so eight contexts
 serve a cold start of 64 L1 C/A channels in about 8 s; software can stagger BS_EN.
 
+Lock state as built: the 512 bits of a channel are two ``acg_ram_1r1w`` words, a 467-bit
+main word (LI, LQ, the run counter, C/N0 block state, false-lock window, bit position,
+secondary history and counts, symbol state), read at the request and written at cycle 24, and
+a 45-bit C/N0 average word (MU_SUM, block count, CN0), read at cycle 30 and written at cycle
+74, so that each word has one read and one write per request. Field widths follow the value
+ranges of the formats chapter: LI and LQ stay below 2^39 (39 bits); WB holds at most 30 epochs
+before a block ends (36 bits); MU_SUM at most 127 values of NP <= M * 1024 (22 bits); C_OPT and
+C_PESS share one 8-bit run counter and a flag (one of them is always 0); the secondary fill
+count is not stored (before the first candidate it equals the age, and after it the history
+stays full); the C/N0 wait for bit alignment is block position code 31. Beside the RAMs,
+per-channel flops hold the lock flags OPT_LOCK, PESS_LOCK (``pess_lock_o``), BIT_SYNC,
+BS_FAIL, SEC_SYNC and CN0_VALID and a "state written" bit: until a channel's first state
+write its state reads as the reset state (registers read 0 and a request starts as after
+FIRST), since RAM contents are undefined after reset. Main: 7 x 128 flops; smallest: 7 x 8.
+
 Same-channel hazard: a channel's state is read at the request and written LOCK_LAT cycles
 later; its next request comes at least the loop engine's write-back latency plus a context
 load and one word later (more than 150 cycles), so no bypass is needed (asserted).
@@ -149,8 +164,79 @@ cp_bit_flip_pull_in                 a data-bit transition while OPT_LOCK = 1 and
                                     in the top-level tracking test)
 =================================== =========================================================
 
+Pipeline (as built)
+-------------------
+
+Cycles after the request (c = 0). A register loaded at the end of cycle c holds its value for
+cycles c + 1 .. c + 8 (the next request comes 8 cycles later at the earliest); values needed
+later pass through hop registers every 8 cycles.
+
+========== ========================================================================================
+Cycle      Work
+========== ========================================================================================
+c0         request registered; main word read
+c1         FIRST (or never-written state): reset state; flags; \|I_P\|, \|Q_P\|
+c2 .. c9   phase lock (``acg_lock_pll``): filters, K2 product, comparison, counters
+           (results c10)
+c2 .. c10  false lock (``acg_lock_fll``): window sum, shift, FL_RATIO product, sat_32,
+           threshold; decision with OPT_LOCK after the update at c10 (results c11)
+c4 .. c8   secondary code (``acg_lock_ssync``): history, code alignment, 128-bit mismatch
+           count in 16-bit groups, candidates, count and age (results c9)
+c5 .. c8   C/N0 block (``acg_lock_cn0``): scale, I', Q', SI, SQ, WB (block state c9)
+c9 .. c73  C/N0 at a block end: NB, t, power ratio (c12 .. c31), MU_SUM (average word read
+           c30), mu, floor and ceiling, mu ratio (c33 .. c68), log2 and dB (c68 .. c72), CN0 and
+           the average word write (c74)
+c11 .. c17 bit sync (``acg_lock_bsync``): owner compare and allocation (c11), I', Q' with
+           LI, LQ after this epoch's update, history and energy, maximum, decision, release (c17)
+c18 .. c20 symbols (``acg_lock_sym``): alignment, sum, shift, clamp (results c21)
+c23        main word, flags and response fields registered; c24: main word and flags written,
+           CHG_MASK set (lock_evt_o at c25)
+c95        response registered; valid at c96 = LOCK_LAT
+========== ========================================================================================
+
+Allocation (c11) and release (c17) of a search context are 6 cycles apart, so a request sees
+the contexts after every earlier request. The C/N0 path from the estimator's start (c5) to CN0
+takes 69 cycles (scale, three block-sum, two normalization, 19 division, MU_SUM, mu, 35
+division, five log and dB cycles and the final selection), within LOCK_LAT.
+
+Details fixed by the design
+---------------------------
+
+The formats chapter leaves these points open; the unit does as follows.
+
+* Bit synchronization takes the scale s at j = 0 from LI and LQ after this epoch's phase-lock
+  update (the detectors run in the order of the formats chapter); the C/N0 estimator uses the
+  values before the epoch, as its formula states.
+* CN0_EN = 0 keeps the C/N0 state (no accumulation); a bit synchronization still discards the
+  open block. The realigned block starts at the first epoch with bit position 0 after the
+  epoch of the decision.
+* The false-lock window runs whatever FL_EN (FL_EN only gates the detection); CH_FL takes the
+  f_err of every complete window; CH_FLCNT saturates at 65535.
+* SC_EN = 0 keeps the secondary-code state. After SEC_SYNC the search stops and its state is
+  kept; SEC_NEG is reported with SEC_SYNC from the epoch of synchronization on.
+* SYM_EN = 0 keeps the symbol state; a synchronization still discards the open symbol. The
+  aligned symbol starts at the first epoch with bit position 0 (after SEC_SYNC: TAG_SEC_IDX 0),
+  the epoch of the synchronization included. SYM_BIT and SYM_SOFT are 0 without SYM_VALID;
+  BIT_POS is 0 before BIT_SYNC.
+* A FIRST request that is also OVERRUN writes the reset state and reports it.
+* A channel takes a search context only while in RUN; a context is released in every cycle in
+  which its owner is out of RUN. CH_LOCK.BS_SEARCH shows whether the channel holds a context
+  now.
+* CHG_MASK of a FIRST request compares with the reset state; a set wins over a clear in the
+  same cycle.
+* A block, window or symbol ends when its position reaches M, N or SYM_EPOCHS or more, so a
+  smaller value written during a block ends it at the next epoch.
+
 Status
 ------
 
-Interfaces and budgets are specified here; the internal pipeline is left to the unit's
-design within LOCK_LAT. Not built: no RTL, model or test exists yet.
+Built: ``rtl/lock`` (``acg_lock``, the sub-modules above and ``acg_lock_pkg``), wired at the
+top level (register range 0x98000 .. 0x9FFFF, ``LOCK_PRESENT = 1`` in the loop engine, run mask
+from the channel unit, lock-change event on IRQB_LOCK_CHANGE). Lint (Verilator -Wall, slang,
+Verible) and the Yosys elaboration check pass on both configurations. ``test_lock`` passes on
+both configurations: every response field, ``pess_lock_o``, ``lock_evt_o`` and the registers
+bit-exact against the model, the latency exact at every response.
+
+Not built or not checked: the cover point cp_bit_flip_pull_in is left to the top-level
+tracking test (the unit does not see the carrier phase); no synthesis or timing run of the
+unit exists.
