@@ -83,19 +83,17 @@ def rand_prof(rng, allow_sync=True):
 
 class RandGen:
     """One random generation of a channel for a test t (t.rng, t.cov): a random profile
-    (rand_prof), enables (symbols never with a synchronization, C/N0 never with bit
-    synchronization), prompt style, CODE_CORR, secondary code and SEC_IDX; make(k, prev) gives
-    request k (an OVERRUN with random fields in about one of 25 after the first)."""
+    (rand_prof), enables, prompt style, CODE_CORR, secondary code and SEC_IDX; make(k, prev)
+    gives request k (an OVERRUN with random fields in about one of 25 after the first, and
+    the first one a FIRST with OVERRUN in about one generation of 12)."""
 
     def __init__(self, t, ch, gen, n, allow_bs):
         rng = t.rng
         self.t, self.ch, self.gen, self.n = t, ch, gen, n
         b = lambda p=0.5: int(rng.random() < p)  # noqa: E731
         self.p = rand_prof(rng)
-        self.en = dict(bs_en=b() if allow_bs else 0, sc_en=b(0.4), fl_en=b(), cn0_en=b(0.6))
-        self.en["sym_en"] = 0 if (self.en["bs_en"] or self.en["sc_en"]) else b(0.7)
-        if self.en["bs_en"]:
-            self.en["cn0_en"] = 0
+        self.en = dict(bs_en=b() if allow_bs else 0, sc_en=b(0.4), fl_en=b(), cn0_en=b(0.6),
+                       sym_en=b(0.6))
         self.style = ["signal", "signal", "any", "small"][int(rng.integers(0, 4))]
         self.amp = float(10 ** rng.uniform(2, 9))
         self.cn0 = float(rng.uniform(25, 55))
@@ -157,7 +155,10 @@ class RandGen:
         r = lm.make_req(self.ch, i_p, q_p, self.p, gen=self.gen, first=int(k == 0),
                         code_corr=cc, sec_len=self.sec_len, sec_code=self.sec_code,
                         sec_idx=idx, **self.en)
-        if k > 0 and rng.random() < 0.04:
+        if k == 0 and rng.random() < 0.08:
+            r = dict(r, overrun=1)  # FIRST with OVERRUN: the reset state, no update
+            self.t.cov("random_first_overrun")
+        elif k > 0 and rng.random() < 0.04:
             r = dict(r, overrun=1, i_p=int(rng.integers(0, 1 << 32)),
                      q_p=int(rng.integers(0, 1 << 32)),
                      code_corr=int(rng.integers(0, 1 << 32)))

@@ -15,28 +15,30 @@ detectors, C/N0, false lock, bit synchronization, secondary synchronization, sym
 seeing the state the previous ones left. An OVERRUN request changes nothing and reports the
 stored state.
 
-Readings taken where the text leaves a choice (each is named in the test report):
+Details the formats chapter leaves open follow the lock chapter's "Details fixed by the
+design"; the model's own readings where neither text says more:
 - Response fields without their valid flag: BIT_POS is the stored bit position (0 before
   BIT_SYNC), CN0 the stored value (0 until the first update after FIRST), SEC_NEG the stored
   polarity flag (0 until SEC_SYNC), SYM_BIT and SYM_SOFT are 0 unless SYM_VALID, FL_CORR is 0
-  unless FALSE_LOCK (the formats chapter states this one).
-- Bit synchronization takes LI and LQ after this epoch's lock-detector update (the chapter's
-  order; only the C/N0 estimator states "before this epoch").
+  unless FALSE_LOCK.
+- Bit synchronization takes LI and LQ after this epoch's lock-detector update; the C/N0
+  estimator those before it.
 - The false-lock window sum and count run in every updating epoch; FL_EN gates only the
-  detection, as the pseudo-code writes it. CH_FL takes f_err at every window end.
-- A disabled detector (CN0_EN, SC_EN, SYM_EN = 0) keeps its state unchanged. With BS_EN = 0 the
+  detection. CH_FL takes f_err at every window end; CH_FLCNT saturates at 65535.
+- A disabled detector (CN0_EN, SC_EN, SYM_EN = 0) keeps its state. With BS_EN = 0 the
   channel's search context is released; BIT_POS keeps counting once BIT_SYNC is set.
-- The decision epoch of a bit (or secondary) synchronization contributes to no symbol: the
-  symbol in progress is discarded there and the next symbol starts at the first later epoch
-  with bit position 0 (SEC_IDX 0). The C/N0 block in progress at the decision is discarded and
-  the next block starts at the first later epoch with bit position 0.
-- A context is taken at the request of the channel that needs one, the lowest free, in
-  request order; a channel waits while none is free. A channel with BS_FAIL does not search
-  again before its next FIRST. A FIRST request releases the channel's context before it may
-  take the lowest free one again.
+- A synchronization discards the C/N0 block and the symbol in progress. The next C/N0 block
+  starts at the first epoch with bit position 0 after the decision epoch; the next symbol at
+  the first epoch with bit position 0 (with SEC_IDX 0 after a secondary synchronization), the
+  decision epoch included.
+- A context is taken at the request of a channel in RUN that needs one, the lowest free, in
+  request order; a channel waits while none is free. A context is released when its owner
+  leaves RUN. A channel with BS_FAIL does not search again before its next FIRST. A FIRST
+  request releases the channel's context before it may take the lowest free one again.
 - CHG_MASK compares the flags after the update with those before it, after the FIRST reset.
 - SEC_LEN = 0 means 128 (channel configuration, as in the lane configuration).
-- FIRST with OVERRUN: OVERRUN wins (nothing changes). Not exercised by the tests.
+- FIRST with OVERRUN: the reset state is written and reported, with no update.
+- A block, window or symbol ends when its count reaches M, N or SYM_EPOCHS or more.
 """
 
 from dataclasses import dataclass, field
@@ -207,6 +209,7 @@ class LockModel:
         self.reset()
 
     def reset(self):
+        self.run = [1] * self.num_chan  # run_i
         self.ch = [ChanState() for _ in range(self.num_chan)]
         self.ctx = [None] * self.bs_ctx
         self.chg_mask = 0
@@ -225,7 +228,12 @@ class LockModel:
 
     def stop(self, ch):
         """The channel left RUN: its search context is released."""
+        self.run[ch] = 0
         self.release(ch, "stop")
+
+    def start(self, ch):
+        """The channel entered RUN."""
+        self.run[ch] = 1
 
     # ------------------------------------------------------------- one request
     def request(self, req):
@@ -237,13 +245,13 @@ class LockModel:
         st = self.ch[ch]
         ev = {"false_lock": 0, "fl_corr": 0, "sec_new": 0, "sym_valid": 0, "sym_bit": 0,
               "sym_soft": 0}
-        if req["overrun"]:
-            self.events.append((ch, "overrun"))
-            return self._rsp(st, ev, changed=0)
         if req["first"]:
             self.release(ch, "first")
             self.ch[ch] = st = ChanState()
             self.events.append((ch, "first"))
+        if req["overrun"]:
+            self.events.append((ch, "overrun_first" if req["first"] else "overrun"))
+            return self._rsp(st, ev, changed=0)
         before = st.flags()
         i_p, q_p = sgn(req["i_p"], 32), sgn(req["q_p"], 32)
         li0, lq0 = st.li, st.lq
@@ -269,19 +277,19 @@ class LockModel:
         return self._rsp(st, ev, changed)
 
     def _note_open_corners(self, ch, st, req, synced_now, sym_open):
-        """Events of the corners the specification leaves open (tests avoid them): a
-        synchronization decided in an epoch that is itself the first of a bit (or has SEC_IDX
-        0), or in the last epoch of a symbol in progress."""
+        """Cover events of the decision-epoch corners (lock chapter, Details fixed by the
+        design): a synchronization decided in an epoch that is itself the first of a bit (or
+        has SEC_IDX 0), or in the last epoch of a symbol in progress."""
         if synced_now["bit"]:
             if st.bit_pos == 0 and (req["sym_en"] or req["cn0_en"]):
-                self.events.append((ch, "open_bsync_at_pos0"))
+                self.events.append((ch, "corner_bsync_at_pos0"))
             if sym_open and req["sym_en"]:
-                self.events.append((ch, "open_sync_at_symbol_end"))
+                self.events.append((ch, "corner_sync_at_symbol_end"))
         if synced_now["sec"] and req["sym_en"]:
             if int(req["sec_idx"]) == 0:
-                self.events.append((ch, "open_ssync_at_idx0"))
+                self.events.append((ch, "corner_ssync_at_idx0"))
             if sym_open:
-                self.events.append((ch, "open_sync_at_symbol_end"))
+                self.events.append((ch, "corner_sync_at_symbol_end"))
 
     def _rsp(self, st, ev, changed):
         r = dict(opt_lock=st.opt, pess_lock=st.pess, false_lock=ev["false_lock"],
@@ -367,7 +375,7 @@ class LockModel:
             if fl_en and st.opt and abs(f_err) > p["fl_thr"]:
                 ev["false_lock"] = 1
                 ev["fl_corr"] = f_err
-                st.fl_count = (st.fl_count + 1) & 0xFFFF
+                st.fl_count = min(st.fl_count + 1, 0xFFFF)
                 self.events.append((ch, "false_lock"))
 
     def _bit_sync(self, ch, st, p, bs_en, i_p, q_p, synced_now):
@@ -379,6 +387,9 @@ class LockModel:
         nb = p["bs_epochs"]
         assert nb >= 1, "BS_EPOCHS = 0 with BS_EN"
         if st.ctx is None:
+            if not self.run[ch]:
+                self.events.append((ch, "bsync_not_in_run"))
+                return
             free = [k for k, c in enumerate(self.ctx) if c is None]
             if not free:
                 self.events.append((ch, "bsync_ctx_wait"))
@@ -471,8 +482,6 @@ class LockModel:
 
     def _symbol(self, ch, st, p, i_p, sec_idx, ev, synced_now):
         n = p["sym_epochs"] or 32
-        if synced_now["bit"] or synced_now["sec"]:
-            return
         if st.sym_wait == "bit":
             if not (st.bit_sync and st.bit_pos == 0):
                 return

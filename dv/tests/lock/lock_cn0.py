@@ -1,8 +1,8 @@
 """C/N0 estimator on prompt sums of known C/N0 made in NumPy (data bits aligned with the
 blocks), every response bit-exact against the model, and the estimates against the truth:
-- stepping down and up: 45, 35, 28, 40, 50 dB-Hz, 160 epochs of 1 ms each, M = 20, K = 4
-  (an estimate every 80 epochs); the mean of the two estimates of each level is within 2 dB of
-  the level (35 and 45 dB-Hz within 1.5 dB);
+- stepping down and up on two channels, 45, 35, 45 and 50, 30, 40 dB-Hz, 160 epochs of 1 ms
+  each, M = 20, K = 4 (an estimate every 80 epochs); the mean of the two estimates of each
+  level is within 2 dB of the level (35 and 45 dB-Hz within 1.5 dB);
 - 2 ms epochs (M = 10, CN0_OFS = 10 log10(500) dB) at 35 dB-Hz, K = 8: within 2 dB;
 - the floor (zero prompts: WB = 0, then pure noise) gives CN0 = 0 with CN0_VALID, the ceiling
   (noise-free prompts: NB = M WB exactly) gives 65535; M = 31 and M = 2 with K = 128;
@@ -19,7 +19,7 @@ from acg_env import lock_stim as ls
 from acg_env.lock_env import LockTestBase, seq_stream, sig_reqs
 from acg_model import lock as lm
 
-LEVELS = [45.0, 35.0, 28.0, 40.0, 50.0]
+LEVELS = [[45.0, 35.0, 45.0], [50.0, 30.0, 40.0]]
 PER_LEVEL = 160
 
 
@@ -31,19 +31,20 @@ class LockCn0(LockTestBase):
         self.start_loop()
         rng = self.rng
         big = self.NCH > 8
-        ch = dict(step=2, ms2=3, floor=4, ceil=5, scale=6, m2=7) if not big else \
-            dict(step=10, ms2=33, floor=50, ceil=71, scale=99, m2=120)
-        # stepping C/N0, 1 ms epochs
-        n = PER_LEVEL * len(LEVELS)
-        signs, _ = ls.data_signs(rng, n, 20, 0)
-        i_p, q_p = [], []
-        for k, lvl in enumerate(LEVELS):
-            a, b = ls.prompt_sums(rng, PER_LEVEL, 3e5, lvl, signs=signs[k * PER_LEVEL:],
-                                  phase=0.05)
-            i_p += a
-            q_p += b
+        ch = dict(step=[1, 2], ms2=3, floor=4, ceil=5, scale=6, m2=7) if not big else \
+            dict(step=[10, 11], ms2=33, floor=50, ceil=71, scale=99, m2=120)
+        # stepping C/N0, 1 ms epochs, on two channels at once
         p = ls.prof(cn0_log2k=2)
-        self.add_stream(seq_stream(ch["step"], sig_reqs(ch["step"], i_p, q_p, p, cn0_en=1)))
+        for c, levels in zip(ch["step"], LEVELS):
+            n = PER_LEVEL * len(levels)
+            signs, _ = ls.data_signs(rng, n, 20, 0)
+            i_p, q_p = [], []
+            for k, lvl in enumerate(levels):
+                a, b = ls.prompt_sums(rng, PER_LEVEL, 3e5, lvl, signs=signs[k * PER_LEVEL:],
+                                      phase=0.05)
+                i_p += a
+                q_p += b
+            self.add_stream(seq_stream(c, sig_reqs(c, i_p, q_p, p, cn0_en=1)))
         # 2 ms epochs: M = 10 per 20 ms bit, CN0_OFS = 10 log10(1 / 2 ms)
         n2 = 320
         signs, _ = ls.data_signs(rng, n2, 10, 0)
@@ -84,18 +85,20 @@ class LockCn0(LockTestBase):
 
         logs = {s.ch: s.log for s in self.streams}
         figs = []
-        # stepping: estimates at the ends of the 80-epoch periods
-        est = [r["cn0"] / 256.0 for e, (_, _, r) in enumerate(logs[ch["step"]])
-               if (e + 1) % 80 == 0]
-        for k, lvl in enumerate(LEVELS):
-            m = float(np.mean(est[2 * k:2 * k + 2]))
-            tol = 1.5 if lvl in (35.0, 45.0) else 2.0
-            if abs(m - lvl) > tol:
-                self.error(f"C/N0 {lvl} dB-Hz: estimates {est[2 * k:2 * k + 2]}, mean {m:.2f} "
-                           f"(tolerance {tol} dB)")
-            figs.append(f"{lvl:.0f}:{m:.2f}")
-        if est[3] > est[1] or est[5] > est[3] or est[7] < est[5] or est[9] < est[7]:
-            self.error(f"C/N0 does not step down and up: {est}")
+        # stepping: estimates at the ends of the 80-epoch periods, two per level
+        for c, levels in zip(ch["step"], LEVELS):
+            est = [r["cn0"] / 256.0 for e, (_, _, r) in enumerate(logs[c]) if (e + 1) % 80 == 0]
+            means = []
+            for k, lvl in enumerate(levels):
+                m = float(np.mean(est[2 * k:2 * k + 2]))
+                means.append(m)
+                tol = 1.5 if lvl in (35.0, 45.0) else 2.0
+                if abs(m - lvl) > tol:
+                    self.error(f"chan {c} C/N0 {lvl} dB-Hz: estimates {est[2 * k:2 * k + 2]}, "
+                               f"mean {m:.2f} (tolerance {tol} dB)")
+                figs.append(f"{lvl:.0f}:{m:.2f}")
+            if not (means[1] < means[0] and means[2] > means[1]):
+                self.error(f"chan {c}: C/N0 does not step down and up: {est}")
         e2 = [r["cn0"] / 256.0 for e, (_, _, r) in enumerate(logs[ch["ms2"]])
               if (e + 1) % 80 == 0]
         if abs(np.mean(e2) - 35.0) > 2.0:

@@ -7,11 +7,13 @@ others with the reset profile's long search), then, one waiting channel at a tim
 2. W2 starts and waits; S1 leaves RUN (run_i low, its requests stop) and W2 takes its context;
 3. W3 starts and waits; W1's BS_EN is cleared and W3 takes its context;
 4. S1 restarts (run_i high, FIRST of a new generation) and waits; W2 leaves RUN and S1 takes
-   its context.
+   its context;
+5. W3 leaves RUN; X, out of RUN, sends requests with BS_EN and takes no context (a channel
+   takes a context only while in RUN, lock chapter); once X is in RUN it takes the free one.
 After each step the requests pause, and BS_BUSY and every channel's CH_LOCK (BS_SEARCH, lock
 flags) are read and compared with the model; the step's waiting channel must hold a context
-in the model (the plan) and the waits and releases must have happened (cover points). A
-released context is not needed by a request before 2 LOCK_LAT cycles after a stop."""
+in the model (the plan) and the waits and releases must have happened (cover points). A stop
+comes with no request of any channel in the 16 cycles before it (stop_channel)."""
 
 import pyuvm
 
@@ -113,7 +115,7 @@ class LockCtx(LockTestBase):
         s1 = s_ch[1] if c > 1 else s_ch[0]
         await self.until(lambda: self.settled(s1), "S1 settled")
         self.live[s1].stopped = True
-        self.run_set(s1, 0)
+        await self.stop_channel(s1)
         self.live[w2].stream.next_at = self.cycle + 2 * LOCK_LAT
         await self.until(lambda: self.holds(w2), "W2 served")
         await self.pause_and_check(2)
@@ -134,12 +136,27 @@ class LockCtx(LockTestBase):
                          "S1 waiting")
         await self.until(lambda: self.settled(w2), "W2 settled")
         self.live[w2].stopped = True
-        self.run_set(w2, 0)
+        await self.stop_channel(w2)
         self.live[s1].stream.next_at = self.cycle + 2 * LOCK_LAT
         await self.until(lambda: self.holds(s1), "S1 served")
         await self.pause_and_check(4)
+        # 5. W3 leaves RUN (a context frees); X, out of RUN, sends requests with BS_EN and
+        # takes no context; once in RUN it takes the free one
+        await self.until(lambda: self.settled(w3), "W3 settled")
+        self.live[w3].stopped = True
+        await self.stop_channel(w3)
+        x = base + c + 3
+        self.run_set(x, 0)
+        lx = self.start(x, long_)
+        await self.until(lambda: len(lx.stream.log) >= 3, "X requests out of RUN")
+        if self.holds(x):
+            self.error("test: X holds a context out of RUN in the model")
+        await self.pause_and_check(5)
+        self.run_set(x, 1)
+        await self.until(lambda: self.holds(x), "X served in RUN")
+        await self.pause_and_check(6)
         for lv in self.live.values():
             lv.stopped = True
         await self.finish()
         self.need_cover(["bsync_ctx_wait", "ctx_release_found", "ctx_release_stop",
-                         "ctx_release_bs_en", "step4_checked"])
+                         "ctx_release_bs_en", "bsync_not_in_run", "step6_checked"])

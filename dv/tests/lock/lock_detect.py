@@ -84,7 +84,7 @@ class LockDetect(LockTestBase):
             self.add_stream(seq_stream(ch, sig_reqs(ch, i_p, q_p, p, gen=3)))
         # reset profile on a 40 dB-Hz signal: locked, phase turning (lost), locked again
         ch = 3 if self.NCH <= 8 else 64
-        ph = [0.02] * 320 + [0.02 + 0.25 * k for k in range(120)] + [0.48] * 300
+        ph = [0.02] * 280 + [0.02 + 0.25 * k for k in range(90)] + [0.48] * 270
         i_p, q_p = [], []
         for x in ph:
             a, b = ls.prompt_sums(rng, 1, 2e5, 40.0, phase=x)

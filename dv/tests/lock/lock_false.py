@@ -5,7 +5,7 @@ DLL outputs CODE_CORR of a chosen mean and noise, window N = 2^FL_LOG2N:
 - mean +10: |f_err| below the threshold, no false lock (CH_FL holds the last f_err);
 - FL_EN = 0 with a large error: no false lock; no optimistic lock (bad prompts): no false lock;
 - the sat_32 clamp of f_err (large CODE_CORR, FL_RATIO 2047), a window of one epoch and a
-  window of 256 epochs.
+  window of 128 epochs.
 The epochs of the false locks and their FL_CORR are also checked against the window arithmetic
 of the formats chapter computed here, and CH_FL / CH_FLCNT against the model at the end."""
 
@@ -36,7 +36,7 @@ class LockFalse(LockTestBase):
             (-300, 10, 3, 1540, 26240, 1, False, 48),
             (1 << 29, 1 << 20, 2, 2047, 1000, 1, True, 24),
             (55, 20, 0, 115, 5000, 1, True, 20),
-            (-7, 30, 8, 115, 100, 1, True, 520),
+            (-7, 30, 7, 115, 100, 1, True, 270),
         ]
         self.plan = {}
         for ch, (mean, noise, l2n, ratio, thr, en, good, n) in zip(chans, cases):

@@ -10,11 +10,9 @@ About one request in 25 is an OVERRUN (random fields). Between generations the c
 RUN for 2 LOCK_LAT cycles, then starts with FIRST. Registers of random channels that have
 started are read all along (compared when settled); the global words and CHG_MASK
 write-one-to-clear at the end.
-Limits that keep every check on what the specification fixes: symbols are not combined with
-bit or secondary synchronization here, nor C/N0 with bit synchronization (their decision
-epochs are covered by the directed tests), at most BS_CTX + 1 channels search at once (one
-waiter at a time), and no waiting channel sends a request within 2 LOCK_LAT cycles of a stop
-that frees a context."""
+A channel that holds a search context leaves RUN with no request of any channel in the 16
+cycles before (the allocation comes some cycles after a request; the environment's
+stop_channel)."""
 
 import cocotb
 import numpy as np
@@ -31,23 +29,10 @@ MASK32 = (1 << 32) - 1
 class LockRandom(LockTestBase):
     SEED = 6111
 
-    def bs_live(self):
-        return sum(1 for g in self.cur.values() if g is not None and g.en["bs_en"])
-
-    def waiters(self):
-        out = []
-        for ch, g in self.cur.items():
-            st = self.model.ch[ch]
-            if g is not None and g.en["bs_en"] and st.ctx is None and not st.bit_sync \
-                    and not st.bs_fail:
-                out.append(ch)
-        return out
-
     async def channel(self, ch, n_gens):
         rng = self.rng
         for gi in range(n_gens):
-            g = ls.RandGen(self, ch, (gi + ch) % 16, int(rng.integers(20, 120)),
-                    self.bs_live() < self.BS_CTX + 1)
+            g = ls.RandGen(self, ch, (gi + ch) % 16, int(rng.integers(20, 120)), True)
             self.cur[ch] = g
             st = self.add_stream(Stream(ch, g.make, g.n + 1))
             self.cov("generations")
@@ -56,12 +41,11 @@ class LockRandom(LockTestBase):
             await self.cycles(LOCK_LAT + 8)
             held = self.model.ch[ch].ctx is not None
             self.cur[ch] = None
-            self.run_set(ch, 0)
             if held:
+                await self.stop_channel(ch)
                 self.cov("random_stop_release")
-                for s in self.streams:
-                    if s.ch in self.waiters() and not s.done:
-                        s.next_at = max(s.next_at, self.cycle + 2 * LOCK_LAT)
+            else:
+                self.run_set(ch, 0)
             await self.cycles(2 * LOCK_LAT)
             self.run_set(ch, 1)
         self.chans_done += 1

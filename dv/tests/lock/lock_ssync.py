@@ -11,7 +11,9 @@ prompt sums of the pilot at 40 dB-Hz (noise-free where chip errors are placed on
   synchronization (SEC_IDX as a code generator with SEC_EN = 0 counts it: the chip index of
   the epoch, and on one channel offset by 3 chips so that the symbol waits); the prompt of
   these channels carries the polarity only after the synchronization (secondary wipe-off, as
-  software enables it), so each symbol's bit is the sign of the polarity sent;
+  software enables it), so each symbol's bit is the sign of the polarity sent; one channel has
+  SEC_IDX 0 in the epoch of the synchronization (the aligned symbol starts there, lock chapter,
+  Details fixed by the design) and one synchronizes in the last epoch of a symbol (discarded);
 - every response bit-exact against the model.
 In the smallest configuration the channels run in batches of eight."""
 
@@ -35,6 +37,10 @@ CASES = [
     ("CS100", 100, -1, 3, 2, 3, 99, None, False, 0),
     ("CS128", 0, -1, 0, 2, 0, 17, 40.0, False, 0),
     ("WRONG", 25, +1, 0, 2, 0, 0, 40.0, False, 0),
+    # SEC_IDX 0 in the epoch of the synchronization: the aligned symbol starts there
+    ("NH20", 20, +1, 0, 2, 0, 7, 40.0, True, None),
+    # synchronization in the last epoch of a symbol: that symbol is discarded
+    ("NH10", 10, -1, 0, 1, 0, 4, 40.0, True, 3),
 ]
 
 
@@ -66,9 +72,10 @@ class LockSsync(LockTestBase):
     async def body(self):
         self.start_loop()
         rng = self.rng
-        chans = list(range(self.NCH)) if self.NCH <= 8 else [4 + 12 * k for k in range(10)]
+        chans = list(range(self.NCH)) if self.NCH <= 8 else [4 + 10 * k for k in range(12)]
         batch = 8 if self.NCH <= 8 else len(CASES)
         self.plan = {}
+        self.idx_off = {}
         done = []
         for b0 in range(0, len(CASES), batch):
             for k in range(b0, min(b0 + batch, len(CASES))):
@@ -77,6 +84,9 @@ class LockSsync(LockTestBase):
                 n_len = slen or 128
                 code = code_of(name)
                 n = sync_epoch(n_len, fc, conf) + 30
+                if idx_off is None:
+                    idx_off = (-(fc + sync_epoch(n_len, fc, conf))) % n_len
+                self.idx_off[k] = idx_off
                 signs = ls.sec_signs(code, n_len, n, fc, pol)
                 if name == "WRONG":
                     signs = ls.sec_signs(code ^ 0x0F0F0F, n_len, n, fc, pol)
@@ -101,7 +111,8 @@ class LockSsync(LockTestBase):
                 await self.cycles(50)
         await self.wait_streams()
         for k, st in done:
-            name, slen, pol, err, conf, nerr, fc, cn0, sym, idx_off = CASES[k]
+            name, slen, pol, err, conf, nerr, fc, cn0, sym, _ = CASES[k]
+            idx_off = self.idx_off[k]
             n_len = slen or 128
             rsps = [r for _, _, r in st.log]
             first = next((e for e, r in enumerate(rsps) if r["sec_sync"]), None)
@@ -119,9 +130,11 @@ class LockSsync(LockTestBase):
                 self.error(f"case {k} {name}: SEC_NEG {rsps[exp]['sec_neg']}, polarity {pol}")
             self.cov(f"ssync_checked_{n_len}_{'neg' if pol < 0 else 'pos'}")
             if sym:
-                start = next(e for e in range(exp + 1, len(rsps))
+                # the aligned symbol starts at the first epoch with SEC_IDX 0 from the epoch
+                # of the synchronization on
+                start = next(e for e in range(exp, len(rsps))
                              if (fc + e + idx_off) % n_len == 0)
-                got = [e for e, r in enumerate(rsps) if r["sym_valid"] and e > exp]
+                got = [e for e, r in enumerate(rsps) if r["sym_valid"] and e >= exp]
                 want = list(range(start + 3, len(rsps), 4))
                 if got != want:
                     self.error(f"case {k}: symbols after SEC_SYNC at {got}, expected {want}")
@@ -133,4 +146,5 @@ class LockSsync(LockTestBase):
         await self.finish()
         names = [f"ssync_len_{n}" for n in (25, 20, 10, 100)]
         self.need_cover(names + ["ssync_pos", "ssync_neg", "sym_after_ssync_checked",
-                                 "ssync_checked_100_neg", "ssync_checked_10_pos"])
+                                 "ssync_checked_100_neg", "ssync_checked_10_pos",
+                                 "corner_ssync_at_idx0", "corner_sync_at_symbol_end"])
