@@ -69,6 +69,14 @@ module acg_lock_cn0 #(
   localparam int unsigned D1_HOPS = 3;  // block end, zero denominator r7 .. r30
   localparam int unsigned A_HOPS = 6;  // average results r28 .. r75
   localparam logic [19:0] DB_SCALE = 20'd197283;  // 10 log10(2) * 2^16
+  // Hop holding a field at cycle r: ctl (from r0) (r - 1) / 8, a (from R_MU) (r - R_MU - 1) / 8.
+  localparam int unsigned H_AVG_RD = (R_NP - 2) / 8;
+  localparam int unsigned H_NP = (R_NP - 1) / 8;
+  localparam int unsigned H_MU = (R_MU - 1) / 8;
+  localparam int unsigned H_DB = (R_R + 3) / 8;
+  localparam int unsigned H_OUT = (R_OUT - 1) / 8;
+  localparam int unsigned HA_R = (R_R - R_MU - 1) / 8;
+  localparam int unsigned HA_OUT = (R_OUT - R_MU - 1) / 8;
 
   if ((R_NP != CN0_AVG_RD + 1) || (R_OUT + 1 != CN0_LAT)) begin : g_sched_check
     $error("acg_lock_cn0: schedule does not match acg_lock_pkg");
@@ -357,13 +365,13 @@ module acg_lock_cn0 #(
   logic          [MU_SUM_W-1:0] sum_q;
 
   assign avg_rd_en_o   = v[R_NP-1];
-  assign avg_rd_addr_o = ctl_q[(R_NP-2)/8].chan;
+  assign avg_rd_addr_o = ctl_q[H_AVG_RD].chan;
 
-  assign avg_old       = ctl_q[(R_NP-1)/8].first ? '0 : avg_rd_data_i;
+  assign avg_old       = ctl_q[H_NP].first ? '0 : avg_rd_data_i;
   assign np            = (d1_q[D1_HOPS-1].blk_end && !d1_q[D1_HOPS-1].zero_den) ? np_quo : '0;
   assign sum           = avg_old.mu_sum + MU_SUM_W'(np);
   assign blk1          = {1'b0, avg_old.blk} + 8'd1;
-  assign k_blocks      = 8'd1 << ctl_q[(R_NP-1)/8].log2k;
+  assign k_blocks      = 8'd1 << ctl_q[H_NP].log2k;
 
   logic                avg_end_q;
   logic [MU_SUM_W-1:0] mu_next_q;
@@ -397,8 +405,8 @@ module acg_lock_cn0 #(
   logic signed [    16:0] num2_q;
   logic        [    15:0] den2_q;
 
-  assign mu            = MU_W'(sum_q >> ctl_q[(R_MU-1)/8].log2k);
-  assign m_1024        = {ctl_q[(R_MU-1)/8].m, 10'd0};
+  assign mu            = MU_W'(sum_q >> ctl_q[H_MU].log2k);
+  assign m_1024        = {ctl_q[H_MU].m, 10'd0};
   assign mu_floor      = (mu <= 17'd1024);
   assign mu_ceil       = (mu >= 17'(m_1024));
 
@@ -502,7 +510,7 @@ module acg_lock_cn0 #(
 
   assign p_rnd = p_q + 36'sd32768;
   assign db    = 20'(p_rnd >>> 16);
-  assign x     = db + 20'($signed(ctl_q[(R_R+4-1)/8].ofs));
+  assign x     = db + 20'($signed(ctl_q[H_DB].ofs));
 
   always_ff @(posedge clk_i) begin
     if (v[R_R+4]) begin
@@ -527,8 +535,8 @@ module acg_lock_cn0 #(
   logic          [ CH_W-1:0] wr_addr_q;
   acg_lock_avg_t             wr_data_q;
 
-  assign a_out      = a_q[(R_OUT-R_MU-1)/8];
-  assign ctl_out    = ctl_q[(R_OUT-1)/8];
+  assign a_out      = a_q[HA_OUT];
+  assign ctl_out    = ctl_q[H_OUT];
   assign unused_ctl = ^{ctl_out.m, ctl_out.log2k, ctl_out.ofs};
 
   always_comb begin
@@ -584,13 +592,13 @@ module acg_lock_cn0 #(
   // NP <= M * 1024 (Cauchy-Schwarz); MU_SUM then fits its 22 bits.
   a_np_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      v[R_NP] |-> (np <= 17'({ctl_q[(R_NP-1)/8].m, 10'd0})))
+      v[R_NP] |-> (np <= 17'({ctl_q[H_NP].m, 10'd0})))
   else $error("acg_lock_cn0: NP above M * 1024");
 
   a_r_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      v[R_R] && a_q[(R_R-R_MU-1)/8].avg_end && !a_q[(R_R-R_MU-1)/8].floor &&
-      !a_q[(R_R-R_MU-1)/8].ceil |-> (r_quo >= 33'sd2) && (r_quo[32] == 1'b0))
+      v[R_R] && a_q[HA_R].avg_end && !a_q[HA_R].floor &&
+      !a_q[HA_R].ceil |-> (r_quo >= 33'sd2) && (r_quo[32] == 1'b0))
   else $error("acg_lock_cn0: mu ratio out of range");
 
   // Cover points
