@@ -54,4 +54,24 @@ package acg_acq_pkg;
     logic                        pbuf;       // pass buffer
   } acg_acq_pi_t;
 
+  // Search command, control -> post-integrator search (valid/ready).
+  typedef struct packed {
+    logic                pbuf;         // pass buffer to search
+    logic [7:0]          pass;         // pass number p
+    logic [ACQ_PH_W-1:0] win;          // cell phase of rank 0, j = 0 (W, or ph - 1 to verify)
+    logic [2:0]          group;        // log2 G of the pass (log2 S for the verification)
+    logic [ACQ_PH_W:0]   phase_count;  // valid cells have ph < phase_count (search passes)
+    logic                verify;       // candidates only: section 0, j 0 .. 2, beta -1 .. 1
+    logic                first;        // first search pass of the job: clear list, sums, flags
+    logic                map_dump;     // send the pass's MAG values to ring 2
+    logic [7:0]          job_id;
+  } acg_acq_srch_t;
+
+  // Integration memory organization: with more than two sections each pass buffer has its own
+  // parity banks per section, so a pass buffer is searched while the other one computes;
+  // otherwise both pass buffers share each bank and a search never overlaps a computation.
+  function automatic bit split_pbuf(acg_cfg_t c);
+    return c.acq_sections > 2;
+  endfunction
+
 endpackage
