@@ -22,7 +22,7 @@ Function
   and the entry's state becomes RUNNING.
 * Result: the engine's result, completed with JOB_ID and the handover result, becomes the
   8-beat acquisition result record on ring 1; JOB_DONE event; JOB_ERR event for statuses 4 to
-  6.
+  7.
 * Handover: a confirmed peak of a job with HO_EN becomes an ``acg_ho_req_t`` (channel
   chapter) with the job's template, band, code fields and the engine's start values; the
   channel unit's answer goes into the record (status 3, or 4 with no free channel).
@@ -57,7 +57,7 @@ Word   Name         Fields
 
 Descriptor storage: JQ_DEPTH x 16 x 32 bits (main 256 x 32, one ``acg_ram_1r1w``; smallest
 64 x 32 in flops). Global registers at 0x7F000: queue status, pending mask, running job,
-counters (specified with the unit's design).
+counters (section *Registers* below).
 
 Ports
 -----
@@ -114,8 +114,189 @@ cp_jobq_quiesce                     quiesce with jobs pending
 cp_jobq_rec_drop                    result record dropped at DMA staging
 =================================== =========================================================
 
+Modules
+-------
+
+================== ==============================================================================
+Module             Function
+================== ==============================================================================
+acg_jobq           top: entry table, selection tree, run sequencer, registers, descriptor RAM
+acg_jobq_pkg       descriptor word numbers and fields, writable bits, entry states, register
+                   offsets, ``jq_depth()``
+acg_jobq_ent       entry table: per entry state, PRIO, age rank (sequence number), last STATUS;
+                   submit, cancel, start, done; pending count, FULL; selection freshness
+acg_jobq_sel       pipelined comparator tree over the JQ_DEPTH entries
+acg_jobq_run       run sequencer: descriptor read-out into ``acg_acq_job_t``, job handshake,
+                   abort, result capture, handover request and answer, record beats, events
+acg_jobq_rec       record formatter (combinational): the 8 beats of the acquisition result record
+acg_jobq_regs      descriptor windows (RAM access with read-modify-write for byte strobes), global
+                   registers, counters, RAM clear after reset
+================== ==============================================================================
+
+Parameters: ``CFG``; ``req_t``, ``rsp_t`` (register port), ``job_t``, ``res_t``, ``ho_req_t``,
+``ho_rsp_t`` (``acg_pkg`` types as defaults); ``BASE_ADDR`` (20'h7_8000). Derived: JQ_DEPTH =
+``acg_jobq_pkg::jq_depth(CFG.num_chan)``: 16 with at least 64 channels (main), 4 otherwise
+(smallest).
+
+Entries
+-------
+
+Each entry is in one of four states (descriptor STATUS [1:0]):
+
+========= ================================================================================
+State     Meaning
+========= ================================================================================
+EMPTY     free; never used since reset, or cancelled
+PENDING   submitted (VALID written 1), waiting to be started
+RUNNING   chosen: from the start (descriptor read-out) to the last beat of its record
+DONE      free; holds the STATUS of the record of the last job that ran in it ([7:4])
+========= ================================================================================
+
+Host rules (register access answers):
+
+* EMPTY and DONE entries are free: all their words may be written (byte strobes honoured;
+  reserved bits stored as 0; word 15 ignored). A CTRL write with VALID = 1 (byte 0 strobed)
+  submits the entry: PENDING, with the PRIO of that write and the next sequence number. Other
+  writes leave the state unchanged.
+* PENDING and RUNNING entries are locked: every write to any of their 16 words answers err = 1
+  and changes nothing (JQ_REFUSED counts it). To change a pending job the host cancels it
+  first.
+* Reads are allowed in every state. CTRL [0] VALID reads 1 while PENDING. Words 1 .. 14 read
+  the stored value; word 15 reads ``[1:0]`` state, ``[7:4]`` last STATUS.
+* Full ring: no entry is EMPTY or DONE. JQ_STATUS.FULL reads 1; every entry is locked, so any
+  submit (indeed any descriptor write) answers err = 1.
+* Cancel (JQ_CANCEL): a PENDING entry becomes EMPTY without a record; the request is ignored
+  (answered OKAY) for an entry in another state.
+* Abort (JQ_ABORT): if the running job is in the named entry, the queue raises ``abort_o``
+  from then until the engine's result (if the job is still being read out or offered, it is
+  handed to the engine first and aborted there); the engine ends the job with STATUS 5 and the record
+  is written as usual. An abort that names another entry, or arrives after the engine's result,
+  is ignored.
+
+Sequence numbers are kept as the age rank among the pending entries (0 the oldest): a
+submitted entry gets the number of entries already pending, and an entry leaving PENDING
+(start or cancel) lowers the rank of every younger pending entry by one. The order is that of
+submission; ranks stay unique and never wrap.
+
+Selection and start
+-------------------
+
+The comparator tree (``acg_jobq_sel``) takes per entry {pending, PRIO, inverted rank} from the
+flops and returns the largest: highest PRIO, then oldest. It has log2 JQ_DEPTH levels with a
+register after every second level and after the root: a latency of 2 cycles (main) or 1
+(smallest), a result every cycle. A job starts only when the tree's result is current: no
+submit, cancel or start in the last LAT cycles and no host command in the start cycle. So the
+job started is always the highest-priority, oldest entry pending in the start cycle (asserted).
+
+A job starts when no job is running (the queue runs one job at a time: read-out, engine,
+handover, record), JQ_CTRL.HOLD is 0 and ``quiesce_i`` is low. A quiesce request leaves pending
+entries pending and lets the running job finish, with its record.
+
+Read-out: the run sequencer reads descriptor words 0 .. 14 in 15 consecutive cycles (the
+host's RAM reads wait, at most 16 cycles) and offers ``acg_acq_job_t`` to the engine 17 cycles
+after the start (a start comes LAT + 1 cycles after the submit when the engine is idle).
+Fields as the descriptor table; ``start_now`` = (START [47:0] all ones), with
+``start_sidx`` the START value.
+
+Result, handover and record
+---------------------------
+
+The engine's result is captured in the cycle ``res_valid_i`` is high. Then:
+
+* a result with STATUS 2, HO_VALID = 1 and a job with HO_EN raises ``ho_valid_o`` in the next
+  cycle (1 cycle after the result, against the budget of 4; asserted). The request: JOB_ID,
+  TPL, BAND, CODE_SRC, BOC_EN, CODE_LEN and the LFSR fields of the descriptor, with MEM_SLOT,
+  L2_INIT and L2_OUT of the peak's group from the result (``ho_mem_slot``, ``ho_l2_init``,
+  ``ho_l2_out``), ``start`` = HO_SIDX, ``cp_frac`` = HO_CP_FRAC, ``car_fw`` = HO_FW,
+  ``code_step`` = HO_STEP. The request is held until ``ho_ready_i``; the answer
+  (``ho_rsp_i.valid``, in the acceptance cycle or later) gives STATUS 3 with HO_CHAN = chan and
+  HO_GEN = gen (``ok`` = 1) or STATUS 4 (``ok`` = 0);
+* otherwise the engine's STATUS stands (a confirmed peak without HO_EN or without valid start
+  values stays STATUS 2).
+
+The record follows one cycle after the answer (or after the result, without a handover): 8
+beats on 8 consecutive cycles, ``last`` on beat 7, bit-exact to the formats chapter. HO_CHAN
+and HO_GEN are 0 unless STATUS is 3. Beat 6 and HO_CP_FRAC (beat 7 [127:96]) carry the
+engine's start values when it reported them valid for a confirmed peak (STATUS 2 to 4), else
+they are 0. ``job_done_evt_o`` pulses with the last beat of every record and
+``job_err_evt_o`` with it for statuses 4 to 7; the entry becomes DONE with the record's STATUS
+in the same cycle. A record that finds ring 1's staging full is dropped whole by the DMA
+(counted there); the queue does not wait.
+
+``busy_o`` is high from the start to the last record beat.
+
+Registers
+---------
+
+Descriptor i at 0x78000 + 0x40 i (table above); descriptors i >= JQ_DEPTH and unlisted offsets
+answer err = 1. After reset the queue writes 0 into every descriptor word (JQ_DEPTH x 16
+cycles: 256 main, 64 smallest); register accesses wait until it is done. Access time (ready
+after the request's first cycle): 1 cycle for global registers, word 15, refused writes and
+writes of words 0 .. 14 with all four byte strobes; 3 cycles for reads and strobed writes of
+words 0 .. 14, plus at most 15 cycles while a descriptor read-out holds the RAM read port.
+
+Global registers (0x7F000):
+
+====== ============== ==== =========== ==============================================================
+Offset Name           Type Reset       Fields
+====== ============== ==== =========== ==============================================================
+0x000  JQ_INFO        RO   JQ_DEPTH    [7:0] JQ_DEPTH
+0x004  JQ_CTRL        RW   0           [0] HOLD: no new job starts while 1 (the running job
+                                       continues)
+0x008  JQ_STATUS      RO   0           [0] BUSY (``busy_o``), [1] FULL (no entry EMPTY or DONE),
+                                       [2] QUIESCE (``quiesce_i``), [3] HOLD, [4] ABORT (abort
+                                       raised, result not yet in), [5] HO_WAIT (handover request or
+                                       answer outstanding), [11:8] ENTRY (running entry, with
+                                       BUSY), [23:16] JOB_ID (of the running job once its CTRL word
+                                       has been read), [28:24] pending entries
+0x00C  JQ_PENDING     RO   0           bit i: entry i is PENDING
+0x010  JQ_CANCEL      WO   -           write [0] = 1 with [11:8] = i: cancel pending entry i
+0x014  JQ_ABORT       WO   -           write [0] = 1 with [11:8] = i: abort the running job if it
+                                       is in entry i
+0x020  JQ_SUBMITTED   RO   0           entries submitted (wraps)
+0x024  JQ_STARTED     RO   0           jobs started (wraps)
+0x028  JQ_FINISHED    RO   0           records written (wraps)
+0x02C  JQ_CANCELLED   RO   0           pending entries cancelled (wraps)
+0x030  JQ_REFUSED     RO   0           descriptor writes refused (wraps)
+0x034  JQ_HO_OK       RO   0           handovers that got a channel (STATUS 3, wraps)
+0x038  JQ_HO_FAIL     RO   0           handovers refused (STATUS 4, wraps)
+0x03C  JQ_HO_LAT      RO   0           last handover: [15:0] cycles from the engine's result to the
+                                       request, [31:16] to its acceptance (saturating)
+====== ============== ==== =========== ==============================================================
+
+In JQ_CANCEL and JQ_ABORT an unstrobed byte 1 reads as entry 0; bits [11:8] above
+log2 JQ_DEPTH are ignored.
+
+Assertions
+----------
+
+At most one of submit, cancel and start a cycle; submit only of an EMPTY or DONE entry, start
+only of a PENDING one, done only of the RUNNING one; pending ranks unique and below the pending
+count; the started entry is the best pending entry of its cycle; no host write to a locked
+entry and no host RAM read in a read-out cycle; job and handover requests held stable until
+taken; a result only while the engine runs, never with STATUS 3 or 4; a handover answer only
+for an accepted request of the same JOB_ID; the request within 4 cycles of the result; record
+beats consecutive; register-port protocol (``acg_reg_port_chk``).
+
 Status
 ------
 
-Interfaces, descriptor and budgets are specified here. Not built: no RTL, model or test
-exists yet.
+Built (``rtl/jobq``), lint-clean (Verilator -Wall, slang) and elaborated on both configurations;
+not yet wired into ``acg_top`` (it waits for the acquisition engine's top module). The unit's reference model and tests are not written yet, so the behaviour above has been run
+only in the designer's own smoke runs, not checked against a model. The cover points are
+written as SystemVerilog cover properties in the RTL (``cp_jobq_rec_drop`` is the DMA's
+staging drop counter; ``cp_handover_vs_release`` is in the channel unit's tests).
+
+Clarifications
+--------------
+
+* JOB_ERR is raised for statuses 4 to 7: a descriptor error (7) is an error of the job as much
+  as an abort or an overrun.
+* Writes to a PENDING entry are refused as well as those to a RUNNING one: a pending
+  descriptor may start in any cycle, and a write racing its read-out would start a job with a
+  mix of old and new words.
+* DONE entries are free: the host need not release them before reuse; their STATUS keeps the
+  last job's STATUS until the next submit starts and finishes a job.
+* TPL selects the channel unit's template TPL (mod the template count: 4 main, 2 smallest).
+* ``quiesce_i`` is in the core domain; until the power controller's quiesce sequence is built
+  ``acg_top`` ties it low.

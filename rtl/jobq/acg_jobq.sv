@@ -7,7 +7,7 @@
 //   JOB_ERR events, and for a confirmed peak of a job with HO_EN requests the handover of a
 //   free tracking channel from the channel unit. Host cancel of a pending job and abort of
 //   the running one through the global registers at 0x7F000. quiesce_i holds new starts.
-// Latency: submit to start (engine idle): tree latency + 2 cycles; start to job_valid_o 17
+// Latency: submit to start (no job running): tree latency + 1 cycles; start to job_valid_o 17
 //   cycles; result to handover request 1 cycle; answer (or result, without a handover) to
 //   the first record beat 1 cycle. See acg_jobq_regs for register access times.
 // Handshakes: job_valid_o / job_ready_i and ho_valid_o / ho_ready_i (payload held until

@@ -9,7 +9,8 @@
 //   (err = 1, nothing written, JQ_REFUSED + 1); a CTRL write with VALID = 1 to an EMPTY or
 //   DONE entry submits it. After reset the RAM is cleared (D x 16 cycles, accesses wait).
 //   Unmapped offsets and descriptors i >= D answer err = 1.
-// Latency: flop registers and word 15: 2 cycles; RAM words: 4 cycles plus at most 16 cycles
+// Latency: ready 1 cycle after the request for flop registers, word 15, refused writes and
+//   full-strobe writes; 3 cycles for RAM word reads and strobed writes, plus at most 15 cycles
 //   of waiting for the run sequencer's descriptor read-out.
 // Handshakes: acg_pkg register port (request held until ready, ready one cycle).
 module acg_jobq_regs #(
