@@ -214,6 +214,40 @@ package acg_pkg;
     return id;
   endfunction
 
+  // Carrier sine/cosine table (numeric formats chapter, section Lane accumulation), shared by
+  // the lane mixer and the acquisition engine: COS[k] = round(127 cos(2 pi (k + 0.5) / 64)),
+  // first quadrant typed in from that chapter, the rest by symmetry. SIN[k] is
+  // cos_tab64(k + 48) (index mod 64).
+  function automatic logic signed [7:0] cos_tab64(logic [5:0] k);
+    logic [3:0] j;
+    logic [7:0] q;
+    logic       neg;
+    j = k[3:0];
+    if (k[4]) begin
+      j = ~k[3:0];  // quadrants 1 and 3 read the quarter table mirrored
+    end
+    neg = k[5] ^ k[4];  // quadrants 1 and 2 are negative
+    unique case (j)
+      4'd0:    q = 8'd127;
+      4'd1:    q = 8'd126;
+      4'd2:    q = 8'd123;
+      4'd3:    q = 8'd120;
+      4'd4:    q = 8'd115;
+      4'd5:    q = 8'd109;
+      4'd6:    q = 8'd102;
+      4'd7:    q = 8'd94;
+      4'd8:    q = 8'd85;
+      4'd9:    q = 8'd76;
+      4'd10:   q = 8'd65;
+      4'd11:   q = 8'd54;
+      4'd12:   q = 8'd43;
+      4'd13:   q = 8'd31;
+      4'd14:   q = 8'd19;
+      default: q = 8'd6;
+    endcase
+    return neg ? -$signed(q) : $signed(q);
+  endfunction
+
   // ------------------------------------------------------------------------------------------
   // Register port inside a clock domain (APB-like).
   // The requester raises valid with addr/write/wdata/wstrb and holds them stable until the
