@@ -1,0 +1,149 @@
+// acg_acq_bin: Doppler bin mixer bank of the group correlator.
+// Function: per block, the bin phases th = (beta * theta1) mod 2^32 for beta = b - B/2
+//   (b = 0 .. B - 1; small constant multiples by shift and add), the table index
+//   e = th >> 26 and the COS[e], SIN[e] values of the shared 64-entry table. Per cycle, every
+//   section's partial correlation P is rotated for every bin (formats chapter, section
+//   Acquisition engine): RI = rhu(PI COS + PQ SIN, 7), RQ = rhu(PQ COS - PI SIN, 7), four
+//   multiplies of a P_W-bit by an 8-bit value per rotation, S x B rotations a cycle.
+// Latency: th_load_i in cycle T loads theta1: e registered at the end of T, the table values
+//   at the end of T + 1, used by the partial correlations from T + 2 on (the sections'
+//   latency, so th_load_i is the block's first computing cycle). p_valid_i in cycle C: the
+//   products registered at the end of C, r_o registered at the end of C + 1 (valid in C + 2).
+// Handshakes: none.
+module acg_acq_bin #(
+    parameter  acg_pkg::acg_cfg_t CFG = acg_pkg::ACG_CFG_MAIN,
+    localparam int unsigned       S   = CFG.acq_sections,
+    localparam int unsigned       B   = CFG.acq_bins,
+    localparam int unsigned       P_W = acg_acq_pkg::ZQ_W + $clog2(CFG.acq_taps),
+    localparam int unsigned       R_W = acg_acq_pkg::R_W
+) (
+    // Clock and reset
+    input  logic                                                      clk_i,
+    input  logic                                                      rst_ni,
+    // Block phase theta1 (unit 2^-32 turn per input sample offset)
+    input  logic                                                      th_load_i,
+    input  logic        [acg_pkg::NCO_W-1:0]                          th_i,
+    // Partial correlations of the cycle ([s][0] I, [s][1] Q)
+    input  logic                                                      p_valid_i,
+    input  logic signed [             S-1:0][  1:0][P_W-1:0]          p_i,
+    // Rotated values ([s][b][0] I, [s][b][1] Q)
+    output logic signed [             S-1:0][B-1:0][    1:0][R_W-1:0] r_o
+);
+
+  import acg_pkg::*;
+
+  if (!acg_pkg::cfg_ok(CFG) || !acg_pkg::is_pow2(B) || (B < 4)) begin : g_cfg_check
+    $error("acg_acq_bin: invalid configuration (bins a power of two, at least 4)");
+  end
+
+  localparam int unsigned K_W = 6;  // table index
+  localparam int unsigned TAB_W = 8;  // table value
+  localparam int unsigned M_W = P_W + TAB_W;  // one product
+  localparam int unsigned SUM_W = M_W + 1;  // sum of two products
+  localparam logic signed [SUM_W-1:0] RHU7 = SUM_W'(64);  // rounding constant of rhu(., 7)
+
+  // beta * x mod 2^32 for a constant beta: the shifted copies of x for the set bits of |beta|,
+  // negated for a negative beta. For B = 8 that is at most one adder and a negation.
+  function automatic logic [NCO_W-1:0] mul_beta(logic [NCO_W-1:0] x, int beta);
+    logic [NCO_W-1:0] acc;
+    int               mag;
+    acc = '0;
+    mag = (beta < 0) ? -beta : beta;
+    for (int i = 0; i < 8; i++) begin
+      if (((mag >> i) & 1) != 0) begin
+        acc = acc + (x << i);
+      end
+    end
+    return (beta < 0) ? -acc : acc;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Bin phases and table values, once per block
+  // ------------------------------------------------------------------------------------------
+  logic                           tab_load_q;
+  logic        [B-1:0][  K_W-1:0] e_q;
+  logic signed [B-1:0][TAB_W-1:0] cos_q;
+  logic signed [B-1:0][TAB_W-1:0] sin_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tab_load_q <= 1'b0;
+    end else begin
+      tab_load_q <= th_load_i;
+    end
+  end
+
+  for (genvar b = 0; b < B; b++) begin : g_phase
+    localparam int BETA = b - int'(B / 2);
+
+    always_ff @(posedge clk_i) begin
+      if (th_load_i) begin
+        e_q[b] <= K_W'(mul_beta(th_i, BETA) >> (NCO_W - K_W));
+      end
+      if (tab_load_q) begin
+        cos_q[b] <= cos_tab64(e_q[b]);
+        sin_q[b] <= cos_tab64(e_q[b] + K_W'(48));
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Rotations: products (stage 1), sums and rounding (stage 2)
+  // ------------------------------------------------------------------------------------------
+  logic                                     prod_valid_q;
+  logic signed [S-1:0][B-1:0][3:0][M_W-1:0] prod_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prod_valid_q <= 1'b0;
+    end else begin
+      prod_valid_q <= p_valid_i;
+    end
+  end
+
+  for (genvar s = 0; s < S; s++) begin : g_sec
+    for (genvar b = 0; b < B; b++) begin : g_bin
+      logic signed [  P_W-1:0] pi;
+      logic signed [  P_W-1:0] pq;
+      logic signed [SUM_W-1:0] mi;
+      logic signed [SUM_W-1:0] mq;
+
+      assign pi = p_i[s][0];
+      assign pq = p_i[s][1];
+
+      // [0] PI COS, [1] PQ SIN, [2] PQ COS, [3] PI SIN
+      always_ff @(posedge clk_i) begin
+        if (p_valid_i) begin
+          prod_q[s][b][0] <= M_W'(pi) * M_W'($signed(cos_q[b]));
+          prod_q[s][b][1] <= M_W'(pq) * M_W'($signed(sin_q[b]));
+          prod_q[s][b][2] <= M_W'(pq) * M_W'($signed(cos_q[b]));
+          prod_q[s][b][3] <= M_W'(pi) * M_W'($signed(sin_q[b]));
+        end
+      end
+
+      assign mi = SUM_W'($signed(prod_q[s][b][0])) + SUM_W'($signed(prod_q[s][b][1])) + RHU7;
+      assign mq = SUM_W'($signed(prod_q[s][b][2])) - SUM_W'($signed(prod_q[s][b][3])) + RHU7;
+
+      always_ff @(posedge clk_i) begin
+        if (prod_valid_q) begin
+          r_o[s][b][0] <= R_W'(mi >>> 7);
+          r_o[s][b][1] <= R_W'(mq >>> 7);
+        end
+      end
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  // A block's table values are loaded one cycle after its phase and never while the phase
+  // register changes (a block lasts at least 16 cycles).
+  a_load_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) th_load_i |=> !th_load_i)
+  else $error("acg_acq_bin: theta1 loaded in consecutive cycles");
+
+  a_p_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p_valid_i |-> !$isunknown(p_i))
+  else $error("acg_acq_bin: partial correlation unknown");
+`endif
+
+endmodule
