@@ -1,0 +1,526 @@
+// acg_acq_peak: pass search of the acquisition engine.
+// Function: on a search command reads the pass buffer's cells, one cell a cycle per section
+//   with all sections in parallel (a memory word every B cycles), in the order j ascending,
+//   b ascending. Search passes: a cell of section s is valid when ph = win + r N + j (r = s mod
+//   2^group) is below phase_count; each section keeps a top-eight list of its valid cells and
+//   the sum and count of their MAG values. Then the S section lists are inserted into the
+//   job's list one entry a cycle with the full key (MAG, then lower pass, g = s >> group, ph,
+//   b), so the result does not depend on the order, and the section sums are added to the
+//   job's SUM and CNT. Verification (verify = 1): section 0, j 0 .. 2, beta = b - B/2 in
+//   -1 .. 1 only; the largest MAG (ties: lower j, then lower beta, the scan order) is vbest_o;
+//   list and sums stay. Map dump (search passes): the sections are read one after the other
+//   so that the records (acg_acq_map) keep their rate on ring 2. first = 1 clears the list,
+//   the sums and the SAT flags; the flags collect the pass buffer's flags at each search.
+// Latency: N B + 8 S + 7 cycles from the command to srch_done_o (S N B + 8 S + 7 with the map
+//   dump; verification 3 B + 5).
+// Handshakes: srch_valid_i / srch_ready_o, ready only while idle; srch_done_o one cycle, with
+//   the results final. abort_i returns to idle at once (a record already leaving ring 2
+//   completes). rd_* to acg_acq_pi: read data one cycle after rd_o, held until the next read.
+module acg_acq_peak #(
+    parameter  acg_pkg::acg_cfg_t CFG    = acg_pkg::ACG_CFG_MAIN,
+    localparam int unsigned       S      = CFG.acq_sections,
+    localparam int unsigned       N      = CFG.acq_taps,
+    localparam int unsigned       B      = CFG.acq_bins,
+    localparam int unsigned       J_W    = $clog2(N),
+    localparam int unsigned       CELL_W = acg_acq_pkg::CELL_W
+) (
+    // Clock and reset
+    input  logic                                                                 clk_i,
+    input  logic                                                                 rst_ni,
+    // Search command
+    input  logic                                                                 srch_valid_i,
+    output logic                                                                 srch_ready_o,
+    input  acg_acq_pkg::acg_acq_srch_t                                           srch_i,
+    output logic                                                                 srch_done_o,
+    input  logic                                                                 abort_i,
+    // Pass-buffer read port (acg_acq_pi)
+    output logic                                                                 rd_act_o,
+    output logic                                                                 rd_o,
+    output logic                                                                 rd_pbuf_o,
+    output logic                       [             J_W-1:0]                    rd_j_o,
+    input  logic                       [               S-1:0][B-1:0][CELL_W-1:0] rd_word_i,
+    // Clamp flags of the pass in each pass buffer
+    input  logic                       [                 1:0]                    pb_sat_i,
+    input  logic                       [                 1:0]                    pb_nc_sat_i,
+    // Results
+    output acg_pkg::acg_acq_peak_t     [acg_pkg::ACQ_TOP-1:0]                    list_o,
+    output logic                       [                63:0]                    sum_o,
+    output logic                       [                31:0]                    cnt_o,
+    output acg_pkg::acg_acq_peak_t                                               vbest_o,
+    output logic                                                                 sat_o,
+    output logic                                                                 nc_sat_o,
+    // Correlation-map dump records (DMA ring 2)
+    output acg_pkg::acg_rec_beat_t                                               map_o
+);
+
+  import acg_pkg::*;
+  import acg_acq_pkg::*;
+
+  localparam int unsigned TOP = ACQ_TOP;
+  localparam int unsigned LOG2B = $clog2(B);
+  localparam int unsigned SEC_W = $clog2(S);
+  localparam int unsigned PH_W = ACQ_PH_W;
+  localparam int unsigned PHX_W = ACQ_PH_W + 2;  // win + r N + j without wrap
+  localparam int unsigned G_W = 4;  // code group (SECTION field)
+  localparam int unsigned SK_W = NC_W + PH_W + LOG2B;  // section key {MAG, ~ph, ~b}
+  localparam int unsigned JK_W = NC_W + 8 + G_W + PH_W + LOG2B;  // {MAG, ~p, ~g, ~ph, ~b}
+  localparam int unsigned SSUM_W = NC_W + $clog2(N * B);  // section sum
+  localparam int unsigned SCNT_W = $clog2(N * B + 1);  // section count
+  localparam int unsigned M_W = $clog2(TOP * S);  // merge index {s, entry}
+  localparam int unsigned VJ_MAX = 2;  // verification: j 0 .. 2
+  localparam logic [B-1:0] VBIN_MASK = B'(7) << (B / 2 - 1);  // verification: beta -1 .. 1
+
+  if (!cfg_ok(CFG)) begin : g_cfg_check
+    $error("acg_acq_peak: invalid configuration");
+  end
+  if ((S < 2) || (S > MAX_SEC) || !is_pow2(N) || (N < 8) || (N > MAX_TAPS)) begin : g_sec_check
+    $error("acg_acq_peak: needs 2 .. 16 sections and a power of two of 8 .. 128 taps");
+  end
+  if (!is_pow2(B) || (B < 4) || (B > MAX_BINS)) begin : g_bins_check
+    $error("acg_acq_peak: acq_bins must be a power of two of 4 .. 8");
+  end
+
+  typedef enum logic [2:0] {
+    ST_IDLE,   // ready for a command
+    ST_PREP,   // section phase offsets
+    ST_SCAN,   // one cell a cycle per section
+    ST_DRAIN,  // last cells through the list stage
+    ST_MERGE,  // section lists into the job list, one entry a cycle
+    ST_MTAIL,  // last merge entry
+    ST_DONE    // results final
+  } state_e;
+
+  state_e        st_q;
+  state_e        st_d;
+  acg_acq_srch_t cmd_q;  // command, kept for the whole search
+  logic          accept;
+  logic          map_mode;  // sections one after the other
+  logic          scan_last;  // last cell of the scan issued
+  logic          merge_last;  // last merge entry issued
+  logic          pipe_empty;
+
+  assign accept   = srch_valid_i && srch_ready_o && !abort_i;
+  assign map_mode = cmd_q.map_dump && !cmd_q.verify;
+
+  // ------------------------------------------------------------------------------------------
+  // Sequencing
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    st_d = st_q;
+    unique case (st_q)
+      ST_IDLE:  if (accept) st_d = ST_PREP;
+      ST_PREP:  st_d = ST_SCAN;
+      ST_SCAN:  if (scan_last) st_d = ST_DRAIN;
+      ST_DRAIN: if (pipe_empty) st_d = cmd_q.verify ? ST_DONE : ST_MERGE;
+      ST_MERGE: if (merge_last) st_d = ST_MTAIL;
+      ST_MTAIL: st_d = ST_DONE;
+      ST_DONE:  st_d = ST_IDLE;
+      default:  st_d = ST_IDLE;
+    endcase
+    if (abort_i) begin
+      st_d = ST_IDLE;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_q <= ST_IDLE;
+    end else begin
+      st_q <= st_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_q <= '0;
+    end else if (accept) begin
+      cmd_q <= srch_i;
+    end
+  end
+
+  // The first flag acts when the command is accepted; the kept copy is not used.
+  logic unused_first;
+  assign unused_first = cmd_q.first;
+
+  assign srch_ready_o = (st_q == ST_IDLE);
+  assign srch_done_o  = (st_q == ST_DONE);
+
+  // ------------------------------------------------------------------------------------------
+  // Per-section phase offsets of the search: base = win + r N, r = s mod 2^group; code group
+  // g = s >> group.
+  // ------------------------------------------------------------------------------------------
+  logic [S-1:0][PHX_W-1:0] base_q;
+  logic [S-1:0][  G_W-1:0] grp_q;
+
+  always_ff @(posedge clk_i) begin
+    if (st_q == ST_PREP) begin
+      for (int s = 0; s < S; s++) begin
+        logic [31:0] rank;
+        rank = 32'(s) & ((32'd1 << cmd_q.group) - 32'd1);
+        base_q[s] <= PHX_W'(cmd_q.win) + PHX_W'(rank << J_W);
+        grp_q[s]  <= G_W'(32'(s) >> cmd_q.group);
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Scan: cell (section sc_sec, phase sc_j, bin sc_b) issued a cycle; the word of phase j is
+  // read with its bin 0. Search passes run j 0 .. N - 1 in all sections at once, or section
+  // after section with the map dump; the verification runs j 0 .. 2.
+  // ------------------------------------------------------------------------------------------
+  logic [SEC_W-1:0] sc_sec_q;
+  logic [  J_W-1:0] sc_j_q;
+  logic [LOG2B-1:0] sc_b_q;
+  logic [  J_W-1:0] j_max;
+  logic             scan_iss;
+  logic             j_end;
+
+  assign j_max     = cmd_q.verify ? J_W'(VJ_MAX) : J_W'(N - 1);
+  assign scan_iss  = (st_q == ST_SCAN);
+  assign j_end     = (sc_b_q == LOG2B'(B - 1)) && (sc_j_q == j_max);
+  assign scan_last = scan_iss && j_end && (!map_mode || (sc_sec_q == SEC_W'(S - 1)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sc_sec_q <= '0;
+      sc_j_q   <= '0;
+      sc_b_q   <= '0;
+    end else if (st_q == ST_PREP) begin
+      sc_sec_q <= '0;
+      sc_j_q   <= '0;
+      sc_b_q   <= '0;
+    end else if (scan_iss) begin
+      sc_b_q <= sc_b_q + 1'b1;
+      if (sc_b_q == LOG2B'(B - 1)) begin
+        sc_j_q <= j_end ? '0 : (sc_j_q + 1'b1);
+        if (j_end) begin
+          sc_sec_q <= sc_sec_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign rd_o      = scan_iss && (sc_b_q == '0);
+  assign rd_j_o    = sc_j_q;
+  assign rd_pbuf_o = cmd_q.pbuf;
+  assign rd_act_o  = (st_q == ST_PREP) || (st_q == ST_SCAN) || (st_q == ST_DRAIN);
+
+  // ------------------------------------------------------------------------------------------
+  // Cell stage p1 (read data of the word on rd_word_i): MAG of bin b, phase and validity;
+  // list stage p2: section lists, sums, verification candidate, map dump.
+  // ------------------------------------------------------------------------------------------
+  logic             p1_v_q;
+  logic [SEC_W-1:0] p1_sec_q;
+  logic [  J_W-1:0] p1_j_q;
+  logic [LOG2B-1:0] p1_b_q;
+  logic             p2_v_q;
+  logic [SEC_W-1:0] p2_sec_q;
+  logic [  J_W-1:0] p2_j_q;
+  logic [LOG2B-1:0] p2_b_q;
+  logic             p2_vv_q;  // verification candidate (section 0)
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_v_q <= 1'b0;
+      p2_v_q <= 1'b0;
+    end else begin
+      p1_v_q <= scan_iss && !abort_i;
+      p2_v_q <= p1_v_q && !abort_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (scan_iss) begin
+      p1_sec_q <= sc_sec_q;
+      p1_j_q   <= sc_j_q;
+      p1_b_q   <= sc_b_q;
+    end
+    if (p1_v_q) begin
+      p2_sec_q <= p1_sec_q;
+      p2_j_q   <= p1_j_q;
+      p2_b_q   <= p1_b_q;
+      p2_vv_q  <= cmd_q.verify && (32'(p1_j_q) <= VJ_MAX) && VBIN_MASK[p1_b_q];
+    end
+  end
+
+  assign pipe_empty = !p1_v_q && !p2_v_q;
+
+  logic [S-1:0][NC_W-1:0] c_mag_q;  // MAG of the cell at p2
+  logic [S-1:0][PH_W-1:0] c_ph_q;  // its phase mod 2^16
+  logic [S-1:0] c_lv_q;  // a valid cell of a search pass (into the list and sums)
+  logic [S-1:0] sec_clr;
+  logic [S-1:0][TOP-1:0] sl_valid;  // section lists
+  logic [S-1:0][TOP-1:0][SK_W-1:0] sl_key;
+  logic [S-1:0][SSUM_W-1:0] ssum_q;
+  logic [S-1:0][SCNT_W-1:0] scnt_q;
+
+  for (genvar s = 0; s < S; s++) begin : g_sec
+    logic [PHX_W-1:0] ph;
+    logic             en;
+
+    assign ph = base_q[s] + PHX_W'(p1_j_q);
+    assign en = !map_mode || (p1_sec_q == SEC_W'(s));
+
+    always_ff @(posedge clk_i) begin
+      if (p1_v_q) begin
+        c_mag_q[s] <= rd_word_i[s][p1_b_q][CELL_W-1-:NC_W];
+        c_ph_q[s]  <= ph[PH_W-1:0];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        c_lv_q[s] <= 1'b0;
+      end else begin
+        c_lv_q[s] <= p1_v_q && !abort_i && en && !cmd_q.verify && (ph < PHX_W'(cmd_q.phase_count));
+      end
+    end
+
+    assign sec_clr[s] = accept;
+
+    acg_acq_top8 #(
+        .KEY_W(SK_W)
+    ) u_top8 (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .clr_i  (sec_clr[s]),
+        .ins_i  (c_lv_q[s]),
+        .key_i  ({c_mag_q[s], ~c_ph_q[s], ~p2_b_q}),
+        .valid_o(sl_valid[s]),
+        .key_o  (sl_key[s])
+    );
+
+    // Section noise sum and count of the search (datapath: cleared by the command).
+    always_ff @(posedge clk_i) begin
+      if (accept) begin
+        ssum_q[s] <= '0;
+        scnt_q[s] <= '0;
+      end else if (c_lv_q[s]) begin
+        ssum_q[s] <= ssum_q[s] + SSUM_W'(c_mag_q[s]);
+        scnt_q[s] <= scnt_q[s] + 1'b1;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Verification winner: strictly larger MAG replaces, so equal MAG keeps the earlier cell of
+  // the scan (lower j, then lower beta).
+  // ------------------------------------------------------------------------------------------
+  logic            vb_v_q;
+  logic [NC_W-1:0] vb_mag_q;
+  logic [PH_W-1:0] vb_ph_q;
+  logic [     7:0] vb_bin_q;
+  logic [     7:0] vb_pass_q;
+  logic            vb_upd;
+
+  assign vb_upd = p2_v_q && p2_vv_q && (!vb_v_q || (c_mag_q[0] > vb_mag_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vb_v_q <= 1'b0;
+    end else if (accept && srch_i.verify) begin
+      vb_v_q <= 1'b0;
+    end else if (vb_upd) begin
+      vb_v_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (vb_upd) begin
+      vb_mag_q  <= c_mag_q[0];
+      vb_ph_q   <= cmd_q.win + PH_W'(p2_j_q);
+      vb_bin_q  <= 8'(p2_b_q) - 8'(B / 2);
+      vb_pass_q <= cmd_q.pass;
+    end
+  end
+
+  always_comb begin
+    vbest_o         = '0;
+    vbest_o.phase   = vb_ph_q;
+    vbest_o.bin     = vb_bin_q;
+    vbest_o.section = '0;
+    vbest_o.pass    = vb_pass_q;
+    vbest_o.mag     = vb_mag_q;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Merge: entry (s, i) = m into the job list, one a cycle; section s's sum and count join
+  // SUM and CNT with its entry 0.
+  // ------------------------------------------------------------------------------------------
+  logic              m_iss;
+  logic [   M_W-1:0] m_q;
+  logic [ SEC_W-1:0] m_sec;
+  logic [       2:0] m_ent;
+  logic              mk_v_q;  // merge stage: an entry and sums to add
+  logic              mk_kv_q;  // the entry is valid
+  logic [  JK_W-1:0] mk_key_q;
+  logic [SSUM_W-1:0] mk_sum_q;
+  logic [SCNT_W-1:0] mk_cnt_q;
+
+  assign m_iss      = (st_q == ST_MERGE);
+  assign m_sec      = SEC_W'(m_q >> 3);
+  assign m_ent      = m_q[2:0];
+  assign merge_last = m_iss && (32'(m_q) == (TOP * S - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m_q <= '0;
+    end else if (m_iss) begin
+      m_q <= merge_last ? '0 : (m_q + 1'b1);
+    end else begin
+      m_q <= '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mk_v_q <= 1'b0;
+    end else begin
+      mk_v_q <= m_iss && !abort_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m_iss) begin
+      logic [SK_W-1:0] sk;
+      sk = sl_key[m_sec][m_ent];
+      mk_kv_q  <= sl_valid[m_sec][m_ent];
+      mk_key_q <= {sk[SK_W-1-:NC_W], ~cmd_q.pass, ~grp_q[m_sec], sk[PH_W+LOG2B-1:0]};
+      mk_sum_q <= (m_ent == '0) ? ssum_q[m_sec] : '0;
+      mk_cnt_q <= (m_ent == '0) ? scnt_q[m_sec] : '0;
+    end
+  end
+
+  logic                     job_clr;
+  logic [TOP-1:0]           jl_valid;
+  logic [TOP-1:0][JK_W-1:0] jl_key;
+
+  assign job_clr = accept && srch_i.first;
+
+  acg_acq_top8 #(
+      .KEY_W(JK_W)
+  ) u_job_list (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clr_i  (job_clr),
+      .ins_i  (mk_v_q && mk_kv_q),
+      .key_i  (mk_key_q),
+      .valid_o(jl_valid),
+      .key_o  (jl_key)
+  );
+
+  always_comb begin
+    for (int i = 0; i < TOP; i++) begin
+      logic [ JK_W-1:0] k;
+      logic [LOG2B-1:0] bk;
+      k         = jl_key[i];
+      bk        = ~k[LOG2B-1:0];
+      list_o[i] = '0;
+      if (jl_valid[i]) begin
+        list_o[i].mag     = k[JK_W-1-:NC_W];
+        list_o[i].pass    = ~k[G_W+PH_W+LOG2B+:8];
+        list_o[i].section = ~k[PH_W+LOG2B+:G_W];
+        list_o[i].phase   = ~k[LOG2B+:PH_W];
+        list_o[i].bin     = 8'(bk) - 8'(B / 2);
+      end
+    end
+  end
+
+  // Job SUM (64 bits) as two 32-bit halves: the low half's carry joins the high half one
+  // cycle later. The merge's last entries add nothing, so the final carry is in by the end.
+  logic [31:0] sum_lo_q;
+  logic [31:0] sum_hi_q;
+  logic        sum_cy_q;
+  logic [31:0] cnt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_lo_q <= '0;
+      sum_hi_q <= '0;
+      sum_cy_q <= 1'b0;
+      cnt_q    <= '0;
+    end else if (job_clr) begin
+      sum_lo_q <= '0;
+      sum_hi_q <= '0;
+      sum_cy_q <= 1'b0;
+      cnt_q    <= '0;
+    end else if (mk_v_q) begin
+      logic [32:0] lo;
+      lo = {1'b0, sum_lo_q} + 33'(mk_sum_q[31:0]);
+      sum_lo_q <= lo[31:0];
+      sum_cy_q <= lo[32];
+      sum_hi_q <= sum_hi_q + 32'(mk_sum_q[SSUM_W-1:32]) + 32'(sum_cy_q);
+      cnt_q    <= cnt_q + 32'(mk_cnt_q);
+    end
+  end
+
+  assign sum_o = {sum_hi_q, sum_lo_q};
+  assign cnt_o = cnt_q;
+
+  // ------------------------------------------------------------------------------------------
+  // SAT flags of the job: the flags of each searched pass buffer, cleared by first.
+  // ------------------------------------------------------------------------------------------
+  logic sat_q;
+  logic nc_sat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sat_q    <= 1'b0;
+      nc_sat_q <= 1'b0;
+    end else if (accept) begin
+      sat_q    <= (srch_i.first ? 1'b0 : sat_q) | pb_sat_i[srch_i.pbuf];
+      nc_sat_q <= (srch_i.first ? 1'b0 : nc_sat_q) | pb_nc_sat_i[srch_i.pbuf];
+    end
+  end
+
+  assign sat_o    = sat_q;
+  assign nc_sat_o = nc_sat_q;
+
+  // ------------------------------------------------------------------------------------------
+  // Map dump records
+  // ------------------------------------------------------------------------------------------
+  acg_acq_map #(
+      .CFG(CFG)
+  ) u_map (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .cell_v_i  (p2_v_q && map_mode),
+      .cell_sec_i(4'(p2_sec_q)),
+      .cell_j_i  (p2_j_q),
+      .cell_b_i  (p2_b_q),
+      .cell_mag_i(c_mag_q[p2_sec_q]),
+      .cell_ph_i (c_ph_q[p2_sec_q]),
+      .job_id_i  (cmd_q.job_id),
+      .pass_i    (cmd_q.pass),
+      .map_o     (map_o)
+  );
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_cmd_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) srch_valid_i |-> srch_ready_o)
+  else $error("acg_acq_peak: search command while a search runs");
+
+  a_cmd_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {srch_valid_i, abort_i}
+  ) && (!srch_valid_i || !$isunknown(
+      srch_i
+  )))
+  else $error("acg_acq_peak: unknown search command");
+
+  a_verify_one_group :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (accept && srch_i.verify) |-> (32'(srch_i.group) == SEC_W))
+  else $error("acg_acq_peak: verification search not over one group of all sections");
+
+  a_done_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) srch_done_o |=> !srch_done_o)
+  else $error("acg_acq_peak: search done longer than one cycle");
+
+  a_sum_carry_flushed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) srch_done_o |-> !sum_cy_q)
+  else $error("acg_acq_peak: noise sum carry pending at the end of the search");
+`endif
+
+endmodule
