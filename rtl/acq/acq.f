@@ -1,3 +1,20 @@
 // Group-correlator acquisition engine. Needs rtl/common/common.f and the code-generator
 // package and feeder (rtl/codegen/codegen.f) before it.
 rtl/acq/acg_acq_pkg.sv
+rtl/acq/acg_acq_rd.sv
+rtl/acq/acg_acq_blk.sv
+rtl/acq/acg_acq_code.sv
+rtl/acq/acg_acq_sec.sv
+rtl/acq/acg_acq_bin.sv
+rtl/acq/acg_acq_dp.sv
+rtl/acq/acg_acq_pi.sv
+rtl/acq/acg_acq_top8.sv
+rtl/acq/acg_acq_peak.sv
+rtl/acq/acg_acq_map.sv
+rtl/acq/acg_acq_post.sv
+rtl/acq/acg_acq_pcmd.sv
+rtl/acq/acg_acq_fin.sv
+rtl/acq/acg_acq_ho.sv
+rtl/acq/acg_acq_ctl.sv
+rtl/acq/acg_acq_regs.sv
+rtl/acq/acg_acq.sv

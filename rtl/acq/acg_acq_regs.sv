@@ -1,0 +1,233 @@
+// acg_acq_regs: registers of the acquisition engine (core domain, acquisition chapter).
+// Function: decodes BASE_ADDR .. BASE_ADDR + 0x7FFF: ACQ_INFO, ACQ_STATUS, ACQ_CAR_AID (RW,
+//   reset 174309), ACQ_JOBS, ACQ_CYC_BUSY, ACQ_CYC_JOB, ACQ_CYC_WAIT and ACQ_GRP_L2 g at
+//   0x100 + 4 g for 1 <= g < S (RW). Any other offset answers err = 1 and changes nothing; a
+//   write to an RO register is ignored and answers OKAY; wstrb acts per byte. Keeps the job
+//   counter and the cycle counters of the last job (loaded when a result is issued).
+// Latency: response registered (acg_reg_resp), one cycle after valid; a write acts at the
+//   access edge.
+// Handshakes: acg_pkg register port; the requester holds the request until ready.
+module acg_acq_regs #(
+    parameter  acg_pkg::acg_cfg_t                           CFG       = acg_pkg::ACG_CFG_MAIN,
+    parameter  type                                         req_t     = acg_pkg::acg_reg_req_t,
+    parameter  type                                         rsp_t     = acg_pkg::acg_reg_rsp_t,
+    parameter  logic              [acg_pkg::REG_ADDR_W-1:0] BASE_ADDR = 20'h7_0000,
+    localparam int unsigned                                 S         = CFG.acq_sections
+) (
+    // Clock and reset
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    // Register port
+    input  req_t               reg_req_i,
+    output rsp_t               reg_rsp_o,
+    // Settings
+    output logic [ 23:0]       car_aid_o,
+    output logic [S-1:0][13:0] grp_l2_init_o,  // [0] unused (0): group 0 uses the descriptor
+    output logic [S-1:0][13:0] grp_l2_out_o,
+    // Status
+    input  logic               busy_i,
+    input  logic               wait_i,
+    input  logic               search_i,
+    input  logic               verify_i,
+    input  logic [  7:0]       pass_i,
+    input  logic [  7:0]       job_id_i,
+    // Result issued, with the job's cycle counters
+    input  logic               done_i,
+    input  logic [ 31:0]       cyc_busy_i,
+    input  logic [ 31:0]       cyc_job_i,
+    input  logic [ 31:0]       cyc_wait_i
+);
+
+  import acg_pkg::*;
+
+  localparam int unsigned SPAN_W = 15;  // 0x8000 bytes
+  localparam logic [SPAN_W-1:0] R_INFO = 15'h000;
+  localparam logic [SPAN_W-1:0] R_STATUS = 15'h004;
+  localparam logic [SPAN_W-1:0] R_CAR_AID = 15'h008;
+  localparam logic [SPAN_W-1:0] R_JOBS = 15'h010;
+  localparam logic [SPAN_W-1:0] R_CYC_BUSY = 15'h014;
+  localparam logic [SPAN_W-1:0] R_CYC_JOB = 15'h018;
+  localparam logic [SPAN_W-1:0] R_CYC_WAIT = 15'h01C;
+  localparam logic [SPAN_W-1:0] R_GRP_L2 = 15'h100;
+  localparam logic [23:0] CAR_AID_RESET = 24'd174309;
+  localparam logic [31:0] INFO_VAL = {
+    12'd0, 4'(CFG.acq_bins - 1), 8'($clog2(CFG.acq_taps)), 3'd0, 5'(S - 1)
+  };
+
+  if (!acg_pkg::cfg_ok(CFG)) begin : g_cfg_check
+    $error("acg_acq_regs: invalid configuration");
+  end
+  if (BASE_ADDR[SPAN_W-1:0] != '0) begin : g_base_check
+    $error("acg_acq_regs: BASE_ADDR must be aligned to the 32 KiB range");
+  end
+  if ((S < 1) || (S > 16)) begin : g_sec_check
+    $error("acg_acq_regs: 1 .. 16 sections");
+  end
+
+  logic                    access;
+  logic                    in_range;
+  logic [SPAN_W-1:0]       offset;
+  logic                    mapped;
+  logic [      31:0]       rd_value;
+  logic                    wr_car_aid;
+  logic [     S-1:0]       wr_grp;
+  logic [      31:0]       status_val;
+  logic [      23:0]       car_aid_q;
+  logic [     S-1:0][13:0] l2_init_q;
+  logic [     S-1:0][13:0] l2_out_q;
+  logic [      31:0]       jobs_q;
+  logic [      31:0]       cyc_busy_q;
+  logic [      31:0]       cyc_job_q;
+  logic [      31:0]       cyc_wait_q;
+  logic                    unused_wdata;
+
+  // ------------------------------------------------------------------------------------------
+  // Decode
+  // ------------------------------------------------------------------------------------------
+  assign in_range   = (reg_req_i.addr[REG_ADDR_W-1:SPAN_W] == BASE_ADDR[REG_ADDR_W-1:SPAN_W]);
+  assign offset     = {reg_req_i.addr[SPAN_W-1:2], 2'b00};
+  assign status_val = {8'd0, job_id_i, pass_i, 4'd0, verify_i, search_i, wait_i, busy_i};
+
+  always_comb begin
+    mapped     = 1'b0;
+    rd_value   = '0;
+    wr_car_aid = 1'b0;
+    wr_grp     = '0;
+    if (in_range) begin
+      unique case (offset)
+        R_INFO: begin
+          mapped   = 1'b1;
+          rd_value = INFO_VAL;
+        end
+        R_STATUS: begin
+          mapped   = 1'b1;
+          rd_value = status_val;
+        end
+        R_CAR_AID: begin
+          mapped     = 1'b1;
+          rd_value   = 32'(car_aid_q);
+          wr_car_aid = reg_req_i.write;
+        end
+        R_JOBS: begin
+          mapped   = 1'b1;
+          rd_value = jobs_q;
+        end
+        R_CYC_BUSY: begin
+          mapped   = 1'b1;
+          rd_value = cyc_busy_q;
+        end
+        R_CYC_JOB: begin
+          mapped   = 1'b1;
+          rd_value = cyc_job_q;
+        end
+        R_CYC_WAIT: begin
+          mapped   = 1'b1;
+          rd_value = cyc_wait_q;
+        end
+        default: ;
+      endcase
+      for (int unsigned g = 1; g < S; g++) begin
+        if (offset == SPAN_W'(R_GRP_L2 + 4 * g)) begin
+          mapped    = 1'b1;
+          rd_value  = {2'd0, l2_out_q[g], 2'd0, l2_init_q[g]};
+          wr_grp[g] = reg_req_i.write;
+        end
+      end
+    end
+  end
+
+  acg_reg_resp #(
+      .rsp_t(rsp_t)
+  ) u_resp (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_valid_i(reg_req_i.valid),
+      .req_write_i(reg_req_i.write),
+      .reg_rsp_o  (reg_rsp_o),
+      .mapped_i   (mapped),
+      .rd_value_i (rd_value),
+      .access_o   (access)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Settings (per byte)
+  // ------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      car_aid_q <= CAR_AID_RESET;
+    end else if (access && wr_car_aid) begin
+      for (int i = 0; i < 3; i++) begin
+        if (reg_req_i.wstrb[i]) begin
+          car_aid_q[8*i+:8] <= reg_req_i.wdata[8*i+:8];
+        end
+      end
+    end
+  end
+
+  assign l2_init_q[0] = '0;
+  assign l2_out_q[0]  = '0;
+
+  for (genvar g = 1; g < S; g++) begin : g_grp
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        l2_init_q[g] <= '0;
+        l2_out_q[g]  <= '0;
+      end else if (access && wr_grp[g]) begin
+        if (reg_req_i.wstrb[0]) begin
+          l2_init_q[g][7:0] <= reg_req_i.wdata[7:0];
+        end
+        if (reg_req_i.wstrb[1]) begin
+          l2_init_q[g][13:8] <= reg_req_i.wdata[13:8];
+        end
+        if (reg_req_i.wstrb[2]) begin
+          l2_out_q[g][7:0] <= reg_req_i.wdata[23:16];
+        end
+        if (reg_req_i.wstrb[3]) begin
+          l2_out_q[g][13:8] <= reg_req_i.wdata[29:24];
+        end
+      end
+    end
+  end
+
+  // Reserved fields: ACQ_GRP_L2 [15:14] and [31:30], ACQ_CAR_AID [31:24].
+  assign unused_wdata  = ^{reg_req_i.wdata[31:30], reg_req_i.wdata[15:14]};
+  assign car_aid_o     = car_aid_q;
+  assign grp_l2_init_o = l2_init_q;
+  assign grp_l2_out_o  = l2_out_q;
+
+  // ------------------------------------------------------------------------------------------
+  // Counters of the last job
+  // ------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      jobs_q     <= '0;
+      cyc_busy_q <= '0;
+      cyc_job_q  <= '0;
+      cyc_wait_q <= '0;
+    end else if (done_i) begin
+      jobs_q     <= jobs_q + 32'd1;
+      cyc_busy_q <= cyc_busy_i;
+      cyc_job_q  <= cyc_job_i;
+      cyc_wait_q <= cyc_wait_i;
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  // Register port protocol (request held until ready, ready a one-cycle pulse)
+  acg_reg_port_chk #(
+      .req_t(req_t),
+      .rsp_t(rsp_t)
+  ) u_reg_port_chk (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .req_i (reg_req_i),
+      .rsp_i (reg_rsp_o)
+  );
+
+  a_grp_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wr_grp))
+  else $error("acg_acq_regs: more than one group register selected");
+`endif
+
+endmodule
