@@ -442,21 +442,37 @@ module acg_acq_pi #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) pi_i.valid |-> (32'(pi_i.j) < N))
   else $error("acg_acq_pi: phase beyond acq_taps");
 
-  // A block runs j = 0 .. N - 1 on consecutive cycles with the same flags.
+  // A block runs j = 0 .. N - 1 on consecutive cycles with the same flags. A pass that the
+  // datapath drops (abort, overrun) may end inside a block; the next beat then starts a
+  // block at j = 0.
+  logic           pi_cont_q;  // the previous cycle's beat has a successor in its block
+  logic [J_W-1:0] pi_j_q;
+  logic [    4:0] pi_flags_q;
+  logic [    4:0] pi_flags;
+
+  assign pi_flags = {pi_i.coh_first, pi_i.coh_last, pi_i.nc_first, pi_i.nc_last, pi_i.pbuf};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pi_cont_q  <= 1'b0;
+      pi_j_q     <= '0;
+      pi_flags_q <= '0;
+    end else begin
+      pi_cont_q  <= pi_i.valid && (32'(pi_i.j) != (N - 1));
+      pi_j_q     <= pi_i.j[J_W-1:0];
+      pi_flags_q <= pi_flags;
+    end
+  end
+
   a_pi_block_run :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (pi_i.valid && (32'(pi_i.j) != (N - 1))) |=>
-      (pi_i.valid && (pi_i.j == $past(
-      pi_i.j
-  ) + 1'b1) && ({pi_i.coh_first, pi_i.coh_last, pi_i.nc_first, pi_i.nc_last, pi_i.pbuf} == $past(
-      {pi_i.coh_first, pi_i.coh_last, pi_i.nc_first, pi_i.nc_last, pi_i.pbuf}
-  ))))
+      (pi_i.valid && pi_cont_q) |->
+      ((pi_i.j[J_W-1:0] == (pi_j_q + 1'b1)) && (pi_flags == pi_flags_q)))
   else $error("acg_acq_pi: post-integrator block not contiguous");
 
   a_pi_block_start :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (pi_i.valid && !$past(
-      pi_i.valid
-  )) |-> (pi_i.j == '0))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (pi_i.valid && !pi_cont_q) |-> (pi_i.j == '0))
   else $error("acg_acq_pi: post-integrator block does not start at phase 0");
 
   a_srch_known :
