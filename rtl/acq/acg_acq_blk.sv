@@ -218,12 +218,12 @@ module acg_acq_blk #(
 
   // Assertions
 `ifndef SYNTHESIS
+  logic in_hold;  // the word waits and is not dropped by a clear
+  assign in_hold = in_valid_i && !in_ready_o && !clear_i;
+
   a_in_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (in_valid_i && !in_ready_o) |=> (in_valid_i && $stable(
-      in_cnt_i
-  ) && $stable(
-      in_smp_i
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_hold |=> (in_valid_i && $stable(
+      {in_cnt_i, in_smp_i}
   )))
   else $error("acg_acq_blk: staged input changed before it was taken");
 
