@@ -780,8 +780,9 @@ replica samples per code period.
 Job checks. A job is refused with STATUS 7 (descriptor error, no sample read) when
 LOG2_SPC = 3, GROUP > log2 S, COH = 0, NONCOH = 0, DOP_PASSES = 0, PHASE_COUNT = 0,
 ``PHASE_START >= LC``, ``PHASE_COUNT > LC``, CODE_LEN < 32, ``CODE_STEP * SPC >= 2^32``, BAND
->= ``CFG.num_ports``, or, for a memory code, CODE_LEN > ``CFG.code_chips`` or a slot of any
-code group at or above ``CFG.code_slots``.
+>= ``CFG.num_ports``, ``NW * DOP_PASSES > 255`` (NW below: every pass number, the verification
+pass's included, fits the 8-bit PASS field), or, for a memory code, CODE_LEN >
+``CFG.code_chips`` or a slot of any code group at or above ``CFG.code_slots``.
 
 Code groups. The sections form ``NG = S / G`` groups of ``G = 2^GROUP`` sections; section s
 is rank ``r = s mod G`` of group ``g = s >> GROUP``. Group 0 uses the descriptor's code.
@@ -897,8 +898,9 @@ Handover start values (confirmed peaks). From the verification data's first inpu
 NCO has reached at SV, ``(RES_v + DS) / 2^32`` of a replica sample (RES_v the residue after the
 last search dump): in code NCO units ``V = (U << (32 - LOG2_SPC)) + ((RES_v + DS) >>
 LOG2_SPC)`` (2^-32 chip, 47 bits), ``CF = V mod 2^32`` and ``CI = V >> 32``, less CODE_LEN
-if it reaches CODE_LEN. Three trackers advance these phases over
-the band's samples as the writer writes them, one input sample at a time in model terms:
+if it reaches CODE_LEN (this reduction is not a period start). These are the phases of sample
+SV; three trackers advance them over the band's samples SV + 1, SV + 2, ... as the writer
+writes them, one input sample at a time in model terms:
 
 ::
 
@@ -910,9 +912,11 @@ with the code fraction EPOCH_CF there). A tracker processes every sample the wri
 written, up to ``wr_sidx``; at confirmation the winner's tracker gives the handover start
 values: HO_SIDX = EPOCH_SIDX, HO_CP_FRAC = EPOCH_CF, HO_FW = the confirmed CAR_FW and HO_STEP
 ``= CODE_STEP + (((CAR_FW - DOP_CENTRE) * CAR_AID) >>> 28)`` (CAR_FW - DOP_CENTRE as a 32-bit
-signed difference, CAR_AID the engine register ACQ_CAR_AID). The start values are valid only
-if EPOCH_SIDX is still in the buffer (within ``CFG.sbuf_words * 8`` samples of the writer) and
-a period start has been seen; otherwise the result is STATUS 2 without handover values.
+signed difference, CAR_AID the engine register ACQ_CAR_AID). The result is given once the
+trackers have processed every sample below the writer's index taken at the confirmation. The
+start values are valid only if EPOCH_SIDX is still in the buffer (``wr_sidx - EPOCH_SIDX <=
+CFG.sbuf_words * 8`` with the writer's index at the result) and a period start has been seen;
+otherwise the result is STATUS 2 without handover values.
 
 Overrun and waiting. A reader word that reports overrun (its samples were overwritten before
 they were read, or a discontinuity) ends the job with STATUS 6; nothing of the pass is

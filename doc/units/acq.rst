@@ -67,8 +67,12 @@ acg_acq_pi           post-integrator: per section two parity banks per pass buff
 acg_acq_peak         pass search: per-section top-eight and noise sums over valid cells, merge
                      into the job's list; map-dump record beats
 acg_acq_ho           three handover trackers (epoch start of the candidate phases)
-acg_acq_ctl          job checks, pass sequencing, section feeder starts, verification dwell,
-                     noise and ratio divisions, result, cycle counters, abort
+acg_acq_ctl          job checks, pass sequencing, verification dwell, result, cycle counters,
+                     abort and overrun
+acg_acq_pcmd         (in acg_acq_ctl) pass-command builder: section feeder starts, one section
+                     a cycle, the group's code overrides
+acg_acq_fin          (in acg_acq_ctl) noise and ratio divisions (one ``acg_div``), carrier
+                     words of the peaks, verification start phases, HO_STEP product
 acg_acq_regs         engine registers
 ==================== ===========================================================================
 
@@ -92,6 +96,61 @@ Internal interfaces (``rtl/acq/acg_acq_pkg.sv``):
   reads a pass buffer cell by cell (one cell a cycle per section, a RAM word every B cycles)
   while the other pass buffer computes (main), or after the pass (smallest, both buffers in
   one bank).
+
+Control
+-------
+
+Job start. ``acg_acq_ctl`` takes a job while idle and latches START_SIDX (for START all ones
+the writer's ``wr_sidx`` of the job's band in the accepting cycle). The job checks take two
+cycles; a refused job gives its STATUS 7 result in the next cycle without any read command.
+Then ``N mod LC`` and ``G N mod LC`` are formed by restoring subtraction (7 cycles main, 3
+smallest), and MP mod LC is counted (``N mod LC`` added once per block of a pass, one block a
+cycle, with a conditional subtraction) while the first pass runs.
+
+Passes. Pass p (``p = d NW + w``) uses pass buffer ``p mod 2``. The pass-command builder
+(``acg_acq_pcmd``) forms each section's first replica sample ``(PHASE_START + W + r N) mod LC``
+one section a cycle (``u = u_prev + (N mod LC)``, one conditional subtraction) while the
+previous pass computes, and holds the command; the window start advances by ``G N mod LC`` and
+the carrier word by ``B DOP_STEP`` (no multiply, no modulo operator). A pass is issued as soon
+as the datapath is ready and its buffer is free: with ``split_pbuf`` the search of pass p - 2
+is done (the search of pass p - 1 may run), otherwise every earlier search is done, so a search
+never overlaps a computation. The search of a pass is issued when its ``pi_done`` has come and
+the previous search is done. The control asserts that no computation into a buffer overlaps
+its search.
+
+After the last search: NOISE, then RATIO of the best entry (35 cycles each, one ``acg_div``
+with a 65-bit dividend), the entry's carrier word ``FW(p) + BIN DOP_STEP`` (``p div NW`` by
+repeated subtraction, at most d cycles). Detection is ``RATIO >= DET``, which is exactly
+``MAG * 256 >= DET * NOISE`` (DET is an integer; RATIO saturates only above 2^32 - 1).
+Verification: start phases (4 cycles), the pass with all sections as one group running the
+best entry's group code, its search, RATIO of the winner, confirmation ``RATIO_v >= CONF``.
+Confirmed: the writer index is taken, the control waits until the trackers' position
+(``pos_o`` of ``acg_acq_ho``) reaches it and forms HO_STEP (shift and add, 24 cycles), then
+checks HO_VALID and gives the result. Overhead after the last search: about 75 cycles without
+verification, about 120 cycles plus the verification pass with it.
+
+Result fields. STATUS 0 and 1: the search's best entry with its CAR_FW and RATIO, the top-eight
+list, NOISE, SAT, NC_SAT; no handover values (HO_VALID 0, values 0). STATUS 2: the best peak
+fields of the verification cell (SECTION stays the code group of the search's best entry), the
+group's code overrides in HO_MEM_SLOT, HO_L2_INIT and HO_L2_OUT, and with HO_VALID the start
+values (otherwise HO_SIDX, HO_CP_FRAC, HO_STEP and HO_FW are 0). STATUS 5, 6 and 7: STATUS,
+START_SIDX, CYC_BUSY, CYC_JOB and BLOCKS only; every other field is 0. The map dump covers the
+search passes, not the verification pass.
+
+Abort and overrun. ``abort_i`` during a job (not in the result cycle) aborts the datapath and
+the search; a datapath overrun aborts the search (the datapath drops its pass itself). The
+control then waits until the datapath is ready, every pass whose last partial correlation went
+out has its ``pi_done``, the search is ready and the divider is empty, and gives the STATUS 5 or
+6 result (the first cause wins; abort wins over an overrun in the same cycle). Every wait of the
+control ends by a datapath, post-integrator or divider event that always comes, or by an abort;
+there is no time-out.
+
+Cycle counters. CYC_BUSY counts the job's cycles with ``pi.valid`` (BLOCKS x N for a finished
+job, asserted); CYC_WAIT the cycles with the reader's ``wait``; CYC_JOB the cycles after the
+accepting cycle up to the cycle before the result, less CYC_WAIT.
+
+Settings read during a job. ACQ_GRP_L2 and ACQ_CAR_AID are read while the job runs (pass
+commands, the result, HO_STEP); software writes them only while ACQ_STATUS.BUSY is 0.
 
 Ports
 -----
@@ -177,7 +236,8 @@ Offset Name           Type Reset       Fields
 ====== ============== ==== =========== ==========================================================
 0x000  ACQ_INFO       RO   see fields  [4:0] S - 1, [15:8] log2 N, [19:16] B - 1
 0x004  ACQ_STATUS     RO   0           [0] BUSY, [1] WAIT (reader waits for the writer), [2]
-                                       SEARCH, [3] VERIFY, [15:8] current pass, [23:16] JOB_ID
+                                       SEARCH, [3] VERIFY, [15:8] pass last issued, [23:16]
+                                       JOB_ID (both 0 while idle)
 0x008  ACQ_CAR_AID    RW   174309      [23:0] CAR_AID for HO_STEP (formats chapter)
 0x010  ACQ_JOBS       RO   0           jobs finished (wraps)
 0x014  ACQ_CYC_BUSY   RO   0           CYC_BUSY of the last job

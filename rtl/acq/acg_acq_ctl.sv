@@ -141,7 +141,8 @@ module acg_acq_ctl #(
     J_HOSEL   = 5'd13,  // winner's tracker
     J_HOCHK   = 5'd14,  // handover values still in the buffer
     J_DRAIN   = 5'd15,  // abort or overrun: datapath, post-integrator and divider empty
-    J_RESULT  = 5'd16   // result, one cycle
+    J_RESULT  = 5'd16,  // result, one cycle
+    J_VWAIT   = 5'd17   // MP mod LC count done
   } job_e;
 
   job_e                        state_q;
@@ -484,7 +485,7 @@ module acg_acq_ctl #(
       .flush_i      (abort_evt || overrun_evt || !active),
       .idle_o       (pb_ready),
       .cmd_valid_o  (pass_valid_o),
-      .issue_ok_i   (issue_ok && in_pass_phase),
+      .issue_ok_i   (issue_ok && in_pass_phase && !abort_evt && !overrun_evt),
       .cmd_ready_i  (pass_ready_i),
       .cmd_o        (pass_o)
   );
@@ -530,8 +531,9 @@ module acg_acq_ctl #(
   logic                s_verify;
   logic                srch_pbuf_q;
 
-  assign s_verify     = (n_sst_q == npass_q);
-  assign srch_valid_o = in_pass_phase && !srch_busy_q && (n_sst_q < n_pid_q);
+  assign s_verify = (n_sst_q == npass_q);
+  assign srch_valid_o = in_pass_phase && !srch_busy_q && (n_sst_q < n_pid_q) && !abort_evt &&
+      !overrun_evt;
 
   always_comb begin
     srch_o             = '0;
@@ -605,10 +607,14 @@ module acg_acq_ctl #(
     if (fin_noise_go) begin
       lst0_q <= list_i[0];
     end
-    if ((state_q == J_VRUN) && srch_done_i && !srch_acc) begin
+    if (fin_vratio_go) begin
       vbest_q <= vbest_i;
     end
   end
+
+  // The verification winner's section and pass are those of the verification pass.
+  logic unused_vbest;
+  assign unused_vbest = ^{vbest_q.section, vbest_q.pass};
 
   acg_acq_fin #(
       .CFG  (CFG),
@@ -627,10 +633,10 @@ module acg_acq_ctl #(
       .sum_i      (sum_i),
       .cnt_i      (cnt_i),
       .ratio_go_i (fin_ratio_go),
-      .best_i     (list_i[0]),
+      .best_i     (lst0_q),
       .vprep_go_i (fin_vprep_go),
       .vratio_go_i(fin_vratio_go),
-      .vbest_i    (vbest_q),
+      .vbest_i    (vbest_i),
       .step_go_i  (fin_step_go),
       .flush_i    (abort_evt || overrun_evt),
       .busy_o     (fin_busy),
@@ -646,7 +652,7 @@ module acg_acq_ctl #(
       .ho_step_o  (ho_step)
   );
 
-  assign vp_start = (state_q == J_VPREP) && fin_done && !fin_go_q && !mp_busy_q;
+  assign vp_start = (state_q == J_VPREP) && fin_done && !fin_go_q;
 
   // ------------------------------------------------------------------------------------------
   // Handover trackers: started with the verification pass, read after the confirmation once
@@ -733,6 +739,11 @@ module acg_acq_ctl #(
         if ((ratio < 32'(job_q.det_thr)) || !job_q.verify_en) begin
           state_d = J_RESULT;
         end else begin
+          state_d = J_VWAIT;
+        end
+      end
+      J_VWAIT: begin
+        if (!mp_busy_q) begin
           state_d = J_VPREP;
         end
       end
@@ -843,10 +854,11 @@ module acg_acq_ctl #(
   logic [13:0] l2_out_res;
 
   assign st_search_o = srch_busy_q;
-  assign st_verify_o = (state_q inside {J_VPREP, J_VRUN, J_VRATIO, J_VDECIDE, J_HOWAIT, J_HOSEL,
-                                         J_HOCHK});
-  assign st_pass_o = cur_pass_q;
-  assign st_job_id_o = job_q.job_id;
+  assign st_verify_o = (state_q inside {J_VWAIT, J_VPREP, J_VRUN, J_VRATIO, J_VDECIDE,
+                                         J_HOWAIT, J_HOSEL, J_HOCHK});
+  // Pass and JOB_ID of the running job; 0 while idle (the job register has no reset).
+  assign st_pass_o = busy_o ? cur_pass_q : '0;
+  assign st_job_id_o = busy_o ? job_q.job_id : '0;
 
   assign res_peaks = (status_q inside {ACQ_ST_NONE, ACQ_ST_DETECTED, ACQ_ST_CONFIRMED});
   assign confirmed = (status_q == ACQ_ST_CONFIRMED);
