@@ -69,6 +69,8 @@ acg_acq_peak         pass search: per-section top-eight and noise sums over vali
 acg_acq_ho           three handover trackers (epoch start of the candidate phases)
 acg_acq_ctl          job checks, pass sequencing, verification dwell, result, cycle counters,
                      abort and overrun
+acg_acq_jset         (in acg_acq_ctl) job checks, derived sizes (LC, DS, NW, G N, pass count),
+                     N mod LC and G N mod LC, the MP mod LC count
 acg_acq_pcmd         (in acg_acq_ctl) pass-command builder: section feeder starts, one section
                      a cycle, the group's code overrides
 acg_acq_fin          (in acg_acq_ctl) noise and ratio divisions (one ``acg_div``), carrier
@@ -102,9 +104,9 @@ Control
 
 Job start. ``acg_acq_ctl`` takes a job while idle and latches START_SIDX (for START all ones
 the writer's ``wr_sidx`` of the job's band in the accepting cycle). The job checks take two
-cycles; a refused job gives its STATUS 7 result in the next cycle without any read command.
-Then ``N mod LC`` and ``G N mod LC`` are formed by restoring subtraction (7 cycles main, 3
-smallest), and MP mod LC is counted (``N mod LC`` added once per block of a pass, one block a
+cycles (``acg_acq_jset``); a refused job gives its STATUS 7 result in the next cycle without
+any read command. Then ``N mod LC`` and ``G N mod LC`` are formed by restoring subtraction (7
+cycles main, 3 smallest), and MP mod LC is counted (``N mod LC`` added once per block of a pass, one block a
 cycle, with a conditional subtraction) while the first pass runs.
 
 Passes. Pass p (``p = d NW + w``) uses pass buffer ``p mod 2``. The pass-command builder

@@ -99,10 +99,6 @@ module acg_acq_ctl #(
   localparam int unsigned GN_W = LOG2S + LOG2N + 1;  // G N, at most S N
   localparam int unsigned NW_W = 17;  // phase windows
   localparam int unsigned PASS_W = 9;  // pass counts 0 .. 256
-  localparam int unsigned MAX_PASSES = 255;  // search passes: the verification is pass 255
-  localparam int unsigned MOD_STEPS = (GN_W > 5) ? GN_W - 5 : 1;  // LC >= 32 = 2^5
-  localparam int unsigned MOD_W = LC_W + MOD_STEPS;
-  localparam int unsigned MOD_CNT_W = $clog2(MOD_STEPS + 1);
   localparam logic [SW-1:0] DEPTH = SW'(CFG.sbuf_words) * SW'(SMP_PER_WORD);
 
   typedef logic [LC_W-1:0] ph_t;
@@ -111,13 +107,15 @@ module acg_acq_ctl #(
   if (!acg_pkg::cfg_ok(CFG)) begin : g_cfg_check
     $error("acg_acq_ctl: invalid configuration");
   end
-  if (!is_pow2(
-          S
-      ) || (S > MAX_SEC) || !is_pow2(
-          N
-      ) || (N < 4) || (N > MAX_TAPS) || !is_pow2(
-          B
-      ) || (B < 4) || (B > MAX_BINS)) begin : g_acq_check
+  localparam bit SIZES_OK = is_pow2(
+      S
+  ) && (S <= MAX_SEC) && is_pow2(
+      N
+  ) && (N >= 4) && (N <= MAX_TAPS) && is_pow2(
+      B
+  ) && (B >= 4) && (B <= MAX_BINS);
+
+  if (!SIZES_OK) begin : g_acq_check
     $error("acg_acq_ctl: sections, taps and bins must be powers of two within the package");
   end
 
@@ -154,14 +152,13 @@ module acg_acq_ctl #(
   logic                        overrun_evt;
   logic                        active;
 
-  // Derived job sizes (J_CHECK)
-  ph_t                         lc_q;
-  logic            [     31:0] ds_q;
-  logic            [ NW_W-1:0] nw_q;
-  logic            [ GN_W-1:0] gn_q;
-  logic            [      3:0] rmask_q;
-  logic                        err0_q;
-  pcnt_t                       npass_q;
+  // Derived job sizes (acg_acq_jset)
+  ph_t                         lc;
+  logic            [     31:0] ds;
+  logic            [ NW_W-1:0] nw;
+  logic            [ GN_W-1:0] gn;
+  logic            [      3:0] rmask;
+  pcnt_t                       npass;
   logic            [NCO_W-1:0] bstep;
 
   assign active      = (state_q != J_IDLE) && (state_q != J_RESULT);
@@ -203,126 +200,39 @@ module acg_acq_ctl #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Job checks (formats chapter) and derived sizes. J_CHECK registers the single-field checks,
-  // LC, DS, NW and G N; J_CHECK2 the pass count NW x DOP_PASSES (at most MAX_PASSES, so that
-  // every pass number including the verification pass fits the 8-bit PASS field).
+  // Job checks, derived sizes, N mod LC, G N mod LC and MP mod LC (acg_acq_jset)
   // ------------------------------------------------------------------------------------------
-  logic [     3:0] log2gn;
-  logic [GN_W-1:0] gn;
-  ph_t             lc;
-  logic            step_ovf;
-  logic [     6:0] last_slot;
-  logic            err0;
-  logic [    17:0] nw_sum;
-  logic [NW_W+7:0] npass_full;
+  logic            jset_err;
+  logic            mod_last;
+  logic [LC_W-1:0] nmod;
+  logic [LC_W-1:0] gnmod;
+  logic [LC_W-1:0] mp;
+  logic            mp_busy;
 
-  assign log2gn = 4'(job_q.group) + 4'(LOG2N);
-  assign gn = GN_W'(1) << log2gn;
-  assign lc = ph_t'(job_q.code_len) << job_q.log2_spc[0] << (2 * job_q.log2_spc[1]);
-  assign step_ovf = ((job_q.log2_spc == 2'd1) && job_q.code_step[31]) ||
-      ((job_q.log2_spc == 2'd2) && (job_q.code_step[31:30] != 2'b00));
-  assign last_slot = 7'(job_q.mem_slot) + 7'(S >> job_q.group) - 7'd1;
-  assign nw_sum = 18'(job_q.phase_count) + 18'(gn) - 18'd1;
-
-  always_comb begin
-    err0 = (job_q.log2_spc == 2'd3) || (32'(job_q.group) > LOG2S) || (job_q.coh == '0) ||
-        (job_q.noncoh == '0) || (job_q.dop_passes == '0) || (job_q.phase_count == '0);
-    err0 |= (job_q.phase_start >= lc) || (job_q.phase_count > lc) || (job_q.code_len < 14'd32);
-    err0 |= step_ovf || (32'(job_q.band) >= NP);
-    err0 |= job_q.code_src &&
-        ((32'(job_q.code_len) > CFG.code_chips) || (32'(last_slot) >= CFG.code_slots));
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == J_CHECK) begin
-      err0_q  <= err0;
-      lc_q    <= lc;
-      ds_q    <= job_q.code_step << job_q.log2_spc[0] << (2 * job_q.log2_spc[1]);
-      nw_q    <= NW_W'(nw_sum >> log2gn);
-      gn_q    <= gn;
-      rmask_q <= 4'((5'd1 << job_q.group) - 5'd1);
-    end
-  end
-
-  assign npass_full = (NW_W + 8)'(nw_q) * (NW_W + 8)'(job_q.dop_passes);
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == J_CHECK2) begin
-      npass_q <= pcnt_t'(npass_full);
-    end
-  end
-
-  // ------------------------------------------------------------------------------------------
-  // N mod LC and G N mod LC by restoring subtraction of LC 2^k, k = MOD_STEPS - 1 .. 0
-  // ------------------------------------------------------------------------------------------
-  logic [     LC_W-1:0] nmod_q;
-  logic [     LC_W-1:0] gnmod_q;
-  logic [    MOD_W-1:0] mod_n_q;
-  logic [    MOD_W-1:0] mod_gn_q;
-  logic [MOD_CNT_W-1:0] mod_k_q;
-  logic [    MOD_W-1:0] mod_lcs;
-  logic                 mod_last;
-
-  assign mod_lcs  = MOD_W'(lc_q) << mod_k_q;
-  assign mod_last = (mod_k_q == '0);
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == J_CHECK2) begin
-      mod_n_q  <= MOD_W'(N);
-      mod_gn_q <= MOD_W'(gn_q);
-      mod_k_q  <= MOD_CNT_W'(MOD_STEPS - 1);
-    end else if (state_q == J_MOD) begin
-      if (mod_n_q >= mod_lcs) begin
-        mod_n_q <= mod_n_q - mod_lcs;
-      end
-      if (mod_gn_q >= mod_lcs) begin
-        mod_gn_q <= mod_gn_q - mod_lcs;
-      end
-      mod_k_q <= mod_k_q - 1'b1;
-    end
-  end
-
-  assign nmod_q  = LC_W'(mod_n_q);
-  assign gnmod_q = LC_W'(mod_gn_q);
-
-  // ------------------------------------------------------------------------------------------
-  // MP mod LC: N mod LC added once per data block of a pass (COH x NONCOH blocks), one block a
-  // cycle from the end of J_MOD; a pass takes at least N cycles a block, so the count is done
-  // long before the first pass ends. The verification waits for it all the same.
-  // ------------------------------------------------------------------------------------------
-  logic [LC_W-1:0] mp_q;
-  logic            mp_busy_q;
-  logic [     7:0] mp_coh_q;
-  logic [    15:0] mp_nc_q;
-  logic [  LC_W:0] mp_sum;
-
-  assign mp_sum = (LC_W + 1)'(mp_q) + (LC_W + 1)'(nmod_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mp_busy_q <= 1'b0;
-    end else if ((state_q == J_MOD) && mod_last) begin
-      mp_busy_q <= 1'b1;
-    end else if (!active || ((mp_coh_q == 8'd1) && (mp_nc_q == 16'd1))) begin
-      mp_busy_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if ((state_q == J_MOD) && mod_last) begin
-      mp_q     <= '0;
-      mp_coh_q <= job_q.coh;
-      mp_nc_q  <= job_q.noncoh;
-    end else if (mp_busy_q) begin
-      mp_q <= (mp_sum >= (LC_W + 1)'(lc_q)) ? LC_W'(mp_sum - (LC_W + 1)'(lc_q)) : LC_W'(mp_sum);
-      if (mp_coh_q == 8'd1) begin
-        mp_coh_q <= job_q.coh;
-        mp_nc_q  <= mp_nc_q - 16'd1;
-      end else begin
-        mp_coh_q <= mp_coh_q - 8'd1;
-      end
-    end
-  end
+  acg_acq_jset #(
+      .CFG  (CFG),
+      .job_t(job_t)
+  ) u_jset (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .job_i     (job_q),
+      .check_i   (state_q == J_CHECK),
+      .check2_i  (state_q == J_CHECK2),
+      .mod_i     (state_q == J_MOD),
+      .stop_i    (!active),
+      .err_o     (jset_err),
+      .lc_o      (lc),
+      .ds_o      (ds),
+      .nw_o      (nw),
+      .gn_o      (gn),
+      .rmask_o   (rmask),
+      .npass_o   (npass),
+      .mod_last_o(mod_last),
+      .nmod_o    (nmod),
+      .gnmod_o   (gnmod),
+      .mp_o      (mp),
+      .mp_busy_o (mp_busy)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Pass bookkeeping: n_iss passes issued, n_pid last writes done, n_sst searches started,
@@ -436,7 +346,7 @@ module acg_acq_ctl #(
   logic          [NCO_W-1:0] fwv_q;
   acg_acq_peak_t             lst0_q;
 
-  assign b_ws_sum = (LC_W + 1)'(b_ws_q) + (LC_W + 1)'(gnmod_q);
+  assign b_ws_sum = (LC_W + 1)'(b_ws_q) + (LC_W + 1)'(gnmod);
 
   always_comb begin
     pb_start  = 1'b0;
@@ -454,9 +364,9 @@ module acg_acq_ctl #(
       pb_sidx   = sv_q;
       pb_res0   = resv_q;
       pb_fw     = fwv_q;
-      pb_pbuf   = npass_q[0];
+      pb_pbuf   = npass[0];
       pb_gbest  = lst0_q.section;
-    end else if ((state_q == J_RUN) && pb_ready && (b_cnt_q < npass_q) && !pass_valid_o) begin
+    end else if ((state_q == J_RUN) && pb_ready && (b_cnt_q < npass) && !pass_valid_o) begin
       pb_start = 1'b1;
     end
   end
@@ -468,10 +378,10 @@ module acg_acq_ctl #(
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .job_i        (job_q),
-      .ds_i         (ds_q),
-      .lc_i         (lc_q),
-      .nmod_i       (nmod_q),
-      .rmask_i      (rmask_q),
+      .ds_i         (ds),
+      .lc_i         (lc),
+      .nmod_i       (nmod),
+      .rmask_i      (rmask),
       .grp_l2_init_i(grp_l2_init_i),
       .grp_l2_out_i (grp_l2_out_i),
       .start_i      (pb_start),
@@ -499,13 +409,13 @@ module acg_acq_ctl #(
       b_fw_q  <= job_q.dop_centre;
     end else if (pb_start && !pb_verify) begin
       b_cnt_q <= b_cnt_q + 1'b1;
-      if (b_w_q + 1'b1 == nw_q) begin
+      if (b_w_q + 1'b1 == nw) begin
         b_w_q  <= '0;
         b_ws_q <= job_q.phase_start;
         b_fw_q <= b_fw_q + bstep;
       end else begin
         b_w_q <= b_w_q + 1'b1;
-        b_ws_q <= (b_ws_sum >= (LC_W + 1)'(lc_q)) ? LC_W'(b_ws_sum - (LC_W + 1)'(lc_q)) :
+        b_ws_q <= (b_ws_sum >= (LC_W + 1)'(lc)) ? LC_W'(b_ws_sum - (LC_W + 1)'(lc)) :
             LC_W'(b_ws_sum);
       end
     end
@@ -531,7 +441,7 @@ module acg_acq_ctl #(
   logic                s_verify;
   logic                srch_pbuf_q;
 
-  assign s_verify = (n_sst_q == npass_q);
+  assign s_verify = (n_sst_q == npass);
   assign srch_valid_o = in_pass_phase && !srch_busy_q && (n_sst_q < n_pid_q) && !abort_evt &&
       !overrun_evt;
 
@@ -553,12 +463,12 @@ module acg_acq_ctl #(
       s_w_q   <= '0;
       s_win_q <= '0;
     end else if (srch_acc && !s_verify) begin
-      if (s_w_q + 1'b1 == nw_q) begin
+      if (s_w_q + 1'b1 == nw) begin
         s_w_q   <= '0;
         s_win_q <= '0;
       end else begin
         s_w_q   <= s_w_q + 1'b1;
-        s_win_q <= s_win_q + ACQ_PH_W'(gn_q);
+        s_win_q <= s_win_q + ACQ_PH_W'(gn);
       end
     end
   end
@@ -623,10 +533,10 @@ module acg_acq_ctl #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .job_i      (job_q),
-      .lc_i       (lc_q),
-      .ds_i       (ds_q),
-      .nw_i       (nw_q),
-      .mp_i       (mp_q),
+      .lc_i       (lc),
+      .ds_i       (ds),
+      .nw_i       (nw),
+      .mp_i       (mp),
       .resv_i     (resv_q),
       .car_aid_i  (car_aid_i),
       .noise_go_i (fin_noise_go),
@@ -714,14 +624,14 @@ module acg_acq_ctl #(
         end
       end
       J_CHECK:   state_d = J_CHECK2;
-      J_CHECK2:  state_d = (err0_q || (npass_full > (NW_W + 8)'(MAX_PASSES))) ? J_RESULT : J_MOD;
+      J_CHECK2:  state_d = jset_err ? J_RESULT : J_MOD;
       J_MOD: begin
         if (mod_last) begin
           state_d = J_RUN;
         end
       end
       J_RUN: begin
-        if (n_sdn_q == npass_q) begin
+        if (n_sdn_q == npass) begin
           state_d = J_NOISE;
         end
       end
@@ -743,7 +653,7 @@ module acg_acq_ctl #(
         end
       end
       J_VWAIT: begin
-        if (!mp_busy_q) begin
+        if (!mp_busy) begin
           state_d = J_VPREP;
         end
       end
@@ -753,7 +663,7 @@ module acg_acq_ctl #(
         end
       end
       J_VRUN: begin
-        if (n_sdn_q == npass_q + 1'b1) begin
+        if (n_sdn_q == npass + 1'b1) begin
           state_d = J_VRATIO;
         end
       end
@@ -899,7 +809,7 @@ module acg_acq_ctl #(
       if (confirmed) begin
         res_o.best.phase = vbest_q.phase;
         res_o.best.bin   = lst0_q.bin + vbest_q.bin;
-        res_o.best.pass  = npass_q[7:0];
+        res_o.best.pass  = npass[7:0];
         res_o.best.mag   = vbest_q.mag;
         res_o.best_fw    = car_fw_v;
         res_o.best_ratio = ratio_v;
@@ -976,7 +886,7 @@ module acg_acq_ctl #(
 
   // Cover points
   cp_acq_multi_pass :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) res_valid_o && (npass_q > pcnt_t'(1)));
+  cover property (@(posedge clk_i) disable iff (!rst_ni) res_valid_o && (npass > pcnt_t'(1)));
   cp_acq_wait_writer :
   cover property (@(posedge clk_i) disable iff (!rst_ni) active && wait_i);
   cp_acq_overwritten :

@@ -12,6 +12,7 @@ rtl/acq/acg_acq_top8.sv
 rtl/acq/acg_acq_peak.sv
 rtl/acq/acg_acq_map.sv
 rtl/acq/acg_acq_post.sv
+rtl/acq/acg_acq_jset.sv
 rtl/acq/acg_acq_pcmd.sv
 rtl/acq/acg_acq_fin.sv
 rtl/acq/acg_acq_ho.sv
