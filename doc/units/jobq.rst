@@ -194,7 +194,8 @@ entries pending and lets the running job finish, with its record.
 
 Read-out: the run sequencer reads descriptor words 0 .. 14 in 15 consecutive cycles (the
 host's RAM reads wait, at most 16 cycles) and offers ``acg_acq_job_t`` to the engine 17 cycles
-after the start (a start comes LAT + 1 cycles after the submit when the engine is idle).
+after the start. A submit takes effect in the cycle of its register answer; with no job
+running the job starts LAT + 1 cycles later (main 3, smallest 2).
 Fields as the descriptor table; ``start_now`` = (START [47:0] all ones), with
 ``start_sidx`` the START value.
 

@@ -7,9 +7,10 @@
 //   JOB_ERR events, and for a confirmed peak of a job with HO_EN requests the handover of a
 //   free tracking channel from the channel unit. Host cancel of a pending job and abort of
 //   the running one through the global registers at 0x7F000. quiesce_i holds new starts.
-// Latency: submit to start (no job running): tree latency + 1 cycles; start to job_valid_o 17
-//   cycles; result to handover request 1 cycle; answer (or result, without a handover) to
-//   the first record beat 1 cycle. See acg_jobq_regs for register access times.
+// Latency: submit (applied in the cycle of its register answer) to start, no job running:
+//   tree latency + 1 cycles; start to job_valid_o 17 cycles; result to handover request 1
+//   cycle; answer (or result, without a handover) to the first record beat 1 cycle. See
+//   acg_jobq_regs for register access times.
 // Handshakes: job_valid_o / job_ready_i and ho_valid_o / ho_ready_i (payload held until
 //   taken); res_valid_i, ho_rsp_i, rec_o valid only; abort_o a level until the result;
 //   register port as acg_pkg.

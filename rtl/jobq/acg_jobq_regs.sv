@@ -123,7 +123,13 @@ module acg_jobq_regs #(
   logic     [          31:0] merged;
   logic                      ctrl_write;
   logic                      submit;
+  logic                      cancel;
   logic                      cancel_act;
+  logic                      submit_q;
+  logic     [        IW-1:0] submit_idx_q;
+  logic     [        PW-1:0] submit_prio_q;
+  logic                      cancel_q;
+  logic     [        IW-1:0] cancel_idx_q;
   logic     [          31:0] st_word;
   logic     [          31:0] status_word;
 
@@ -199,14 +205,14 @@ module acg_jobq_regs #(
   // Global writes: JQ_CTRL, JQ_CANCEL ([0] CANCEL, [11:8] ENTRY), JQ_ABORT (same fields).
   logic          g_wr;
   logic [IW-1:0] g_entry;
-  assign g_wr         = idle_req && reg_req_i.write && in_win && is_glob;
-  assign g_entry      = reg_req_i.wstrb[1] ? reg_req_i.wdata[8+:IW] : '0;
+  assign g_wr        = idle_req && reg_req_i.write && in_win && is_glob;
+  assign g_entry     = reg_req_i.wstrb[1] ? reg_req_i.wdata[8+:IW] : '0;
 
-  assign cancel_o     = g_wr && (g_ofs == GR_CANCEL) && reg_req_i.wstrb[0] && reg_req_i.wdata[0];
-  assign cancel_idx_o = g_entry;
-  assign cancel_act   = cancel_o && pend_i[g_entry];
-  assign abort_req_o  = g_wr && (g_ofs == GR_ABORT) && reg_req_i.wstrb[0] && reg_req_i.wdata[0];
-  assign abort_idx_o  = g_entry;
+  assign cancel      = g_wr && (g_ofs == GR_CANCEL) && reg_req_i.wstrb[0] && reg_req_i.wdata[0];
+  // The entry table applies the registered command; the entry may have started meanwhile.
+  assign cancel_act  = cancel_q && pend_i[cancel_idx_q];
+  assign abort_req_o = g_wr && (g_ofs == GR_ABORT) && reg_req_i.wstrb[0] && reg_req_i.wdata[0];
+  assign abort_idx_o = g_entry;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -229,7 +235,7 @@ module acg_jobq_regs #(
       cnt_ho_ok_q     <= '0;
       cnt_ho_fail_q   <= '0;
     end else begin
-      cnt_submitted_q <= cnt_submitted_q + 32'(submit);
+      cnt_submitted_q <= cnt_submitted_q + 32'(submit_q);
       cnt_started_q   <= cnt_started_q + 32'(start_i);
       cnt_finished_q  <= cnt_finished_q + 32'(done_i);
       cnt_cancelled_q <= cnt_cancelled_q + 32'(cancel_act);
@@ -339,9 +345,34 @@ module acg_jobq_regs #(
     end
   end
 
-  assign submit_o      = submit;
-  assign submit_idx_o  = d_idx;
-  assign submit_prio_o = wr_word[CTRL_PRIO+:PW];
+  // Submit and cancel reach the entry table one cycle after the decode (the cycle of the
+  // answer), which keeps the register decode out of the start decision's path. A submitted
+  // entry is EMPTY or DONE until then, so no start can take it early.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      submit_q      <= 1'b0;
+      submit_idx_q  <= '0;
+      submit_prio_q <= '0;
+      cancel_q      <= 1'b0;
+      cancel_idx_q  <= '0;
+    end else begin
+      submit_q <= submit;
+      cancel_q <= cancel;
+      if (submit) begin
+        submit_idx_q  <= d_idx;
+        submit_prio_q <= wr_word[CTRL_PRIO+:PW];
+      end
+      if (cancel) begin
+        cancel_idx_q <= g_entry;
+      end
+    end
+  end
+
+  assign submit_o      = submit_q;
+  assign submit_idx_o  = submit_idx_q;
+  assign submit_prio_o = submit_prio_q;
+  assign cancel_o      = cancel_q;
+  assign cancel_idx_o  = cancel_idx_q;
 
   // Assertions
 `ifndef SYNTHESIS
