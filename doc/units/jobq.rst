@@ -282,8 +282,10 @@ beats consecutive; register-port protocol (``acg_reg_port_chk``).
 Status
 ------
 
-Built (``rtl/jobq``), lint-clean (Verilator -Wall, slang) and elaborated on both configurations;
-not yet wired into ``acg_top`` (it waits for the acquisition engine's top module). The unit's reference model and tests are not written yet, so the behaviour above has been run
+Built (``rtl/jobq``), lint-clean (Verilator -Wall, slang) and elaborated on both configurations,
+and wired into ``acg_top``: job, abort and result with the acquisition engine, handover with the
+channel unit, records on ring 1, JOB_DONE and JOB_ERR events; ``quiesce_i`` is tied low and
+``busy_o`` has no consumer until the power controller's quiesce sequence is built. The unit's reference model and tests are not written yet, so the behaviour above has been run
 only in the designer's own smoke runs, not checked against a model. The cover points are
 written as SystemVerilog cover properties in the RTL (``cp_jobq_rec_drop`` is the DMA's
 staging drop counter; ``cp_handover_vs_release`` is in the channel unit's tests).

@@ -10,5 +10,7 @@
 -f rtl/chan/chan.f
 -f rtl/sched/sched.f
 -f rtl/trk/trk.f
+-f rtl/acq/acq.f
+-f rtl/jobq/jobq.f
 -f rtl/dma/dma.f
 rtl/top/acg_top.sv

@@ -1,10 +1,10 @@
 // acg_top: Acadia-GNSS baseband top level.
 // Function: instantiates and connects the units: reset synchronizers, sample time base and one
 //   front-end conditioner per RF port (sample clock); band buffers, correlator lanes with
-//   their code generators, memory-code RAM, channel state, scheduler and loop engine (core
-//   clock); register block, interrupt and Q-Channel controllers and the results DMA (bus
-//   clock, record staging in the core clock); the register-port demultiplexers of the sample
-//   and core domains. No logic beyond wiring.
+//   their code generators, memory-code RAM, channel state, scheduler, loop engine,
+//   acquisition engine and job queue (core clock); register block, interrupt and Q-Channel
+//   controllers and the results DMA (bus clock, record staging in the core clock); the
+//   register-port demultiplexers of the sample and core domains. No logic beyond wiring.
 // Latency: see the units.
 // Handshakes: AXI4-Lite subordinate (axil_*), AXI4 write manager (axi_*), AMBA Q-Channel,
 //   RF sample ports (valid only, never back-pressured), level interrupts irq_o indexed by
@@ -68,7 +68,9 @@ module acg_top #(
   localparam int unsigned CT_SCHED = 2;
   localparam int unsigned CT_CODE = 3;
   localparam int unsigned CT_TRK = 4;
-  localparam int unsigned N_CORE_TGT = 5;
+  localparam int unsigned CT_ACQ = 5;
+  localparam int unsigned CT_JOBQ = 6;
+  localparam int unsigned N_CORE_TGT = 7;
   localparam logic [REG_ADDR_W-1:0] RA_SBUF_BASE = 20'h2_0000;
   localparam logic [REG_ADDR_W-1:0] RA_SBUF_LAST = 20'h3_FFFF;
   localparam logic [REG_ADDR_W-1:0] RA_CHAN_BASE = 20'h4_0000;
@@ -79,11 +81,15 @@ module acg_top #(
   localparam logic [REG_ADDR_W-1:0] RA_CODE_LAST = 20'h8_FFFF;
   localparam logic [REG_ADDR_W-1:0] RA_TRK_BASE = 20'h9_0000;
   localparam logic [REG_ADDR_W-1:0] RA_TRK_LAST = 20'h9_7FFF;
+  localparam logic [REG_ADDR_W-1:0] RA_ACQ_BASE = 20'h7_0000;
+  localparam logic [REG_ADDR_W-1:0] RA_ACQ_LAST = 20'h7_7FFF;
+  localparam logic [REG_ADDR_W-1:0] RA_JOBQ_BASE = 20'h7_8000;
+  localparam logic [REG_ADDR_W-1:0] RA_JOBQ_LAST = 20'h7_FFFF;
   localparam logic [N_CORE_TGT-1:0][REG_ADDR_W-1:0] CORE_BASES = {
-    RA_TRK_BASE, RA_CODE_BASE, RA_SCHED_BASE, RA_CHAN_BASE, RA_SBUF_BASE
+    RA_JOBQ_BASE, RA_ACQ_BASE, RA_TRK_BASE, RA_CODE_BASE, RA_SCHED_BASE, RA_CHAN_BASE, RA_SBUF_BASE
   };
   localparam logic [N_CORE_TGT-1:0][REG_ADDR_W-1:0] CORE_LASTS = {
-    RA_TRK_LAST, RA_CODE_LAST, RA_SCHED_LAST, RA_CHAN_LAST, RA_SBUF_LAST
+    RA_JOBQ_LAST, RA_ACQ_LAST, RA_TRK_LAST, RA_CODE_LAST, RA_SCHED_LAST, RA_CHAN_LAST, RA_SBUF_LAST
   };
 
   typedef logic [N_SMP_TGT-1:0][REG_ADDR_W-1:0] smp_ranges_t;
@@ -309,9 +315,9 @@ module acg_top #(
       .overrun_evt_o(sbuf_overrun_evt)
   );
 
-  // The acquisition reader and the snapshot reader are not built yet: their read ports
-  // stay idle.
-  for (genvar r = NL; r < NUM_RD; r++) begin : g_rd_idle
+  // Read port NL is the acquisition engine's (below). The snapshot reader is not built yet:
+  // its read port stays idle.
+  for (genvar r = NL + 1; r < NUM_RD; r++) begin : g_rd_idle
     assign sbuf_cmd_valid[r]  = 1'b0;
     assign sbuf_cmd[r]        = '0;
     assign sbuf_data_ready[r] = 1'b1;
@@ -382,10 +388,15 @@ module acg_top #(
     );
   end
 
-  // The acquisition code feeder, the code RAM's other read client, is not built yet.
+  // Code RAM read clients: the lanes, then the acquisition engine
+  logic                acq_mem_req;
+  logic [CODE_A_W-1:0] acq_mem_addr;
+  logic                acq_mem_gnt;
+  logic                acq_mem_rvalid;
+
   acg_code_ram #(
       .CFG      (CFG),
-      .NUM_RD   (NL),
+      .NUM_RD   (NL + 1),
       .req_t    (acg_reg_req_t),
       .rsp_t    (acg_reg_rsp_t),
       .BASE_ADDR(RA_CODE_BASE)
@@ -394,10 +405,10 @@ module acg_top #(
       .rst_ni     (rst_core_n),
       .reg_req_i  (core_tgt_req[CT_CODE]),
       .reg_rsp_o  (core_tgt_rsp[CT_CODE]),
-      .rd_req_i   (lane_mem_req),
-      .rd_addr_i  (lane_mem_addr),
-      .rd_gnt_o   (lane_mem_gnt),
-      .rd_rvalid_o(lane_mem_rvalid),
+      .rd_req_i   ({acq_mem_req, lane_mem_req}),
+      .rd_addr_i  ({acq_mem_addr, lane_mem_addr}),
+      .rd_gnt_o   ({acq_mem_gnt, lane_mem_gnt}),
+      .rd_rvalid_o({acq_mem_rvalid, lane_mem_rvalid}),
       .rd_rdata_o (code_rdata)
   );
 
@@ -412,13 +423,14 @@ module acg_top #(
   acg_chan_ev_t              chan_ev;
   logic            [NCH-1:0] sched_idle;
   logic            [NCH-1:0] chan_run;
-  acg_ho_rsp_t               ho_rsp;
+  logic                      ho_valid;
   logic                      ho_ready;
+  acg_ho_req_t               ho_req;
+  acg_ho_rsp_t               ho_rsp;
   logic                      chan_overrun_evt;
   logic                      sched_parked;
   acg_lock_req_t             lock_req;
 
-  // The job queue's hardware handover is not built yet: no handover request is raised.
   acg_chan #(
       .CFG      (CFG),
       .req_t    (acg_reg_req_t),
@@ -441,9 +453,9 @@ module acg_top #(
       .nco_wb_i       (nco_wb),
       .chan_ev_o      (chan_ev),
       .sched_idle_i   (sched_idle),
-      .ho_valid_i     (1'b0),
+      .ho_valid_i     (ho_valid),
       .ho_ready_o     (ho_ready),
-      .ho_i           ('0),
+      .ho_i           (ho_req),
       .ho_rsp_o       (ho_rsp),
       .reg_req_i      (core_tgt_req[CT_CHAN]),
       .reg_rsp_o      (core_tgt_rsp[CT_CHAN]),
@@ -504,8 +516,99 @@ module acg_top #(
       .reg_rsp_o     (core_tgt_rsp[CT_TRK])
   );
 
+  // ------------------------------------------------------------------------------------------
+  // Core domain: acquisition engine and job queue
+  // ------------------------------------------------------------------------------------------
+  logic          acq_job_valid;
+  logic          acq_job_ready;
+  acg_acq_job_t  acq_job;
+  logic          acq_abort;
+  logic          acq_res_valid;
+  acg_acq_res_t  acq_res;
+  acg_rec_beat_t rec_acq;
+  acg_rec_beat_t rec_map;
+  logic          job_done_evt;
+  logic          job_err_evt;
+  // Work-pending status of the engine and the queue, for the power controller's quiesce
+  // sequence, which is not built yet.
+  // verilator lint_off UNUSEDSIGNAL
+  logic          acq_busy;
+  logic          jobq_busy;
+  // verilator lint_on UNUSEDSIGNAL
+
+  acg_acq #(
+      .CFG      (CFG),
+      .req_t    (acg_reg_req_t),
+      .rsp_t    (acg_reg_rsp_t),
+      .cmd_t    (acg_sbuf_cmd_t),
+      .data_t   (acg_sbuf_data_t),
+      .job_t    (acg_acq_job_t),
+      .res_t    (acg_acq_res_t),
+      .BASE_ADDR(RA_ACQ_BASE)
+  ) u_acq (
+      .clk_i          (clk_core_i),
+      .rst_ni         (rst_core_n),
+      .sb_cmd_valid_o (sbuf_cmd_valid[NL]),
+      .sb_cmd_ready_i (sbuf_cmd_ready[NL]),
+      .sb_cmd_o       (sbuf_cmd[NL]),
+      .sb_data_valid_i(sbuf_data_valid[NL]),
+      .sb_data_ready_o(sbuf_data_ready[NL]),
+      .sb_data_i      (sbuf_data[NL]),
+      .wstat_i        (sbuf_wstat),
+      .mem_req_o      (acq_mem_req),
+      .mem_addr_o     (acq_mem_addr),
+      .mem_gnt_i      (acq_mem_gnt),
+      .mem_rvalid_i   (acq_mem_rvalid),
+      .mem_rdata_i    (code_rdata),
+      .job_valid_i    (acq_job_valid),
+      .job_ready_o    (acq_job_ready),
+      .job_i          (acq_job),
+      .abort_i        (acq_abort),
+      .res_valid_o    (acq_res_valid),
+      .res_o          (acq_res),
+      .map_o          (rec_map),
+      .busy_o         (acq_busy),
+      .reg_req_i      (core_tgt_req[CT_ACQ]),
+      .reg_rsp_o      (core_tgt_rsp[CT_ACQ])
+  );
+
+  // The power controller's quiesce sequence is not built yet (every quiesce request is
+  // denied), so the queue's start-hold input is tied low.
+  acg_jobq #(
+      .CFG      (CFG),
+      .req_t    (acg_reg_req_t),
+      .rsp_t    (acg_reg_rsp_t),
+      .job_t    (acg_acq_job_t),
+      .res_t    (acg_acq_res_t),
+      .ho_req_t (acg_ho_req_t),
+      .ho_rsp_t (acg_ho_rsp_t),
+      .BASE_ADDR(RA_JOBQ_BASE)
+  ) u_jobq (
+      .clk_i         (clk_core_i),
+      .rst_ni        (rst_core_n),
+      .job_valid_o   (acq_job_valid),
+      .job_ready_i   (acq_job_ready),
+      .job_o         (acq_job),
+      .abort_o       (acq_abort),
+      .res_valid_i   (acq_res_valid),
+      .res_i         (acq_res),
+      .ho_valid_o    (ho_valid),
+      .ho_ready_i    (ho_ready),
+      .ho_o          (ho_req),
+      .ho_rsp_i      (ho_rsp),
+      .rec_o         (rec_acq),
+      .job_done_evt_o(job_done_evt),
+      .job_err_evt_o (job_err_evt),
+      .quiesce_i     (1'b0),
+      .busy_o        (jobq_busy),
+      .reg_req_i     (core_tgt_req[CT_JOBQ]),
+      .reg_rsp_o     (core_tgt_rsp[CT_JOBQ])
+  );
+
   always_comb begin : p_irq_evt_core
     irq_evt_core                    = '0;
+    irq_evt_core[IRQB_JOB_DONE]     = job_done_evt;
+    irq_evt_core[IRQB_JOB_ERR]      = job_err_evt;
     irq_evt_core[IRQB_SBUF_OVERRUN] = sbuf_overrun_evt;
     irq_evt_core[IRQB_CHAN_OVERRUN] = chan_overrun_evt;
     irq_evt_core[IRQB_REC_DROP]     = rec_drop_evt;
@@ -518,11 +621,14 @@ module acg_top #(
   logic          [DMA_RINGS-1:0] ring_thresh_evt;
   logic          [DMA_RINGS-1:0] ring_err_evt;
 
-  // Ring 0 carries the loop engine's epoch records. The producers of rings 1 to 3 (job
-  // queue, correlation-map dump, snapshot capture) are not built yet.
+  // Ring 0 carries the loop engine's epoch records, ring 1 the job queue's result records,
+  // ring 2 the acquisition engine's correlation-map dumps. The snapshot capture (ring 3) is
+  // not built yet.
   always_comb begin : p_rec
     rec             = '0;
     rec[RING_EPOCH] = rec_epoch;
+    rec[RING_ACQ]   = rec_acq;
+    rec[RING_MAP]   = rec_map;
   end
 
   acg_dma #(
