@@ -32,8 +32,8 @@ module acg_acq_bin #(
 
   import acg_pkg::*;
 
-  if (!acg_pkg::cfg_ok(CFG) || !acg_pkg::is_pow2(B) || (B < 4)) begin : g_cfg_check
-    $error("acg_acq_bin: invalid configuration (bins a power of two, at least 4)");
+  if (!acg_pkg::cfg_ok(CFG) || !acg_pkg::is_pow2(B) || (B < 4) || (B > 8)) begin : g_cfg_check
+    $error("acg_acq_bin: invalid configuration (bins a power of two, 4 .. 8)");
   end
 
   localparam int unsigned K_W = 6;  // table index
@@ -42,19 +42,19 @@ module acg_acq_bin #(
   localparam int unsigned SUM_W = M_W + 1;  // sum of two products
   localparam logic signed [SUM_W-1:0] RHU7 = SUM_W'(64);  // rounding constant of rhu(., 7)
 
-  // beta * x mod 2^32 for a constant beta: the shifted copies of x for the set bits of |beta|,
-  // negated for a negative beta. For B = 8 that is at most one adder and a negation.
+  // beta * x mod 2^32 for a constant beta (|beta| <= 4, B <= 8): one adder, subtractor or
+  // negation, so the bin phase takes one carry chain.
   function automatic logic [NCO_W-1:0] mul_beta(logic [NCO_W-1:0] x, int beta);
-    logic [NCO_W-1:0] acc;
-    int               mag;
-    acc = '0;
-    mag = (beta < 0) ? -beta : beta;
-    for (int i = 0; i < 8; i++) begin
-      if (((mag >> i) & 1) != 0) begin
-        acc = acc + (x << i);
-      end
-    end
-    return (beta < 0) ? -acc : acc;
+    unique case (beta)
+      -4:      return '0 - (x << 2);
+      -3:      return x - (x << 2);
+      -2:      return '0 - (x << 1);
+      -1:      return '0 - x;
+      1:       return x;
+      2:       return x << 1;
+      3:       return (x << 1) + x;
+      default: return '0;
+    endcase
   endfunction
 
   // ------------------------------------------------------------------------------------------

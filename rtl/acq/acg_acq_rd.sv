@@ -67,7 +67,10 @@ module acg_acq_rd #(
     $error("acg_acq_rd: invalid configuration (taps even, at least 32)");
   end
 
-  localparam int unsigned STREAM_WORDS = 64;  // words per read command
+  localparam int unsigned STREAM_WORDS = 64;  // longest read command, words
+  localparam int unsigned SW_W = $clog2(STREAM_WORDS + 1);
+  localparam int unsigned REM_W = 32;  // dumps still needed by the pass
+  localparam int unsigned SH_W = 6;  // 1 .. 32
   localparam int unsigned SB_LAT = 8;  // port's first-word latency after the command, cycles
   localparam int unsigned LV_W = 5;  // sample level, -15 .. +15
   localparam int unsigned K_W = 6;  // table index
@@ -84,6 +87,7 @@ module acg_acq_rd #(
 
   typedef enum logic [1:0] {
     RD_IDLE  = 2'd0,  // no pass, no stream
+    RD_PREP  = 2'd3,  // one cycle: the first stream length from the pass's dump count
     RD_RUN   = 2'd1,  // reading the pass
     RD_DRAIN = 2'd2   // taking the rest of the open stream without use
   } rd_e;
@@ -172,6 +176,7 @@ module acg_acq_rd #(
   logic [   W-1:0][  T_W-1:0] ds_mul_q;  // (i + 1) DS, i = 0 .. 7
   logic [     W:0][NCO_W-1:0] dop_mul_q;  // i DOP_STEP, i = 0 .. 8
   logic [NB_W-1:0]            nb_last_q;  // blocks of the pass less one
+  logic [SH_W-1:0]            ds_sh_q;  // 32 - floor(log2 DS): 2^sh input samples per dump at most
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
@@ -183,6 +188,12 @@ module acg_acq_rd #(
         dop_mul_q[i] <= NCO_W'(mul_small(T_W'(dop_i), i));
       end
       nb_last_q <= NB_W'(coh_i * noncoh_i) - NB_W'(1);
+      ds_sh_q   <= SH_W'(32);
+      for (int b = 0; b < NCO_W; b++) begin
+        if (ds_i[b]) begin
+          ds_sh_q <= SH_W'(NCO_W - b);
+        end
+      end
     end
   end
 
@@ -204,6 +215,10 @@ module acg_acq_rd #(
   logic              ovr_evt;  // a word the pass needs has overrun
   logic              flush;  // the pass ends or is dropped: empty the pipeline head
   logic              strm_busy;
+  logic              cmd_raise;
+  logic [  SW_W-1:0] words_q;  // stream length for the present dump count
+  logic [  SW_W-1:0] cmd_words_q;  // length of the pending or open stream
+  logic [ REM_W-1:0] rem_q;  // dumps the pass still needs (counted in stage 1)
 
   assign strm_busy = cmd_pend_q || strm_open_q;
   assign sb_data_ready_o = strm_open_q && ((state_q == RD_DRAIN) ||
@@ -216,8 +231,11 @@ module acg_acq_rd #(
     unique case (state_q)
       RD_IDLE: begin
         if (start_i) begin
-          state_d = strm_busy ? RD_DRAIN : RD_RUN;
+          state_d = strm_busy ? RD_DRAIN : RD_PREP;
         end
+      end
+      RD_PREP: begin
+        state_d = abort_i ? RD_IDLE : RD_RUN;
       end
       RD_RUN: begin
         if (flush) begin
@@ -226,7 +244,7 @@ module acg_acq_rd #(
       end
       RD_DRAIN: begin
         if (!strm_busy) begin
-          state_d = (run_pend_q || start_i) ? RD_RUN : RD_IDLE;
+          state_d = (run_pend_q || start_i) ? RD_PREP : RD_IDLE;
         end
       end
       default: state_d = RD_IDLE;
@@ -257,9 +275,7 @@ module acg_acq_rd #(
     end else begin
       if (sb_cmd_valid_o && sb_cmd_ready_i) begin
         cmd_pend_q <= 1'b0;
-      end else if ((state_q == RD_RUN) && !ovr_seen_q && !flush && !cmd_pend_q &&
-                   (!strm_open_q || (take && sb_data_i.last && !sb_data_i.overrun))) begin
-        // Raised with the stream's last word, so it is valid when the port becomes ready.
+      end else if (cmd_raise) begin
         cmd_pend_q <= 1'b1;
       end
       if (sb_cmd_valid_o && sb_cmd_ready_i) begin
@@ -280,11 +296,32 @@ module acg_acq_rd #(
     end
   end
 
+  // Raised with the stream's last word, so it is valid when the port becomes ready.
+  assign cmd_raise = (state_q == RD_RUN) && !ovr_seen_q && !flush && !cmd_pend_q &&
+      (!strm_open_q || (take && sb_data_i.last && !sb_data_i.overrun));
+
+  // Stream length: 64 words, fewer near the pass end, so that little of a stream lies beyond
+  // the pass's last dump (its drain waits for the writer). The k-th dump from any residue
+  // comes within k 2^sh + 1 input samples; the dumps counted in stage 1 lag the words taken,
+  // so the estimate only errs long. A short estimate would cost one more command, no data.
+  always_ff @(posedge clk_i) begin
+    logic [NCO_W+7:0] smp_ub;
+    smp_ub = ((NCO_W + 8)'(rem_q[7:0]) << ds_sh_q) + (NCO_W + 8)'(W);
+    if (start_i || (rem_q >= REM_W'(256)) || ((smp_ub >> 3) >= (NCO_W + 8)'(STREAM_WORDS))) begin
+      words_q <= SW_W'(STREAM_WORDS);
+    end else begin
+      words_q <= SW_W'(smp_ub >> 3);
+    end
+    if (cmd_raise) begin
+      cmd_words_q <= words_q;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       next_cmd_q <= sidx_i;
     end else if (sb_cmd_valid_o && sb_cmd_ready_i) begin
-      next_cmd_q <= next_cmd_q + SIDX_W'(STREAM_WORDS * W);
+      next_cmd_q <= next_cmd_q + (SIDX_W'(cmd_words_q) << 3);
     end
   end
 
@@ -292,7 +329,7 @@ module acg_acq_rd #(
     sb_cmd_o       = '0;
     sb_cmd_o.band  = band_i;
     sb_cmd_o.start = next_cmd_q;
-    sb_cmd_o.words = SBUF_LEN_W'(STREAM_WORDS);
+    sb_cmd_o.words = SBUF_LEN_W'(cmd_words_q);
   end
   assign sb_cmd_valid_o = cmd_pend_q;
 
@@ -433,6 +470,16 @@ module acg_acq_rd #(
 
   assign ovr_evt  = v1_q && ovr1_q;
   assign done_evt = adv && last1 && !ovr1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rem_q <= '0;
+    end else if (start_i) begin
+      rem_q <= REM_W'(coh_i * noncoh_i) * REM_W'(N);
+    end else if (adv && v1_q) begin
+      rem_q <= rem_q - REM_W'(cnt1);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -786,7 +833,7 @@ module acg_acq_rd #(
   else $error("acg_acq_rd: more than one dump for an input sample (DS >= 2^32)");
 
   a_start_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> (state_q != RD_RUN))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> (state_q inside {RD_IDLE, RD_DRAIN}))
   else $error("acg_acq_rd: pass started while a pass is read");
 
   a_one_block_end :
