@@ -11,8 +11,8 @@
 //   list and sums stay. Map dump (search passes): the sections are read one after the other
 //   so that the records (acg_acq_map) keep their rate on ring 2. first = 1 clears the list,
 //   the sums and the SAT flags; the flags collect the pass buffer's flags at each search.
-// Latency: N B + 8 S + 7 cycles from the command to srch_done_o (S N B + 8 S + 7 with the map
-//   dump; verification 3 B + 5).
+// Latency: srch_done_o N B + 8 S + 6 cycles after the cycle that accepts the command (S N B +
+//   8 S + 6 with the map dump; verification 3 B + 5).
 // Handshakes: srch_valid_i / srch_ready_o, ready only while idle; srch_done_o one cycle, with
 //   the results final. abort_i returns to idle at once (a record already leaving ring 2
 //   completes). rd_* to acg_acq_pi: read data one cycle after rd_o, held until the next read.

@@ -6,8 +6,9 @@
 //   search of one pass buffer runs while the other one computes; otherwise the two share
 //   every bank and the control keeps searches and computations apart. SAT and NC_SAT collect
 //   the flags of every pass searched since the last search with first = 1.
-// Latency: pi_done_o 7 cycles after the pass's last beat; srch_done_o N B + 8 S + 7 cycles
-//   after the search command (S N B + 8 S + 7 with the map dump, 3 B + 5 to verify).
+// Latency: pi_done_o 7 cycles after the pass's last beat; srch_done_o N B + 8 S + 6 cycles
+//   after the cycle that accepts the search (S N B + 8 S + 6 with the map dump, 3 B + 5 to
+//   verify).
 // Handshakes: pi_i valid only (N consecutive beats a block, phase j in a cycle of parity
 //   j mod 2); srch_valid_i / srch_ready_o (ready while idle); srch_done_o and pi_done_o one
 //   cycle; map_o valid only, a record's beats back to back; abort_i stops a search.
