@@ -262,6 +262,9 @@ module acg_acq_ctl #(
   logic unused_pi;
   assign unused_pi = ^{pi_i.coh_first, pi_i.nc_first, pi_i.pbuf};
 
+  // A held pass command is offered only in a cycle in which the datapath is ready (ready does
+  // not depend on valid), so it is accepted at once and an abort or an overrun never has to
+  // withdraw an offered command (the datapath requires an offered command to stay).
   // The next pass may go when its buffer is free: with split pass buffers the search of pass
   // p - 2 is done; otherwise every earlier search is done (no search overlaps a computation).
   if (split_pbuf(CFG)) begin : g_split
@@ -395,7 +398,7 @@ module acg_acq_ctl #(
       .flush_i      (abort_evt || overrun_evt || !active),
       .idle_o       (pb_ready),
       .cmd_valid_o  (pass_valid_o),
-      .issue_ok_i   (issue_ok && in_pass_phase && !abort_evt && !overrun_evt),
+      .issue_ok_i   (issue_ok && in_pass_phase && !abort_evt && !overrun_evt && pass_ready_i),
       .cmd_ready_i  (pass_ready_i),
       .cmd_o        (pass_o)
   );
@@ -833,6 +836,10 @@ module acg_acq_ctl #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (job_valid_i && job_ready_o) |-> (state_q == J_IDLE))
   else $error("acg_acq_ctl: job accepted while busy");
+
+  a_pass_offer_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_valid_o |-> pass_ready_i)
+  else $error("acg_acq_ctl: pass command offered while the datapath is busy");
 
   a_res_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) res_valid_o |=> !res_valid_o)
