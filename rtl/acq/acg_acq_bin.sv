@@ -90,8 +90,7 @@ module acg_acq_bin #(
   // ------------------------------------------------------------------------------------------
   // Rotations: products (stage 1), sums and rounding (stage 2)
   // ------------------------------------------------------------------------------------------
-  logic                                     prod_valid_q;
-  logic signed [S-1:0][B-1:0][3:0][M_W-1:0] prod_q;
+  logic prod_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -101,35 +100,34 @@ module acg_acq_bin #(
     end
   end
 
+  // The arithmetic sits in the register blocks, so the simulator evaluates it once per clock
+  // edge; the logic is the same.
   for (genvar s = 0; s < S; s++) begin : g_sec
     for (genvar b = 0; b < B; b++) begin : g_bin
-      logic signed [  P_W-1:0] pi;
-      logic signed [  P_W-1:0] pq;
-      logic signed [SUM_W-1:0] mi;
-      logic signed [SUM_W-1:0] mq;
+      logic signed [3:0][M_W-1:0] prod_q;  // [0] PI COS, [1] PQ SIN, [2] PQ COS, [3] PI SIN
+      logic signed [1:0][R_W-1:0] r_q;
 
-      assign pi = p_i[s][0];
-      assign pq = p_i[s][1];
-
-      // [0] PI COS, [1] PQ SIN, [2] PQ COS, [3] PI SIN
       always_ff @(posedge clk_i) begin
         if (p_valid_i) begin
-          prod_q[s][b][0] <= M_W'(pi) * M_W'($signed(cos_q[b]));
-          prod_q[s][b][1] <= M_W'(pq) * M_W'($signed(sin_q[b]));
-          prod_q[s][b][2] <= M_W'(pq) * M_W'($signed(cos_q[b]));
-          prod_q[s][b][3] <= M_W'(pi) * M_W'($signed(sin_q[b]));
+          prod_q[0] <= M_W'($signed(p_i[s][0])) * M_W'($signed(cos_q[b]));
+          prod_q[1] <= M_W'($signed(p_i[s][1])) * M_W'($signed(sin_q[b]));
+          prod_q[2] <= M_W'($signed(p_i[s][1])) * M_W'($signed(cos_q[b]));
+          prod_q[3] <= M_W'($signed(p_i[s][0])) * M_W'($signed(sin_q[b]));
         end
       end
-
-      assign mi = SUM_W'($signed(prod_q[s][b][0])) + SUM_W'($signed(prod_q[s][b][1])) + RHU7;
-      assign mq = SUM_W'($signed(prod_q[s][b][2])) - SUM_W'($signed(prod_q[s][b][3])) + RHU7;
 
       always_ff @(posedge clk_i) begin
+        logic signed [SUM_W-1:0] mi;
+        logic signed [SUM_W-1:0] mq;
         if (prod_valid_q) begin
-          r_o[s][b][0] <= R_W'(mi >>> 7);
-          r_o[s][b][1] <= R_W'(mq >>> 7);
+          mi = SUM_W'($signed(prod_q[0])) + SUM_W'($signed(prod_q[1])) + RHU7;
+          mq = SUM_W'($signed(prod_q[2])) - SUM_W'($signed(prod_q[3])) + RHU7;
+          r_q[0] <= R_W'(mi >>> 7);
+          r_q[1] <= R_W'(mq >>> 7);
         end
       end
+
+      assign r_o[s][b] = r_q;
     end
   end
 

@@ -176,7 +176,8 @@ module acg_acq_rd #(
   logic [   W-1:0][  T_W-1:0] ds_mul_q;  // (i + 1) DS, i = 0 .. 7
   logic [     W:0][NCO_W-1:0] dop_mul_q;  // i DOP_STEP, i = 0 .. 8
   logic [NB_W-1:0]            nb_last_q;  // blocks of the pass less one
-  logic [SH_W-1:0]            ds_sh_q;  // 32 - floor(log2 DS): 2^sh input samples per dump at most
+  logic [SH_W-1:0]            ds_sh_q;  // 32 - floor(log2 DS)
+  logic [     4:0]            ds_k_q;  // at most 2^sh k / 16 input samples per dump
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
@@ -189,9 +190,24 @@ module acg_acq_rd #(
       end
       nb_last_q <= NB_W'(coh_i * noncoh_i) - NB_W'(1);
       ds_sh_q   <= SH_W'(32);
+      ds_k_q    <= 5'd16;
       for (int b = 0; b < NCO_W; b++) begin
         if (ds_i[b]) begin
           ds_sh_q <= SH_W'(NCO_W - b);
+          // DS >= 2^b (1 + m / 4) with m the two bits below the leading one: at most
+          // 2^sh 4 / (4 + m) <= 2^sh k / 16 input samples per dump.
+          if (b >= 2) begin
+            unique case ({
+              ds_i[(b>=2)?b-1 : 0], ds_i[(b>=2)?b-2 : 0]
+            })
+              2'd0:    ds_k_q <= 5'd16;
+              2'd1:    ds_k_q <= 5'd13;
+              2'd2:    ds_k_q <= 5'd11;
+              default: ds_k_q <= 5'd10;
+            endcase
+          end else begin
+            ds_k_q <= 5'd16;
+          end
         end
       end
     end
@@ -301,13 +317,16 @@ module acg_acq_rd #(
       (!strm_open_q || (take && sb_data_i.last && !sb_data_i.overrun));
 
   // Stream length: 64 words, fewer near the pass end, so that little of a stream lies beyond
-  // the pass's last dump (its drain waits for the writer). The k-th dump from any residue
-  // comes within k 2^sh + 1 input samples; the dumps counted in stage 1 lag the words taken,
-  // so the estimate only errs long. A short estimate would cost one more command, no data.
+  // the pass's last dump (its drain waits for the writer). The r-th dump from any residue
+  // comes within r 2^32 / DS + 1 input samples; the dumps counted in stage 1 lag the words
+  // taken, so the estimate only errs long (by about 10 % at most). A short estimate would cost
+  // one more command, no data.
   always_ff @(posedge clk_i) begin
-    logic [NCO_W+7:0] smp_ub;
-    smp_ub = ((NCO_W + 8)'(rem_q[7:0]) << ds_sh_q) + (NCO_W + 8)'(W);
-    if (start_i || (rem_q >= REM_W'(256)) || ((smp_ub >> 3) >= (NCO_W + 8)'(STREAM_WORDS))) begin
+    logic [NCO_W+13:0] smp_ub;
+    // floor(rem k 2^sh / 16) + 2 >= rem 2^32 / DS + 1, then rounded up to words.
+    smp_ub = ((((NCO_W + 14)'(rem_q[8:0]) * (NCO_W + 14)'(ds_k_q)) << ds_sh_q) >> 4) +
+        (NCO_W + 14)'(W + 1);
+    if (start_i || (rem_q >= REM_W'(512)) || ((smp_ub >> 3) >= (NCO_W + 14)'(STREAM_WORDS))) begin
       words_q <= SW_W'(STREAM_WORDS);
     end else begin
       words_q <= SW_W'(smp_ub >> 3);
@@ -833,7 +852,8 @@ module acg_acq_rd #(
   else $error("acg_acq_rd: more than one dump for an input sample (DS >= 2^32)");
 
   a_start_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> (state_q inside {RD_IDLE, RD_DRAIN}))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_i |-> (state_q inside {RD_IDLE, RD_DRAIN}))
   else $error("acg_acq_rd: pass started while a pass is read");
 
   a_one_block_end :

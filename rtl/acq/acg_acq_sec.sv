@@ -2,9 +2,10 @@
 // Function: the partial correlation of the data block with the section's code holding
 //   register, P = sum over t < N of z[t] * (c[t] ? -1 : +1), for the I and the Q component
 //   (formats chapter, section Acquisition engine). z[t] is a 4-bit signed sample component
-//   (-7 .. +7), so its negation fits the same width. Each component has a balanced adder
-//   tree; the first LA levels are computed in the input cycle and registered, the remaining
-//   levels in the next cycle, so no cycle holds more than four small adders in series.
+//   (-7 .. +7), so its negation fits the same width. Each component is a balanced adder tree:
+//   the products and the first three levels (sums of 8 taps) in the input cycle, registered,
+//   the remaining levels (N / 8 partial sums) in the next cycle, so no cycle holds more than
+//   four small adders in series.
 // Latency: 2 cycles: inputs in cycle C with valid_i, p_o valid in C + 2 (registered). One
 //   partial correlation a cycle.
 // Handshakes: none; valid_i enables the pipeline registers (no stall).
@@ -12,8 +13,7 @@ module acg_acq_sec #(
     parameter  acg_pkg::acg_cfg_t CFG = acg_pkg::ACG_CFG_MAIN,
     localparam int unsigned       N   = CFG.acq_taps,
     localparam int unsigned       ZW  = acg_acq_pkg::ZQ_W,
-    localparam int unsigned       LV  = $clog2(N),
-    localparam int unsigned       P_W = ZW + LV
+    localparam int unsigned       P_W = ZW + $clog2(N)
 ) (
     // Clock and reset
     input  logic                                 clk_i,
@@ -26,18 +26,48 @@ module acg_acq_sec #(
     output logic signed [  1:0][P_W-1:0]         p_o
 );
 
-  if (!acg_pkg::cfg_ok(CFG) || (N < 16)) begin : g_cfg_check
-    $error("acg_acq_sec: invalid configuration (at least 16 taps)");
+  localparam int unsigned GS = 8;  // taps summed in the input cycle
+  localparam int unsigned NG = N / GS;  // partial sums
+  localparam int unsigned G_W = ZW + $clog2(GS);  // one partial sum
+
+  if (!acg_pkg::cfg_ok(CFG) || (N < 2 * GS) || ((N % GS) != 0)) begin : g_cfg_check
+    $error("acg_acq_sec: invalid configuration (taps a multiple of 8, at least 16)");
   end
 
-  localparam int unsigned LA = 3;  // tree levels before the first register
+  typedef logic signed [G_W-1:0] part_t;
+  typedef logic signed [P_W-1:0] p_t;
 
-  // Elements at tree level l: ceil(N / 2^l); an odd element passes to the next level.
-  function automatic int unsigned lvl_cnt(int unsigned l);
-    return (N + (1 << l) - 1) >> l;
+  // Sum of 8 products by +-1 as a three-level tree.
+  function automatic part_t sum8(logic [GS-1:0][ZW-1:0] z, logic [GS-1:0] c);
+    part_t v[GS];
+    for (int t = 0; t < GS; t++) begin
+      v[t] = c[t] ? -part_t'($signed(z[t])) : part_t'($signed(z[t]));
+    end
+    for (int d = 1; d < GS; d = 2 * d) begin
+      for (int t = 0; t + d < GS; t = t + 2 * d) begin
+        v[t] = v[t] + v[t+d];
+      end
+    end
+    return v[0];
   endfunction
 
-  logic valid_q;
+  // Sum of the partial sums, pairwise by levels (a balanced tree).
+  function automatic p_t sum_parts(logic [NG-1:0][G_W-1:0] part);
+    p_t v[NG];
+    for (int g = 0; g < NG; g++) begin
+      v[g] = p_t'($signed(part[g]));
+    end
+    for (int d = 1; d < NG; d = 2 * d) begin
+      for (int g = 0; g + d < NG; g = g + 2 * d) begin
+        v[g] = v[g] + v[g+d];
+      end
+    end
+    return v[0];
+  endfunction
+
+  logic                        valid_q;
+  logic [1:0][NG-1:0][G_W-1:0] part_q;  // [component][group]
+  p_t   [1:0]                  p_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -47,56 +77,31 @@ module acg_acq_sec #(
     end
   end
 
-  for (genvar c = 0; c < 2; c++) begin : g_comp
-    for (genvar l = 0; l <= LV; l++) begin : g_lvl
-      localparam int unsigned C = lvl_cnt(l);
-      localparam int unsigned W = ZW + l;
-      logic signed [C-1:0][W-1:0] sum;  // sums of this level, combinational
-      logic signed [C-1:0][W-1:0] val;  // the level as the next level reads it
-
-      if (l == 0) begin : g_leaf
-        // Products by +-1.
-        always_comb begin
-          for (int t = 0; t < N; t++) begin
-            sum[t] = code_i[t] ? -$signed(blk_i[t][c]) : $signed(blk_i[t][c]);
-          end
+  // The trees are evaluated in the register blocks, so the simulator computes them once per
+  // clock edge; the logic is that of the functions.
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      for (int g = 0; g < NG; g++) begin
+        logic [GS-1:0][ZW-1:0] zi;
+        logic [GS-1:0][ZW-1:0] zq;
+        for (int t = 0; t < GS; t++) begin
+          zi[t] = blk_i[GS*g+t][0];
+          zq[t] = blk_i[GS*g+t][1];
         end
-      end else begin : g_node
-        always_comb begin
-          for (int i = 0; i < C; i++) begin
-            if (2 * i + 1 < lvl_cnt(l - 1)) begin
-              sum[i] = W'($signed(g_lvl[l-1].val[2*i])) + W'($signed(g_lvl[l-1].val[2*i+1]));
-            end else begin
-              sum[i] = W'($signed(g_lvl[l-1].val[2*i]));
-            end
-          end
-        end
-      end
-
-      if ((l == LA) || (l == LV)) begin : g_reg
-        // Pipeline register: after level LA (input cycle) and at the root (output).
-        logic signed [C-1:0][W-1:0] sum_q;
-        if (l == LA) begin : g_first
-          always_ff @(posedge clk_i) begin
-            if (valid_i) begin
-              sum_q <= sum;
-            end
-          end
-        end else begin : g_root
-          always_ff @(posedge clk_i) begin
-            if (valid_q) begin
-              sum_q <= sum;
-            end
-          end
-        end
-        assign val = sum_q;
-      end else begin : g_wire
-        assign val = sum;
+        part_q[0][g] <= sum8(zi, code_i[GS*g+:GS]);
+        part_q[1][g] <= sum8(zq, code_i[GS*g+:GS]);
       end
     end
-
-    assign p_o[c] = P_W'($signed(g_lvl[LV].val[0]));
   end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q) begin
+      p_q[0] <= sum_parts(part_q[0]);
+      p_q[1] <= sum_parts(part_q[1]);
+    end
+  end
+
+  assign p_o = p_q;
 
   // Assertions
 `ifndef SYNTHESIS
