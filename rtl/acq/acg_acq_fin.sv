@@ -15,7 +15,7 @@
 //           shift and add, one CAR_AID bit a cycle.
 //   A detection MAG * 256 >= DET * NOISE holds exactly when RATIO >= DET (DET is an integer and
 //   RATIO saturates only above 2^32 - 1), so the control compares the ratios.
-// Latency: noise, ratio, vratio 35 cycles (divider); vprep 4; step 25.
+// Latency: noise, ratio, vratio 35 cycles (divider); vprep 4; step 26.
 // Handshakes: a go input only while done_o; done_o falls the cycle after a go and rises when the
 //   step's outputs are valid. flush_i stops a step; busy_o stays high until the divider is empty.
 module acg_acq_fin #(
@@ -366,8 +366,27 @@ module acg_acq_fin #(
     end
   end
 
-  assign step_ofs  = 32'($signed(acc_q[MUL_W-1:AID_SH]));
-  assign ho_step_o = job_i.code_step + step_ofs;
+  assign step_ofs = 32'($signed(acc_q[MUL_W-1:AID_SH]));
+
+  // Registered once the product is complete (busy covers the cycle after the last step).
+  logic [31:0] ho_step_q;
+  logic        step_sum_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_sum_q <= 1'b0;
+    end else begin
+      step_sum_q <= mul_busy_q && (mul_cnt_q == 5'd1);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step_sum_q) begin
+      ho_step_q <= job_i.code_step + step_ofs;
+    end
+  end
+
+  assign ho_step_o = ho_step_q;
 
   // ------------------------------------------------------------------------------------------
   // Busy
@@ -382,7 +401,8 @@ module acg_acq_fin #(
     end
   end
 
-  assign busy_o = go_q || (div_pend_q != '0) || (fl_q != FL_IDLE) || (vp_q != '0) || mul_busy_q;
+  assign busy_o = go_q || (div_pend_q != '0) || (fl_q != FL_IDLE) || (vp_q != '0) ||
+      mul_busy_q || step_sum_q;
   assign done_o = !busy_o;
 
   // The command and the computations use only some descriptor fields.
