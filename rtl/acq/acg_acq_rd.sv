@@ -1,17 +1,18 @@
 // acg_acq_rd: input reader of the group-correlator acquisition engine.
-// Function: reads the pass's band from its first input sample in streams of 64 words and,
-//   per word of 8 samples (formats chapter, section Acquisition engine): levels, coarse
-//   carrier removal (psi[n] = n FW, k = psi >> 26, shared COS/SIN table), integrate and dump
-//   with the code-rate NCO (RES + DS, one dump at most per sample, up to 8 per word),
-//   requantization q() and compaction of the decimated samples, in order, onto the output.
-//   It counts blocks of N decimated samples, gives with every block end the next block's
-//   theta1 = nk DOP_STEP (nk its first input sample) and ends the pass at the MP-th dump
-//   (MP = COH NONCOH N): the rest of that word is dropped, end_o takes the next input sample
-//   and the residue, and the open stream is drained to its last word (the port takes a new
-//   command only after it). A word with overrun that the pass needs pulses ovr_o and drops
-//   the pass, as abort_i does. A stream still open at a new start is drained first.
+// Function: reads the pass's band from its first input sample in streams of up to 64 words
+//   (shorter near the pass end, from an upper bound of the samples still needed) and, per
+//   word of 8 samples (formats chapter, section Acquisition engine): levels, coarse carrier
+//   removal (psi[n] = n FW, k = psi >> 26, shared COS/SIN table), integrate and dump with the
+//   code-rate NCO (RES + DS, one dump at most per sample, up to 8 per word), requantization
+//   q() and compaction of the decimated samples, in order, onto the output. It counts blocks
+//   of N decimated samples, gives with every block end the next block's theta1 = nk DOP_STEP
+//   (nk its first input sample) and ends the pass at the MP-th dump (MP = COH NONCOH N): the
+//   rest of that word is dropped, end_o takes the next input sample and the residue, and
+//   the open stream is drained to its last word (the port takes a new command only after
+//   it). A word with overrun that the pass needs pulses ovr_o and drops the pass, as abort_i
+//   does. A stream still open at a new start is drained first.
 // Latency: 8 pipeline stages from the read port to out_*; one word a cycle at most. start_i
-//   in cycle T loads the pass (fields stable from T to the pass end); commands from T + 1.
+//   in cycle T loads the pass (fields stable from T to the pass end); commands from T + 2.
 // Handshakes: read port command and data valid/ready; out_valid_o/out_ready_i: the pipeline
 //   holds while out_valid_o is high and out_ready_i is low. wait_o (level): the pass needs
 //   a word and has room for it, a stream is open past the port's first-word latency and no
@@ -71,6 +72,10 @@ module acg_acq_rd #(
   localparam int unsigned SW_W = $clog2(STREAM_WORDS + 1);
   localparam int unsigned REM_W = 32;  // dumps still needed by the pass
   localparam int unsigned SH_W = 6;  // 1 .. 32
+  localparam int unsigned UB_W = 12;  // bound of the samples still needed, saturated
+  localparam int unsigned UB_MAX = 2047;  // saturation: more than 64 words in any case
+  localparam int unsigned WC_W = 10;  // word counts, modulo 1024 (differences stay small)
+  localparam logic [5:0] K_ONE = 6'd32;  // k for DS a power of two
   localparam int unsigned SB_LAT = 8;  // port's first-word latency after the command, cycles
   localparam int unsigned LV_W = 5;  // sample level, -15 .. +15
   localparam int unsigned K_W = 6;  // table index
@@ -177,7 +182,7 @@ module acg_acq_rd #(
   logic [     W:0][NCO_W-1:0] dop_mul_q;  // i DOP_STEP, i = 0 .. 8
   logic [NB_W-1:0]            nb_last_q;  // blocks of the pass less one
   logic [SH_W-1:0]            ds_sh_q;  // 32 - floor(log2 DS)
-  logic [     4:0]            ds_k_q;  // at most 2^sh k / 16 input samples per dump
+  logic [     5:0]            ds_k_q;  // at most 2^sh k / 32 input samples per dump
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
@@ -190,23 +195,27 @@ module acg_acq_rd #(
       end
       nb_last_q <= NB_W'(coh_i * noncoh_i) - NB_W'(1);
       ds_sh_q   <= SH_W'(32);
-      ds_k_q    <= 5'd16;
+      ds_k_q    <= K_ONE;
       for (int b = 0; b < NCO_W; b++) begin
         if (ds_i[b]) begin
           ds_sh_q <= SH_W'(NCO_W - b);
-          // DS >= 2^b (1 + m / 4) with m the two bits below the leading one: at most
-          // 2^sh 4 / (4 + m) <= 2^sh k / 16 input samples per dump.
-          if (b >= 2) begin
+          // DS >= 2^b (1 + m / 8) with m the three bits below the leading one: at most
+          // 2^sh 8 / (8 + m) <= 2^sh k / 32 input samples per dump.
+          if (b >= 3) begin
             unique case ({
-              ds_i[(b>=2)?b-1 : 0], ds_i[(b>=2)?b-2 : 0]
+              ds_i[(b>=3)?b-1 : 0], ds_i[(b>=3)?b-2 : 0], ds_i[(b>=3)?b-3 : 0]
             })
-              2'd0:    ds_k_q <= 5'd16;
-              2'd1:    ds_k_q <= 5'd13;
-              2'd2:    ds_k_q <= 5'd11;
-              default: ds_k_q <= 5'd10;
+              3'd0:    ds_k_q <= 6'd32;
+              3'd1:    ds_k_q <= 6'd29;
+              3'd2:    ds_k_q <= 6'd26;
+              3'd3:    ds_k_q <= 6'd24;
+              3'd4:    ds_k_q <= 6'd22;
+              3'd5:    ds_k_q <= 6'd20;
+              3'd6:    ds_k_q <= 6'd19;
+              default: ds_k_q <= 6'd18;
             endcase
           end else begin
-            ds_k_q <= 5'd16;
+            ds_k_q <= K_ONE;
           end
         end
       end
@@ -232,7 +241,11 @@ module acg_acq_rd #(
   logic              flush;  // the pass ends or is dropped: empty the pipeline head
   logic              strm_busy;
   logic              cmd_raise;
-  logic [  SW_W-1:0] words_q;  // stream length for the present dump count
+  logic [  SW_W-1:0] words_now;  // stream length for the present dump count
+  logic [  UB_W-1:0] ub_q;  // samples still needed after word ub_wcnt_q, at most
+  logic [  WC_W-1:0] ub_wcnt_q;
+  logic [  WC_W-1:0] w_iss_q;  // words requested in the pass (low bits)
+  logic [  WC_W-1:0] w_cnt_q;  // words counted by stage 1 (low bits)
   logic [  SW_W-1:0] cmd_words_q;  // length of the pending or open stream
   logic [ REM_W-1:0] rem_q;  // dumps the pass still needs (counted in stage 1)
 
@@ -312,27 +325,57 @@ module acg_acq_rd #(
     end
   end
 
-  // Raised with the stream's last word, so it is valid when the port becomes ready.
+  // Raised with the stream's last word, so it is valid when the port becomes ready; none
+  // while the words already taken cover what the pass can still need.
   assign cmd_raise = (state_q == RD_RUN) && !ovr_seen_q && !flush && !cmd_pend_q &&
-      (!strm_open_q || (take && sb_data_i.last && !sb_data_i.overrun));
+      (words_now != '0) && (!strm_open_q || (take && sb_data_i.last && !sb_data_i.overrun));
 
-  // Stream length: 64 words, fewer near the pass end, so that little of a stream lies beyond
-  // the pass's last dump (its drain waits for the writer). The r-th dump from any residue
-  // comes within r 2^32 / DS + 1 input samples; the dumps counted in stage 1 lag the words
-  // taken, so the estimate only errs long (by about 10 % at most). A short estimate would cost
-  // one more command, no data.
+  // Stream length: 64 words, fewer near the pass end, so that as little as possible of the
+  // last stream lies beyond the pass's last dump (its drain waits for the writer). The r-th
+  // dump from any residue comes within ceil(r 2^32 / DS) input samples, and 2^32 / DS <=
+  // 2^sh k / 32. ub_q bounds the samples still needed after the words counted by stage 1
+  // (taken at the same time as rem_q); the words taken since (at most a few, in stages 0 and
+  // 1 or at the port) are subtracted. The bound is exact for DS a power of two and at most
+  // 6 % long otherwise; a short one would cost a command, never data.
   always_ff @(posedge clk_i) begin
-    logic [NCO_W+13:0] smp_ub;
-    // floor(rem k 2^sh / 16) + 2 >= rem 2^32 / DS + 1, then rounded up to words.
-    smp_ub = ((((NCO_W + 14)'(rem_q[8:0]) * (NCO_W + 14)'(ds_k_q)) << ds_sh_q) >> 4) +
-        (NCO_W + 14)'(W + 1);
-    if (start_i || (rem_q >= REM_W'(512)) || ((smp_ub >> 3) >= (NCO_W + 14)'(STREAM_WORDS))) begin
-      words_q <= SW_W'(STREAM_WORDS);
+    logic [NCO_W+15:0] full;
+    full = ((((NCO_W + 16)'(rem_q[9:0]) * (NCO_W + 16)'(ds_k_q)) << ds_sh_q) +
+            (NCO_W + 16)'(31)) >> 5;
+    if ((rem_q >= REM_W'(1024)) || (full >= (NCO_W + 16)'(UB_MAX))) begin
+      ub_q <= UB_W'(UB_MAX);
     end else begin
-      words_q <= SW_W'(smp_ub >> 3);
+      ub_q <= UB_W'(full);
     end
+    ub_wcnt_q <= w_cnt_q;
+  end
+
+  always_comb begin
+    logic [UB_W-1:0] need_w;  // words needed after the counted ones
+    logic [WC_W-1:0] ahead;  // words taken or requested beyond the counted ones
+    need_w = (ub_q + UB_W'(W - 1)) >> 3;
+    ahead  = w_iss_q - ub_wcnt_q;
+    if (need_w <= UB_W'(ahead)) begin
+      words_now = '0;
+    end else if (need_w - UB_W'(ahead) >= UB_W'(STREAM_WORDS)) begin
+      words_now = SW_W'(STREAM_WORDS);
+    end else begin
+      words_now = SW_W'(need_w - UB_W'(ahead));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
     if (cmd_raise) begin
-      cmd_words_q <= words_q;
+      cmd_words_q <= words_now;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_iss_q <= '0;
+    end else if (start_i) begin
+      w_iss_q <= '0;
+    end else if (sb_cmd_valid_o && sb_cmd_ready_i) begin
+      w_iss_q <= w_iss_q + WC_W'(cmd_words_q);
     end
   end
 
@@ -497,6 +540,16 @@ module acg_acq_rd #(
       rem_q <= REM_W'(coh_i * noncoh_i) * REM_W'(N);
     end else if (adv && v1_q) begin
       rem_q <= rem_q - REM_W'(cnt1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_cnt_q <= '0;
+    end else if (start_i) begin
+      w_cnt_q <= '0;
+    end else if (adv && v1_q) begin
+      w_cnt_q <= WC_W'(widx1_q) + WC_W'(1);
     end
   end
 
