@@ -991,5 +991,6 @@ Status
 
 This chapter is the specification. The code generator, lanes, channel state, scheduler and
 loop engine are built to it and their unit tests compare the RTL with the reference model
-bit for bit (test plan). The lock unit and the acquisition engine are not built; their
-formats here have not been run.
+bit for bit (test plan). The acquisition engine is built and its unit test compares it with
+the model bit for bit (acquisition chapter, status). The lock unit is not built; its formats
+here have not been run.

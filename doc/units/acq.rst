@@ -268,6 +268,32 @@ cp_acq_map_dump                     map dump with ring 2 staging full
 Status
 ------
 
-Interfaces, module split, formats and budgets are specified. Secondary-code wipe-off is not
-part of the acquisition replica (pilot jobs keep the coherent interval within one primary
-period or accept the loss).
+Built: every module of the table. ``acg_acq`` with its control (``acg_acq_ctl``,
+``acg_acq_jset``, ``acg_acq_pcmd``, ``acg_acq_fin``), trackers (``acg_acq_ho``) and registers
+(``acg_acq_regs``) lints with Verilator ``-Wall`` and slang and elaborates in Yosys (no latch,
+loop, undriven or multiply driven net) on both configurations with ``acg_acq`` as the top; the
+only Verilator warnings left there are one on ``split_pbuf`` in the package and the
+code-generator package's parameters that this top does not use. ``acg_acq_ho`` has one output
+beyond the internal interface list, ``pos_o`` (the first sample the trackers have not
+processed), which the control needs to wait for the trackers.
+
+Tested (``test_acq``, 14 modules, the engine with ``acg_sbuf`` and ``acg_code_ram``, bit-exact
+against the model; the model self-checks of ``test_acq`` pass):
+
+* smallest configuration: all 14 pass (registers, descriptor errors, C/A, E1, L5, groups,
+  straddled peaks, bin edge, verification and handover, saturation, waiting for the writer,
+  overrun, abort, measurement). Measured: 128 partial correlations per busy cycle, busy 90.2%
+  for a 64-block C/A pass (the 90% target is the main configuration's).
+* main configuration: 11 pass (registers, descriptor errors, C/A, E1, L5, groups, bin edge,
+  saturation, waiting for the writer, overrun, abort). Failing: ``acq_straddle`` (the test
+  drives a negative PHASE_START for its second job, which the engine refuses with STATUS 7
+  and the model accepts); ``acq_verify`` (the rejected and the confirmed job with handover
+  values pass; after that confirmed job, whose verification data end at the last written
+  sample, the reader keeps a read stream open beyond the pass's last dump, so the next job's
+  first pass waits for the writer forever); ``acq_meas``: 2,048 partial correlations per busy
+  cycle, but busy 84.3% (CYC_BUSY 8,192 of CYC_JOB 9,716) for a 64-block C/A pass against the
+  90% target, because the last pass's search takes N B + 8 S + 7 = 1,159 cycles after the pass
+  instead of the budget's merge of about 128 cycles.
+
+Secondary-code wipe-off is not part of the acquisition replica (pilot jobs keep the coherent
+interval within one primary period or accept the loss).
