@@ -1,21 +1,22 @@
 // acg_acq_peak: pass search of the acquisition engine.
-// Function: on a search command reads the pass buffer's cells, one cell a cycle per section
-//   with all sections in parallel (a memory word every B cycles), in the order j ascending,
-//   b ascending. Search passes: a cell of section s is valid when ph = win + r N + j (r = s mod
-//   2^group) is below phase_count; each section keeps a top-eight list of its valid cells and
-//   the sum and count of their MAG values. Then the S section lists are inserted into the
-//   job's list one entry a cycle with the full key (MAG, then lower pass, g = s >> group, ph,
-//   b), so the result does not depend on the order, and the section sums are added to the
-//   job's SUM and CNT. Verification (verify = 1): section 0, j 0 .. 2, beta = b - B/2 in
-//   -1 .. 1 only; the largest MAG (ties: lower j, then lower beta, the scan order) is vbest_o;
-//   list and sums stay. Map dump (search passes): the sections are read one after the other
-//   so that the records (acg_acq_map) keep their rate on ring 2. first = 1 clears the list,
-//   the sums and the SAT flags; the flags collect the pass buffer's flags at each search.
-// Latency: srch_done_o N B + 8 S + 6 cycles after the cycle that accepts the command (S N B +
-//   8 S + 6 with the map dump; verification 3 B + 5).
+// Function: on a search command reads the pass buffer, one memory word (the B cells of one
+//   phase j) a cycle per section, all sections in parallel, alternating the parity banks.
+//   Search passes: a cell of section s is valid when ph = win + r N + j (r = s mod 2^group) is
+//   below phase_count. A top-eight list per section and bin takes that bin's valid cells (one
+//   a cycle); then each section merges its B bin lists into its section list and the job's
+//   list takes the S section lists, one entry a cycle each, with the full key (MAG, then lower
+//   pass, g = s >> group, ph, b), so the result does not depend on the order. SUM and CNT add
+//   the MAG values and the number of the valid cells. Verification (verify = 1): section 0,
+//   j 0 .. 2, beta = b - B/2 in -1 .. 1; the largest MAG (ties: lower j, then lower beta) is
+//   vbest_o; list and sums stay. Map dump (search passes): one cell a cycle, section after
+//   section, so that the records (acg_acq_map) keep their rate on ring 2. first = 1 clears the
+//   list, the sums and the SAT flags; the flags collect the pass buffer's flags per search.
+// Latency: srch_done_o N + 8 B + 8 S + 7 cycles after the cycle that accepts the command
+//   (S N B + 8 B + 8 S + 7 with the map dump; verification 8).
 // Handshakes: srch_valid_i / srch_ready_o, ready only while idle; srch_done_o one cycle, with
 //   the results final. abort_i returns to idle at once (a record already leaving ring 2
-//   completes). rd_* to acg_acq_pi: read data one cycle after rd_o, held until the next read.
+//   completes). rd_* to acg_acq_pi: read data one cycle after rd_o, held until the bank's next
+//   read (two cycles at the least).
 module acg_acq_peak #(
     parameter  acg_pkg::acg_cfg_t CFG    = acg_pkg::ACG_CFG_MAIN,
     localparam int unsigned       S      = CFG.acq_sections,
@@ -62,41 +63,51 @@ module acg_acq_peak #(
   localparam int unsigned PH_W = ACQ_PH_W;
   localparam int unsigned PHX_W = ACQ_PH_W + 2;  // win + r N + j without wrap
   localparam int unsigned G_W = 4;  // code group (SECTION field)
+  localparam int unsigned BK_W = NC_W + PH_W;  // bin key {MAG, ~ph}
   localparam int unsigned SK_W = NC_W + PH_W + LOG2B;  // section key {MAG, ~ph, ~b}
   localparam int unsigned JK_W = NC_W + 8 + G_W + PH_W + LOG2B;  // {MAG, ~p, ~g, ~ph, ~b}
-  localparam int unsigned SSUM_W = NC_W + $clog2(N * B);  // section sum
-  localparam int unsigned SCNT_W = $clog2(N * B + 1);  // section count
-  localparam int unsigned M_W = $clog2(TOP * S);  // merge index {s, entry}
+  localparam int unsigned BSUM_W = NC_W + J_W;  // sum of a bin over N phases
+  localparam int unsigned SSUM_W = NC_W + J_W + LOG2B;  // sum of a section
+  localparam int unsigned SCNT_W = J_W + LOG2B + 1;  // valid cells of a section
+  localparam int unsigned E_W = $clog2(TOP * B);  // bin merge index {b, entry}
+  localparam int unsigned M_W = $clog2(TOP * S);  // job merge index {s, entry}
   localparam int unsigned VJ_MAX = 2;  // verification: j 0 .. 2
   localparam logic [B-1:0] VBIN_MASK = B'(7) << (B / 2 - 1);  // verification: beta -1 .. 1
 
   if (!cfg_ok(CFG)) begin : g_cfg_check
     $error("acg_acq_peak: invalid configuration");
   end
-  if ((S < 2) || (S > MAX_SEC) || !is_pow2(N) || (N < 8) || (N > MAX_TAPS)) begin : g_sec_check
-    $error("acg_acq_peak: needs 2 .. 16 sections and a power of two of 8 .. 128 taps");
+  if ((S < 2) || (S > MAX_SEC) || !is_pow2(
+          S
+      ) || !is_pow2(
+          N
+      ) || (N < 8) || (N > MAX_TAPS)) begin : g_sec_check
+    $error("acg_acq_peak: needs 2 .. 16 sections and 8 .. 128 taps, powers of two");
   end
   if (!is_pow2(B) || (B < 4) || (B > MAX_BINS)) begin : g_bins_check
     $error("acg_acq_peak: acq_bins must be a power of two of 4 .. 8");
   end
 
-  typedef enum logic [2:0] {
-    ST_IDLE,   // ready for a command
-    ST_PREP,   // section phase offsets
-    ST_SCAN,   // one cell a cycle per section
-    ST_DRAIN,  // last cells through the list stage
-    ST_MERGE,  // section lists into the job list, one entry a cycle
-    ST_MTAIL,  // last merge entry
-    ST_DONE    // results final
+  typedef enum logic [3:0] {
+    ST_IDLE,    // ready for a command
+    ST_PREP,    // section phase offsets
+    ST_SCAN,    // one word a cycle per section (one cell a cycle with the map dump)
+    ST_DRAIN,   // last cells through the list stage
+    ST_BMERGE,  // bin lists into the section lists, one entry a cycle per section
+    ST_BTAIL,   // last bin merge entry
+    ST_MERGE,   // section lists into the job list, one entry a cycle
+    ST_MTAIL,   // last job merge entry
+    ST_DONE     // results final
   } state_e;
 
   state_e        st_q;
   state_e        st_d;
   acg_acq_srch_t cmd_q;  // command, kept for the whole search
   logic          accept;
-  logic          map_mode;  // sections one after the other
-  logic          scan_last;  // last cell of the scan issued
-  logic          merge_last;  // last merge entry issued
+  logic          map_mode;  // one cell a cycle, sections one after the other
+  logic          scan_last;  // last word or cell of the scan issued
+  logic          bmerge_last;  // last bin merge entry issued
+  logic          merge_last;  // last job merge entry issued
   logic          pipe_empty;
 
   assign accept   = srch_valid_i && srch_ready_o && !abort_i;
@@ -108,14 +119,16 @@ module acg_acq_peak #(
   always_comb begin
     st_d = st_q;
     unique case (st_q)
-      ST_IDLE:  if (accept) st_d = ST_PREP;
-      ST_PREP:  st_d = ST_SCAN;
-      ST_SCAN:  if (scan_last) st_d = ST_DRAIN;
-      ST_DRAIN: if (pipe_empty) st_d = cmd_q.verify ? ST_DONE : ST_MERGE;
-      ST_MERGE: if (merge_last) st_d = ST_MTAIL;
-      ST_MTAIL: st_d = ST_DONE;
-      ST_DONE:  st_d = ST_IDLE;
-      default:  st_d = ST_IDLE;
+      ST_IDLE:   if (accept) st_d = ST_PREP;
+      ST_PREP:   st_d = ST_SCAN;
+      ST_SCAN:   if (scan_last) st_d = ST_DRAIN;
+      ST_DRAIN:  if (pipe_empty) st_d = cmd_q.verify ? ST_DONE : ST_BMERGE;
+      ST_BMERGE: if (bmerge_last) st_d = ST_BTAIL;
+      ST_BTAIL:  st_d = ST_MERGE;
+      ST_MERGE:  if (merge_last) st_d = ST_MTAIL;
+      ST_MTAIL:  st_d = ST_DONE;
+      ST_DONE:   st_d = ST_IDLE;
+      default:   st_d = ST_IDLE;
     endcase
     if (abort_i) begin
       st_d = ST_IDLE;
@@ -164,20 +177,23 @@ module acg_acq_peak #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Scan: cell (section sc_sec, phase sc_j, bin sc_b) issued a cycle; the word of phase j is
-  // read with its bin 0. Search passes run j 0 .. N - 1 in all sections at once, or section
-  // after section with the map dump; the verification runs j 0 .. 2.
+  // Scan. Search passes and the verification: word j (all bins) of every section a cycle,
+  // j = 0 .. N - 1 (0 .. 2 to verify); consecutive words sit in the two parity banks, so a
+  // bank is read every other cycle. Map dump: cell (sc_sec, j, b) a cycle, the word read
+  // with its bin 0.
   // ------------------------------------------------------------------------------------------
   logic [SEC_W-1:0] sc_sec_q;
   logic [  J_W-1:0] sc_j_q;
   logic [LOG2B-1:0] sc_b_q;
   logic [  J_W-1:0] j_max;
   logic             scan_iss;
+  logic             b_end;  // last bin of the word (always, one word a cycle)
   logic             j_end;
 
   assign j_max     = cmd_q.verify ? J_W'(VJ_MAX) : J_W'(N - 1);
   assign scan_iss  = (st_q == ST_SCAN);
-  assign j_end     = (sc_b_q == LOG2B'(B - 1)) && (sc_j_q == j_max);
+  assign b_end     = !map_mode || (sc_b_q == LOG2B'(B - 1));
+  assign j_end     = b_end && (sc_j_q == j_max);
   assign scan_last = scan_iss && j_end && (!map_mode || (sc_sec_q == SEC_W'(S - 1)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -190,8 +206,10 @@ module acg_acq_peak #(
       sc_j_q   <= '0;
       sc_b_q   <= '0;
     end else if (scan_iss) begin
-      sc_b_q <= sc_b_q + 1'b1;
-      if (sc_b_q == LOG2B'(B - 1)) begin
+      if (map_mode) begin
+        sc_b_q <= sc_b_q + 1'b1;
+      end
+      if (b_end) begin
         sc_j_q <= j_end ? '0 : (sc_j_q + 1'b1);
         if (j_end) begin
           sc_sec_q <= sc_sec_q + 1'b1;
@@ -200,14 +218,14 @@ module acg_acq_peak #(
     end
   end
 
-  assign rd_o      = scan_iss && (sc_b_q == '0);
+  assign rd_o      = scan_iss && (!map_mode || (sc_b_q == '0));
   assign rd_j_o    = sc_j_q;
   assign rd_pbuf_o = cmd_q.pbuf;
   assign rd_act_o  = (st_q == ST_PREP) || (st_q == ST_SCAN) || (st_q == ST_DRAIN);
 
   // ------------------------------------------------------------------------------------------
-  // Cell stage p1 (read data of the word on rd_word_i): MAG of bin b, phase and validity;
-  // list stage p2: section lists, sums, verification candidate, map dump.
+  // Cell stage p1 (read data on rd_word_i): MAG values, phase and validity; list stage p2:
+  // bin lists and sums, verification candidates, map dump.
   // ------------------------------------------------------------------------------------------
   logic             p1_v_q;
   logic [SEC_W-1:0] p1_sec_q;
@@ -217,7 +235,7 @@ module acg_acq_peak #(
   logic [SEC_W-1:0] p2_sec_q;
   logic [  J_W-1:0] p2_j_q;
   logic [LOG2B-1:0] p2_b_q;
-  logic             p2_vv_q;  // verification candidate (section 0)
+  logic             p2_vv_q;  // verification candidates in this word (section 0)
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -239,81 +257,173 @@ module acg_acq_peak #(
       p2_sec_q <= p1_sec_q;
       p2_j_q   <= p1_j_q;
       p2_b_q   <= p1_b_q;
-      p2_vv_q  <= cmd_q.verify && (32'(p1_j_q) <= VJ_MAX) && VBIN_MASK[p1_b_q];
+      p2_vv_q  <= cmd_q.verify && (32'(p1_j_q) <= VJ_MAX);
     end
   end
 
   assign pipe_empty = !p1_v_q && !p2_v_q;
 
-  logic [S-1:0][NC_W-1:0] c_mag_q;  // MAG of the cell at p2
-  logic [S-1:0][PH_W-1:0] c_ph_q;  // its phase mod 2^16
-  logic [S-1:0] c_lv_q;  // a valid cell of a search pass (into the list and sums)
-  logic [S-1:0] sec_clr;
-  logic [S-1:0][TOP-1:0] sl_valid;  // section lists
-  logic [S-1:0][TOP-1:0][SK_W-1:0] sl_key;
-  logic [S-1:0][SSUM_W-1:0] ssum_q;
-  logic [S-1:0][SCNT_W-1:0] scnt_q;
+  // Bin merge: entry e = {b, i} of every section's bin lists into its section list.
+  logic             bm_iss;
+  logic [  E_W-1:0] e_q;
+  logic [LOG2B-1:0] e_bin;
+  logic [      2:0] e_ent;
+  logic             bk_v_q;  // bin merge stage: an entry and a sum to add
+
+  assign bm_iss      = (st_q == ST_BMERGE);
+  assign e_bin       = LOG2B'(e_q >> 3);
+  assign e_ent       = e_q[2:0];
+  assign bmerge_last = bm_iss && (32'(e_q) == (TOP * B - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e_q    <= '0;
+      bk_v_q <= 1'b0;
+    end else begin
+      e_q    <= (bm_iss && !bmerge_last) ? (e_q + 1'b1) : '0;
+      bk_v_q <= bm_iss && !abort_i;
+    end
+  end
+
+  logic [S-1:0][     B-1:0][NC_W-1:0] c_mag_q;  // MAG values of the word at p2
+  logic [S-1:0][  PH_W-1:0]           c_ph_q;  // its phase mod 2^16
+  logic [S-1:0][     B-1:0]           c_lv_q;  // valid cells of a search pass
+  logic [S-1:0][   TOP-1:0]           sl_valid;  // section lists
+  logic [S-1:0][   TOP-1:0][SK_W-1:0] sl_key;
+  logic [S-1:0][SSUM_W-1:0]           ssum_q;
+  logic [S-1:0][SCNT_W-1:0]           scnt_q;
 
   for (genvar s = 0; s < S; s++) begin : g_sec
-    logic [PHX_W-1:0] ph;
-    logic             en;
+    logic [ PHX_W-1:0]                       ph;
+    logic                                    en;
+    logic [     B-1:0][   TOP-1:0]           bl_valid;  // bin lists
+    logic [     B-1:0][   TOP-1:0][BK_W-1:0] bl_key;
+    logic [     B-1:0][BSUM_W-1:0]           bsum_q;
+    logic                                    bk_kv_q;  // the bin merge entry is valid
+    logic [  SK_W-1:0]                       bk_key_q;
+    logic [BSUM_W-1:0]                       bk_sum_q;
+    logic [   LOG2B:0]                       nv;  // valid cells of the word
 
     assign ph = base_q[s] + PHX_W'(p1_j_q);
     assign en = !map_mode || (p1_sec_q == SEC_W'(s));
 
     always_ff @(posedge clk_i) begin
       if (p1_v_q) begin
-        c_mag_q[s] <= rd_word_i[s][p1_b_q][CELL_W-1-:NC_W];
-        c_ph_q[s]  <= ph[PH_W-1:0];
+        for (int b = 0; b < B; b++) begin
+          c_mag_q[s][b] <= rd_word_i[s][b][CELL_W-1-:NC_W];
+        end
+        c_ph_q[s] <= ph[PH_W-1:0];
       end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        c_lv_q[s] <= 1'b0;
+        c_lv_q[s] <= '0;
       end else begin
-        c_lv_q[s] <= p1_v_q && !abort_i && en && !cmd_q.verify && (ph < PHX_W'(cmd_q.phase_count));
+        for (int b = 0; b < B; b++) begin
+          c_lv_q[s][b] <= p1_v_q && !abort_i && en && !cmd_q.verify &&
+              (!map_mode || (p1_b_q == LOG2B'(b))) && (ph < PHX_W'(cmd_q.phase_count));
+        end
       end
     end
 
-    assign sec_clr[s] = accept;
+    for (genvar b = 0; b < B; b++) begin : g_bin
+      acg_acq_top8 #(
+          .KEY_W(BK_W)
+      ) u_bin_list (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .clr_i  (accept),
+          .ins_i  (c_lv_q[s][b]),
+          .key_i  ({c_mag_q[s][b], ~c_ph_q[s]}),
+          .valid_o(bl_valid[b]),
+          .key_o  (bl_key[b])
+      );
+
+      // Bin sum of the search (datapath: cleared by the command).
+      always_ff @(posedge clk_i) begin
+        if (accept) begin
+          bsum_q[b] <= '0;
+        end else if (c_lv_q[s][b]) begin
+          bsum_q[b] <= bsum_q[b] + BSUM_W'(c_mag_q[s][b]);
+        end
+      end
+    end
+
+    always_comb begin
+      nv = '0;
+      for (int b = 0; b < B; b++) begin
+        nv += (LOG2B + 1)'(c_lv_q[s][b]);
+      end
+    end
+
+    // Bin merge stage: the entry with its bin in the key, the bin's sum with entry 0.
+    always_ff @(posedge clk_i) begin
+      if (bm_iss) begin
+        logic [BK_W-1:0] bk;
+        bk = bl_key[e_bin][e_ent];
+        bk_kv_q  <= bl_valid[e_bin][e_ent];
+        bk_key_q <= {bk, ~e_bin};
+        bk_sum_q <= (e_ent == '0) ? bsum_q[e_bin] : '0;
+      end
+    end
 
     acg_acq_top8 #(
         .KEY_W(SK_W)
-    ) u_top8 (
+    ) u_sec_list (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .clr_i  (sec_clr[s]),
-        .ins_i  (c_lv_q[s]),
-        .key_i  ({c_mag_q[s], ~c_ph_q[s], ~p2_b_q}),
+        .clr_i  (accept),
+        .ins_i  (bk_v_q && bk_kv_q),
+        .key_i  (bk_key_q),
         .valid_o(sl_valid[s]),
         .key_o  (sl_key[s])
     );
 
-    // Section noise sum and count of the search (datapath: cleared by the command).
+    // Section sum and count of the search (datapath: cleared by the command).
     always_ff @(posedge clk_i) begin
       if (accept) begin
         ssum_q[s] <= '0;
         scnt_q[s] <= '0;
-      end else if (c_lv_q[s]) begin
-        ssum_q[s] <= ssum_q[s] + SSUM_W'(c_mag_q[s]);
-        scnt_q[s] <= scnt_q[s] + 1'b1;
+      end else begin
+        if (bk_v_q) begin
+          ssum_q[s] <= ssum_q[s] + SSUM_W'(bk_sum_q);
+        end
+        if (p2_v_q) begin
+          scnt_q[s] <= scnt_q[s] + SCNT_W'(nv);
+        end
       end
     end
   end
 
   // ------------------------------------------------------------------------------------------
-  // Verification winner: strictly larger MAG replaces, so equal MAG keeps the earlier cell of
-  // the scan (lower j, then lower beta).
+  // Verification winner: in scan order (j, then b ascending) a strictly larger MAG replaces,
+  // so equal MAG keeps the lower j, then the lower beta.
   // ------------------------------------------------------------------------------------------
-  logic            vb_v_q;
-  logic [NC_W-1:0] vb_mag_q;
-  logic [PH_W-1:0] vb_ph_q;
-  logic [     7:0] vb_bin_q;
-  logic [     7:0] vb_pass_q;
-  logic            vb_upd;
+  logic             vb_v_q;
+  logic [ NC_W-1:0] vb_mag_q;
+  logic [ PH_W-1:0] vb_ph_q;
+  logic [      7:0] vb_bin_q;
+  logic [      7:0] vb_pass_q;
+  logic             vw_v;  // best candidate of the word at p2
+  logic [ NC_W-1:0] vw_mag;
+  logic [LOG2B-1:0] vw_b;
+  logic             vb_upd;
 
-  assign vb_upd = p2_v_q && p2_vv_q && (!vb_v_q || (c_mag_q[0] > vb_mag_q));
+  always_comb begin
+    vw_v   = 1'b0;
+    vw_mag = '0;
+    vw_b   = '0;
+    for (int b = 0; b < B; b++) begin
+      if (VBIN_MASK[b] && (!vw_v || (c_mag_q[0][b] > vw_mag))) begin
+        vw_v   = 1'b1;
+        vw_mag = c_mag_q[0][b];
+        vw_b   = LOG2B'(b);
+      end
+    end
+  end
+
+  assign vb_upd = p2_v_q && p2_vv_q && vw_v && (!vb_v_q || (vw_mag > vb_mag_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -327,9 +437,9 @@ module acg_acq_peak #(
 
   always_ff @(posedge clk_i) begin
     if (vb_upd) begin
-      vb_mag_q  <= c_mag_q[0];
+      vb_mag_q  <= vw_mag;
       vb_ph_q   <= cmd_q.win + PH_W'(p2_j_q);
-      vb_bin_q  <= 8'(p2_b_q) - 8'(B / 2);
+      vb_bin_q  <= 8'(vw_b) - 8'(B / 2);
       vb_pass_q <= cmd_q.pass;
     end
   end
@@ -344,14 +454,14 @@ module acg_acq_peak #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Merge: entry (s, i) = m into the job list, one a cycle; section s's sum and count join
+  // Job merge: entry (s, i) = m into the job list, one a cycle; section s's sum and count join
   // SUM and CNT with its entry 0.
   // ------------------------------------------------------------------------------------------
   logic              m_iss;
   logic [   M_W-1:0] m_q;
   logic [ SEC_W-1:0] m_sec;
   logic [       2:0] m_ent;
-  logic              mk_v_q;  // merge stage: an entry and sums to add
+  logic              mk_v_q;  // job merge stage: an entry and sums to add
   logic              mk_kv_q;  // the entry is valid
   logic [  JK_W-1:0] mk_key_q;
   logic [SSUM_W-1:0] mk_sum_q;
@@ -364,18 +474,10 @@ module acg_acq_peak #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      m_q <= '0;
-    end else if (m_iss) begin
-      m_q <= merge_last ? '0 : (m_q + 1'b1);
-    end else begin
-      m_q <= '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+      m_q    <= '0;
       mk_v_q <= 1'b0;
     end else begin
+      m_q    <= (m_iss && !merge_last) ? (m_q + 1'b1) : '0;
       mk_v_q <= m_iss && !abort_i;
     end
   end
@@ -488,7 +590,7 @@ module acg_acq_peak #(
       .cell_sec_i(4'(p2_sec_q)),
       .cell_j_i  (p2_j_q),
       .cell_b_i  (p2_b_q),
-      .cell_mag_i(c_mag_q[p2_sec_q]),
+      .cell_mag_i(c_mag_q[p2_sec_q][p2_b_q]),
       .cell_ph_i (c_ph_q[p2_sec_q]),
       .job_id_i  (cmd_q.job_id),
       .pass_i    (cmd_q.pass),

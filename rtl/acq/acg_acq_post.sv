@@ -1,14 +1,15 @@
 // acg_acq_post: post-integrator and pass search of the acquisition engine.
 // Function: acg_acq_pi (coherent and non-coherent integration of the datapath's rotated
 //   partial correlations into the pass buffers, formats chapter, section Acquisition engine)
-//   and acg_acq_peak (search of a pass buffer: top-eight lists, noise sum and count over the
-//   valid cells, verification candidates, correlation-map dump records). With split_pbuf the
-//   search of one pass buffer runs while the other one computes; otherwise the two share
-//   every bank and the control keeps searches and computations apart. SAT and NC_SAT collect
-//   the flags of every pass searched since the last search with first = 1.
-// Latency: pi_done_o 7 cycles after the pass's last beat; srch_done_o N B + 8 S + 6 cycles
-//   after the cycle that accepts the search (S N B + 8 S + 6 with the map dump, 3 B + 5 to
-//   verify).
+//   and acg_acq_peak (search of a pass buffer: top-eight lists per bin, section and job, noise
+//   sum and count over the valid cells, verification candidates, correlation-map records).
+//   With split_pbuf the search of one pass buffer runs while the other one computes;
+//   otherwise the two share every bank and the control keeps searches and computations
+//   apart. SAT and NC_SAT collect the flags of every pass searched since the last search with
+//   first = 1.
+// Latency: pi_done_o 7 cycles after the pass's last beat; srch_done_o N + 8 B + 8 S + 7
+//   cycles after the cycle that accepts the search (S N B + 8 B + 8 S + 7 with the map dump,
+//   8 to verify).
 // Handshakes: pi_i valid only (N consecutive beats a block, phase j in a cycle of parity
 //   j mod 2); srch_valid_i / srch_ready_o (ready while idle); srch_done_o and pi_done_o one
 //   cycle; map_o valid only, a record's beats back to back; abort_i stops a search.
