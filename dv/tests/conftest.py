@@ -14,7 +14,8 @@ _FIGURES = []
 # Lines that tests print with a measured throughput or latency figure; they are collected from
 # each test's captured output and listed at the end of the run.
 _FIGURE_TAGS = ("SBUF READ RATE", "LANE_B2B", "SCHED_LOAD", "TRK_BURST", "TRK_PULLIN",
-                "CHAN_TRAFFIC", "W utilization", "TOP_TRK_MEAS", "TOP_LOAD_MEAS")
+                "CHAN_TRAFFIC", "W utilization", "TOP_TRK_MEAS", "TOP_LOAD_MEAS",
+                "ACQ_MEAS")
 
 
 def pytest_runtest_logreport(report):
