@@ -295,11 +295,13 @@ class AcqTestBase(AcgTestBase):
 
     async def load_mem(self, slot, chips):
         """Write a memory code (logic chips, at most code_chips) into a slot through the code
-        RAM's host window; the rest of the slot is zero."""
+        RAM's host window: the 32-chip registers that hold its chips (the rest of the slot is
+        never read by a job of that code length; the model sees zeros there)."""
         cc = self.hw["code_chips"]
+        n = len(chips)
         full = np.zeros(cc, dtype=np.int64)
-        full[:len(chips)] = np.asarray(chips, dtype=np.int64)
-        for v in range(cc // 32):
+        full[:n] = np.asarray(chips, dtype=np.int64)
+        for v in range(-(-n // 32)):
             word = 0
             for b in range(32):
                 word |= int(full[32 * v + b]) << b
@@ -618,6 +620,8 @@ class AcqTestBase(AcgTestBase):
         return cwait
 
     def check_phase(self):
+        if self.cover:
+            self.logger.info(f"cover points hit: {dict(sorted(self.cover.items()))}")
         with open(f"acq_errors_{type(self).__name__}.txt", "w") as fh:
             fh.write("\n".join(self.errors) + "\n")
         super().check_phase()

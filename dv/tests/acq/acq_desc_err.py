@@ -3,10 +3,10 @@ GROUP > log2 S, COH = 0, NONCOH = 0, DOP_PASSES = 0, PHASE_COUNT = 0, PHASE_STAR
 PHASE_COUNT = LC + 1, CODE_LEN = 31, CODE_STEP x SPC = 2^32, BAND = num_ports (smallest
 configuration only: the main configuration's 2-bit band field cannot exceed its ports), a
 memory code longer than code_chips, a memory code whose last code group's slot
-MEM_SLOT + S / G - 1 reaches code_slots, NW x DOP_PASSES above 255) ends with STATUS 7, no
-sample-buffer read command, the START_SIDX and zeros in every other field. The jobs at the
-limits (PHASE_START = LC - 1 with PHASE_COUNT = LC, CODE_LEN = 32, the last slot in range) are
-accepted and checked bit-exact against the model."""
+MEM_SLOT + S / G - 1 reaches code_slots (two groups), NW x DOP_PASSES above 255) ends with
+STATUS 7, no sample-buffer read command, the START_SIDX and zeros in every other field. The
+jobs at the limits (PHASE_START = LC - 1 with PHASE_COUNT = LC, CODE_LEN = 32, the last two
+slots in range) are accepted and checked bit-exact against the model."""
 
 import pyuvm
 
@@ -50,8 +50,8 @@ class AcqDescErr(AcqTestBase):
             ("CODE_STEP x SPC = 2^32", dict(code_step=1 << 31)),
             ("memory code longer than a slot", dict(code_src=1, mem_slot=0,
                                                     code_len=hw["code_chips"] + 1)),
-            ("last group's slot out of range", dict(code_src=1, code_len=255, group=0,
-                                                    mem_slot=slots - S + 1)),
+            ("last group's slot out of range", dict(code_src=1, code_len=255,
+                                                    group=log2s - 1, mem_slot=slots - 1)),
             ("NW x DOP_PASSES = 256", dict(phase_count=2 * self.N, dop_passes=128)),
         ]
         if hw["num_ports"] < 4:
@@ -69,10 +69,10 @@ class AcqDescErr(AcqTestBase):
                                                             group=log2s)),
             ("CODE_LEN 32", dict(code_len=32, code_src=1, mem_slot=0, phase_count=64,
                                  group=log2s)),
-            ("last slot in range", dict(code_src=1, code_len=255, mem_slot=slots - S,
-                                        phase_count=64)),
+            ("last slot in range", dict(code_src=1, code_len=255, group=log2s - 1,
+                                        mem_slot=slots - 2, phase_count=64)),
         ]
-        for s in range(slots - S, slots):
+        for s in range(slots - 2, slots):  # two code groups: the last two slots
             await self.load_mem(s, rng_codes(300 + s, 255))
         await self.load_mem(0, rng_codes(299, 255))
         for name, kw in ok:

@@ -4,7 +4,8 @@ act), and memory codes with group g using slot MEM_SLOT + g: GROUP 0 in the smal
 configuration, GROUP 2 (four groups of four sections, the size between) in the main one. The
 signal carries C/A satellites and memory-code satellites at once. Confirmation runs the
 winner's group code over all sections; the handover reports that group's code. Checked
-bit-exact against the model, map dump on for the memory-code job; the model's best peak must be
+bit-exact against the model, map dump on for the memory-code job (smallest configuration;
+the main one's dump is in the C/A test); the model's best peak must be
 in the wanted group at the satellite's phase."""
 
 import pyuvm
@@ -39,8 +40,8 @@ def plan(hw):
     mem = {slot0 + g: rng_codes(600 + g, CLEN) for g in range(ng)}
     mj = mem_job(slot0, CLEN, FS, job_id=0x62, log2_spc=1, group=mg, phase_start=300,
                  phase_count=(S * N) >> 2 if main else N, dop_step=fw_of(dstep, FS), coh=coh,
-                 noncoh=2, det_thr=3 * 256, conf_thr=640, verify_en=1, map_dump=1,
-                 start_sidx=2048)
+                 noncoh=2, det_thr=3 * 256, conf_thr=640, verify_en=1,
+                 map_dump=0 if main else 1, start_sidx=2048)
     mj.rq_shift = rq_for(hw, mj)
     mwant = ng - 1
     s_m1 = place(mem_sat(mem[slot0 + mwant], doppler_hz=0.0, cn0_dbhz=60.0), FS, 2048, mj,
