@@ -225,32 +225,34 @@ module acg_acq_rd #(
   // ------------------------------------------------------------------------------------------
   // State, read commands and stream tracking
   // ------------------------------------------------------------------------------------------
-  rd_e               state_q;
-  rd_e               state_d;
-  logic              run_pend_q;  // a pass waits for the open stream's drain
-  logic              cmd_pend_q;
-  logic              strm_open_q;
-  logic              ovr_seen_q;  // an overrun word was taken; no further command
-  logic [SIDX_W-1:0] next_cmd_q;
-  logic [ LAT_W-1:0] lat_q;
-  logic              take;
-  logic              take_pass;
-  logic              adv;  // the pipeline moves
-  logic              done_evt;  // the pass's last dump leaves stage 1
-  logic              ovr_evt;  // a word the pass needs has overrun
-  logic              flush;  // the pass ends or is dropped: empty the pipeline head
-  logic              strm_busy;
-  logic              cmd_raise;
-  logic [  SW_W-1:0] words_now;  // stream length for the present dump count
-  logic [  UB_W-1:0] ub_q;  // samples still needed after word ub_wcnt_q, at most
-  logic [  WC_W-1:0] ub_wcnt_q;
-  logic [  WC_W-1:0] w_iss_q;  // words requested in the pass (low bits)
-  logic [  WC_W-1:0] w_cnt_q;  // words counted by stage 1 (low bits)
-  logic [  SW_W-1:0] cmd_words_q;  // length of the pending or open stream
-  logic [ REM_W-1:0] rem_q;  // dumps the pass still needs (counted in stage 1)
+  rd_e                  state_q;
+  rd_e                  state_d;
+  logic                 run_pend_q;  // a pass waits for the open stream's drain
+  logic                 cmd_pend_q;
+  logic [          1:0] open_q;  // streams accepted by the port and not yet ended (0 .. 2)
+  logic                 ovr_seen_q;  // an overrun word was taken; no further command
+  logic [   SIDX_W-1:0] next_cmd_q;
+  logic [    LAT_W-1:0] lat_q;
+  logic                 take;
+  logic                 take_pass;
+  logic                 adv;  // the pipeline moves
+  logic                 done_evt;  // the pass's last dump leaves stage 1
+  logic                 ovr_evt;  // a word the pass needs has overrun
+  logic                 flush;  // the pass ends or is dropped: empty the pipeline head
+  logic                 strm_busy;
+  logic                 cmd_raise;
+  logic [     SW_W-1:0] words_now;  // stream length for the present dump count
+  logic [     UB_W-1:0] ub_q;  // samples still needed after word ub_wcnt_q, at most
+  logic [     WC_W-1:0] ub_wcnt_q;
+  logic [     WC_W-1:0] w_iss_q;  // words of the commands raised in the pass (low bits)
+  logic [     WC_W-1:0] w_cnt_q;  // words counted by stage 1 (low bits)
+  logic [     SW_W-1:0] cmd_words_q;  // the pending command: length, first sample, band
+  logic [   SIDX_W-1:0] cmd_start_q;
+  logic [PORT_ID_W-1:0] cmd_band_q;
+  logic [    REM_W-1:0] rem_q;  // dumps the pass still needs (counted in stage 1)
 
-  assign strm_busy = cmd_pend_q || strm_open_q;
-  assign sb_data_ready_o = strm_open_q && ((state_q == RD_DRAIN) ||
+  assign strm_busy = cmd_pend_q || (open_q != '0);
+  assign sb_data_ready_o = (open_q != '0) && ((state_q == RD_DRAIN) ||
                                            ((state_q == RD_RUN) && adv && !ovr_seen_q));
   assign take = sb_data_valid_i && sb_data_ready_o;
   assign take_pass = take && (state_q == RD_RUN);
@@ -294,23 +296,25 @@ module acg_acq_rd #(
     end
   end
 
-  // One command at a time: the next one after the previous stream's last word.
+  // Streams: the next command is offered as soon as the previous one is accepted; the port
+  // takes it while the previous stream's words are still delivered (or, on a port that serves
+  // one stream at a time, after its last word), so at most two streams are open.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cmd_pend_q  <= 1'b0;
-      strm_open_q <= 1'b0;
-      ovr_seen_q  <= 1'b0;
-      lat_q       <= '0;
+      cmd_pend_q <= 1'b0;
+      open_q     <= '0;
+      ovr_seen_q <= 1'b0;
+      lat_q      <= '0;
     end else begin
       if (sb_cmd_valid_o && sb_cmd_ready_i) begin
         cmd_pend_q <= 1'b0;
       end else if (cmd_raise) begin
         cmd_pend_q <= 1'b1;
       end
-      if (sb_cmd_valid_o && sb_cmd_ready_i) begin
-        strm_open_q <= 1'b1;
-      end else if (take && sb_data_i.last) begin
-        strm_open_q <= 1'b0;
+      if ((sb_cmd_valid_o && sb_cmd_ready_i) && !(take && sb_data_i.last)) begin
+        open_q <= open_q + 1'b1;
+      end else if (!(sb_cmd_valid_o && sb_cmd_ready_i) && (take && sb_data_i.last)) begin
+        open_q <= open_q - 1'b1;
       end
       if (start_i) begin
         ovr_seen_q <= 1'b0;
@@ -325,10 +329,12 @@ module acg_acq_rd #(
     end
   end
 
-  // Raised with the stream's last word, so it is valid when the port becomes ready; none
-  // while the words already taken cover what the pass can still need.
+  // None while the words already requested cover what the pass can still need. A full
+  // stream is offered during the previous one; a shorter (last) one only with the previous
+  // stream's last word, when the bound is tightest.
   assign cmd_raise = (state_q == RD_RUN) && !ovr_seen_q && !flush && !cmd_pend_q &&
-      (words_now != '0) && (!strm_open_q || (take && sb_data_i.last && !sb_data_i.overrun));
+      (words_now != '0) && ((open_q == '0) || ((open_q == 2'd1) &&
+      ((words_now == SW_W'(STREAM_WORDS)) || (take && sb_data_i.last))));
 
   // Stream length: 64 words, fewer near the pass end, so that as little as possible of the
   // last stream lies beyond the pass's last dump (its drain waits for the writer). The r-th
@@ -363,9 +369,13 @@ module acg_acq_rd #(
     end
   end
 
+  // The command is formed when it is raised and held in its own registers: a pass may end
+  // or be dropped and the next one start while it waits for the port.
   always_ff @(posedge clk_i) begin
     if (cmd_raise) begin
       cmd_words_q <= words_now;
+      cmd_start_q <= next_cmd_q;
+      cmd_band_q  <= band_i;
     end
   end
 
@@ -374,28 +384,28 @@ module acg_acq_rd #(
       w_iss_q <= '0;
     end else if (start_i) begin
       w_iss_q <= '0;
-    end else if (sb_cmd_valid_o && sb_cmd_ready_i) begin
-      w_iss_q <= w_iss_q + WC_W'(cmd_words_q);
+    end else if (cmd_raise) begin
+      w_iss_q <= w_iss_q + WC_W'(words_now);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       next_cmd_q <= sidx_i;
-    end else if (sb_cmd_valid_o && sb_cmd_ready_i) begin
-      next_cmd_q <= next_cmd_q + (SIDX_W'(cmd_words_q) << 3);
+    end else if (cmd_raise) begin
+      next_cmd_q <= next_cmd_q + (SIDX_W'(words_now) << 3);
     end
   end
 
   always_comb begin
     sb_cmd_o       = '0;
-    sb_cmd_o.band  = band_i;
-    sb_cmd_o.start = next_cmd_q;
+    sb_cmd_o.band  = cmd_band_q;
+    sb_cmd_o.start = cmd_start_q;
     sb_cmd_o.words = SBUF_LEN_W'(cmd_words_q);
   end
   assign sb_cmd_valid_o = cmd_pend_q;
 
-  assign wait_o = strm_open_q && (lat_q == '0) && !sb_data_valid_i &&
+  assign wait_o = (open_q != '0) && (lat_q == '0) && !sb_data_valid_i &&
       (((state_q == RD_RUN) && adv && !ovr_seen_q) || ((state_q == RD_DRAIN) && run_pend_q));
 
   assign flush = abort_i || ovr_evt || done_evt;
@@ -914,8 +924,12 @@ module acg_acq_rd #(
       (v1_q && bnd1) |-> (mb_sum < (MB_W + 1)'(2 * N)))
   else $error("acg_acq_rd: two block ends in one word");
 
+  a_two_streams :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) open_q <= 2'd2)
+  else $error("acg_acq_rd: more than two read streams open");
+
   a_no_data_without_stream :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> strm_open_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> (open_q != '0))
   else $error("acg_acq_rd: word taken without an open stream");
 `endif
 
