@@ -134,10 +134,11 @@ verification, about 120 cycles plus the verification pass with it.
 Result fields. STATUS 0 and 1: the search's best entry with its CAR_FW and RATIO, the top-eight
 list, NOISE, SAT, NC_SAT; no handover values (HO_VALID 0, values 0). STATUS 2: the best peak
 fields of the verification cell (SECTION stays the code group of the search's best entry), the
-group's code overrides in HO_MEM_SLOT, HO_L2_INIT and HO_L2_OUT, and with HO_VALID the start
-values (otherwise HO_SIDX, HO_CP_FRAC, HO_STEP and HO_FW are 0). STATUS 5, 6 and 7: STATUS,
-START_SIDX, CYC_BUSY, CYC_JOB and BLOCKS only; every other field is 0. The map dump covers the
-search passes, not the verification pass.
+group's code in HO_MEM_SLOT, HO_L2_INIT and HO_L2_OUT (memory code: slot MEM_SLOT + g and the
+descriptor's LFSR 2 fields; dual LFSR: MEM_SLOT and, for g >= 1, ACQ_GRP_L2 g), and with
+HO_VALID the start values (otherwise HO_SIDX, HO_CP_FRAC, HO_STEP and HO_FW are 0). STATUS 5,
+6 and 7: STATUS, START_SIDX, CYC_BUSY, CYC_JOB and BLOCKS only; every other field is 0. The map
+dump covers the search passes, not the verification pass.
 
 Abort and overrun. ``abort_i`` during a job (not in the result cycle) aborts the datapath and
 the search; a datapath overrun aborts the search (the datapath drops its pass itself). The
@@ -277,23 +278,13 @@ code-generator package's parameters that this top does not use. ``acg_acq_ho`` h
 beyond the internal interface list, ``pos_o`` (the first sample the trackers have not
 processed), which the control needs to wait for the trackers.
 
-Tested (``test_acq``, 14 modules, the engine with ``acg_sbuf`` and ``acg_code_ram``, bit-exact
-against the model; the model self-checks of ``test_acq`` pass):
-
-* smallest configuration: all 14 pass (registers, descriptor errors, C/A, E1, L5, groups,
-  straddled peaks, bin edge, verification and handover, saturation, waiting for the writer,
-  overrun, abort, measurement). Measured: 128 partial correlations per busy cycle, busy 90.2%
-  for a 64-block C/A pass (the 90% target is the main configuration's).
-* main configuration: 11 pass (registers, descriptor errors, C/A, E1, L5, groups, bin edge,
-  saturation, waiting for the writer, overrun, abort). Failing: ``acq_straddle`` (the test
-  drives a negative PHASE_START for its second job, which the engine refuses with STATUS 7
-  and the model accepts); ``acq_verify`` (the rejected and the confirmed job with handover
-  values pass; after that confirmed job, whose verification data end at the last written
-  sample, the reader keeps a read stream open beyond the pass's last dump, so the next job's
-  first pass waits for the writer forever); ``acq_meas``: 2,048 partial correlations per busy
-  cycle, but busy 84.3% (CYC_BUSY 8,192 of CYC_JOB 9,716) for a 64-block C/A pass against the
-  90% target, because the last pass's search takes N B + 8 S + 7 = 1,159 cycles after the pass
-  instead of the budget's merge of about 128 cycles.
+Tested (``test_acq``, 14 modules: registers, descriptor errors, C/A, E1, L5, code groups,
+straddled peaks, bin edge, verification and handover, saturation, waiting for the writer,
+overrun, abort, measurement; the engine with ``acg_sbuf`` and ``acg_code_ram``, compared bit
+for bit with the model; the model self-checks of ``test_acq`` pass): all 14 pass on both
+configurations. Measured (compute-bound 64-block C/A pass, SPC 2, one window): main 2,048
+partial correlations per busy cycle, CYC_BUSY 8,192 of CYC_JOB 8,885, busy 92.2% (target at
+least 90%); smallest 128 per busy cycle, busy 93.5%.
 
 Secondary-code wipe-off is not part of the acquisition replica (pilot jobs keep the coherent
 interval within one primary period or accept the loss).

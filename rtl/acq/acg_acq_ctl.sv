@@ -781,7 +781,7 @@ module acg_acq_ctl #(
     l2_init_res = job_q.l2_init;
     l2_out_res  = job_q.l2_out;
     for (int unsigned g = 1; g < S; g++) begin
-      if (32'(g_res) == g) begin
+      if (!job_q.code_src && (32'(g_res) == g)) begin
         l2_init_res = grp_l2_init_i[g];
         l2_out_res  = grp_l2_out_i[g];
       end
@@ -799,23 +799,23 @@ module acg_acq_ctl #(
     res_o.cyc_job    = cyc_job_q;
     res_o.blocks     = blocks_q;
     if (res_peaks) begin
-      res_o.sat         = sat_i;
-      res_o.nc_sat      = nc_sat_i;
-      res_o.noise       = noise;
-      res_o.top         = list_i;
-      res_o.best        = lst0_q;
-      res_o.best_fw     = fwv_q;
-      res_o.best_ratio  = ratio;
-      res_o.ho_mem_slot = job_q.mem_slot + 6'(g_res);
-      res_o.ho_l2_init  = l2_init_res;
-      res_o.ho_l2_out   = l2_out_res;
+      res_o.sat        = sat_i;
+      res_o.nc_sat     = nc_sat_i;
+      res_o.noise      = noise;
+      res_o.top        = list_i;
+      res_o.best       = lst0_q;
+      res_o.best_fw    = fwv_q;
+      res_o.best_ratio = ratio;
       if (confirmed) begin
-        res_o.best.phase = vbest_q.phase;
-        res_o.best.bin   = lst0_q.bin + vbest_q.bin;
-        res_o.best.pass  = npass[7:0];
-        res_o.best.mag   = vbest_q.mag;
-        res_o.best_fw    = car_fw_v;
-        res_o.best_ratio = ratio_v;
+        res_o.ho_mem_slot = job_q.code_src ? job_q.mem_slot + 6'(g_res) : job_q.mem_slot;
+        res_o.ho_l2_init  = l2_init_res;
+        res_o.ho_l2_out   = l2_out_res;
+        res_o.best.phase  = vbest_q.phase;
+        res_o.best.bin    = lst0_q.bin + vbest_q.bin;
+        res_o.best.pass   = npass[7:0];
+        res_o.best.mag    = vbest_q.mag;
+        res_o.best_fw     = car_fw_v;
+        res_o.best_ratio  = ratio_v;
         if (ho_valid_q) begin
           res_o.ho_valid   = 1'b1;
           res_o.ho_sidx    = sel_ep_sidx_q;
