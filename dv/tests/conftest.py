@@ -27,6 +27,7 @@ _FIGURE_TAGS = (
     "LOCK_RATE",
     "LOCK_CN0",
     "TOP_TRK_LOCK",
+    "ACQ_MEAS",
 )
 
 
