@@ -340,7 +340,7 @@ class JobqTestBase(AcgTestBase):
                             res=None, abort_seen=False, abort_req=None, status=0,
                             ho_acc=None, ho_first=None, finished=False)
             return
-        best = max(pend, key=lambda i: (self.model.ent[i].prio, -self.model.ent[i].seq))
+        best = self.model.best(pend)
         for e in pend:
             if e != best:
                 if self.model.ent[e].seq < self.model.ent[best].seq:
@@ -356,7 +356,7 @@ class JobqTestBase(AcgTestBase):
                         res_at=None, abort_seen=False, abort_req=None,
                         status=self.status_plan.pop(0) if self.status_plan
                         else self.pick_status(),
-                        ho_exp=None, ho_first=None, ho_acc=None, ho_rsp=None, ho_same=None,
+                        ho_exp=None, ho_first=None, ho_acc=None, ho_rsp=None,
                         finished=False)
 
     def expect_record(self, c):

@@ -235,12 +235,15 @@ class JobqModel:
             self.ent[e].state = EMPTY
             self.cnt["cancelled"] += 1
 
-    def best(self):
-        """The entry that starts next: highest PRIO, then oldest; None with none pending."""
-        p = self.pending()
-        if not p:
-            return None
-        return max(p, key=lambda i: (self.ent[i].prio, -self.ent[i].seq))
+    def order(self, among=None):
+        """Pending entries (or those of 'among') in start order: highest PRIO, then oldest."""
+        p = self.pending() if among is None else list(among)
+        return sorted(p, key=lambda i: (-self.ent[i].prio, self.ent[i].seq))
+
+    def best(self, among=None):
+        """The entry that starts next; None with none pending."""
+        o = self.order(among)
+        return o[0] if o else None
 
     def start(self, e):
         self.ent[e].state = RUNNING

@@ -2,7 +2,7 @@
 reads 1 and the pending count is JQ_DEPTH; any further submit or descriptor write answers err
 (JQ_REFUSED counts it) and leaves the entry unchanged (words read back). Writes to a RUNNING
 descriptor (the engine holds the job) answer err (cp_jobq_write_running); the job delivered is
-the one submitted. Also reserved bits read back as 0 and byte-strobed writes of a free entry."""
+the one submitted; JQ_STATUS names the running entry and JOB_ID. Also reserved bits read back as 0 and byte-strobed writes of a free entry."""
 
 import pyuvm
 
@@ -67,7 +67,7 @@ class JobqLocked(JobqTestBase):
         for _ in range(4):
             self.engine_hold = True
             e = int(rng.choice(self.free_entries()))
-            await self.submit(e)
+            words = await self.submit(e)
             for _ in range(2000):
                 await self.wait_cycles(1)
                 if self.run is not None:
@@ -78,6 +78,11 @@ class JobqLocked(JobqTestBase):
                 if exp:
                     self.cov("cp_jobq_write_running")
                 await self.wr(jm.desc_addr(e, w), int(rng.integers(0, 1 << 32)), exp_err=exp)
+            st = await self.rd(g + jm.GLB_STATUS)
+            exp_st = 1 | e << 8 | jm.bits(words[0], 16, 8) << 16
+            if st & 0x1FFFFF01 != exp_st:
+                self.error(f"JQ_STATUS 0x{st:08x} while entry {e} runs: BUSY, ENTRY, JOB_ID, "
+                           f"pending 0 expected (0x{exp_st:08x})")
             s15 = await self.rd(jm.desc_addr(e, 15))
             if s15 & 3 != jm.RUNNING:
                 self.error(f"entry {e} word 15 0x{s15:x} while running")

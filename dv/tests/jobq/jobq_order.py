@@ -40,8 +40,7 @@ class JobqOrder(JobqTestBase):
             st = await self.rd(g + jm.GLB_STATUS)
             if not st >> 3 & 1 or st & 1:
                 self.error(f"JQ_STATUS 0x{st:x} under HOLD with nothing running")
-            exp_order = sorted(self.model.pending(),
-                               key=lambda i: (-self.model.ent[i].prio, self.model.ent[i].seq))
+            exp_order = self.model.order()
             await self.check_globals()
             await self.wr(g + jm.GLB_CTRL, 0)
             self.model.hold = 0

@@ -42,8 +42,7 @@ class JobqQuiesce(JobqTestBase):
             if self.model.pending():
                 self.cov("cp_jobq_quiesce")
             await self.check_globals()
-            exp_order = sorted(self.model.pending(),
-                               key=lambda i: (-self.model.ent[i].prio, self.model.ent[i].seq))
+            exp_order = self.model.order()
             self.dut.quiesce_i.value = 0
             await self.wait_idle()
             if self.started[n:] != exp_order:
