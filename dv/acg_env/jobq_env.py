@@ -515,9 +515,13 @@ class JobqTestBase(AcgTestBase):
             self.error(f"JQ_INFO {info}, expected JQ_DEPTH {self.D}")
         await self.scenario()
         await self.wait_cycles(20)
+        if not self.records or self.run is not None or self.rec_exp is not None:
+            self.error(f"end of test: {len(self.records)} records, a job still running or a "
+                       f"record outstanding ({self.run is not None}, {self.rec_exp is not None})")
         self.logger.info(f"JOBQ {type(self).__name__} {self.cfg_name}: {len(self.records)} "
-                         f"records, starts {len(self.started)}, submit answer to job offer (idle queue) "
-                         f"{sorted(self.sub_to_offer)} cycles, busy_o rise to job offer "
+                         f"records, starts {len(self.started)}, submit answer to job offer "
+                         f"(idle queue) {sorted(self.sub_to_offer)} cycles, busy_o rise to job "
+                         f"offer "
                          f"{sorted(self.busy_to_offer)}, result to handover request at most "
                          f"{getattr(self, 'ho_lat', None)}, cover {self.cover}")
 

@@ -2,7 +2,8 @@
 reads 1 and the pending count is JQ_DEPTH; any further submit or descriptor write answers err
 (JQ_REFUSED counts it) and leaves the entry unchanged (words read back). Writes to a RUNNING
 descriptor (the engine holds the job) answer err (cp_jobq_write_running); the job delivered is
-the one submitted; JQ_STATUS names the running entry and JOB_ID. Also reserved bits read back as 0 and byte-strobed writes of a free entry."""
+the one submitted; JQ_STATUS names the running entry and JOB_ID. Also reserved bits read back
+as 0 and byte-strobed writes of a free entry."""
 
 import pyuvm
 
