@@ -867,13 +867,18 @@ module acg_acq_ctl #(
 
   // A search of pass buffer X never overlaps a computation into X; with shared pass buffers a
   // search never overlaps any computation. Passes n_pid .. n_iss - 1 are computing.
-  a_buffer_conflict :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (active && srch_busy_q && (n_iss_q > n_pid_q)) |->
-      (split_pbuf(
-      CFG
-  ) && (n_iss_q == n_pid_q + 1'b1) && (n_pid_q[0] != srch_pbuf_q)))
-  else $error("acg_acq_ctl: a search overlaps a computation into its pass buffer");
+  if (split_pbuf(CFG)) begin : g_chk_split
+    a_buffer_conflict :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (active && srch_busy_q && (n_iss_q > n_pid_q)) |->
+        ((n_iss_q == n_pid_q + 1'b1) && (n_pid_q[0] != srch_pbuf_q)))
+    else $error("acg_acq_ctl: a search overlaps a computation into its pass buffer");
+  end else begin : g_chk_shared
+    a_buffer_conflict :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(active && srch_busy_q && (n_iss_q > n_pid_q)))
+    else $error("acg_acq_ctl: a search overlaps a computation with shared pass buffers");
+  end
 
   a_issue_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

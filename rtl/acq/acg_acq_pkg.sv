@@ -70,8 +70,11 @@ package acg_acq_pkg;
   // Integration memory organization: with more than two sections each pass buffer has its own
   // parity banks per section, so a pass buffer is searched while the other one computes;
   // otherwise both pass buffers share each bank and a search never overlaps a computation.
+  // The rule needs one field of the configuration; the others are unused by design.
+  // verilator lint_off UNUSEDSIGNAL
   function automatic bit split_pbuf(acg_cfg_t c);
     return c.acq_sections > 2;
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
 endpackage
