@@ -340,7 +340,7 @@ class JobqTestBase(AcgTestBase):
                             res=None, abort_seen=False, abort_req=None, status=0,
                             ho_acc=None, ho_first=None, finished=False)
             return
-        best = max(pend, key=lambda i: (self.model.ent[i].prio, -self.model.ent[i].seq))
+        best = self.model.best(pend)
         for e in pend:
             if e != best:
                 if self.model.ent[e].seq < self.model.ent[best].seq:
@@ -356,7 +356,7 @@ class JobqTestBase(AcgTestBase):
                         res_at=None, abort_seen=False, abort_req=None,
                         status=self.status_plan.pop(0) if self.status_plan
                         else self.pick_status(),
-                        ho_exp=None, ho_first=None, ho_acc=None, ho_rsp=None, ho_same=None,
+                        ho_exp=None, ho_first=None, ho_acc=None, ho_rsp=None,
                         finished=False)
 
     def expect_record(self, c):
@@ -515,9 +515,13 @@ class JobqTestBase(AcgTestBase):
             self.error(f"JQ_INFO {info}, expected JQ_DEPTH {self.D}")
         await self.scenario()
         await self.wait_cycles(20)
+        if not self.records or self.run is not None or self.rec_exp is not None:
+            self.error(f"end of test: {len(self.records)} records, a job still running or a "
+                       f"record outstanding ({self.run is not None}, {self.rec_exp is not None})")
         self.logger.info(f"JOBQ {type(self).__name__} {self.cfg_name}: {len(self.records)} "
-                         f"records, starts {len(self.started)}, submit answer to job offer (idle queue) "
-                         f"{sorted(self.sub_to_offer)} cycles, busy_o rise to job offer "
+                         f"records, starts {len(self.started)}, submit answer to job offer "
+                         f"(idle queue) {sorted(self.sub_to_offer)} cycles, busy_o rise to job "
+                         f"offer "
                          f"{sorted(self.busy_to_offer)}, result to handover request at most "
                          f"{getattr(self, 'ho_lat', None)}, cover {self.cover}")
 
