@@ -496,6 +496,20 @@ class JobqTestBase(AcgTestBase):
     async def reset_dut(self, cycles=5):
         """Reset under traffic: rst_ni low for some cycles, the model and BFM reset."""
         await FallingEdge(self.dut.clk_i)
+        r = self.run
+        if r is None:
+            phase = "idle"
+        elif r["offer"] is None:
+            phase = "read-out"
+        elif r["accepted"] is None:
+            phase = "offered"
+        elif r["res"] is None:
+            phase = "engine"
+        elif r.get("ho_exp") is not None and r.get("ho_rsp") is None:
+            phase = "handover"
+        else:
+            phase = "record"
+        self.cov(f"reset_in_{phase}")
         self.in_reset = True
         self.dut.rst_ni.value = 0
         for _ in range(cycles):

@@ -1,7 +1,8 @@
-"""Reset under traffic: jobs pending and one running (at random points: read-out, offered,
-with the engine, handover outstanding) when rst_ni falls; after the reset and the descriptor
-clear every entry reads EMPTY with all words 0, the counters and JQ_PENDING read 0, no record
-or request of the old traffic appears, and new jobs run and are checked against the model."""
+"""Reset under traffic: jobs pending and one running when rst_ni falls, at random points (the
+phase of the running job at each reset is counted in the cover summary: read-out, offered,
+engine, handover, record); after the reset and the descriptor clear every entry reads EMPTY
+with all words 0, the counters and JQ_PENDING read 0, no record or request of the old traffic
+appears, and new jobs run and are checked against the model."""
 
 import pyuvm
 
@@ -16,7 +17,7 @@ class JobqReset(JobqTestBase):
 
     async def scenario(self):
         rng = self.rng
-        for rnd in range(4):
+        for rnd in range(8):
             for e in self.free_entries()[:3]:
                 await self.submit(e)
             await self.wait_cycles(int(rng.integers(1, 60)))
