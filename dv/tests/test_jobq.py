@@ -19,6 +19,7 @@ JOBQ_TESTS = [
     "jobq.jobq_locked",
     "jobq.jobq_quiesce",
     "jobq.jobq_reset",
+    "jobq.jobq_regerr",
 ]
 
 
