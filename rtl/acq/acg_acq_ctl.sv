@@ -442,7 +442,6 @@ module acg_acq_ctl #(
   logic [    NW_W-1:0] s_w_q;
   logic [ACQ_PH_W-1:0] s_win_q;
   logic                s_verify;
-  logic                srch_pbuf_q;
 
   assign s_verify = (n_sst_q == npass);
   assign srch_valid_o = in_pass_phase && !srch_busy_q && (n_sst_q < n_pid_q) && !abort_evt &&
@@ -473,12 +472,6 @@ module acg_acq_ctl #(
         s_w_q   <= s_w_q + 1'b1;
         s_win_q <= s_win_q + ACQ_PH_W'(gn);
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (srch_acc) begin
-      srch_pbuf_q <= n_sst_q[0];
     end
   end
 
@@ -868,6 +861,14 @@ module acg_acq_ctl #(
   // A search of pass buffer X never overlaps a computation into X; with shared pass buffers a
   // search never overlaps any computation. Passes n_pid .. n_iss - 1 are computing.
   if (split_pbuf(CFG)) begin : g_chk_split
+    logic srch_pbuf_q;  // pass buffer of the running search
+
+    always_ff @(posedge clk_i) begin
+      if (srch_acc) begin
+        srch_pbuf_q <= n_sst_q[0];
+      end
+    end
+
     a_buffer_conflict :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         (active && srch_busy_q && (n_iss_q > n_pid_q)) |->
