@@ -11,16 +11,12 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/acg_pkg.sv"
 // data signal in the checker only; the flops themselves use the reset asynchronously.
 lint_off -rule SYNCASYNCNET
 
-// The band buffers' acquisition and snapshot read ports have no consumer until the
-// acquisition reader and the snapshot capture are built (doc/known_issues.rst).
+// The band buffers' snapshot read port has no consumer until the snapshot capture is built
+// (doc/known_issues.rst).
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/acg_top.sv" -match "*'sbuf_*"
 // The clock-gate enable register drives no gate until power control is built
 // (doc/known_issues.rst).
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/acg_top.sv" -match "*'cg_en'*"
-// Outputs of built units whose consumers are not built yet: channel run mask and handover
-// response (job queue), scheduler parked status (power controller), lock request (lock unit).
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/acg_top.sv" -match "*'chan_run'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/acg_top.sv" -match "*'ho_rsp'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/acg_top.sv" -match "*'ho_ready'*"
+// Output of a built unit whose consumer is not built yet: the scheduler's parked status
+// (power controller).
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/acg_top.sv" -match "*'sched_parked'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/acg_top.sv" -match "*'lock_req'*"
