@@ -7,20 +7,17 @@ weakness found by review or by a test. Nothing here is claimed done anywhere els
 Features not yet built
 ----------------------
 
-- Lock unit (phase lock, C/N0, false-lock, bit and secondary synchronization, symbols): not
-  built; the loop engine runs with ``LOCK_PRESENT = 0``, so the lock-derived record fields are
-  0 and no lock-change interrupt is raised.
-- Acquisition engine, job queue and hardware handover: not built; the acquisition read port of
-  each band buffer is idle, the code feeder ``acg_code_feed`` has no user (and, not being in
-  ``acg_top``, is not covered by ``make lint``), the channel unit's handover port has no
-  requester, and rings 1 and 2 of the DMA have no producer.
 - Snapshot capture: not built; the snapshot read port is idle and ring 3 has no producer.
 - Q-Channel: the quiesce sequence (drain the DMA, complete open epochs, park the lanes) is not
   built; every quiesce request is answered with QDENY, which the Q-Channel protocol allows.
 - Power: the CG_EN register exists but drives no clock gate; per-channel clock gates and the
   duty-cycled tracking idle (RESUME) are not built; the scheduler's park input is tied low.
 - Software register header and driver (sw/) are not written.
-- make synth, make pnr, coverage, formal and mutants targets are not built.
+- make pnr, coverage, formal and mutants targets are not built.
+- Acquisition replica: no secondary-code wipe-off (formats chapter, section Acquisition
+  engine); pilot jobs keep the coherent interval within one primary period or take the loss.
+- Q-Channel and power: the job queue's ``quiesce_i`` is tied low and the busy outputs of the
+  acquisition engine and the job queue have no consumer until the quiesce sequence is built.
 - The epoch-close message has no RESUME bit (the lane chapter places one); the loop engine
   takes RESUME on a separate port, tied low at the top level.
 
@@ -40,6 +37,42 @@ Missed targets and measured weaknesses
   tracking and load tests simulate several minutes each), over the 10-minute aim for the
   CI; a 2-core machine will take several times longer.
 
+- Lock unit storage: the formats chapter's per-channel fields need about 540 bits packed
+  plainly; the unit keeps 512 RAM bits a channel by narrower widths that the value ranges
+  allow (LI/LQ 39 bits, WB 36, MU_SUM 22), one shared counter for C_OPT/C_PESS and six lock
+  flags in per-channel flops (896 flops main); the split state costs a ninth 64-bit macro
+  tile in the main configuration. The fill count of the secondary search assumes SEC_LEN does
+  not change during a search.
+- Lock unit: points the formats chapter leaves open are decided in the lock chapter (the bit
+  synchronization scale from LI/LQ after the epoch's update, detectors held while disabled,
+  the false-lock window running whatever FL_EN, symbol and block alignment epochs); the
+  formats chapter does not state them yet.
+- Acquisition engine, last pass: the search after the last pass takes N + 8 B + 8 S + 7 cycles
+  (327 main) against the chapter's budget of about 128 cycles for the merge; the busy target
+  is met (92.2% on a 64-block C/A pass, test_acq) but only measured on that shortened dwell,
+  not on a 20 ms one. A job with MAP_DUMP reads the pass buffers one cell a cycle
+  (S x N x B cycles a pass, 16,384 main) and takes about 21,000 cycles instead of 6,000 for
+  that pass; no test checks its busy fraction, and ring-2 staging drops with a full staging
+  are not tested at the top level.
+- Acquisition engine: the sample-buffer port has no stream cancel; after a pass ends or is
+  aborted its open stream is drained, and with a decimation step that is not a power of two
+  the last stream can reach up to about 6% past the last needed word: if the writer stops
+  there, the next pass waits until it writes again. ACQ_GRP_L2 and ACQ_CAR_AID are read during
+  a job and must be written only while the engine is idle. The handover trackers process 8
+  samples a cycle, so the result can wait up to about 8,192 cycles (main) when the writer is
+  far ahead at the verification start. The integrate-and-dump sums are exact for dumps of up
+  to about 800,000 input samples. NC_SAT is modelled but not tested (it needs about 100,000
+  coherent intervals); L5 and E1 handover start values are checked only as HO_VALID = 0 (no
+  code-period start in their short test data); C/A covers the valid case.
+- Acquisition engine, spec points read by the tests: the SAT flag counts clamps in every
+  computed cell (also invalid cells and the verification pass); verification ties at ph = 0
+  follow the candidate order; a list with fewer than eight valid cells is not specified and
+  not tested; the peak group's code overrides are checked only for the job's own code source.
+- Job queue: abort_o rises only once the engine has taken the job (a job being read out is
+  handed to the engine first and aborted there); busy_o timing, register access times,
+  JQ_HO_LAT and a handover answer with a wrong JOB_ID are not tested; resets under traffic
+  never fell with a handover outstanding.
+- Test time: test_acq's main configuration simulates about 7.5 minutes.
 - Sample buffer, smallest configuration (one single-port bank): a streaming reader gets at
   most one minus the write rate; measured lane 0.990 words a cycle with a writer at one word
   every 160 cycles (test_sbuf). Its lane takes four samples a cycle (half a word), so the

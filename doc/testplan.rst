@@ -116,18 +116,18 @@ Unit tests
    measured (GAP_MIN at least 8, LAT under 300); 128 (8) channels closing together: every
    write-back within 1,500 cycles of its close (cp_all_channels_close_together)
 
-``test_lock`` (not yet built; configurations: main, small)
+``test_lock`` (built; configurations: main, small)
    lock unit with requests from the model: lock counters at the LO and LP thresholds, C/N0
    bit-exact at several C/N0 values and at the floor and ceiling, false-lock detection, bit
    synchronization found, failed, and waiting for a context, secondary synchronization of CS25,
    NH20, NH10 and CS100 with both polarities, symbols; LOCK_LAT fixed
 
-``test_acq`` (not yet built; configurations: main, small)
+``test_acq`` (built; configurations: main, small)
    acquisition engine with a sample-buffer model: partial correlations, mixer bank, coherent and
    non-coherent memories and peak list bit-exact against the model; grouping; multi-pass;
    verification dwell; busy fraction from CYC_BUSY / CYC_JOB (target at least 90%, main)
 
-``test_jobq`` (not yet built; configurations: main, small)
+``test_jobq`` (built; configurations: main, small)
    job queue with an engine model: priority and age order, refused writes, result records,
    handover requests, no free channel
 
@@ -167,7 +167,7 @@ protocol checkers bound).
    ring 0 (covered in test_dma at unit level), a data-bit flip during pull-in at the top level
    (covered by test_trk's closed loop in the model with the RTL bit-exact).
 
-``test_top_load`` (not yet built; configurations: main)
+``test_top_load`` (built; configurations: main, small)
    main configuration, scheduler under full load: 64 channels at 20.46 Msps and 64 at
    4.092 Msps on two bands with short epochs; LANE_BUSY / CYCLE at most 50% per lane; no
    overrun; every epoch-close to write-back at most 1,500 cycles (LAT_MAX); epoch-record DMA
@@ -294,7 +294,8 @@ Status
 
 Built (files exist): test_cc, test_fe, test_sbuf, test_dma, test_codegen, test_lane (with
 test_lane_short_slots), test_chan (with test_chan_traffic), test_sched (with
-test_sched_regs), test_trk, test_regs, test_top_smp, test_top_trk. Not yet built: test_lock, test_acq,
-test_jobq, test_top_load, test_top_acq, test_top_lock, test_top_power,
-test_top_qch, and the coverage, formal and mutant targets. The pass or fail state of each
+test_sched_regs), test_trk, test_lock, test_acq, test_jobq, test_regs, test_top_smp,
+test_top_trk, test_top_load. Not yet built: test_top_power, test_top_qch, and the coverage,
+formal and mutant targets; the top-level acquisition and handover tests are listed in the
+known-issues list with their state. The pass or fail state of each
 built test is in the CI log and the known issues list.

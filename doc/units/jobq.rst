@@ -285,8 +285,11 @@ Status
 Built (``rtl/jobq``), lint-clean (Verilator -Wall, slang) and elaborated on both configurations,
 and wired into ``acg_top``: job, abort and result with the acquisition engine, handover with the
 channel unit, records on ring 1, JOB_DONE and JOB_ERR events; ``quiesce_i`` is tied low and
-``busy_o`` has no consumer until the power controller's quiesce sequence is built. The unit's reference model and tests are not written yet, so the behaviour above has been run
-only in the designer's own smoke runs, not checked against a model. The cover points are
+``busy_o`` has no consumer until the power controller's quiesce sequence is built.
+``test_jobq`` (model ``dv/acg_model/jobq.py``, the testbench playing the engine and the
+channel unit) passes on both configurations: start order by priority and age, job fields,
+cancel and abort, full ring and refused writes, records of every STATUS bit-exact, handover
+requests within 4 cycles (measured 1), quiesce hold, reset under traffic. The cover points are
 written as SystemVerilog cover properties in the RTL (``cp_jobq_rec_drop`` is the DMA's
 staging drop counter; ``cp_handover_vs_release`` is in the channel unit's tests).
 

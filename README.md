@@ -7,9 +7,8 @@ acquisition engine with hardware handover, hardware tracking loops, lock and C/N
 and an AXI4 results DMA.
 
 What is built and tested today is listed under "Status and measured results"; the rest of
-the specification in doc/ (lock unit, acquisition engine, job queue and handover, snapshot
-capture, power states, quiesce) is not built yet, and doc/known_issues.rst lists every open
-item.
+the specification in doc/ (snapshot capture, power states, quiesce, the software header and
+driver) is not built yet, and doc/known_issues.rst lists every open item.
 
 ## Block diagram
 
@@ -87,7 +86,17 @@ tests through AXI4-Lite and the AXI4 memory model):
   normalized DLL, FLL-assisted loop filters, aiding and override, epoch records);
 - results DMA (four rings, burst packing, coalescing, per-ring error stop), register block,
   interrupt controller, Q-Channel device (denies every request until the quiesce sequence
-  is built).
+  is built);
+- lock, C/N0 and bit-sync unit (optimistic and pessimistic phase lock, C/N0 over M sums,
+  false-frequency lock, energy-search bit synchronization with a pool of search contexts,
+  secondary-code synchronization, symbols), answering the loop engine at a fixed latency;
+- group-correlator acquisition engine (input reader with carrier removal and
+  integrate-and-dump decimation, double-buffered data block, one code feeder and holding
+  register per section, section grouping, Doppler bin mixer bank, post-integrator on
+  single-port parity banks with two pass buffers, top-eight search and noise floor,
+  verification dwell, handover start-value trackers, map dump) and the job queue
+  (descriptor ring, priority and age selection by a comparator tree, result records on
+  ring 1, hardware handover through the channel unit's ownership arbiter).
 
 Figures measured by `make test` (each test prints its figures; the run lists them at the
 end under "Measured figures"). Targets are the requirements'.
@@ -95,6 +104,7 @@ end under "Measured figures"). Targets are the requirements'.
 | figure | target | measured (main / smallest) | test |
 |---|---|---|---|
 | lane read rate, all readers active, writer one word per 160 cycles | 1 word a cycle per lane | 1.000 / 0.990 (one bank) | test_sbuf |
+| idle cycles between back-to-back streams of a read port (next command offered early, streams of 8 words or more) | 0 | 0 / 0 | test_sbuf |
 | idle cycles the lane adds between back-to-back slots (16 to 48 words) | 0 | 0 / 0 | test_lane, test_lane_short_slots |
 | lane busy, 64 channels at 20.46 Msps + 64 at 4.092 Msps (0.1 ms epochs, scheduler with lane models) | at most 50% | 27.5% and 23.5% / - | test_sched |
 | epoch close to NCO write-back, all channels closing at once | at most 1,500 cycles | 1,186 / 225 | test_trk |
@@ -105,13 +115,18 @@ end under "Measured figures"). Targets are the requirements'.
 | overruns and dropped records under that load | 0 | 0 / 0 | test_top_load |
 | epoch close to NCO write-back at the top level under that load | at most 1,500 cycles | 168 / 159 | test_top_load |
 | epoch-record DMA write-data utilization at the top level, coalesced | at least 80% | 100.0% / 100.0% | test_top_load |
-| idle cycles between back-to-back slots at the top level (min/mean/max) | 0 | 8 / 9.3 / 13 / no pair | test_top_load |
+| idle cycles between back-to-back slots at the top level (min/mean/max) | 0 | 1 / 4.2 / 14 (lane 0), 1 / 4.0 / 18 (lane 1) / no pair | test_top_load |
 | epoch records in memory bit-exact against the model, closed-loop tracking | all | all (L1 C/A, L5, E1-C) / all (L1 C/A) | test_top_trk |
+| lock unit response latency, one request per 8 cycles | fixed 96 cycles | 96 at every response / 96 | test_lock |
+| acquisition partial correlations per busy cycle | 2,048 (main) | 2,048 / 128 | test_acq |
+| acquisition engine busy, C/A, SPC 2, samples buffered, 64-block pass (a shortened dwell) | at least 90% (main) | 92.2% / 93.5% | test_acq |
+| job queue: engine result to handover request | at most 4 cycles | 1 / 1 | test_jobq |
 
 Not yet measured: the all-channels-at-once epoch close at the top level (measured at the
-loop engine in test_trk; the top-level load spreads the deadlines), acquisition throughput
-and busy fraction, handover latency, and any timing at the stated clocks (no synthesis or
-layout target exists yet). The top-level load runs 32 us epochs, not 1 ms, to keep the run
+loop engine in test_trk; the top-level load spreads the deadlines), the acquisition busy
+fraction on a full 20 ms dwell and at the top level, the handover latency from confirmation
+to the first prompt accumulation, and timing at the stated clocks beyond the units listed
+under "Synthesis". The top-level load runs 32 us epochs, not 1 ms, to keep the run
 within minutes.
 
 Packages: the testbench uses cocotb 2.1, pyuvm 5.0 and cocotbext-axi 0.1.28 from PyPI, as
