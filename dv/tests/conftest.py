@@ -28,6 +28,8 @@ _FIGURE_TAGS = (
     "LOCK_CN0",
     "TOP_TRK_LOCK",
     "ACQ_MEAS",
+    "TOP_HO_MEAS",
+    "TOP_ACQ_MEAS",
 )
 
 
