@@ -1,0 +1,164 @@
+"""Top-level handover environment (dv/tb/acg_tb_top.sv): the top-level tracking environment plus
+the acquisition side: job descriptors from acg_model.acq jobs (checked against the job-queue
+model's decode), submission through the job queue's register window, ring 1 (acquisition
+results) set-up and read-out, channel templates through the channel unit's global block, and
+a core-clock probe of the engine's result, the handover handshake and the first word of a
+channel in each lane.
+
+Hierarchy probes (testbench only; the records are checked from memory): the engine's result
+valid (u_top.acq_res_valid), the handover request and answer (u_top.ho_valid, ho_ready,
+ho_rsp), and in each lane the word entry (adv), the slot swap (swap) and the active slot's
+channel (act_chan). By the lane's header a word that enters stage 1 in cycle t is accumulated
+at the end of t + 6; the first word of a slot enters in its swap cycle, and act_chan names the
+slot from the next cycle on.
+"""
+
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from acg_env.top_trk_env import DMA_BASE, TopTrkTestBase
+from acg_model import chan as chm
+from acg_model import jobq as jm
+from acg_model import top as tm
+
+RING1 = DMA_BASE + 0x140
+R_WR_IDX = 0x14
+R_DROP = 0x30
+ACQ_BASE = 0x70000
+ACQ_CYC_BUSY = ACQ_BASE + 0x014
+ACQ_CYC_JOB = ACQ_BASE + 0x018
+ACQ_CAR_AID = ACQ_BASE + 0x008
+JQ_GLB = 0x7F000
+ACCUM_LAT = 6  # word entry to accumulation (lane header)
+MASK48 = (1 << 48) - 1
+
+
+def desc_words(job, prio=3, ho_en=1, tpl=0):
+    """Descriptor words 0 .. 14 of an acg_model.acq job (job queue chapter, Descriptor)."""
+    w = [0] * 15
+    w[0] = jm.ctrl_word(1, prio, ho_en, job.map_dump, job.verify_en, job.band, job.log2_spc,
+                        job.group, tpl, job.job_id)
+    w[1] = job.code_src | job.boc_en << 1 | job.mem_slot << 2 | job.code_len << 8
+    w[2] = job.l1_fb | job.l1_out << 16
+    w[3] = job.l1_init | job.l1_short << 16
+    w[4] = job.l2_fb | job.l2_out << 16
+    w[5] = job.l2_init | job.l2_short << 16
+    w[6] = job.phase_start | job.phase_count << 16
+    w[7] = job.dop_centre
+    w[8] = job.dop_step
+    w[9] = job.coh | job.noncoh << 8 | job.dop_passes << 24
+    start = MASK48 if job.start_now else job.start_sidx
+    w[10] = start & 0xFFFF_FFFF
+    w[11] = start >> 32
+    w[12] = job.det_thr | job.conf_thr << 16
+    w[13] = job.code_step
+    w[14] = job.rq_shift
+    dec = jm.decode_job(w)
+    for k, v in dec.items():
+        if k != "start_sidx" and getattr(job, k) != v:
+            raise AssertionError(f"descriptor of job {job.job_id:#x}: {k} decodes to {v}, job "
+                                 f"has {getattr(job, k)}")
+    return w
+
+
+def template_writes(t, lane, trk):
+    """Template t through the channel unit's global block: the window's shadow offsets."""
+    base = chm.GLOBAL_BASE + chm.G_TEMPLATE + 0x100 * t
+    return [(base + off, val) for off, val in tm.shadow_writes(lane, trk)]
+
+
+class HoProbe:
+    """Core-clock probe: cycle of the engine's result, of the handover request's acceptance
+    and answer, and, once a channel is named (watch), the cycle in which its first word
+    entered a lane."""
+
+    def __init__(self, dut, lanes):
+        self.dut = dut
+        self.top = dut.u_top
+        self.lanes = lanes
+        self.cycle = 0
+        self.res_cycles = []
+        self.ho_acc_cycles = []
+        self.ho_rsp = []  # (cycle, ok, chan, gen)
+        self.swap_cycle = [None] * len(lanes)
+        self.first_word = {}  # chan -> (cycle of its first word's entry, lane)
+        self._task = cocotb.start_soon(self._run())
+
+    @staticmethod
+    def rsp_fields(v):
+        # acg_ho_rsp_t, most significant first: valid, ok, chan (7), gen (4), job_id (8)
+        return dict(valid=(v >> 20) & 1, ok=(v >> 19) & 1, chan=(v >> 12) & 0x7F,
+                    gen=(v >> 8) & 0xF, job_id=v & 0xFF)
+
+    async def _run(self):
+        clk = self.dut.clk_core
+        t = self.top
+        while True:
+            await RisingEdge(clk)
+            await ReadOnly()
+            self.cycle += 1
+            if int(t.acq_res_valid.value):
+                self.res_cycles.append(self.cycle)
+            if int(t.ho_valid.value) and int(t.ho_ready.value):
+                self.ho_acc_cycles.append(self.cycle)
+            r = self.rsp_fields(int(t.ho_rsp.value))
+            if r["valid"]:
+                self.ho_rsp.append((self.cycle, r["ok"], r["chan"], r["gen"]))
+            for k, ln in enumerate(self.lanes):
+                # the channel of the slot that swapped in shows on act_chan a cycle later
+                if self.swap_cycle[k] is not None and int(ln.act_q.value):
+                    c = int(ln.act_chan.value)
+                    if c not in self.first_word:
+                        self.first_word[c] = (self.swap_cycle[k], k)
+                    self.swap_cycle[k] = None
+                if int(ln.swap.value) and int(ln.adv.value):
+                    self.swap_cycle[k] = self.cycle
+
+
+class TopHoTestBase(TopTrkTestBase):
+    """Top level with tracking, acquisition engine, job queue and handover."""
+
+    RING1 = tm.RingSetup(base=0x1_5670_0000, size_log2=14, burst_len=8, burst_tmo=2000,
+                         irq_count=1, irq_tmo=0)
+
+    async def start_ring1(self, ring=None):
+        self.ring1 = ring or self.RING1
+        # ring r's block is at DMA_BASE + 0x100 + 0x40 r: ring0_writes with the base moved
+        await self.wr_list(tm.ring0_writes(self.ring1, DMA_BASE + 0x40))
+
+    async def read_ring1(self):
+        wr = await self.rd(RING1 + R_WR_IDX)
+        data = self.mem.read(self.ring1.base, wr)
+        return [tm.beats_from_bytes(data[k:k + 128]) for k in range(0, wr - wr % 128, 128)], wr
+
+    async def submit_job(self, entry, words):
+        """Words 1 .. 14, then CTRL with VALID (the submit)."""
+        for k in range(1, 15):
+            await self.wr(jm.desc_addr(entry, k), words[k])
+        for k in range(1, 15):
+            got = await self.rd(jm.desc_addr(entry, k))
+            if got != words[k] & jm.WORD_MASK[k]:
+                self.error(f"descriptor {entry} word {k}: read 0x{got:08x}, wrote "
+                           f"0x{words[k]:08x}")
+        await self.wr(jm.desc_addr(entry, 0), words[0])
+
+    async def wait_job_done(self, entry, limit_bus=2_000_000):
+        for _ in range(limit_bus // 200):
+            v = await self.rd(jm.desc_addr(entry, 15))
+            if v & 3 == jm.DONE:
+                return v
+            for _ in range(200):
+                await RisingEdge(self.dut.clk_bus)
+        self.error(f"job in entry {entry} not done")
+        return None
+
+    def require_acq(self):
+        top = self.dut.u_top
+        for n in ("u_acq", "u_jobq", "acq_res_valid", "ho_valid", "ho_ready", "ho_rsp"):
+            if not hasattr(top, n):
+                raise AssertionError(f"acg_top has no {n}: the handover test cannot run")
+        for ln in self.lanes:
+            for n in ("adv", "swap", "act_q", "act_chan"):
+                if not hasattr(ln, n):
+                    raise AssertionError(f"lane has no {n}: the latency probe cannot run")
+        self.ho_probe = HoProbe(self.dut, self.lanes)
