@@ -29,7 +29,6 @@ _FIGURE_TAGS = (
     "TOP_TRK_LOCK",
     "ACQ_MEAS",
     "TOP_HO_MEAS",
-    "TOP_HO_MEAS",
     "TOP_ACQ_MEAS",
 )
 
