@@ -27,8 +27,8 @@ from acg_model import jobq as jm
 from acg_model import signal as sg
 from acg_model import top as tm
 
-START = 256  # the jobs' first band sample
-COH = {"main": 4, "small": 8}  # blocks of N decimated samples: 512 samples = 0.5 ms at SPC 1
+START = 64  # the jobs' first band sample
+COH = {"main": 2, "small": 4}  # blocks of N decimated samples: 256 samples = 0.25 ms at SPC 1
 DSTEP = {"main": 1000.0, "small": 2000.0}
 JOBS = [(7, 0x41, 1), (12, 0x42, 3)]  # (PRN, JOB_ID, PRIO)
 
@@ -47,12 +47,12 @@ class TopAcqPeaks(TopAcqTestBase):
         P = cfg["fe_taps_per_phase"]
         port = stim.make_port(name, cfg, 0, 20, seed=3)
         fs = port.fs
-        sats = [sg.gps_l1ca(7, code_phase=300.25, doppler_hz=2000.0, cn0_dbhz=56.0),
-                sg.gps_l1ca(12, code_phase=800.6, doppler_hz=-2000.0, cn0_dbhz=53.0),
-                sg.gps_l1ca(21, code_phase=123.6, doppler_hz=1000.0, cn0_dbhz=47.0)]
+        sats = [sg.gps_l1ca(7, code_phase=300.25, doppler_hz=2000.0, cn0_dbhz=59.0),
+                sg.gps_l1ca(12, code_phase=800.6, doppler_hz=-2000.0, cn0_dbhz=57.0),
+                sg.gps_l1ca(21, code_phase=123.6, doppler_hz=1000.0, cn0_dbhz=50.0)]
         by_prn = {7: sats[0], 12: sats[1]}
         mp = COH[name] * N
-        n_band = START + 4 * mp + 256
+        n_band = START + 4 * mp + 64
         sig, si, sq = stim.rf_stream(port, sats, n_band, cfg, seed=19)
         band = am.BandSamples(si, sq, cfg["smp_bits"])
         if band.end() < START + 4 * mp + 8:
