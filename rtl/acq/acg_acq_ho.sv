@@ -272,9 +272,12 @@ module acg_acq_ho #(
 
   // Assertions
 `ifndef SYNTHESIS
+  // In a job that runs in real time the start position sv_i + 1 can be ahead of the writer;
+  // the trackers then wait, and every advance stops at the writer.
   a_not_past_writer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (run_q && !start_i) |-> (pos_q <= wr_q))
-  else $error("acg_acq_ho: tracker position past the writer");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (run_q && !start_i && take) |-> (pos_next <= wr_q))
+  else $error("acg_acq_ho: tracker advanced past the writer");
 
   a_take_in_word :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
