@@ -221,6 +221,7 @@ module acg_chan #(
   logic           [         NL-1:0]             cf_first;
   logic                                         h_st_rd_ok;
   logic                                         h_cf_rd_ok;
+  logic                                         h_cf_rd_hit;
   acg_chan_ev_t                                 chan_ev_q;
 
   // ------------------------------------------------------------------------------------------
@@ -425,7 +426,21 @@ module acg_chan #(
   // Configuration RAM read port: init, forced host, loaders (oldest first) and engine (round
   // robin between the two), host. The NCO shadow is read with a loader's word-5 read.
   // ------------------------------------------------------------------------------------------
-  assign h_cf_rd_ok       = h_cf_rd_req && !(cf_wr_en && (cf_wr_addr == h_cf_rd_addr));
+  // A host read waits while a writer of the same cycle requests its address. The address is
+  // compared per write source, not after the write-port multiplexer, whose output fans out to
+  // every macro tile: a writer that loses the write port in that cycle also holds the read
+  // back (one cycle, never an early read). The host's own write is never requested together
+  // with its read.
+  always_comb begin
+    h_cf_rd_hit = in_cf_wr_req && (in_cf_wr_addr == h_cf_rd_addr);
+    for (int unsigned l = 0; l < NL; l++) begin
+      if (ld_cw_req[l] && (ld_cw_addr[l] == h_cf_rd_addr)) begin
+        h_cf_rd_hit = 1'b1;
+      end
+    end
+  end
+
+  assign h_cf_rd_ok       = h_cf_rd_req && !h_cf_rd_hit;
   assign cf_rr_req[RR_LD] = (ld_cf_req != '0);
   assign cf_rr_req[RR_ER] = er_req;
 

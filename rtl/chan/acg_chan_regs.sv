@@ -160,6 +160,10 @@ module acg_chan_regs #(
   acg_cfg_field_t                         cfield;
   logic           [      2:0]             word_now;
   logic                                   word_last;
+  logic                                   ram_cfg_q;
+  logic           [ IDXW-1:0]             ram_chan_q;
+  logic                                   ram_bank_q;
+  logic           [      2:0]             ram_word0_q;
 
   // ------------------------------------------------------------------------------------------
   // Address decode
@@ -290,9 +294,22 @@ module acg_chan_regs #(
   // ------------------------------------------------------------------------------------------
   // RAM field access: one or two words, read (and for a write merged and written back)
   // ------------------------------------------------------------------------------------------
-  assign word0 = 3'(field_pos >> 7);
+  assign word0     = 3'(field_pos >> 7);
   assign two_words = (32'(field_pos[6:0]) + 32'(field_w) > 128);
-  assign word_now = word0 + 3'(widx_q);
+  assign word_now  = ram_word0_q + 3'(widx_q);
+
+  // RAM, channel, bank and first word of the access, registered in its H_IDLE cycles: the
+  // request is held stable until its answer, so the copy equals the live decode in every
+  // later state, and the RAM requests and addresses come from flops instead of the address
+  // decode (the configuration RAM address fans out to every macro tile).
+  always_ff @(posedge clk_i) begin
+    if ((hst_q == H_IDLE) && reg_req_i.valid) begin
+      ram_cfg_q   <= (kind == K_CFG);
+      ram_chan_q  <= chan;
+      ram_bank_q  <= cfg_bank;
+      ram_word0_q <= word0;
+    end
+  end
   assign word_last = !two_words || widx_q;
   assign old_words = {d1_q, d0_q};
   assign fmask = reg_to_field(wmask, field_split) & width_mask(field_w);
@@ -300,22 +317,22 @@ module acg_chan_regs #(
   assign fmask_sh = 256'(fmask) << field_pos[6:0];
   assign new_words = (old_words & ~fmask_sh) | ((256'(fdata) << field_pos[6:0]) & fmask_sh);
   // A read answers from the word arriving in H_CAP together with the one captured before.
-  assign rd_word = (kind == K_STATE) ? st_rd_data_i : cf_rd_data_i;
+  assign rd_word = ram_cfg_q ? cf_rd_data_i : st_rd_data_i;
   assign cap_words = widx_q ? {rd_word, d0_q} : {d1_q, rd_word};
   assign field_rd = field_to_reg(
       32'(cap_words >> field_pos[6:0]) & width_mask(field_w), field_split
   );
 
   always_comb begin
-    st_rd_req_o  = (hst_q == H_RD) && (kind == K_STATE);
-    st_rd_addr_o = {chan, word_now};
-    cf_rd_req_o  = (hst_q == H_RD) && (kind == K_CFG);
-    cf_rd_addr_o = {cfg_bank, chan, word_now};
-    st_wr_req_o  = (hst_q == H_WR) && (kind == K_STATE);
-    st_wr_addr_o = {chan, word_now};
+    st_rd_req_o  = (hst_q == H_RD) && !ram_cfg_q;
+    st_rd_addr_o = {ram_chan_q, word_now};
+    cf_rd_req_o  = (hst_q == H_RD) && ram_cfg_q;
+    cf_rd_addr_o = {ram_bank_q, ram_chan_q, word_now};
+    st_wr_req_o  = (hst_q == H_WR) && !ram_cfg_q;
+    st_wr_addr_o = {ram_chan_q, word_now};
     st_wr_data_o = widx_q ? new_words[255:128] : new_words[127:0];
-    cf_wr_req_o  = (hst_q == H_WR) && (kind == K_CFG);
-    cf_wr_addr_o = {1'b1, chan, word_now};
+    cf_wr_req_o  = (hst_q == H_WR) && ram_cfg_q;
+    cf_wr_addr_o = {1'b1, ram_chan_q, word_now};
     cf_wr_data_o = widx_q ? new_words[255:128] : new_words[127:0];
   end
 
