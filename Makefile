@@ -1,5 +1,7 @@
-# Acadia-GNSS build: lint, test and elab on both shipped configurations.
-# Run from the repository root. Tools: Verilator, slang, Verible, Yosys (read_slang), python3.
+# Acadia-GNSS build: lint, test and elab on both shipped configurations; synth runs the
+# OpenROAD flow on one configuration.
+# Run from the repository root. Tools: Verilator, slang, Verible, Yosys (read_slang), python3;
+# for synth the OpenROAD flow scripts in FLOW_HOME.
 
 SHELL    := /bin/bash
 PYTHON   ?= python3
@@ -9,7 +11,7 @@ TOP_F    := rtl/top/acg_top.f
 SV_FILES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 JOBS     ?= $(shell nproc)
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab clean
+.PHONY: all lint lint-verilator lint-slang lint-format test elab synth clean
 
 all: lint elab test
 
@@ -44,6 +46,29 @@ elab:
 
 test:
 	$(PYTHON) -m pytest -p no:cacheprovider -q -n $(JOBS) dv/tests
+
+# Synthesis and floorplan-stage timing with the stock OpenROAD flow (platform asap7), then
+# the per-unit report. SYN_CFG selects the configuration (main or small); SYN_UNITS what is
+# synthesized: each unit on its own (a repeated unit once), or SYN_UNITS=top for acg_top
+# whole. The flow works in build/syn/<cfg>; make -j2 synth runs two units at a time.
+# SYN_CORES: threads per OpenROAD step.
+SYN_CFG     ?= main
+SYN_UNITS   ?= fe timebase sbuf lane code_ram chan sched trk dma regs
+SYN_CORES   ?= 3
+SYN_WORK    := $(CURDIR)/build/syn/$(SYN_CFG)
+syn_design   = $(if $(filter top,$(1)),acg_top,acg_$(1))
+syn_dir      = $(SYN_WORK)/$(2)/asap7/$(call syn_design,$(1))_$(SYN_CFG)/base
+
+synth: $(addprefix synth-unit-,$(SYN_UNITS))
+	$(PYTHON) syn/acg_syn_report.py --cfg $(SYN_CFG) \
+	  $(foreach u,$(SYN_UNITS),$(u)=$(call syn_dir,$(u),reports))
+
+synth-unit-%:
+	@test -d "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set to the OpenROAD flow"; exit 1; }
+	@case "$(SYN_CFG)" in main|small) ;; *) echo "synth: SYN_CFG must be main or small"; exit 1;; esac
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) \
+	  SYN_CFG=$(SYN_CFG) SYN_UNIT=$* NUM_CORES=$(SYN_CORES) \
+	  $(call syn_dir,$*,results)/2_1_floorplan.odb
 
 clean:
 	rm -rf build
