@@ -7,7 +7,8 @@ rate and latency (line LOCK_RATE); the C/N0 module the estimates against the gen
 
 test_lock_model checks the model alone (no simulation): its C/N0 estimate of signals of known
 C/N0 (45 and 35 dB-Hz, 1 ms epochs) lies within 2 dB of the truth once averaged, and the bit
-synchronization of the model finds the generated bit boundary."""
+synchronization of the model finds the generated bit boundary (data bits with a transition in
+any two bits, so that each short search sees one)."""
 
 import sys
 from pathlib import Path
@@ -71,7 +72,7 @@ def test_lock_model():
         m = lm.LockModel(8)
         p = ls.prof(bs_win=4)
         n = 20 * 5 * 3
-        signs, _ = ls.data_signs(rng, n, 20, off)
+        signs, _ = ls.data_signs(rng, n, 20, off, busy=True)
         i_p, q_p = ls.prompt_sums(rng, n, 1.5e5, 40.0, signs=signs)
         found = None
         for e in range(n):
