@@ -72,7 +72,19 @@ Missed targets and measured weaknesses
   handed to the engine first and aborted there); busy_o timing, register access times,
   JQ_HO_LAT and a handover answer with a wrong JOB_ID are not tested; resets under traffic
   never fell with a handover outstanding.
-- Test time: test_acq's main configuration simulates about 7.5 minutes.
+- Test time: test_acq's main configuration simulates about 7.5 minutes; test_top_acq's main
+  configuration took 17 minutes and test_top_ho's two cases about 15 minutes (smallest
+  configuration) on a loaded machine, so the full make test is well over the 10-minute aim.
+- Top-level acquisition tests: test_top_acq checks search jobs through the register window
+  and ring 1 bit-exactly on both configurations with 0.25 ms dwells (one Doppler pass, no
+  verification, no map dump); its busy fraction (27% main) is dominated by the fixed
+  per-job overheads of a 2-block job and is not the target measurement (test_acq). The
+  handover test test_top_ho (acquisition job with HO_EN and VERIFY_EN, handover into a free
+  channel from a template, the new channel's epoch records bit-exact from its first record,
+  183 cycles from confirmation to the first prompt accumulation against one epoch plus 200)
+  runs in the smallest configuration only; the main configuration and the host release
+  racing the handover at the top level are not tested there (the race is covered at the
+  channel unit, test_chan).
 - Sample buffer, smallest configuration (one single-port bank): a streaming reader gets at
   most one minus the write rate; measured lane 0.990 words a cycle with a writer at one word
   every 160 cycles (test_sbuf). Its lane takes four samples a cycle (half a word), so the
@@ -100,5 +112,11 @@ Missed targets and measured weaknesses
   common reset release, until the destination domain is seen alive.
 - ``acg_ram_1r1w``'s same-address assertion is not disabled by reset (the wrapper has no
   reset input), so a testbench must hold the clock or the enables quiet until reset acts.
-- No synthesis or timing run at the stated clocks exists in the repository; the units'
-  pipelining is by design estimate, with a few private pre-placement estimates only.
+- Synthesis (make synth, main configuration, floorplan-stage timing at the slow corner): only
+  the sample buffer, one lane with its code generator, the channel unit and the loop engine
+  have been run, and all meet the core clock (worst slack +909, +590, +555, +285 and +234 ps;
+  the channel unit first failed at -1,109 ps and was fixed in the RTL). The front end, time
+  base, code RAM, scheduler, DMA, register block, lock unit, acquisition engine and job queue
+  have not been synthesized, so their paths are unchecked; the smallest configuration's area
+  report and make pnr have not been run, and the DMA and code-generator storage of the
+  smallest configuration (entries above) is not yet redesigned.

@@ -121,13 +121,33 @@ end under "Measured figures"). Targets are the requirements'.
 | acquisition partial correlations per busy cycle | 2,048 (main) | 2,048 / 128 | test_acq |
 | acquisition engine busy, C/A, SPC 2, samples buffered, 64-block pass (a shortened dwell) | at least 90% (main) | 92.2% / 93.5% | test_acq |
 | job queue: engine result to handover request | at most 4 cycles | 1 / 1 | test_jobq |
+| confirmation to the handed-over channel's first prompt accumulation | one epoch plus 200 cycles | - / 183 cycles (epoch 13,200) | test_top_ho |
 
 Not yet measured: the all-channels-at-once epoch close at the top level (measured at the
 loop engine in test_trk; the top-level load spreads the deadlines), the acquisition busy
-fraction on a full 20 ms dwell and at the top level, the handover latency from confirmation
-to the first prompt accumulation, and timing at the stated clocks beyond the units listed
+fraction on a full 20 ms dwell, the handover latency in the main configuration, and timing at the stated clocks beyond the units listed
 under "Synthesis". The top-level load runs 32 us epochs, not 1 ms, to keep the run
 within minutes.
+
+## Synthesis
+
+`make synth` (SYN_CFG=main or small, SYN_UNITS=list of units) runs the stock OpenROAD flow on
+ASAP7 unit by unit from one config.mk and one SDC (syn/) up to floorplan-stage timing at the
+slow corner, and prints per unit and clock the cells, flops, RAM macros and worst and total
+negative setup slack. Measured so far, main configuration, core clock 409.2 MHz (2,444 ps),
+each unit synthesized alone (`make synth`):
+
+| unit | cells | flops | RAM macros | worst setup slack (ps) |
+|---|---|---|---|---|
+| sample buffer | 51,217 | 6,351 | 32 | +909 |
+| lane (one of two) | 70,474 | 6,138 | 0 | +590 |
+| its code generator | 65,695 | 3,591 | 0 | +555 |
+| channel unit | 107,251 | 10,282 | 50 | +285 |
+| loop engine | 202,435 | 32,214 | 47 | +234 |
+
+Not yet synthesized: the front end, time base, code RAM, scheduler, DMA, register block, lock
+unit, acquisition engine and job queue, and the smallest configuration's area report
+(doc/known_issues.rst).
 
 Packages: the testbench uses cocotb 2.1, pyuvm 5.0 and cocotbext-axi 0.1.28 from PyPI, as
 named in the requirements.
