@@ -43,6 +43,13 @@ Missed targets and measured weaknesses
   flags in per-channel flops (896 flops main); the split state costs a ninth 64-bit macro
   tile in the main configuration. The fill count of the secondary search assumes SEC_LEN does
   not change during a search.
+- Lock unit, top level: the closed-loop lock test (top_trk_lock) runs a 32-chip test code at
+  10.23 Mchip/s with 5-epoch data bits and 66 dB-Hz, not 1 ms L1 C/A epochs at 45 and 35
+  dB-Hz; its 2 dB C/N0 check has 0.6 to 0.7 dB to spare after the front end's 1.2 dB (main)
+  and 1.9 dB (smallest) loss. Secondary-code synchronization (E1-C, L5-Q, E5a-Q) is tested in
+  the unit test only. The top-level model runs one lock model per channel, so channels whose
+  bit searches compete for the shared search contexts are not modelled there (the tests stay
+  within the number of contexts).
 - Lock unit: points the formats chapter leaves open are decided in the lock chapter (the bit
   synchronization scale from LI/LQ after the epoch's update, detectors held while disabled,
   the false-lock window running whatever FL_EN, symbol and block alignment epochs); the
