@@ -48,12 +48,15 @@ test:
 	$(PYTHON) -m pytest -p no:cacheprovider -q -n $(JOBS) dv/tests
 
 # Synthesis and floorplan-stage timing with the stock OpenROAD flow (platform asap7), then
-# the per-unit report. SYN_CFG selects the configuration (main or small); SYN_UNITS what is
-# synthesized: each unit on its own (a repeated unit once), or SYN_UNITS=top for acg_top
-# whole. The flow works in build/syn/<cfg>; make -j2 synth runs two units at a time.
-# SYN_CORES: threads per OpenROAD step.
+# the per-unit report. SYN_CFG=main (default) synthesizes each unit on its own (a repeated
+# unit once; SYN_UNITS=top for acg_top whole) to floorplan-stage timing; SYN_CFG=small
+# synthesizes acg_top whole and reports cells, flops and macros per unit (SYN_STAGE=1_synth).
+# The flow works in build/syn/<cfg>; make -j2 synth runs two flows at a time. SYN_CORES:
+# threads per OpenROAD step.
 SYN_CFG     ?= main
-SYN_UNITS   ?= fe timebase sbuf lane code_ram chan sched trk dma regs
+SYN_UNITS_MAIN := fe timebase sbuf lane code_ram chan sched trk dma regs
+SYN_UNITS   ?= $(if $(filter small,$(SYN_CFG)),top,$(SYN_UNITS_MAIN))
+SYN_STAGE   ?= $(if $(filter small,$(SYN_CFG)),1_synth,2_1_floorplan)
 SYN_CORES   ?= 3
 SYN_WORK    := $(CURDIR)/build/syn/$(SYN_CFG)
 syn_design   = $(if $(filter top,$(1)),acg_top,acg_$(1))
@@ -61,6 +64,7 @@ syn_dir      = $(SYN_WORK)/$(2)/asap7/$(call syn_design,$(1))_$(SYN_CFG)/base
 
 synth: $(addprefix synth-unit-,$(SYN_UNITS))
 	$(PYTHON) syn/acg_syn_report.py --cfg $(SYN_CFG) \
+	  $(if $(filter 1_synth,$(SYN_STAGE)),--area-only) \
 	  $(foreach u,$(SYN_UNITS),$(u)=$(call syn_dir,$(u),reports))
 
 synth-unit-%:
@@ -68,7 +72,7 @@ synth-unit-%:
 	@case "$(SYN_CFG)" in main|small) ;; *) echo "synth: SYN_CFG must be main or small"; exit 1;; esac
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) \
 	  SYN_CFG=$(SYN_CFG) SYN_UNIT=$* NUM_CORES=$(SYN_CORES) \
-	  $(call syn_dir,$*,results)/2_1_floorplan.odb
+	  $(call syn_dir,$*,results)/$(SYN_STAGE).odb
 
 clean:
 	rm -rf build

@@ -4,7 +4,9 @@
 # endpoints to units. The slang frontend names the modules after their instance path, hence
 # the match on the name; the names hold '[' and ']', so the attribute is set by exact name
 # rather than by a selection pattern.
-set acg_unit_re {^\\?acg_[a-z0-9_]+\$acg_(top\.((g_[a-z0-9_]+\[[0-9]+\]\.)?u_[a-z0-9_]+|g_lane\[[0-9]+\]\.u_lane\.u_codegen)|lane\.u_codegen)$}
+# Module name: <module>$acg_top.<unit instance path>, or acg_codegen$acg_lane.u_codegen
+set acg_unit_re {^\\?acg_[a-z0-9_]+\$acg_(top\.((g_[a-z0-9_]+\[[0-9]+\]\.)?u_[a-z0-9_]+}
+append acg_unit_re {|g_lane\[[0-9]+\]\.u_lane\.u_codegen)|lane\.u_codegen)$}
 set acg_kept 0
 foreach acg_mod [tee -q -s result.string select -list-mod *] {
   if {[regexp $acg_unit_re $acg_mod]} {

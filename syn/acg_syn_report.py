@@ -5,8 +5,10 @@ For each synthesized design (acg_top or one unit) reads, in its reports folder o
 flow: acg_units.rpt (written after floorplan-stage timing repair by
 syn/acg_unit_report.tcl), synth_stat.txt (Yosys) and 2_floorplan_final.rpt (OpenROAD).
 Prints per unit its cells, flops and RAM macros, and per unit and path group the setup
-endpoints, worst slack and total negative slack, in ps. Fails on a missing report, a line
-of acg_units.rpt it cannot parse, or a figure it cannot find.
+endpoints, worst slack and total negative slack, in ps. With --area-only (a run that stops
+after synthesis) the per-unit cells, flops and macros come from the per-module sections of
+synth_stat.txt instead, and no timing is printed. Fails on a missing report, a line of
+acg_units.rpt or of a module section it cannot parse, or a figure it cannot find.
 """
 
 import argparse
@@ -19,6 +21,23 @@ SLACK_RE = re.compile(
     r"^slack (\S+) (\S+) endpoints (\d+) worst (-?[\d.]+) tns (-?[\d.]+)$")
 STAT_CELLS_RE = re.compile(r"^\s*(\d+)\s+(?:[\d.eE+-]+\s+)?cells$")
 STAT_AREA_RE = re.compile(r"^\s*Chip area for (?:top )?module '\\?(\S+?)':\s+([\d.]+)")
+STAT_MOD_RE = re.compile(r"^=== (.+) ===$")
+STAT_CELL_RE = re.compile(r"^\s*(\d+)\s+[\d.eE+-]+\s+(\S+)$")
+FLOP_RE = re.compile(r"^(DFF|ASYNC_DFF|SDF)")
+MACRO_RE = re.compile(r"^fake(ram|regfile)")
+# Unit of a kept module of acg_top, from the instance path in its name (as in
+# syn/acg_unit_report.tcl); a unit synthesized alone is one unit apart from a lane's code
+# generator.
+TOP_UNITS = [
+    (r"g_lane\[\d+\]\.u_lane\.u_codegen$", "codegen"),
+    (r"u_code_ram$", "code_ram"),
+    (r"g_lane\[\d+\]\.u_lane$", "lane"),
+    (r"g_fe\[\d+\]\.u_fe$", "fe"),
+    (r"u_timebase$", "timebase"),
+    (r"u_(sbuf|chan|sched|trk|dma|regs)$", None),
+    (r"u_(smp|core)_demux$", "regs"),
+    (r"u_rst_[a-z]+$", "common"),
+]
 TNS_RE = re.compile(r"^tns max (-?[\d.eE+-]+)$")
 WNS_RE = re.compile(r"^wns max (-?[\d.eE+-]+)$")
 
@@ -58,6 +77,47 @@ def parse_units(path):
     return units, slacks
 
 
+def unit_of_module(mod, run):
+    if run != "top":
+        return "codegen" if mod == "acg_codegen$acg_lane.u_codegen" else run
+    if mod == "acg_top":
+        return "top"
+    m = re.match(r"^acg_\w+\$acg_top\.(\S+)$", mod)
+    if m:
+        for regex, unit in TOP_UNITS:
+            u = re.match(regex, m[1])
+            if u:
+                return unit or u[1]
+    fail(f"module {mod} is not a unit of acg_top")
+    return None
+
+
+def parse_stat_units(path, run):
+    """Cells, flops and macros per unit from the per-module sections of synth_stat.txt."""
+    units = {}
+    unit = None
+    for n, line in enumerate(read(path), 1):
+        m = STAT_MOD_RE.match(line)
+        if m:
+            unit = None if m[1] == "design hierarchy" else unit_of_module(m[1], run)
+            if unit:
+                units.setdefault(unit, [0, 0, 0])
+            continue
+        if unit is None:
+            continue
+        m = STAT_CELLS_RE.match(line)
+        if m:
+            units[unit][0] += int(m[1])
+            continue
+        m = STAT_CELL_RE.match(line)
+        if m and m[2] not in ("submodules", "wires", "wire", "bits", "ports", "port"):
+            units[unit][1] += int(m[1]) if FLOP_RE.match(m[2]) else 0
+            units[unit][2] += int(m[1]) if MACRO_RE.match(m[2]) else 0
+    if not units:
+        fail(f"{path}: no module sections")
+    return {u: tuple(v) for u, v in units.items()}
+
+
 def find(path, regex, what):
     found = [m for m in map(regex.match, read(path)) if m]
     if not found:
@@ -68,12 +128,17 @@ def find(path, regex, what):
 def main():
     ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     ap.add_argument("--cfg", required=True, help="configuration name, for the heading")
+    ap.add_argument("--area-only", action="store_true",
+                    help="runs stopped after synthesis: cells, flops and macros only")
     ap.add_argument("runs", nargs="+", metavar="NAME=REPORTS_DIR",
                     help="synthesized design and the flow's reports folder")
     args = ap.parse_args()
 
-    print(f"make synth, {args.cfg} configuration: ASAP7, floorplan stage, setup at the slow "
-          f"corner (WC), ps")
+    if args.area_only:
+        print(f"make synth, {args.cfg} configuration: ASAP7, after synthesis (Yosys), area only")
+    else:
+        print(f"make synth, {args.cfg} configuration: ASAP7, floorplan stage, setup at the "
+              f"slow corner (WC), ps")
     rows = []
     slack_rows = []
     for run in args.runs:
@@ -81,11 +146,19 @@ def main():
         if not sep:
             fail(f"argument {run} is not NAME=REPORTS_DIR")
         reports = pathlib.Path(folder)
-        units, slacks = parse_units(reports / "acg_units.rpt")
         stat = reports / "synth_stat.txt"
         # Yosys prints the whole design's figures last, after the per-module statistics.
         stat_cells = int(find(stat, STAT_CELLS_RE, "cell count")[-1][1])
         area = float(find(stat, STAT_AREA_RE, "chip area")[-1][2])
+        if args.area_only:
+            units = parse_stat_units(stat, name)
+            total = sum(v[0] for v in units.values())
+            if total != stat_cells:
+                fail(f"{stat}: unit cells add up to {total}, not {stat_cells}")
+            print(f"{name}: synthesis {stat_cells} cells, {area:.1f} um2")
+            rows += [(name, u, c, f, m) for u, (c, f, m) in units.items() if c]
+            continue
+        units, slacks = parse_units(reports / "acg_units.rpt")
         fp = reports / "2_floorplan_final.rpt"
         tns = float(find(fp, TNS_RE, "tns")[0][1])
         wns = float(find(fp, WNS_RE, "wns")[0][1])
@@ -100,6 +173,8 @@ def main():
     print(f"{'run':9} {'unit':9} {'cells':>8} {'flops':>7} {'macros':>6}")
     for name, u, c, f, m in rows:
         print(f"{name:9} {u:9} {c:8d} {f:7d} {m:6d}")
+    if args.area_only:
+        return
     print()
     print("setup slack per unit and path group (data endpoints; cdc: bounded crossings)")
     print(f"{'run':9} {'unit':9} {'group':9} {'endpoints':>9} {'worst':>9} {'tns':>12} "
