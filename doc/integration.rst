@@ -25,8 +25,7 @@ ratio or phase (the core clock being five times the sample clock is a frequency 
 design dependency). In the SDC the three clocks are in separate asynchronous clock groups;
 the only paths between them are into the first flop of a common synchronizer cell or through
 the gray-coded pointers and the held payload of the asynchronous FIFOs and register bridges,
-which the cells' constraints cover (chapter *Common cells*). No other timing exception is
-needed.
+which one bounded delay per direction covers (section *Synthesis*).
 
 Resets
 ------
@@ -247,6 +246,70 @@ sample buffer's TMAP and the scheduler's band timing (BAND_DECIM, BAND_T0) from 
 registers once each band is active, program loop profiles and handover templates, program and
 start the DMA rings, enable interrupts, then claim and start channels or submit acquisition
 jobs. The register map chapter lists every register.
+
+Synthesis
+---------
+
+``make synth`` runs the stock OpenROAD flow scripts (``FLOW_HOME``, platform asap7) from
+``syn/config.mk`` and ``syn/acg_top.sdc`` and prints a per-unit report. The flow works in
+``build/syn/<cfg>``.
+
+* ``make synth`` (``SYN_CFG=main``): each unit on its own, with the parameters ``acg_top``
+  gives it and a repeated unit once (``SYN_UNITS``, default ``fe timebase sbuf lane code_ram
+  chan sched trk dma regs``; the lane includes its code generator, reported as its own
+  unit), through synthesis and floorplan-stage timing (before placement: ideal clocks, no
+  wire parasitics, no buffering of high-fanout nets yet). It prints per unit the cells,
+  flops and RAM macros and, per unit and clock, the worst and total negative setup slack at
+  the slow corner (WC). Only data endpoints count: resets are not buffered before placement,
+  so recovery and removal checks are left out. ``SYN_UNITS=top`` times ``acg_top`` whole;
+  a whole run of the main configuration was stopped after 87 minutes of Yosys, with
+  technology mapping not half done, hence the unit runs.
+* ``make synth SYN_CFG=small``: ``acg_top`` whole in the smallest configuration, through
+  synthesis, and the cells, flops and macros per unit from the Yosys statistics.
+* ``make -j2 synth`` runs two flows at a time; ``SYN_CORES`` (default 3) sets the threads of
+  each OpenROAD step. The largest unit, the scheduler, took 1 h 44 min in Yosys (80 minutes
+  of it technology mapping) and 1.8 GB of memory; the others 8 to 23 minutes. A unit is
+  synthesized again only when its own sources, the common cells or the SDC change.
+
+A unit synthesized alone has input and output delays of 20% of its clock period on every
+port, as ``acg_top`` has on its ports; paths that cross a unit boundary inside ``acg_top``
+are timed only in pieces that way.
+
+Every exception of the SDC and its reason:
+
+``set_clock_groups -asynchronous -allow_paths``, one group per clock
+   The three clocks come from independent sources: no crossing can be timed as a
+   synchronous transfer. ``-allow_paths`` keeps the crossing paths for the bounds below
+   (OpenSTA otherwise drops them ahead of any exception).
+
+``set_max_delay -ignore_clock_latency`` per ordered pair of clocks, the smaller period
+   Every crossing goes through a common cell: gray-coded FIFO pointers into two-flop
+   synchronizers, FIFO storage read only after its pointer has crossed, bridge payload held
+   while the request or acknowledge level crosses. The data path (clock latency ignored, as
+   ``-datapath_only`` elsewhere) is bounded by one destination period and no more than one
+   source period, so two gray-code steps cannot overtake each other and held data settles
+   before the level that qualifies it.
+
+``set_false_path -hold`` between the clocks
+   No hold relation exists between asynchronous clocks; a synchronizer accepts any arrival
+   time.
+
+``set_false_path -from time_capture_i``
+   Asynchronous strobe; it drives only the two-flop synchronizer of the time base.
+
+``set_false_path -from qreqn_i``
+   Asynchronous by the Q-Channel protocol; it drives only the two-flop synchronizer of the
+   Q-Channel controller.
+
+``set_false_path -from`` the three reset inputs
+   The reset requests assert asynchronously and drive only the asynchronous clear of the
+   reset synchronizers, which re-time the release.
+
+``set_case_analysis 0 test_mode_i``
+   Functional mode: test mode is tied low in operation (scan timing is a separate mode,
+   not constrained here).
+
+Measured figures and the paths that still fail are in the known-issues chapter.
 
 Status
 ------

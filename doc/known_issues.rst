@@ -20,7 +20,7 @@ Features not yet built
 - Power: the CG_EN register exists but drives no clock gate; per-channel clock gates and the
   duty-cycled tracking idle (RESUME) are not built; the scheduler's park input is tied low.
 - Software register header and driver (sw/) are not written.
-- make synth, make pnr, coverage, formal and mutants targets are not built.
+- make pnr, coverage, formal and mutants targets are not built.
 - The epoch-close message has no RESUME bit (the lane chapter places one); the loop engine
   takes RESUME on a separate port, tied low at the top level.
 
@@ -64,5 +64,22 @@ Missed targets and measured weaknesses
   common reset release, until the destination domain is seen alive.
 - ``acg_ram_1r1w``'s same-address assertion is not disabled by reset (the wrapper has no
   reset input), so a testbench must hold the clock or the enables quiet until reset acts.
-- No synthesis or timing run at the stated clocks exists in the repository; the units'
-  pipelining is by design estimate, with a few private pre-placement estimates only.
+- Timing (``make synth``, main configuration, each unit synthesized alone with 20% port
+  delays, floorplan stage before placement, slow corner, data endpoints): no measured unit
+  fails setup at the stated clocks, so no unit has a failing-path line here. Worst setup
+  slack per clock: chan core +285.4 ps; lane core +589.6 ps, its code generator +554.7 ps;
+  sbuf core +909.0 ps; sched core +372.7 ps; trk core +233.5 ps; code_ram core +1,322.9 ps;
+  dma core +1,469.2 ps, bus +1,331.4 ps, crossings +2,074.9 ps; regs sample +9,544.1 ps,
+  core +1,723.3 ps, bus +1,690.1 ps, crossings +2,264.5 ps; timebase sample +9,387.1 ps.
+  The front end (fe) has not been run through ``make synth`` yet.
+  Before the channel unit's host RAM requests were registered its worst slack was
+  -1,109.1 ps (total -168,818.2 ps over 300 endpoints: the host decode ran into the
+  configuration RAM read address, which fans out to 32 macro tiles).
+- Timing not measured as a whole: no run times ``acg_top`` whole, so paths that cross unit
+  boundaries inside ``acg_top`` are timed only in pieces, each side against a 20% port
+  delay. Floorplan-stage timing has no wire parasitics and no buffering of high-fanout nets
+  (a 32-tile macro address net is driven by one gate), so placement will change the figures.
+- Size (``make synth SYN_CFG=small``, ``acg_top`` whole after synthesis): 444,442 cells for
+  the smallest configuration, far above the 40,000-cell limit of a whole-design layout; the
+  loop engine alone has 184,704 cells (31,563 flops: its state arrays are at most 4,096 bits
+  each and stay in flops).
