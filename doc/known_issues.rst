@@ -65,16 +65,16 @@ Missed targets and measured weaknesses
 - ``acg_ram_1r1w``'s same-address assertion is not disabled by reset (the wrapper has no
   reset input), so a testbench must hold the clock or the enables quiet until reset acts.
 - Timing (``make synth``, main configuration, each unit synthesized alone with 20% port
-  delays, floorplan stage before placement, slow corner, data endpoints): no measured unit
-  fails setup at the stated clocks, so no unit has a failing-path line here. Worst setup
-  slack per clock: chan core +285.4 ps; lane core +589.6 ps, its code generator +554.7 ps;
-  sbuf core +909.0 ps; sched core +372.7 ps; trk core +233.5 ps; code_ram core +1,322.9 ps;
-  dma core +1,469.2 ps, bus +1,331.4 ps, crossings +2,074.9 ps; regs sample +9,544.1 ps,
-  core +1,723.3 ps, bus +1,690.1 ps, crossings +2,264.5 ps; timebase sample +9,387.1 ps.
-  The front end (fe) has not been run through ``make synth`` yet.
-  Before the channel unit's host RAM requests were registered its worst slack was
-  -1,109.1 ps (total -168,818.2 ps over 300 endpoints: the host decode ran into the
-  configuration RAM read address, which fans out to 32 macro tiles).
+  delays, floorplan stage before placement, slow corner, data endpoints): no unit fails
+  setup at the stated clocks, so no unit has a failing-path line here. Worst setup slack
+  per clock: fe sample +8,641.8 ps, core +1,625.8 ps, crossings +1,747.6 ps; timebase
+  sample +9,387.1 ps; sbuf core +909.0 ps; lane core +589.6 ps, its code generator
+  +554.7 ps; code_ram core +1,322.9 ps; chan core +285.4 ps; sched core +372.7 ps; trk core
+  +233.5 ps; dma core +1,469.2 ps, bus +1,331.4 ps, crossings +2,074.9 ps; regs sample
+  +9,544.1 ps, core +1,723.3 ps, bus +1,690.1 ps, crossings +2,264.5 ps. Before the
+  channel unit's host RAM requests were registered its worst slack was -1,109.1 ps (total
+  -168,818.2 ps over 300 endpoints: the host decode ran into the configuration RAM read
+  address, which fans out to 32 macro tiles).
 - Timing not measured as a whole: no run times ``acg_top`` whole, so paths that cross unit
   boundaries inside ``acg_top`` are timed only in pieces, each side against a 20% port
   delay. Floorplan-stage timing has no wire parasitics and no buffering of high-fanout nets
