@@ -119,11 +119,26 @@ Missed targets and measured weaknesses
   common reset release, until the destination domain is seen alive.
 - ``acg_ram_1r1w``'s same-address assertion is not disabled by reset (the wrapper has no
   reset input), so a testbench must hold the clock or the enables quiet until reset acts.
-- Synthesis (make synth, main configuration, floorplan-stage timing at the slow corner): only
-  the sample buffer, one lane with its code generator, the channel unit and the loop engine
-  have been run, and all meet the core clock (worst slack +909, +590, +555, +285 and +234 ps;
-  the channel unit first failed at -1,109 ps and was fixed in the RTL). The front end, time
-  base, code RAM, scheduler, DMA, register block, lock unit, acquisition engine and job queue
-  have not been synthesized, so their paths are unchecked; the smallest configuration's area
-  report and make pnr have not been run, and the DMA and code-generator storage of the
-  smallest configuration (entries above) is not yet redesigned.
+- Timing (``make synth``, main configuration, each unit synthesized alone with 20% port
+  delays, floorplan stage before placement, slow corner, data endpoints): no unit fails
+  setup at the stated clocks, so no unit has a failing-path line here. Worst setup slack
+  per clock: fe sample +8,641.8 ps, core +1,625.8 ps, crossings +1,747.6 ps; timebase
+  sample +9,387.1 ps; sbuf core +909.0 ps; lane core +589.6 ps, its code generator
+  +554.7 ps; code_ram core +1,322.9 ps; chan core +285.4 ps; sched core +372.7 ps; trk core
+  +233.5 ps; dma core +1,469.2 ps, bus +1,331.4 ps, crossings +2,074.9 ps; regs sample
+  +9,544.1 ps, core +1,723.3 ps, bus +1,690.1 ps, crossings +2,264.5 ps. Before the
+  channel unit's host RAM requests were registered its worst slack was -1,109.1 ps (total
+  -168,818.2 ps over 300 endpoints: the host decode ran into the configuration RAM read
+  address, which fans out to 32 macro tiles).
+- Timing not measured as a whole: no run times ``acg_top`` whole, so paths that cross unit
+  boundaries inside ``acg_top`` are timed only in pieces, each side against a 20% port
+  delay. Floorplan-stage timing has no wire parasitics and no buffering of high-fanout nets
+  (a 32-tile macro address net is driven by one gate), so placement will change the figures.
+- Size (``make synth SYN_CFG=small``, ``acg_top`` whole after synthesis): 444,442 cells for
+  the smallest configuration, far above the 40,000-cell limit of a whole-design layout; the
+  loop engine alone has 184,704 cells (31,563 flops: its state arrays are at most 4,096 bits
+  each and stay in flops).
+- Not synthesized: the lock unit, the acquisition engine and the job queue (make synth's
+  unit list predates them), so their paths at 409.2 MHz are unchecked; make pnr has not been
+  run, and the DMA and code-generator storage of the smallest configuration is not yet
+  redesigned.

@@ -125,29 +125,34 @@ end under "Measured figures"). Targets are the requirements'.
 
 Not yet measured: the all-channels-at-once epoch close at the top level (measured at the
 loop engine in test_trk; the top-level load spreads the deadlines), the acquisition busy
-fraction on a full 20 ms dwell, the handover latency in the main configuration, and timing at the stated clocks beyond the units listed
-under "Synthesis". The top-level load runs 32 us epochs, not 1 ms, to keep the run
+fraction on a full 20 ms dwell, the handover latency in the main configuration, and timing of the units not listed under "Synthesis". The top-level load runs 32 us epochs, not 1 ms, to keep the run
 within minutes.
 
 ## Synthesis
 
-`make synth` (SYN_CFG=main or small, SYN_UNITS=list of units) runs the stock OpenROAD flow on
-ASAP7 unit by unit from one config.mk and one SDC (syn/) up to floorplan-stage timing at the
-slow corner, and prints per unit and clock the cells, flops, RAM macros and worst and total
-negative setup slack. Measured so far, main configuration, core clock 409.2 MHz (2,444 ps),
-each unit synthesized alone (`make synth`):
+`make synth` (SYN_CFG=main or small) runs the stock OpenROAD flow on ASAP7 from one config.mk
+and one SDC (syn/). The main configuration is synthesized unit by unit (a repeated unit once)
+to floorplan-stage timing at the slow corner, data endpoints only, before placement; the
+smallest configuration is synthesized whole for its area. Measured by `make synth`, main
+configuration, worst setup slack (total negative slack 0 everywhere):
 
 | unit | cells | flops | RAM macros | worst setup slack (ps) |
 |---|---|---|---|---|
-| sample buffer | 51,217 | 6,351 | 32 | +909 |
-| lane (one of two) | 70,474 | 6,138 | 0 | +590 |
-| its code generator | 65,695 | 3,591 | 0 | +555 |
-| channel unit | 107,251 | 10,282 | 50 | +285 |
-| loop engine | 202,435 | 32,214 | 47 | +234 |
+| front end (one of four) | 53,410 | 4,167 | 11 | sample +8,642, core +1,626, crossings +1,748 |
+| time base | 1,134 | 197 | 0 | sample +9,387 |
+| sample buffer | 51,217 | 6,351 | 32 | core +909 |
+| lane (one of two) | 70,519 | 6,138 | 0 | core +590 |
+| its code generator | 65,673 | 3,591 | 0 | core +555 |
+| code RAM | 930 | 170 | 4 | core +1,323 |
+| channel unit | 107,251 | 10,282 | 50 | core +285 |
+| scheduler | 298,091 | 36,255 | 0 | core +373 |
+| loop engine | 202,435 | 32,214 | 47 | core +234 |
+| DMA | 62,126 | 10,615 | 24 | core +1,469, bus +1,331, crossings +2,075 |
+| register block | 3,741 | 926 | 0 | sample +9,544, core +1,723, bus +1,690, crossings +2,265 |
 
-Not yet synthesized: the front end, time base, code RAM, scheduler, DMA, register block, lock
-unit, acquisition engine and job queue, and the smallest configuration's area report
-(doc/known_issues.rst).
+The smallest configuration has 444,442 cells after synthesis (`make synth SYN_CFG=small`),
+far above the layout flow's whole-design limit. Not yet synthesized: the lock unit, the
+acquisition engine and the job queue; `acg_top` is not timed whole (doc/known_issues.rst).
 
 Packages: the testbench uses cocotb 2.1, pyuvm 5.0 and cocotbext-axi 0.1.28 from PyPI, as
 named in the requirements.
