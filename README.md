@@ -123,9 +123,10 @@ end under "Measured figures"). Targets are the requirements'.
 | job queue: engine result to handover request | at most 4 cycles | 1 / 1 | test_jobq |
 | confirmation to the handed-over channel's first prompt accumulation | one epoch plus 200 cycles | - / 183 cycles (epoch 13,200) | test_top_ho |
 
-Not yet measured: the all-channels-at-once epoch close at the top level (measured at the
-loop engine in test_trk; the top-level load spreads the deadlines), the acquisition busy
-fraction on a full 20 ms dwell, the handover latency in the main configuration, and timing of the units not listed under "Synthesis". The top-level load runs 32 us epochs, not 1 ms, to keep the run
+Not yet measured: the all-channels-at-once epoch close at the top level (measured at the loop
+engine in test_trk; the top-level load spreads the deadlines), the acquisition busy fraction on
+a full 20 ms dwell, the handover latency in the main configuration, and timing of the units not
+listed under "Synthesis". The top-level load runs 32 us epochs, not 1 ms, to keep the run
 within minutes.
 
 ## Synthesis
