@@ -1,13 +1,18 @@
 """Build and run one cocotb testbench on Verilator for one shipped configuration.
 
-Every pytest file under dv/tests calls run_tb(). Each (testbench, configuration) pair gets its
-own build folder under build/sim, so tests can run in parallel. Seeds are fixed by the caller.
+Every pytest file under dv/tests calls run_tb(). A testbench is built once per configuration
+and build settings (toplevel, sources, defines, parameters, build arguments) in its own folder
+under build/sim/build; every test that uses the same settings runs that one model, in a run
+folder of its own under build/sim/run, so tests select their case at run time and run in
+parallel without rebuilding. Seeds are fixed by the caller.
 Verilator starts every variable from a random value (+verilator+rand+reset+2) so that no test
 passes on an initial value the silicon would not have.
 """
 
 import fcntl
+import hashlib
 import os
+import re
 from contextlib import contextmanager
 from pathlib import Path
 
@@ -60,21 +65,36 @@ def _build_lock(build_dir):
             fcntl.flock(fh, fcntl.LOCK_UN)
 
 
+def _build_key(toplevel, srcs, defines, parameters, build_args):
+    """Name of the build folder for one set of build settings: the toplevel and configuration
+    in clear, and a short hash of everything else that changes the model."""
+    text = repr((toplevel, srcs, sorted(defines.items()), sorted(parameters.items()),
+                 list(build_args)))
+    return hashlib.sha1(text.encode()).hexdigest()[:10]
+
+
 def run_tb(name, toplevel, srcs, test_module, cfg="main", seed=1, defines=None,
            parameters=None, plusargs=None, extra_env=None, build_args=None, testcase=None):
-    """Build (if needed) and run one testbench; fail unless at least one test ran and none
-    failed."""
-    build_dir = ROOT / "build" / "sim" / f"{name}_{cfg}"
+    """Build the testbench (if no build with the same settings is up to date) and run one set
+    of cocotb test modules on it; fail unless at least one test ran and none failed. `name`
+    names the run folder and must be unique among the tests that can run at the same time."""
+    defs = {"ACG_CFG": CONFIGS[cfg]}
+    defs.update(defines or {})
+    params = dict(parameters or {})
+    srcs_all = sources(*srcs)
+    key = _build_key(toplevel, srcs_all, defs, params, build_args or [])
+    build_dir = ROOT / "build" / "sim" / "build" / f"{toplevel}_{cfg}_{key}"
+    run_dir = ROOT / "build" / "sim" / "run" / re.sub(r"[^A-Za-z0-9_.-]", "_", f"{name}_{cfg}")
+    run_dir.mkdir(parents=True, exist_ok=True)
+    runner = get_runner("verilator")
+    # The lock covers the build only: concurrent runs of the same model share the binary.
     with _build_lock(build_dir):
-        defs = {"ACG_CFG": CONFIGS[cfg]}
-        defs.update(defines or {})
-        runner = get_runner("verilator")
         runner.build(
-            sources=sources(*srcs),
+            sources=srcs_all,
             hdl_toplevel=toplevel,
             includes=[str(ROOT / "rtl" / "common"), str(ROOT / "dv" / "sva")],
             defines=defs,
-            parameters=parameters or {},
+            parameters=params,
             build_args=[
                 "--assert",
                 "--x-assign", "unique",
@@ -87,22 +107,22 @@ def run_tb(name, toplevel, srcs, test_module, cfg="main", seed=1, defines=None,
             timescale=("1ps", "1ps"),
             waves=bool(os.environ.get("WAVES")),
         )
-        # cocotb's runner hands the simulator the parent's sys.path as PYTHONPATH; conftest.py
-        # puts dv/ and dv/tests on it.
-        env = {"ACG_CFG": cfg}
-        env.update(extra_env or {})
-        results = runner.test(
-            test_module=test_module,
-            hdl_toplevel=toplevel,
-            testcase=testcase,
-            seed=seed,
-            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
-            + list(plusargs or []),
-            extra_env=env,
-            build_dir=str(build_dir),
-            test_dir=str(build_dir),
-            results_xml=str(build_dir / f"results_{test_module.replace('.', '_')}.xml"),
-        )
-        num_tests, num_failed = get_results(results)
-        assert num_tests > 0, f"{name}/{cfg}: no cocotb test ran"
-        assert num_failed == 0, f"{name}/{cfg}: {num_failed} of {num_tests} cocotb tests failed"
+    # cocotb's runner hands the simulator the parent's sys.path as PYTHONPATH; conftest.py
+    # puts dv/ and dv/tests on it.
+    env = {"ACG_CFG": cfg}
+    env.update(extra_env or {})
+    results = runner.test(
+        test_module=test_module,
+        hdl_toplevel=toplevel,
+        testcase=testcase,
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+        + list(plusargs or []),
+        extra_env=env,
+        build_dir=str(build_dir),
+        test_dir=str(run_dir),
+        results_xml=str(run_dir / f"results_{test_module.replace('.', '_')[:80]}.xml"),
+    )
+    num_tests, num_failed = get_results(results)
+    assert num_tests > 0, f"{name}/{cfg}: no cocotb test ran"
+    assert num_failed == 0, f"{name}/{cfg}: {num_failed} of {num_tests} cocotb tests failed"

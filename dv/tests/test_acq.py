@@ -1,8 +1,9 @@
 """Acquisition engine (acg_acq with acg_sbuf and acg_code_ram) unit tests, and self-checks of the
 acquisition model.
 
-Each configuration builds dv/tb/acg_acq_tb.sv once and runs every cocotb test module of
-dv/tests/acq/ in one simulation (fixed seeds, random initial state, assertions on). The
+Each configuration builds dv/tb/acg_acq_tb.sv once and runs each cocotb test module of
+dv/tests/acq/ as its own pytest case on that one
+build (fixed seeds, random initial state, assertions on). The
 measurement module prints the partial correlations per busy cycle and the busy fraction (line
 ACQ_MEAS).
 
@@ -54,8 +55,9 @@ SIM_ENV = {"OPENBLAS_NUM_THREADS": "1", "OMP_NUM_THREADS": "1"}
 
 
 @pytest.mark.parametrize("cfg", ["main", "small"])
-def test_acq(cfg):
-    run_tb("acq", "acg_acq_tb", acq_sources(), ",".join(ACQ_TESTS), cfg=cfg, seed=57,
+@pytest.mark.parametrize("module", ACQ_TESTS)
+def test_acq(module, cfg):
+    run_tb(module, "acg_acq_tb", acq_sources(), module, cfg=cfg, seed=57,
            extra_env=SIM_ENV)
 
 

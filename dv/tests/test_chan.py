@@ -1,5 +1,6 @@
 """Channel-unit (acg_chan) tests: each configuration builds dv/tb/acg_chan_tb.sv once and
-runs every cocotb test module of dv/tests/chan/ in one simulation (fixed seeds, random
+runs each cocotb test module of dv/tests/chan/ as its own pytest case on that one
+build (fixed seeds, random
 initial state, assertions on). Loads, write-backs, register answers and handovers are
 checked against acg_model.chan; the traffic module prints the measured host wait and load
 times (line CHAN_TRAFFIC)."""
@@ -25,8 +26,9 @@ def chan_sources():
 
 
 @pytest.mark.parametrize("cfg", ["main", "small"])
-def test_chan(cfg):
-    run_tb("chan", "acg_chan_tb", chan_sources(), ",".join(CHAN_TESTS), cfg=cfg, seed=71)
+@pytest.mark.parametrize("module", CHAN_TESTS)
+def test_chan(module, cfg):
+    run_tb(module, "acg_chan_tb", chan_sources(), module, cfg=cfg, seed=71)
 
 
 @pytest.mark.parametrize("cfg", ["main", "small"])

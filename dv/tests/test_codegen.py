@@ -1,5 +1,5 @@
 """Code-generator (acg_codegen with acg_code_ram) unit tests: each configuration builds
-dv/tb/acg_codegen_tb.sv once and runs every cocotb test module of dv/tests/codegen/ in one
+dv/tb/acg_codegen_tb.sv once and runs each cocotb test module of dv/tests/codegen/ in one
 simulation (fixed seed, random initial state, assertions on)."""
 
 import sys
@@ -25,9 +25,9 @@ def codegen_sources():
 
 
 @pytest.mark.parametrize("cfg", ["main", "small"])
-def test_codegen(cfg):
-    run_tb("codegen", "acg_codegen_tb", codegen_sources(), ",".join(CODEGEN_TESTS), cfg=cfg,
-           seed=71)
+@pytest.mark.parametrize("module", CODEGEN_TESTS)
+def test_codegen(module, cfg):
+    run_tb(module, "acg_codegen_tb", codegen_sources(), module, cfg=cfg, seed=71)
 
 
 def dev_run(cfg, modules):

@@ -1,6 +1,6 @@
-"""Results DMA unit testbench (dv/tb/acg_dma_tb.sv): every cocotb module of dv/tests/dma runs in
-one simulation per configuration (fixed seed, random initial state, assertions on). Each
-module is one pyuvm test that resets the DMA at its start."""
+"""Results DMA unit testbench (dv/tb/acg_dma_tb.sv): each cocotb module of dv/tests/dma runs
+as its own pytest case on one build per configuration (fixed seed, random initial state,
+assertions on). Each module is one pyuvm test that resets the DMA at its start."""
 
 import pytest
 
@@ -17,7 +17,8 @@ DMA_TESTS = [
 
 
 @pytest.mark.parametrize("cfg", ["main", "small"])
-def test_dma(cfg):
-    run_tb("dma", "acg_dma_tb", ["rtl/dma/dma.f", "dv/sva/acg_axi_wr_chk.sv",
-                                 "dv/tb/acg_dma_tb.sv"],
-           ",".join(DMA_TESTS), cfg=cfg, seed=201)
+@pytest.mark.parametrize("module", DMA_TESTS)
+def test_dma(module, cfg):
+    run_tb(module, "acg_dma_tb", ["rtl/dma/dma.f", "dv/sva/acg_axi_wr_chk.sv",
+                                  "dv/tb/acg_dma_tb.sv"],
+           module, cfg=cfg, seed=201)

@@ -1,8 +1,9 @@
 """Front-end conditioner (acg_fe + acg_timebase) unit tests, and self-checks of the signal
 generator and the front-end model tables.
 
-Each configuration builds dv/tb/acg_fe_tb.sv once and runs every cocotb test module of
-dv/tests/fe/ in one simulation (fixed seed, random initial state, assertions on)."""
+Each configuration builds dv/tb/acg_fe_tb.sv once and runs each cocotb test module of
+dv/tests/fe/ as its own pytest case on that one
+build (fixed seed, random initial state, assertions on)."""
 
 import sys
 from pathlib import Path
@@ -33,8 +34,9 @@ def fe_sources():
 
 
 @pytest.mark.parametrize("cfg", ["main", "small"])
-def test_fe(cfg):
-    run_tb("fe", "acg_fe_tb", fe_sources(), ",".join(FE_TESTS), cfg=cfg, seed=11)
+@pytest.mark.parametrize("module", FE_TESTS)
+def test_fe(module, cfg):
+    run_tb(module, "acg_fe_tb", fe_sources(), module, cfg=cfg, seed=11)
 
 
 

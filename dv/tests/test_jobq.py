@@ -1,5 +1,6 @@
 """Acquisition job queue (acg_jobq) unit tests: each configuration builds dv/tb/acg_jobq_tb.sv
-once and runs every cocotb test module of dv/tests/jobq/ in one simulation (fixed seeds, random
+once and runs each cocotb test module of dv/tests/jobq/ as its own pytest case on that one
+build (fixed seeds, random
 initial state, assertions on). The testbench plays the acquisition engine and the channel
 unit's handover port; every start, job, handover request and record is checked against the
 model (dv/acg_model/jobq.py)."""
@@ -28,8 +29,9 @@ def jobq_sources():
 
 
 @pytest.mark.parametrize("cfg", ["main", "small"])
-def test_jobq(cfg):
-    run_tb("jobq", "acg_jobq_tb", jobq_sources(), ",".join(JOBQ_TESTS), cfg=cfg, seed=73)
+@pytest.mark.parametrize("module", JOBQ_TESTS)
+def test_jobq(module, cfg):
+    run_tb(module, "acg_jobq_tb", jobq_sources(), module, cfg=cfg, seed=73)
 
 
 def dev_run(cfg, modules):

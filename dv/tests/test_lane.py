@@ -1,6 +1,6 @@
 """Correlator-lane (acg_lane with acg_code_ram) unit tests: each configuration builds
-dv/tb/acg_lane_tb.sv once and runs every cocotb test module of dv/tests/lane/ in one
-simulation (fixed seed, random initial state, assertions on). The back-to-back module prints
+dv/tb/acg_lane_tb.sv once and runs each cocotb test module of dv/tests/lane/ as its
+own pytest case on that one build (fixed seed, random initial state, assertions on). The back-to-back module prints
 the idle cycles between slots (line LANE_B2B)."""
 
 import sys
@@ -28,8 +28,9 @@ def lane_sources():
 
 
 @pytest.mark.parametrize("cfg", ["main", "small"])
-def test_lane(cfg):
-    run_tb("lane", "acg_lane_tb", lane_sources(), ",".join(LANE_TESTS), cfg=cfg, seed=81)
+@pytest.mark.parametrize("module", LANE_TESTS)
+def test_lane(module, cfg):
+    run_tb(module, "acg_lane_tb", lane_sources(), module, cfg=cfg, seed=81)
 
 
 # Slots of 16 to 20 words: the lane chapter says a context load is hidden behind a slot of

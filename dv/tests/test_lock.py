@@ -1,5 +1,6 @@
 """Lock, C/N0 and bit-sync unit (acg_lock) tests: each configuration builds dv/tb/acg_lock_tb.sv
-once and runs every cocotb test module of dv/tests/lock/ in one simulation (fixed seeds, random
+once and runs each cocotb test module of dv/tests/lock/ as its own pytest case on that one
+build (fixed seeds, random
 initial state, assertions on); every response field, pess_lock_o, lock_evt_o and the registers
 are checked bit-exact against the model (acg_model.lock). The rate module prints the request
 rate and latency (line LOCK_RATE); the C/N0 module the estimates against the generated C/N0
@@ -42,8 +43,9 @@ def lock_sources():
 
 
 @pytest.mark.parametrize("cfg", ["main", "small"])
-def test_lock(cfg):
-    run_tb("lock", "acg_lock_tb", lock_sources(), ",".join(LOCK_TESTS), cfg=cfg, seed=97)
+@pytest.mark.parametrize("module", LOCK_TESTS)
+def test_lock(module, cfg):
+    run_tb(module, "acg_lock_tb", lock_sources(), module, cfg=cfg, seed=97)
 
 
 def test_lock_model():

@@ -1,7 +1,7 @@
-"""Top-level register tests through AXI4-Lite (dv/tb/acg_tb_top.sv around acg_top): every
-cocotb module of dv/tests/regs runs in one simulation per configuration (fixed seed, random
-initial state, assertions and the protocol checkers of dv/sva on). Each module is one pyuvm
-test that resets the block at its start."""
+"""Top-level register tests through AXI4-Lite (dv/tb/acg_tb_top.sv around acg_top): each
+cocotb module of dv/tests/regs runs as its own pytest case on one build per configuration
+(fixed seed, random initial state, assertions and the protocol checkers of dv/sva on). Each
+module is one pyuvm test that resets the block at its start."""
 
 import pytest
 
@@ -21,6 +21,7 @@ SVA = ["dv/sva/acg_axil_chk.sv", "dv/sva/acg_axi_wr_chk.sv", "dv/sva/acg_rf_chk.
 
 
 @pytest.mark.parametrize("cfg", ["main", "small"])
-def test_regs(cfg):
-    run_tb("top_regs", "acg_tb_top", ["rtl/top/acg_top.f"] + SVA + ["dv/tb/acg_tb_top.sv"],
-           ",".join(REGS_TESTS), cfg=cfg, seed=401)
+@pytest.mark.parametrize("module", REGS_TESTS)
+def test_regs(module, cfg):
+    run_tb(module, "acg_tb_top", ["rtl/top/acg_top.f"] + SVA + ["dv/tb/acg_tb_top.sv"],
+           module, cfg=cfg, seed=401)

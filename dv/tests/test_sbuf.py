@@ -1,5 +1,6 @@
 """Sample-buffer (acg_sbuf) unit tests: each configuration builds dv/tb/acg_sbuf_tb.sv once
-and runs every cocotb test module of dv/tests/sbuf/ in one simulation (fixed seed, random
+and runs each cocotb test module of dv/tests/sbuf/ as its own pytest case on that one
+build (fixed seed, random
 initial state, assertions on)."""
 
 import sys
@@ -26,6 +27,7 @@ def sbuf_sources():
 
 
 @pytest.mark.parametrize("cfg", ["main", "small"])
-def test_sbuf(cfg):
-    run_tb("sbuf", "acg_sbuf_tb", sbuf_sources(), ",".join(SBUF_TESTS), cfg=cfg, seed=12)
+@pytest.mark.parametrize("module", SBUF_TESTS)
+def test_sbuf(module, cfg):
+    run_tb(module, "acg_sbuf_tb", sbuf_sources(), module, cfg=cfg, seed=12)
 

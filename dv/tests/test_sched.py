@@ -1,5 +1,6 @@
 """Channel-scheduler (acg_sched) unit tests: each configuration builds dv/tb/acg_sched_tb.sv
-once and runs every cocotb test module of dv/tests/sched/ in one simulation (fixed seeds,
+once and runs each cocotb test module of dv/tests/sched/ as its own pytest case on that one
+build (fixed seeds,
 random initial state, assertions on). Decisions are checked against acg_model.sched; the
 full-load module prints the measured decision figures (line SCHED_LOAD)."""
 
@@ -28,8 +29,9 @@ def sched_sources():
 
 
 @pytest.mark.parametrize("cfg", ["main", "small"])
-def test_sched(cfg):
-    run_tb("sched", "acg_sched_tb", sched_sources(), ",".join(SCHED_TESTS), cfg=cfg, seed=61)
+@pytest.mark.parametrize("module", SCHED_TESTS)
+def test_sched(module, cfg):
+    run_tb(module, "acg_sched_tb", sched_sources(), module, cfg=cfg, seed=61)
 
 
 @pytest.mark.parametrize("cfg", ["main", "small"])

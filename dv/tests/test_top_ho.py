@@ -28,5 +28,4 @@ CASES = [(m, c) for m, cfgs in MODULES for c in cfgs]
 
 @pytest.mark.parametrize("module,cfg", CASES, ids=[f"{m.split('.')[-1]}-{c}" for m, c in CASES])
 def test_top_ho(module, cfg):
-    # one build per configuration (build/sim/top_ho_<cfg>); the cases run one after another
-    run_tb("top_ho", "acg_tb_top", SOURCES, module, cfg=cfg, seed=71)
+    run_tb(module, "acg_tb_top", SOURCES, module, cfg=cfg, seed=71)

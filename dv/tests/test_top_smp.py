@@ -22,5 +22,6 @@ SOURCES = ["rtl/top/acg_top.f", "dv/sva/acg_axil_chk.sv", "dv/sva/acg_axi_wr_chk
 
 
 @pytest.mark.parametrize("cfg", ["main", "small"])
-def test_top_smp(cfg):
-    run_tb("top_smp", "acg_tb_top", SOURCES, ",".join(TOP_SMP_TESTS), cfg=cfg, seed=21)
+@pytest.mark.parametrize("module", TOP_SMP_TESTS)
+def test_top_smp(module, cfg):
+    run_tb(module, "acg_tb_top", SOURCES, module, cfg=cfg, seed=21)

@@ -31,5 +31,4 @@ CASES = [(m, c) for m, cfgs in MODULES for c in cfgs]
 
 @pytest.mark.parametrize("module,cfg", CASES, ids=[f"{m.split('.')[-1]}-{c}" for m, c in CASES])
 def test_top_trk(module, cfg):
-    # one build folder per module: the cases run in parallel and must not share a build
-    run_tb(module.split(".")[-1], "acg_tb_top", SOURCES, module, cfg=cfg, seed=61)
+    run_tb(module, "acg_tb_top", SOURCES, module, cfg=cfg, seed=61)

@@ -1,5 +1,6 @@
 """Tracking-loop engine (acg_trk) unit tests: each configuration builds dv/tb/acg_trk_tb.sv once
-and runs every cocotb test module of dv/tests/trk/ in one simulation (fixed seeds, random
+and runs each cocotb test module of dv/tests/trk/ as its own pytest case on that one
+build (fixed seeds, random
 initial state, assertions on). The burst module prints the epoch-close-to-write-back latency
 and the initiation interval (line TRK_BURST); the pull-in module prints the closed-loop
 figures (line TRK_PULLIN)."""
@@ -27,8 +28,9 @@ def trk_sources():
 
 
 @pytest.mark.parametrize("cfg", ["main", "small"])
-def test_trk(cfg):
-    run_tb("trk", "acg_trk_tb", trk_sources(), ",".join(TRK_TESTS), cfg=cfg, seed=91)
+@pytest.mark.parametrize("module", TRK_TESTS)
+def test_trk(module, cfg):
+    run_tb(module, "acg_trk_tb", trk_sources(), module, cfg=cfg, seed=91)
 
 
 def dev_run(cfg, modules):
