@@ -44,8 +44,16 @@ elab:
 	    || exit 1; \
 	done
 
+# Two passes: the first builds every testbench model side by side (each case builds its model
+# and is skipped), the second runs the cases, longest first, one at a time per worker.
+PYTEST := $(PYTHON) -m pytest -p no:cacheprovider -q -n $(JOBS) --maxschedchunk 1
+
 test:
-	$(PYTHON) -m pytest -p no:cacheprovider -q -n $(JOBS) dv/tests
+	@mkdir -p build
+	@echo "test: building the testbench models (log in build/test_build.log)"
+	@ACG_BUILD_ONLY=1 $(PYTEST) dv/tests > build/test_build.log 2>&1 \
+	  || { tail -n 80 build/test_build.log; echo "test: a testbench build failed"; exit 1; }
+	$(PYTEST) dv/tests
 
 # Synthesis and floorplan-stage timing with the stock OpenROAD flow (platform asap7), then
 # the per-unit report. SYN_CFG=main (default) synthesizes each unit on its own (a repeated

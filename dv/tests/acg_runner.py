@@ -16,6 +16,7 @@ import re
 from contextlib import contextmanager
 from pathlib import Path
 
+import pytest
 from cocotb_tools.runner import get_results, get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -52,15 +53,26 @@ def sources(*lists):
     return out
 
 
+# Build-only pass (ACG_BUILD_ONLY=1, the first pass of `make test`): each case builds its
+# model and is skipped; a case whose model another worker is building skips at once, so the
+# workers build the distinct models side by side.
+BUILD_ONLY = bool(os.environ.get("ACG_BUILD_ONLY"))
+
+
 @contextmanager
-def _build_lock(build_dir):
+def _build_lock(build_dir, wait=True):
     """Hold an exclusive lock on a build folder, so that two runs that share it (parallel
-    pytest workers, or a second make test) take turns instead of corrupting the build."""
+    pytest workers, or a second make test) take turns instead of corrupting the build.
+    Yields False without the lock when wait is False and another process holds it."""
     build_dir.mkdir(parents=True, exist_ok=True)
     with open(build_dir / ".lock", "w") as fh:
-        fcntl.flock(fh, fcntl.LOCK_EX)
         try:
-            yield
+            fcntl.flock(fh, fcntl.LOCK_EX | (0 if wait else fcntl.LOCK_NB))
+        except BlockingIOError:
+            yield False
+            return
+        try:
+            yield True
         finally:
             fcntl.flock(fh, fcntl.LOCK_UN)
 
@@ -88,7 +100,9 @@ def run_tb(name, toplevel, srcs, test_module, cfg="main", seed=1, defines=None,
     run_dir.mkdir(parents=True, exist_ok=True)
     runner = get_runner("verilator")
     # The lock covers the build only: concurrent runs of the same model share the binary.
-    with _build_lock(build_dir):
+    with _build_lock(build_dir, wait=not BUILD_ONLY) as locked:
+        if not locked:
+            pytest.skip("build-only pass: another worker builds this model")
         runner.build(
             sources=srcs_all,
             hdl_toplevel=toplevel,
@@ -107,6 +121,8 @@ def run_tb(name, toplevel, srcs, test_module, cfg="main", seed=1, defines=None,
             timescale=("1ps", "1ps"),
             waves=bool(os.environ.get("WAVES")),
         )
+    if BUILD_ONLY:
+        pytest.skip("build-only pass: model built")
     # cocotb's runner hands the simulator the parent's sys.path as PYTHONPATH; conftest.py
     # puts dv/ and dv/tests on it.
     env = {"ACG_CFG": cfg}

@@ -1,6 +1,8 @@
-"""pytest hooks: put the testbench packages on the path, and print the closing
-'N passed, N failed' line after pytest's own summary."""
+"""pytest hooks: put the testbench packages on the path, order the cases for the parallel
+run, and print the closing 'N passed, N failed' line after pytest's own summary."""
 
+import inspect
+import os
 import sys
 from pathlib import Path
 
@@ -8,6 +10,60 @@ _DV = Path(__file__).resolve().parents[1]
 for _p in (str(_DV), str(_DV / "tests")):
     if _p not in sys.path:
         sys.path.insert(0, _p)
+
+# Order of the cases for `make test` (pytest-xdist hands them out one at a time, in this
+# order): longest first, so that the long whole-block cases do not start last. A case's expected
+# run time in seconds on an unloaded core comes from the first entry of _RUN_TIME whose text is
+# part of its test id, else from _DEFAULT_TIME by the kind of testbench. Only the order depends
+# on these figures; they were read off a full run's per-case times.
+_RUN_TIME = (
+)
+_DEFAULT_TIME = {"top": 300, "unit": 60}
+_TOP_FILES = ("test_top_", "test_regs.py")
+
+
+def _run_time(item):
+    for text, seconds in _RUN_TIME:
+        if text in item.nodeid:
+            return seconds
+    return _DEFAULT_TIME["top" if _is_top(item) else "unit"]
+
+
+def _is_top(item):
+    return any(f in item.nodeid for f in _TOP_FILES)
+
+
+def _cfg(item):
+    callspec = getattr(item, "callspec", None)
+    return callspec.params.get("cfg") if callspec else None
+
+
+def _calls_runner(item):
+    """Whether the case builds and runs a testbench (its test function calls run_tb)."""
+    try:
+        return "run_tb(" in inspect.getsource(item.function)
+    except (OSError, TypeError):
+        return True
+
+
+def pytest_collection_modifyitems(session, config, items):
+    if os.environ.get("ACG_BUILD_ONLY"):
+        # Build-only pass: only cases that build a model; the first case of each test file
+        # and configuration first (whole-block models, the longest builds, at the head), the
+        # others after them (they find their model built or being built and skip).
+        runs = [it for it in items if _calls_runner(it)]
+        seen = set()
+        heads = []
+        for it in sorted(runs, key=lambda it: (not _is_top(it), _cfg(it) != "main", it.nodeid)):
+            group = (it.path.name, _cfg(it), None if _cfg(it) else it.nodeid)
+            if group not in seen:
+                seen.add(group)
+                heads.append(it)
+        config.hook.pytest_deselected(items=[it for it in items if it not in runs])
+        items[:] = heads + [it for it in runs if it not in heads]
+        return
+    items[:] = sorted(items, key=lambda it: (-_run_time(it), it.nodeid))
+
 
 _COUNTS = {}
 _FIGURES = []
@@ -56,7 +112,7 @@ def pytest_unconfigure(config):
         print("\nMeasured figures:")
         for line in sorted(set(_FIGURES)):
             print(f"  {line}")
-    if _COUNTS:
+    if _COUNTS and not os.environ.get("ACG_BUILD_ONLY"):
         line = f"{_COUNTS['passed']} passed, {_COUNTS['failed']} failed"
         if _COUNTS["xfailed"]:
             line += f", {_COUNTS['xfailed']} skipped"
