@@ -4,8 +4,8 @@ Numeric formats and record layouts
 This chapter fixes, bit for bit, the numbers that pass through the tracking path and the
 acquisition results: sample levels, code and carrier oscillators, replica and finger
 functions, lane accumulation, discriminators, loop filters, lock, C/N0, bit and
-secondary-code synchronization, and the layouts of the epoch record and the acquisition
-result record. The Python reference model implements these formulas exactly; the RTL matches
+secondary-code synchronization, and the layouts of the epoch record, the acquisition
+result record and the snapshot records. The Python reference model implements these formulas exactly; the RTL matches
 the model. Where a unit chapter and this chapter differ, this chapter is right and the unit
 chapter is corrected.
 
@@ -985,6 +985,74 @@ correlations; [63:32] CYC_JOB, cycles from job start to result; [95:64] BLOCKS, 
 processed; [127:96] HO_CP_FRAC, the code fraction at HO_SIDX (2^-32 chip). CYC_BUSY / CYC_JOB
 is the busy fraction measured against the target of at least 90% (CYC_JOB excludes the cycles
 spent waiting for the writer).
+
+Snapshot records
+----------------
+
+Snapshot capture (sample-buffer chapter, section *Snapshot capture*) writes three record types
+on ring 3 (RING_SNAP), layout conventions as for the epoch record (beat b at byte offset 16 b,
+little-endian, reserved bits 0). A capture is one header record, data records 0, 1, ... in
+order, and one end record; any of them can be missing if the DMA dropped it (the end record's
+DROPS and the capture's SNAP_DROP register count the dropped header and data records).
+``SNAP_ID`` (8 bits) identifies the capture in all three.
+
+Header record, 2 beats. Beat 0:
+
+=========== ===== ===========================================================================
+Bits        Width Field
+=========== ===== ===========================================================================
+[7:0]       8     TYPE = 0x04 (snapshot header)
+[11:8]      4     LEN_M1 = 1
+[13:12]     2     MODE: trigger mode (0 NOW, 1 SIDX, 2 TIME, 3 TCAP)
+[15:14]     2     BAND
+[23:16]     8     SNAP_ID
+[24]        1     TTAG_VALID: TTAG is the start sample's time (the start index is in the band's
+                  current segment)
+[31:25]     7     reserved
+[55:32]     24    BLOCKS: the capture is 16 * BLOCKS samples
+[63:56]     8     reserved
+[111:64]    48    START_SIDX: band sample index S of the capture's first sample
+[127:112]   16    DECIM used for the time mapping (0 shown as 0, used as 1)
+=========== ===== ===========================================================================
+
+Beat 1: [63:0] TTAG, sample-clock time of sample START_SIDX (0 unless TTAG_VALID);
+[127:64] TRIG_TIME: the trigger time T (MODE TIME: SNAP_TIME; MODE TCAP: CAP + SNAP_TIME;
+0 in MODE NOW and SIDX).
+
+Data record, 1 + n beats (n = 1 .. 15). Beat 0:
+
+=========== ===== ===========================================================================
+[7:0]       8     TYPE = 0x05 (snapshot data)
+[11:8]      4     LEN_M1 = n: number of data beats
+[15:12]     4     reserved
+[23:16]     8     SNAP_ID
+[31:24]     8     reserved
+[63:32]     32    SEQ: data record number in the capture, 0 for the first
+[111:64]    48    FIRST_SIDX = START_SIDX + 240 SEQ: band sample index of the first sample
+[127:112]   16    reserved
+=========== ===== ===========================================================================
+
+Beats 1 .. n: 16 samples each; data beat p (p = 1 .. n) holds samples
+``FIRST_SIDX + 16 (p - 1) + j``, j = 0 .. 15, sample j in byte j (bits [8j + 7 : 8j]): bits
+[8j + 7 : 8j + 4] the I code and [8j + 3 : 8j] the Q code, each ``{sign, mag[2:0]}``
+(``acg_smp_code_t``; smallest configuration: ``mag[1:0] = 0``, level +-1 or +-3). Every data
+record has n = 15 (240 samples) except the capture's last, which has the remaining beats. In a
+capture that stopped (overrun or abort) the last record's samples after the last sample
+received are 0 (padding to its n); the end record's SAMPLES gives how many are valid.
+
+End record, 1 beat:
+
+=========== ===== ===========================================================================
+[7:0]       8     TYPE = 0x06 (snapshot end)
+[11:8]      4     LEN_M1 = 0
+[13:12]     2     END: 0 complete, 1 stopped on an overrun word, 2 aborted by software
+[15:14]     2     reserved
+[23:16]     8     SNAP_ID
+[31:24]     8     reserved
+[63:32]     32    SAMPLES: samples received and written into data records (a multiple of 8)
+[95:64]     32    DROPS: header and data records of this capture dropped at DMA staging
+[127:96]    32    RECORDS: data records presented (dropped ones included)
+=========== ===== ===========================================================================
 
 Status
 ------

@@ -7,7 +7,8 @@ weakness found by review or by a test. Nothing here is claimed done anywhere els
 Features not yet built
 ----------------------
 
-- Snapshot capture: not built; the snapshot read port is idle and ring 3 has no producer.
+- Snapshot capture: specified (sample-buffer chapter, section Snapshot capture; formats
+  chapter, section Snapshot records); the RTL and its unit tests are being written.
 - Q-Channel: the quiesce sequence (drain the DMA, complete open epochs, park the lanes) is not
   built; every quiesce request is answered with QDENY, which the Q-Channel protocol allows.
 - Power: the CG_EN register exists but drives no clock gate; per-channel clock gates and the

@@ -284,7 +284,10 @@ Reached through the core-domain register bridge; decoded in the core domain by a
 ================= ========================================== ==================================
 Byte address      Contents                                   Owner
 ================= ========================================== ==================================
-0x20000 - 0x3FFFF sample buffer (band registers, snapshot)   sbuf (``doc/units/sbuf.rst``)
+0x20000 - 0x20FFF sample buffer (global and band registers)  sbuf (``doc/units/sbuf.rst``)
+0x21000 - 0x21FFF snapshot capture                           sbuf (``doc/units/sbuf.rst``,
+                                                             section Snapshot capture)
+0x22000 - 0x3FFFF unmapped (SLVERR)                          core-domain decoder
 0x40000 - 0x47FFF channel windows: 128 channels x 0x100,     chan (``doc/units/chan.rst``)
                   channel c at 0x40000 + 0x100 * c
 0x48000 - 0x48FFF channel unit global block (free pool,      chan (``doc/units/chan.rst``)
@@ -311,6 +314,24 @@ Offset        Name         Type Reset      Description
 ============= ============ ==== ========== ============================================
 -             -            -    -          see the sbuf chapter
 ============= ============ ==== ========== ============================================
+
+Snapshot capture (0x21000; sbuf chapter, section Snapshot capture, for the fields):
+
+============= ============= ==== ========== ===========================================
+Offset        Name          Type Reset      Description
+============= ============= ==== ========== ===========================================
+0x00          SNAP_CTRL     RW   0x0        MODE [1:0], BAND [5:4]
+0x04          SNAP_CMD      WO   (reads 0)  START [0], ABORT [1]
+0x08          SNAP_BLOCKS   RW   0x0        capture length in 16-sample blocks [23:0]
+0x0C, 0x10    SNAP_SIDX     RW   0x0        start index (MODE SIDX), 48 bits
+0x14, 0x18    SNAP_TIME     RW   0x0        start time (TIME) or offset (TCAP), 64 bits
+0x1C          SNAP_STATUS   RO   0x0        STATE [1:0], OVERRUN [8], ABORTED [9],
+                                            DROPPED [10], TTAG_VALID [11], SNAP_ID [23:16]
+0x20, 0x24    SNAP_START    RO   0x0        start index S, 48 bits
+0x28, 0x2C    SNAP_TTAG     RO   0x0        start sample time, 64 bits
+0x30          SNAP_SAMPLES  RO   0x0        samples received in the capture
+0x34          SNAP_DROP     RO   0x0        records of the capture dropped at staging
+============= ============= ==== ========== ===========================================
 
 Channel window (0x40000 + 0x100 * c):
 

@@ -38,7 +38,8 @@ Ring Name         Contents
 0    RING_EPOCH   epoch records (loop engine)
 1    RING_ACQ     acquisition results: peak lists, job status
 2    RING_MAP     correlation-map dumps
-3    RING_SNAP    snapshots
+3    RING_SNAP    snapshots (snapshot capture: header, data and end
+                  records, ``doc/formats.rst``)
 ==== ============ ==========================================
 
 The DMA does not interpret record contents; the record formats belong to the producing units.
@@ -100,6 +101,10 @@ rec_i                in   acg_rec_beat_t [3:0]              record beat per ring
                                                             [127:0])
 rec_drop_evt_o       out  logic                             one-cycle pulse: records were
                                                             dropped at staging (to IRQB_REC_DROP)
+stage_drop_o         out  logic [3:0]                       one-cycle pulse per ring and dropped
+                                                            record, one cycle after the record's
+                                                            first beat (to the producer; ring 3:
+                                                            snapshot capture's DROP count)
 *Bus domain*
 clk_bus_i            in   logic                             bus clock (400 MHz)
 rst_bus_ni           in   logic                             bus reset, active low, asynchronous

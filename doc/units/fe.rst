@@ -103,6 +103,10 @@ clk_i                in     logic                      sample clock
 rst_ni               in     logic                      sample-domain reset, active low, async
 tcap_i               in     logic                      time-capture strobe, asynchronous
 time_o               out    logic [63:0]               count, to every ``acg_fe.time_i``
+cap_valid_o          out    logic                      one-cycle pulse in the cycle after a
+                                                           capture: CAP holds the new value (to
+                                                           snapshot capture)
+cap_time_o           out    logic [63:0]               CAP (held until the next capture)
 reg_req_i            in     req_t                      register port request (sample domain)
 reg_rsp_o            out    rsp_t                      register port response
 ==================== ====== ========================== ==========================================

@@ -252,24 +252,69 @@ entries beyond the words already taken, plus the one entry held by the aligner. 
 entry ``j`` is not requested before the consumer has taken output word ``j - u - P``
 (for ``j >= u + P``).
 
-Arbitration. Per bank, per cycle, the bank is given to:
+Read priorities. The lanes are served first so that each keeps one word a cycle; the two
+other ports (the acquisition reader, port ``num_lanes``, and the snapshot reader, port
+``num_lanes + 1``, together the *background ports*) share the remaining bank cycles in turn,
+and a background port that has waited too long is served before the lanes, so that no port
+can be starved. Per bank, per cycle, the bank is given to:
 
 1. the band's writer, if it writes this bank in this cycle (absolute priority);
-2. otherwise the read request with the lowest index, a port's second request ranking
-   directly after its first: lane 0 first, lane 0 second, lane 1 first, lane 1 second, then
-   the acquisition reader's and then the snapshot reader's (fixed priority).
+2. otherwise the first request in the cycle's *port order*, a port's second request ranking
+   directly after its first. The port order of a cycle is:
+
+   a. the *aged* background ports (below), in the cycle's background order;
+   b. the lanes, lane 0 first;
+   c. the background ports that are not aged, in the cycle's background order.
+
+   The background order alternates every cycle: acquisition reader first in the cycles in
+   which the one-bit register ``bg_swap`` is 0, snapshot reader first when it is 1;
+   ``bg_swap`` is 0 after reset and inverts at every clock edge.
+
+Ageing. Each background port has a wait count of 4 bits, 0 after reset. In a cycle in which
+the port makes a first request that is not granted, the count increments (saturating at 15);
+in a cycle in which its first request is granted, or in which it makes no request, the count
+becomes 0. The port is *aged* in a cycle when its count is ``AGE = 15`` (the value registered
+at the start of that cycle), that is, after 15 consecutive refused requests. The port order is
+formed from registers only (``bg_swap`` and the two counts), in parallel with the bank
+requests.
 
 A port that loses its bank retries the same entry in the next cycle; a second request granted
-while the first is not is a wasted read of its bank and is requested again. The writer takes
-one bank access per word: at the front end's highest rate (81.84 Msps, one word every 40 core
-cycles) that is 2.5 % of one bank's cycles. A burst of words from the conditioner's FIFO at one
-word a cycle takes the banks in turn and, with a single bank, holds off every read for its
-duration. Two lanes that stream the same band in the same bank phase collide once and then fall
-into different banks. In the main configuration (4 banks) two lanes on one band use on average
-2 of the 4 bank accesses a cycle (up to 4 while refilling their prefetch FIFOs) and the
-acquisition and snapshot readers share the rest; in the smallest configuration (1 bank) a port
-reads one entry a cycle at most, the lane has priority and the other readers use the cycles it
-leaves.
+while the first is not is a wasted read of its bank and is requested again. A port's second
+request is withdrawn (not presented to the bank) when the writer takes the first request's
+bank, or when a request of a port earlier in the cycle's port order asks for that bank. The
+writer takes one bank access per word: at the front end's highest rate (81.84 Msps, one word
+every 40 core cycles) that is 2.5 % of one bank's cycles. A burst of words from the
+conditioner's FIFO at one word a cycle takes the banks in turn and, with a single bank, holds
+off every read for its duration. Two lanes that stream the same band in the same bank phase
+collide once and then fall into different banks.
+
+Guaranteed read rates. Let ``f`` be the band's write rate (words a cycle) and let every port
+stream continuously (``data_ready_i`` high, samples written). Rates are words delivered per
+cycle over a stream, and hold for ``f <= 1/8`` with writes spread over the stream (as the
+front end delivers them: at most one word every 40 cycles; the unit test uses random writes
+with probability 1/160 and 1/8 per cycle):
+
+================================ ====================================================== =====
+Port                             Guarantee                                              Value
+================================ ====================================================== =====
+lane (main, 4 banks)             one word a cycle: a cycle lost to the writer or to an  0.98
+                                 aged port is made up by the second request
+lane (smallest, 1 bank)          ``1 - f - 2 / (AGE + 1)``: the writer's cycles and at  0.75
+                                 most one aged grant per background port every
+                                 ``AGE + 1`` cycles (at ``f = 1/8``: 0.75); the lane
+                                 consumes half a word a cycle (``lane_smp = 4``)
+background port (both            ``1 / (AGE + 5)``: an aged port is granted within      0.05
+configurations)                  ``AGE + 1`` requests plus at most one cycle for the
+                                 other aged port and the writer's cycles
+================================ ====================================================== =====
+
+The background guarantee, 0.05 words a cycle, is twice the fastest write rate (1/40), so a
+snapshot capture that follows the writer never falls behind it on bank cycles, and a capture
+that starts on samples already in the buffer gains on the writer by at least 0.025 words a
+cycle. In the main configuration the background ports in practice share the bank cycles that
+the two lanes leave (about ``2 - f`` a cycle) and read close to one word a cycle each
+(measured figures in section Throughput and timing); in the smallest configuration they read
+mostly in the cycles that the lane leaves and in their aged cycles.
 
 Validity rule
 -------------
@@ -335,7 +380,8 @@ bits [1:0] ignored, reads without side effects, ``wstrb`` honoured per byte, wri
 registers ignored and answered without error, reserved bits read 0. Any offset not listed
 below answers ``err = 1`` (a write then changes nothing); this includes the band blocks of
 bands ``b >= CFG.num_ports``, reader counters of ports ``r >= NUM_RD``, and offsets
-0x01000 - 0x1FFFF (kept for snapshot capture).
+0x01000 - 0x1FFFF (at the top level 0x01000 - 0x01FFF is decoded to snapshot capture, section
+*Snapshot capture*, before it reaches this unit).
 
 Register port timing: the response (``ready = 1`` for one cycle, with ``rdata`` and ``err``)
 comes in the cycle after ``valid`` rises; the requester holds the request through the ready
@@ -418,6 +464,216 @@ prefetch FIFO never written when full, its two halves in word order, and the res
 never above ``P``; a second entry only with a readable first one; an overrun word always the
 last; no word after the last; the write index advancing by exactly one word per write and only
 then; register requests held until the response.
+
+Snapshot capture
+----------------
+
+Snapshot capture (``acg_sbuf_snap``, a unit of the sample buffer, instantiated beside
+``acg_sbuf`` at the top level) copies a programmed number of samples of one band, in sample
+order, from the snapshot read port (port ``num_lanes + 1``) into DMA ring 3 (RING_SNAP), for
+software acquisition. It runs on the core clock; only the time-capture crossing has a
+sample-clock side. Record layouts: ``doc/formats.rst``, section *Snapshot records*.
+
+Function
+~~~~~~~~
+
+* One capture at a time: ``16 * BLOCKS`` consecutive samples of band BAND, starting at the
+  sample index ``S`` (the *start index*) that the trigger mode gives (below).
+* The capture emits on ring 3 one header record, then data records of up to 240 samples in
+  sample order, then one end record.
+* The unit never back-pressures its read port (``data_ready`` is always 1) and never waits
+  for the DMA (the record port has no ready). A record that finds the ring-3 staging full is
+  dropped whole by the DMA and counted by the unit (DROP).
+* If the read port returns an overrun word (the samples were overwritten before they were
+  read, or a stream discontinuity lies in the capture, validity rule above) the capture stops:
+  status OVERRUN, end record with END = 1, and the read port's overrun word raises the error
+  interrupt (IRQ_STATUS bit SBUF_OVERRUN, RD_OVERRUN bit ``num_lanes + 1``).
+
+Trigger modes (SNAP_CTRL.MODE) and the start index
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A write of SNAP_CMD with START = 1 while STATE is IDLE or DONE and SNAP_BLOCKS is not 0
+*accepts* a capture (otherwise the START bit is ignored). Call ``c0`` the cycle in which the
+register write is applied (the cycle in which the register port sees the request; the response
+follows in the next cycle). In ``c0`` the unit copies MODE, BAND and BLOCKS, clears the status
+flags, DROP and SAMPLES, and increments SNAP_ID. ``W`` below is the band's write index
+(``wstat_o[BAND].wr_sidx``) and SEG_SIDX, SEG_TIME, DECIM and GDELAY are the band's segment
+base index and time and its TMAP fields (DECIM = 0 acts as 1), all as they are in the *mapping
+cycle* ``c1``.
+
+========= ===== ====================================================== ======================
+MODE      Value Start index ``S``                                      Mapping cycle ``c1``
+========= ===== ====================================================== ======================
+NOW       0     ``S = W``: the next sample to be written               ``c0``
+SIDX      1     ``S = SNAP_SIDX`` (any index, in the buffer or ahead)  ``c0``
+TIME      2     ``S = map(T)`` with ``T = SNAP_TIME``                  ``c0``
+TCAP      3     ``S = map(T)`` with ``T = CAP + SNAP_TIME`` (64-bit    the cycle in which the
+                sum, wrapping: SNAP_TIME is a signed offset), CAP the  first strobe event after
+                time base's captured time of the first time-capture    ``c0`` reaches the
+                strobe whose event reaches the core after ``c0``       core (below)
+========= ===== ====================================================== ======================
+
+Time mapping, exact: with ``D = T + GDELAY - SEG_TIME`` as a signed 66-bit value,
+
+  ``map(T) = SEG_SIDX`` if ``D <= 0``, else ``map(T) = SEG_SIDX + ceil(D / DECIM)``
+  (48 bits, wrapping)
+
+so ``S`` is the first sample of the current segment whose time ``t(i)`` (section *Write
+path*, time mapping) is at or after ``T``.
+
+Time tag. The unit computes the start sample's sample-clock time with the same segment base
+and TMAP values (those of ``c1``):
+
+  ``TTAG = SEG_TIME + (S - SEG_SIDX) * DECIM - GDELAY`` (64 bits, wrapping), TTAG_VALID = 1,
+
+if ``S >= SEG_SIDX``; otherwise (a start index before the current segment, possible in MODE
+SIDX) ``TTAG = 0`` and TTAG_VALID = 0. In MODE TIME and TCAP, ``T <= TTAG < T + DECIM`` when
+``D > 0``.
+
+Time-capture strobe. The time base (``acg_timebase``, front-end chapter) latches the sample
+count into CAP at each strobe and presents CAP with a one-cycle event in the sample domain. The
+unit carries CAP into the core domain through an ``acg_fifo_async`` of 4 entries (written at
+the event, read in the core domain every cycle). Events that reach the core side while the
+unit is not waiting for one (any state other than ARMED in MODE TCAP before the event) are
+discarded. The strobe reaches the core 4 to 6 sample cycles plus 2 to 3 core cycles after
+CAP is latched; strobes are at least 4 sample cycles apart (time-base rule), so the FIFO never
+fills.
+
+Start-up. After ``c1`` the unit computes ``S`` (MODE TIME, TCAP: a restoring division of
+``D`` by DECIM, one quotient bit a cycle, 66 cycles) and TTAG (a shift-and-add product of
+``S - SEG_SIDX`` and DECIM, one bit of the 48-bit operand a cycle, 48 cycles, then the two
+64-bit additions in two cycles each). It then presents the header record (2 beats, in two
+consecutive cycles) and starts reading. SNAP_START and SNAP_TTAG hold ``S`` and TTAG from then
+on.
+
+Reading
+~~~~~~~
+
+The capture reads ``2 * BLOCKS`` words as a sequence of read commands on the snapshot port:
+command ``k`` (k = 0, 1, ...) has ``start = S + 240 k`` and ``words = min(30, words left)``,
+so each command covers exactly the samples of data record ``k``. Command ``k`` is offered
+only when all its samples are written (``W >= start + 8 * words``, compared in the cycle
+before the offer) and at most two commands are open at the port; once offered it is held until
+accepted (read-port protocol). So every stream the unit opens ends without waiting for the
+writer, and an ABORT completes within the two open streams' reads.
+
+A capture whose start index is ahead of the writer waits (STATE ARMED) until the writer has
+written its first 240 samples (or all of them if fewer); a capture that starts on samples in
+the buffer reads them at the port's rate (at least the background guarantee of 0.05 words a
+cycle, up to about 0.88 with no other reader, one word a cycle within a stream and a first-word
+latency of 7 or 8 cycles per 30-word command, partly hidden by the early command). It
+overruns if the samples are overwritten before they are read: for a start index ``S`` that is
+``A`` words behind the writer, an overrun is certain if ``A > N`` at ``c1`` and cannot occur on
+bank cycles if ``(N - A) / A`` exceeds ``f / (0.05 - f)`` (``f``: write rate); between those
+bounds it depends on the other readers.
+
+Packing. Each word from the port (eight samples, ``smp[0]`` first) goes into half a beat: the
+even word of a beat (words 0, 2, 4, ... of the capture) into bytes 0 .. 7, the odd word into
+bytes 8 .. 15. Byte ``j`` of a data beat is sample ``j`` of the beat as ``acg_smp_iq_t``: bits
+[7:4] the I code, [3:0] the Q code (smallest configuration: ``mag[1:0] = 0``). Data record
+``k`` is one record header beat and ``n_k = min(15, beats left)`` data beats: 30 words, or the
+rest of the capture. Its header beat is presented with the first data beat's two words received
+(in the cycle after the second word arrives), each data beat in the cycle after its second word
+arrives, so beats leave as the words come, at most one beat a cycle.
+
+Overrun and abort. On an overrun word, or when an ABORT is applied, the unit stops offering
+commands. The overrun word and every later word of the open streams are discarded; words
+received before it are kept. If a data record is open, the rest of it (a half-filled beat and
+the beats up to its ``n_k``) is filled with zero samples, presented at one beat a cycle, so
+every record has the length its header gives; SAMPLES counts the samples received, not the
+padding. Then the end record is presented, and the unit waits until both open streams have
+delivered their last word (discarding them) before STATE becomes DONE.
+
+End. After the last data record (or the padding), the unit waits 3 cycles, so that the
+DMA's drop decision for every earlier record of the capture has been counted in DROP, and
+presents the end record (one beat) with END (0 complete, 1 overrun, 2 aborted), SAMPLES, DROP
+and the number of data records presented. STATE becomes DONE in the cycle after the end record
+when no stream is open, else when the last one ends.
+
+Dropped records. The DMA's ring-3 staging decides at each record's first beat whether the
+record fits (DMA chapter, record port); a dropped record gives a one-cycle pulse on the DMA's
+per-ring drop output, one cycle after the record's first beat, which increments DROP. DROP
+counts the records of the current capture, the end record excepted (its own drop is counted in
+the DMA's DROP.STAGE register only). A dropped data record leaves a gap that software finds from
+the SEQ and FIRST_SIDX fields of the records it receives.
+
+Status
+~~~~~~
+
+STATE (SNAP_STATUS[1:0]): IDLE (0) after reset until the first capture is accepted; ARMED (1)
+from ``c0`` until the first read command is accepted (waiting for the strobe, mapping, header,
+waiting for the writer); RUNNING (2) until the capture's last word was received or it stopped;
+then (padding, end record, draining) still RUNNING until DONE (3). DONE holds until the next
+accepted START. Flags, cleared at ``c0``: OVERRUN [8] the capture stopped on an overrun word;
+ABORTED [9] the capture was aborted; DROPPED [10] DROP is not 0; TTAG_VALID [11].
+
+ABORT (SNAP_CMD[1] = 1) in ARMED or RUNNING: the capture ends as above with END = 2 (if an
+overrun word arrived first, END = 1 and the abort only sets ABORTED). An ABORT in ARMED before
+the header record was presented ends the capture without any record (no header, no end record)
+and STATE becomes DONE with ABORTED set; after the header, the end record is presented. ABORT in
+IDLE or DONE is ignored. START and ABORT in the same write: START is applied if the state allows
+it, ABORT is ignored.
+
+Registers
+~~~~~~~~~
+
+Offsets from ``BASE_ADDR + 0x1000`` (block 0x21000 .. 0x21FFF; the rest of 0x22000 .. 0x3FFFF
+answers SLVERR). Access rules as for the sample-buffer registers above (32-bit, ``wstrb`` per
+byte, response in the cycle after the request, unlisted offsets answer ``err = 1``).
+
+====== ============= ====== =========== =========================================================
+Offset Name          Type   Reset       Description
+====== ============= ====== =========== =========================================================
+0x00   SNAP_CTRL     RW     0x0000_0000 [1:0] MODE (0 NOW, 1 SIDX, 2 TIME, 3 TCAP); [5:4] BAND;
+                                        others reserved. Copied at ``c0``: a write during a
+                                        capture affects the next one.
+0x04   SNAP_CMD      WO     (reads 0)   [0] START, [1] ABORT (write 1; section Status)
+0x08   SNAP_BLOCKS   RW     0x0000_0000 [23:0] BLOCKS: the capture is ``16 * BLOCKS`` samples
+0x0C   SNAP_SIDX_LO  RW     0x0000_0000 start index for MODE SIDX [31:0]
+0x10   SNAP_SIDX_HI  RW     0x0000_0000 [15:0] start index [47:32]
+0x14   SNAP_TIME_LO  RW     0x0000_0000 MODE TIME: start time [31:0]; MODE TCAP: offset [31:0]
+0x18   SNAP_TIME_HI  RW     0x0000_0000 [31:0] start time or offset [63:32]
+0x1C   SNAP_STATUS   RO     0x0000_0000 [1:0] STATE, [8] OVERRUN, [9] ABORTED, [10] DROPPED,
+                                        [11] TTAG_VALID, [23:16] SNAP_ID of the current or last
+                                        capture
+0x20   SNAP_START_LO RO     0x0000_0000 start index ``S`` [31:0] (valid from the header)
+0x24   SNAP_START_HI RO     0x0000_0000 [15:0] ``S`` [47:32]
+0x28   SNAP_TTAG_LO  RO     0x0000_0000 TTAG [31:0] (valid from the header)
+0x2C   SNAP_TTAG_HI  RO     0x0000_0000 TTAG [63:32]
+0x30   SNAP_SAMPLES  RO     0x0000_0000 samples received so far in the current capture
+0x34   SNAP_DROP     RO     0x0000_0000 records of the current capture dropped at staging
+====== ============= ====== =========== =========================================================
+
+SNAP_ID is 0 after reset and increments (8 bits, wrapping) at each accepted START: the first
+capture has SNAP_ID 1.
+
+Host sequence: program TMAP of the band (DECIM, GDELAY) and the DMA ring 3 (base, size,
+CTRL.EN), then SNAP_CTRL, SNAP_BLOCKS and SNAP_SIDX or SNAP_TIME, write SNAP_CMD = 1, and
+poll SNAP_STATUS until STATE = DONE (or take ring-3 records until the end record).
+
+Ports of acg_sbuf_snap
+~~~~~~~~~~~~~~~~~~~~~~
+
+================= ==== ================================ ========================================
+Port              Dir  Type / width                     Function
+================= ==== ================================ ========================================
+clk_i, rst_ni     in   1                                core clock and reset
+clk_smp_i         in   1                                sample clock (time-capture crossing)
+rst_smp_ni        in   1                                sample-domain reset
+cap_valid_i       in   1                                sample domain: the time base latched CAP
+cap_time_i        in   [63:0]                           sample domain: CAP, stable with it
+wstat_i           in   ``acg_sbuf_wstat_t`` [NP-1:0]    writer status of every band
+seg_i             in   ``snap_seg_t`` [NP-1:0]          segment base index and time, TMAP
+cmd_valid_o ..    out  read-port command and data       snapshot read port of ``acg_sbuf``
+data_i                 (``acg_sbuf_cmd_t``,             (``data_ready_o`` is always 1)
+                       ``acg_sbuf_data_t``)
+rec_o             out  ``acg_rec_beat_t``               ring-3 record port of the DMA
+rec_drop_i        in   1                                DMA: a ring-3 record was dropped
+reg_req_i         in   req_t                            register port (0x21000 .. 0x21FFF)
+reg_rsp_o         out  rsp_t                            register response
+================= ==== ================================ ========================================
+
+``acg_sbuf`` gives ``seg_o`` (per band: SEG_SIDX, SEG_TIME, DECIM, GDELAY) for it.
 
 Throughput and timing
 ---------------------
