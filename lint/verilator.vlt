@@ -11,9 +11,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/acg_pkg.sv"
 // data signal in the checker only; the flops themselves use the reset asynchronously.
 lint_off -rule SYNCASYNCNET
 
-// The band buffers' snapshot read port has no consumer until the snapshot capture is built
-// (doc/known_issues.rst).
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/acg_top.sv" -match "*'sbuf_*"
 // The clock-gate enable register drives no gate until power control is built
 // (doc/known_issues.rst).
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/acg_top.sv" -match "*'cg_en'*"

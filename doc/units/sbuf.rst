@@ -288,25 +288,26 @@ conditioner's FIFO at one word a cycle takes the banks in turn and, with a singl
 off every read for its duration. Two lanes that stream the same band in the same bank phase
 collide once and then fall into different banks.
 
-Guaranteed read rates. Let ``f`` be the band's write rate (words a cycle) and let every port
-stream continuously (``data_ready_i`` high, samples written). Rates are words delivered per
-cycle over a stream, and hold for ``f <= 1/8`` with writes spread over the stream (as the
-front end delivers them: at most one word every 40 cycles; the unit test uses random writes
-with probability 1/160 and 1/8 per cycle):
+Guaranteed read rates. Let every port stream continuously (``data_ready_i`` high, samples
+written) on one band, and consider one port's stream from its first word to its last, ``S``
+cycles in which the band's writer writes ``w`` words (write rate ``f = w / S``). Rates are
+words delivered per cycle over that span; the bounds hold for ``f <= 1/8`` with the writes
+spread over the stream as the front end delivers them (at most one word every 40 cycles; the
+unit test writes at random with probability 1/160 and 1/8 per cycle):
 
-================================ ====================================================== =====
-Port                             Guarantee                                              Value
-================================ ====================================================== =====
-lane (main, 4 banks)             one word a cycle: a cycle lost to the writer or to an  0.98
-                                 aged port is made up by the second request
-lane (smallest, 1 bank)          ``1 - f - 2 / (AGE + 1)``: the writer's cycles and at  0.75
-                                 most one aged grant per background port every
-                                 ``AGE + 1`` cycles (at ``f = 1/8``: 0.75); the lane
-                                 consumes half a word a cycle (``lane_smp = 4``)
-background port (both            ``1 / (AGE + 5)``: an aged port is granted within      0.05
-configurations)                  ``AGE + 1`` requests plus at most one cycle for the
+================================ ====================================================== ======
+Port                             Guaranteed words in the span                           at 1/8
+================================ ====================================================== ======
+lane (main, 4 banks)             ``0.98 S``: a cycle lost to the writer or to an aged   0.98
+                                 port is made up by the second request
+lane (smallest, 1 bank)          ``S - w - 2 ceil(S / (AGE + 1))``: the writer's cycles  0.75
+                                 and at most one grant per background port in every
+                                 ``AGE + 1`` cycles; the lane consumes half a word a
+                                 cycle (``lane_smp = 4``)
+background port (both            ``(S - w) / (AGE + 2) - 1``: an aged port is granted   0.05
+configurations)                  after at most ``AGE`` refusals, one cycle for the
                                  other aged port and the writer's cycles
-================================ ====================================================== =====
+================================ ====================================================== ======
 
 The background guarantee, 0.05 words a cycle, is twice the fastest write rate (1/40), so a
 snapshot capture that follows the writer never falls behind it on bank cycles, and a capture

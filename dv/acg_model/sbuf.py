@@ -36,8 +36,24 @@ STATUS_ACTIVE = 1
 STATUS_DISC = 2
 
 
+# Read priorities: a background port refused AGE consecutive cycles is served first.
+AGE = 15
+LANE_MAIN_MIN = 0.98  # lanes with two or more banks: one word a cycle
+
+
 def num_readers(cfg):
     return cfg["num_lanes"] + 2
+
+
+def guaranteed_words(cfg, port, span, writes):
+    """Words a port is guaranteed to deliver over a span of `span` cycles in which the band's
+    writer wrote `writes` words, with every port streaming continuously (sample-buffer
+    chapter, read priorities: guaranteed read rates)."""
+    if port < cfg["num_lanes"]:
+        if cfg["sbuf_banks"] >= 2:
+            return LANE_MAIN_MIN * span
+        return span - writes - 2 * -(-span // (AGE + 1))
+    return (span - writes) / (AGE + 2) - 1
 
 
 def config_reg(cfg):
@@ -203,3 +219,156 @@ def check_stream(band, cmd, accept_cycle, taken, num_bands):
     if taken[-1][2] and len(taken) > words:
         errs.append("stream longer than the command")
     return errs
+
+
+# --------------------------------------------------------------------------------------------
+# Snapshot capture (sample-buffer chapter, section Snapshot capture; formats chapter, section
+# Snapshot records)
+# --------------------------------------------------------------------------------------------
+SNAP_BASE = 0x21000  # block address of the snapshot registers
+SNAP_CTRL = 0x00
+SNAP_CMD = 0x04
+SNAP_BLOCKS = 0x08
+SNAP_SIDX_LO = 0x0C
+SNAP_SIDX_HI = 0x10
+SNAP_TIME_LO = 0x14
+SNAP_TIME_HI = 0x18
+SNAP_STATUS = 0x1C
+SNAP_START_LO = 0x20
+SNAP_START_HI = 0x24
+SNAP_TTAG_LO = 0x28
+SNAP_TTAG_HI = 0x2C
+SNAP_SAMPLES = 0x30
+SNAP_DROP = 0x34
+CMD_START = 1
+CMD_ABORT = 2
+MODE_NOW, MODE_SIDX, MODE_TIME, MODE_TCAP = 0, 1, 2, 3
+ST_IDLE, ST_ARMED, ST_RUNNING, ST_DONE = 0, 1, 2, 3
+END_COMPLETE, END_OVERRUN, END_ABORTED = 0, 1, 2
+TYPE_HDR, TYPE_DATA, TYPE_END = 0x04, 0x05, 0x06
+REC_BEATS = 15
+REC_SAMPLES = 240
+CMD_WORDS = 30
+TIME_MASK = (1 << 64) - 1
+
+
+def seg_at(band, cycle):
+    """(SEG_SIDX, SEG_TIME) of a band in a cycle: the last segment whose first word is counted
+    in the write index by then."""
+    sidx, stime = 0, 0
+    for k, w in enumerate(band.words):
+        if w.cycle + WR_TO_W > cycle:
+            break
+        if w.seg_start:
+            sidx, stime = 8 * k, w.ttag
+    return sidx, stime
+
+
+def map_time(t, seg_sidx, seg_time, decim, gdelay):
+    """Start index of a time start: the first sample of the segment at or after time t."""
+    decim = decim or 1
+    d = t + gdelay - seg_time
+    if d <= 0:
+        return seg_sidx
+    return (seg_sidx + -(-d // decim)) & SIDX_MASK
+
+
+def start_ttag(s, seg_sidx, seg_time, decim, gdelay):
+    """(TTAG, TTAG_VALID) of a start index."""
+    if s < seg_sidx:
+        return 0, 0
+    return (seg_time + (s - seg_sidx) * (decim or 1) - gdelay) & TIME_MASK, 1
+
+
+def split_records(beats):
+    """Group record beats [(last, data), ...] into records (lists of 128-bit data)."""
+    recs, cur = [], []
+    for last, data in beats:
+        cur.append(data)
+        if last:
+            recs.append(cur)
+            cur = []
+    return recs, cur
+
+
+def fld(v, lo, w):
+    return (v >> lo) & ((1 << w) - 1)
+
+
+def check_capture(recs, exp, band):
+    """Check the records one capture presented, in order, against the expectation `exp`
+    (dict: snap_id, mode, band, blocks, start, ttag, ttag_valid, trig, decim, end; optional
+    samples, drops, records). Samples are compared with the band model. Returns (errors,
+    summary dict with the end record's fields)."""
+    errs = []
+    summary = {}
+    if not recs:
+        return ["no records"], summary
+    hdr = recs[0]
+    if len(hdr) != 2 or fld(hdr[0], 0, 8) != TYPE_HDR or fld(hdr[0], 8, 4) != 1:
+        errs.append(f"first record is not a 2-beat header: {[hex(b) for b in hdr]}")
+        return errs, summary
+    h0, h1 = hdr
+    want = {"mode": (12, 2), "band": (14, 2), "snap_id": (16, 8), "ttag_valid": (24, 1),
+            "blocks": (32, 24), "start": (64, 48), "decim": (112, 16)}
+    for k, (lo, w) in want.items():
+        if fld(h0, lo, w) != exp[k] & ((1 << w) - 1):
+            errs.append(f"header {k} = {fld(h0, lo, w)}, expected {exp[k]}")
+    if fld(h0, 25, 7) or fld(h0, 56, 8):
+        errs.append("header reserved bits not 0")
+    if fld(h1, 0, 64) != exp["ttag"]:
+        errs.append(f"header TTAG = {fld(h1, 0, 64)}, expected {exp['ttag']}")
+    if fld(h1, 64, 64) != exp["trig"] & TIME_MASK:
+        errs.append(f"header TRIG_TIME = {fld(h1, 64, 64)}, expected {exp['trig']}")
+    end = recs[-1]
+    if len(end) != 1 or fld(end[0], 0, 8) != TYPE_END:
+        errs.append("last record is not an end record")
+        return errs, summary
+    e = end[0]
+    summary = {"end": fld(e, 12, 2), "samples": fld(e, 32, 32), "drops": fld(e, 64, 32),
+               "records": fld(e, 96, 32)}
+    if fld(e, 8, 4) != 0 or fld(e, 16, 8) != exp["snap_id"]:
+        errs.append(f"end record LEN_M1 {fld(e, 8, 4)}, SNAP_ID {fld(e, 16, 8)}")
+    if summary["end"] != exp["end"]:
+        errs.append(f"end code {summary['end']}, expected {exp['end']}")
+    total = 16 * exp["blocks"]
+    samples = summary["samples"]
+    if exp["end"] == END_COMPLETE and samples != total:
+        errs.append(f"complete capture with SAMPLES {samples}, expected {total}")
+    if samples % 8 or samples > total:
+        errs.append(f"SAMPLES {samples} not a multiple of 8 or above {total}")
+    for k in ("samples", "drops", "records"):
+        if k in exp and exp[k] is not None and summary[k] != exp[k]:
+            errs.append(f"end record {k} = {summary[k]}, expected {exp[k]}")
+    data = recs[1:-1]
+    n_exp = -(-samples // REC_SAMPLES)  # a record is opened by its first word
+    if len(data) != summary["records"]:
+        errs.append(f"{len(data)} data records, end record says {summary['records']}")
+    if len(data) != n_exp:
+        errs.append(f"{len(data)} data records for {samples} samples, expected {n_exp}")
+    bad = 0
+    for seq, rec in enumerate(data):
+        b0 = rec[0]
+        n = min(REC_BEATS, exp["blocks"] - REC_BEATS * seq)
+        first = (exp["start"] + REC_SAMPLES * seq) & SIDX_MASK
+        if (fld(b0, 0, 8) != TYPE_DATA or fld(b0, 8, 4) != n or fld(b0, 16, 8) !=
+                exp["snap_id"] or fld(b0, 32, 32) != seq or fld(b0, 64, 48) != first or
+                len(rec) != n + 1 or fld(b0, 12, 4) or fld(b0, 24, 8) or fld(b0, 112, 16)):
+            errs.append(f"data record {seq}: header 0x{b0:032x}, {len(rec)} beats; expected "
+                        f"LEN_M1 {n}, FIRST_SIDX {first}")
+            continue
+        for p, beat in enumerate(rec[1:]):
+            for j in range(16):
+                pos = REC_SAMPLES * seq + 16 * p + j
+                got = fld(beat, 8 * j, 8)
+                want_s = band.sample(exp["start"] + pos) if pos < samples else 0
+                if got != want_s:
+                    bad += 1
+                    if bad <= 5:
+                        errs.append(f"data record {seq} beat {p + 1} sample {j} (index "
+                                    f"{exp['start'] + pos}): 0x{got:02x}, expected "
+                                    f"0x{want_s:02x}")
+    if bad > 5:
+        errs.append(f"{bad} sample mismatches in all")
+    summary["data_records"] = len(data)
+    return errs, summary

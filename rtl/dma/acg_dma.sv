@@ -21,6 +21,7 @@ module acg_dma #(
     input  logic                                            rst_core_ni,
     input  acg_pkg::acg_rec_beat_t [acg_pkg::DMA_RINGS-1:0] rec_i,
     output logic                                            rec_drop_evt_o,
+    output logic                   [acg_pkg::DMA_RINGS-1:0] stage_drop_o,
     // Bus domain: clock and reset
     input  logic                                            clk_bus_i,
     input  logic                                            rst_bus_ni,
@@ -105,6 +106,7 @@ module acg_dma #(
       .stage_beat_o  (stage_beat),
       .drop_gray_o   (drop_gray_core),
       .rec_drop_evt_o(rec_drop_evt_o),
+      .stage_drop_o  (stage_drop_o),
       .busy_o        (core_busy)
   );
 

@@ -1,7 +1,8 @@
 // acg_dma_core: core-domain side of the results DMA.
 // Function: one acg_dma_stage per ring; merges the rings' drop events into rec_drop_evt_o
 //   (one-cycle pulses at least DMA_EVT_GAP cycles apart, drops inside the gap merged into
-//   the next pulse); registers the OR of the rings' busy flags for the crossing.
+//   the next pulse); gives each ring's drop pulses to its producer (stage_drop_o); registers
+//   the OR of the rings' busy flags for the crossing.
 // Latency: a drop pulses rec_drop_evt_o two cycles after the record's first beat when no
 //   pulse was given in the previous DMA_EVT_GAP - 1 cycles.
 // Handshakes: rec_i valid only; stage_* valid/ready towards the asynchronous FIFOs.
@@ -20,6 +21,8 @@ module acg_dma_core #(
     // Drop counts (gray) and events
     output logic [acg_pkg::DMA_RINGS-1:0][acg_dma_pkg::DMA_DROP_W-1:0] drop_gray_o,
     output logic rec_drop_evt_o,
+    // Per-ring drop pulse, one per dropped record, one cycle after its first beat
+    output logic [acg_pkg::DMA_RINGS-1:0] stage_drop_o,
     // Any ring busy (registered, for the synchronizer)
     output logic busy_o
 );
@@ -88,6 +91,7 @@ module acg_dma_core #(
   end
 
   assign rec_drop_evt_o = evt_q;
+  assign stage_drop_o   = drop_evt;
   assign busy_o         = busy_q;
 
   // Assertions

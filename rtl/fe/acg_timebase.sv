@@ -3,7 +3,8 @@
 //   front-end port; the asynchronous time-capture strobe is synchronized (acg_sync_2ff) and
 //   its rising edge latches the count into CAP and increments CAP_CNT. Register range of
 //   4 KiB at BASE: TIME_LO, TIME_HI (live halves of the count; reads have no side effects),
-//   CAP_LO, CAP_HI, CAP_CNT; other offsets answer err.
+//   CAP_LO, CAP_HI, CAP_CNT; other offsets answer err. CAP and a one-cycle event in the cycle
+//   after each capture go to snapshot capture (cap_time_o, cap_valid_o).
 // Latency: CAP = the count 2 to 3 edges after the strobe rises. A register access is
 //   answered (ready) in the cycle after the request is first seen.
 // Handshakes: register port (acg_pkg protocol). The strobe must stay high and low for at
@@ -20,6 +21,9 @@ module acg_timebase #(
     input  logic                       tcap_i,
     // Time base to the front-end ports
     output logic [acg_pkg::TIME_W-1:0] time_o,
+    // Captured time and its event (cycle after the capture) to snapshot capture
+    output logic                       cap_valid_o,
+    output logic [acg_pkg::TIME_W-1:0] cap_time_o,
     // Register port
     input  req_t                       reg_req_i,
     output rsp_t                       reg_rsp_o
@@ -39,6 +43,7 @@ module acg_timebase #(
   logic             tcap_prev_q;
   logic             cap_evt;
   logic [   TW-1:0] cap_q;
+  logic             cap_valid_q;
   logic [CNT_W-1:0] cap_cnt_q;
   // Register port
   logic             req_new;
@@ -71,9 +76,11 @@ module acg_timebase #(
       tcap_prev_q <= 1'b0;
       cap_q       <= '0;
       cap_cnt_q   <= '0;
+      cap_valid_q <= 1'b0;
     end else begin
       time_q      <= time_q + TW'(1);
       tcap_prev_q <= tcap_sync;
+      cap_valid_q <= cap_evt;
       if (cap_evt) begin
         cap_q     <= time_q;
         cap_cnt_q <= cap_cnt_q + CNT_W'(1);
@@ -82,6 +89,8 @@ module acg_timebase #(
   end
 
   assign time_o = time_q;
+  assign cap_valid_o = cap_valid_q;
+  assign cap_time_o = cap_q;
 
   // ------------------------------------------------------------------------------------------
   // Register port

@@ -3,9 +3,12 @@
 //   samples at CFG.smp_bits per component, in CFG.sbuf_banks single-port banks interleaved
 //   by word address (a write has absolute priority on its bank). NUM_RD read ports (lanes,
 //   then the acquisition reader, then the snapshot reader), each able to read any band at
-//   any sample offset, with per-port alignment, prefetch and overrun detection. Registers
+//   any sample offset, with per-port alignment, prefetch and overrun detection. Read
+//   priorities: lanes first; the two background ports (acquisition, snapshot) alternate
+//   below them and one refused 15 consecutive cycles is served before the lanes. Registers
 //   for write index, segment base index and time, discontinuity count, time mapping,
-//   per-reader overrun counters and status.
+//   per-reader overrun counters and status; seg_o gives the segment base and time mapping
+//   of every band to snapshot capture.
 // Latency: word on wr_valid_i in cycle t -> written in t + 1, in wstat_o from t + 2, on a
 //   waiting read port's data_o from t + 5. Read command accepted in cycle A -> first word
 //   in A + 7 (aligned start) or A + 8, then one word a cycle per port; with two or more
@@ -39,6 +42,8 @@ module acg_sbuf #(
     // Register port (core domain)
     input  req_t                                  reg_req_i,
     output rsp_t                                  reg_rsp_o,
+    // Segment base and time mapping of every band (to snapshot capture)
+    output acg_sbuf_pkg::sbuf_seg_t  [    NP-1:0] seg_o,
     // Event: a read port delivered an overrun word (one-cycle pulse)
     output logic                                  overrun_evt_o
 );
@@ -54,6 +59,11 @@ module acg_sbuf #(
   localparam int unsigned WIDX_W = acg_sbuf_pkg::SBUF_WIDX_W;
   // Bank requests: two slots per read port (first entry, next entry), port r at 2r, 2r + 1.
   localparam int unsigned NUM_REQ = 2 * NUM_RD;
+  localparam int unsigned NL = CFG.num_lanes;
+  localparam int unsigned PORT_W = $clog2(NUM_RD);
+  // Background ports: the acquisition reader (port NL) and the snapshot reader (port NL + 1).
+  localparam int unsigned NUM_BG = 2;
+  localparam int unsigned AGE_W = acg_sbuf_pkg::SBUF_AGE_W;
 
   if (!acg_pkg::cfg_ok(CFG) || (ROWS < 2)) begin : g_cfg_check
     $error("acg_sbuf: invalid configuration");
@@ -84,6 +94,14 @@ module acg_sbuf #(
   logic [ NUM_RD-1:0]                             rd_busy;
   logic [ NUM_RD-1:0]                             rd_ovr_evt;
 
+  // Read priorities
+  logic                                           bg_swap_q;
+  logic [ NUM_BG-1:0][    AGE_W-1:0]              age_q;
+  logic [ NUM_BG-1:0]                             aged;
+  logic [ NUM_RD-1:0][   PORT_W-1:0]              port_ord;
+  logic [ NUM_RD-1:0][   PORT_W-1:0]              port_pos;
+  logic [     NP-1:0][         31:0]              tmap;
+
   // Banks
   logic [     NP-1:0][       NB-1:0][NUM_REQ-1:0] bank_rd_req;
   logic [     NP-1:0][       NB-1:0][NUM_REQ-1:0] bank_rd_gnt;
@@ -91,10 +109,71 @@ module acg_sbuf #(
 
   assign wr_ready_o = '1;
 
+  // ------------------------------------------------------------------------------------------
+  // Read priorities. Port order of a cycle: aged background ports, lanes in index order, the
+  // other background ports; the two background ports in the order bg_swap_q gives, which
+  // inverts every cycle. Formed from registers only (bg_swap_q, age_q).
+  // ------------------------------------------------------------------------------------------
+  for (genvar g = 0; g < NUM_BG; g++) begin : g_age
+    assign aged[g] = (age_q[g] == acg_sbuf_pkg::SBUF_AGE_MAX);
+
+    // Consecutive cycles with the first request refused, saturating; a grant or a cycle
+    // without a request clears the count.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        age_q[g] <= '0;
+      end else if (rd_req[NL+g][0] && !rd_gnt[NL+g][0]) begin
+        if (!aged[g]) begin
+          age_q[g] <= age_q[g] + AGE_W'(1);
+        end
+      end else begin
+        age_q[g] <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bg_swap_q <= 1'b0;
+    end else begin
+      bg_swap_q <= ~bg_swap_q;
+    end
+  end
+
+  always_comb begin
+    int unsigned k;
+    int unsigned g;
+    port_ord = '0;
+    port_pos = '0;
+    k        = 0;
+    for (int unsigned i = 0; i < NUM_BG; i++) begin
+      g = i ^ 32'(bg_swap_q);
+      if (aged[g]) begin
+        port_ord[k]    = PORT_W'(NL + g);
+        port_pos[NL+g] = PORT_W'(k);
+        k              = k + 1;
+      end
+    end
+    for (int unsigned l = 0; l < NL; l++) begin
+      port_ord[k] = PORT_W'(l);
+      port_pos[l] = PORT_W'(k);
+      k           = k + 1;
+    end
+    for (int unsigned i = 0; i < NUM_BG; i++) begin
+      g = i ^ 32'(bg_swap_q);
+      if (!aged[g]) begin
+        port_ord[k]    = PORT_W'(NL + g);
+        port_pos[NL+g] = PORT_W'(k);
+        k              = k + 1;
+      end
+    end
+  end
+
   // A port's second request is withdrawn when its first one cannot win: the writer takes
-  // that bank, or a request of higher priority asks for it. The second entry cannot be used
-  // without the first, and the bank it asks for stays free for the other ports. All terms
-  // come from registers (writer input register, port state), not from other grants.
+  // that bank, or a port earlier in the cycle's order asks for it. The second entry cannot be
+  // used without the first, and the bank it asks for stays free for the other ports. All
+  // terms come from registers (writer input register, port state, priority state), not from
+  // other grants.
   always_comb begin
     rd_first_wr = '0;
     for (int unsigned r = 0; r < NUM_RD; r++) begin
@@ -103,9 +182,10 @@ module acg_sbuf #(
           rd_first_wr[r] = 1'b1;
         end
       end
-      for (int unsigned h = 0; h < r; h++) begin
+      for (int unsigned h = 0; h < NUM_RD; h++) begin
         for (int unsigned s = 0; s < 2; s++) begin
-          if (rd_req[h][s] && (rd_band[h] == rd_band[r]) && (rd_bank[h][s] == rd_bank[r][0])) begin
+          if ((port_pos[h] < port_pos[r]) && rd_req[h][s] && (rd_band[h] == rd_band[r]) &&
+              (rd_bank[h][s] == rd_bank[r][0])) begin
             rd_first_wr[r] = 1'b1;
           end
         end
@@ -164,15 +244,16 @@ module acg_sbuf #(
       end
 
       acg_sbuf_bank_arb #(
-          .NUM_REQ(NUM_REQ),
-          .ROW_W  (ROW_W),
-          .DATA_W (RAM_W)
+          .NUM_PORT(NUM_RD),
+          .ROW_W   (ROW_W),
+          .DATA_W  (RAM_W)
       ) u_arb (
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),
           .wr_req_i   (bank_wr),
           .wr_row_i   (wr_row[b]),
           .wr_data_i  (wr_data[b]),
+          .ord_i      (port_ord),
           .rd_req_i   (bank_rd_req[b][k]),
           .rd_row_i   (req_row),
           .rd_gnt_o   (bank_rd_gnt[b][k]),
@@ -254,8 +335,16 @@ module acg_sbuf #(
       .disc_evt_i   (disc_evt),
       .rd_busy_i    (rd_busy),
       .ovr_evt_i    (rd_ovr_evt),
+      .tmap_o       (tmap),
       .overrun_evt_o(overrun_evt_o)
   );
+
+  for (genvar b = 0; b < NP; b++) begin : g_seg
+    assign seg_o[b].seg_sidx = seg_sidx[b];
+    assign seg_o[b].seg_time = seg_time[b];
+    assign seg_o[b].decim    = tmap[b][15:0];
+    assign seg_o[b].gdelay   = tmap[b][31:16];
+  end
 
   // Assertions
 `ifndef SYNTHESIS
@@ -279,6 +368,15 @@ module acg_sbuf #(
   a_one_bank_per_port :
   assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_multi == '0)
   else $error("acg_sbuf: a read request granted by more than one bank");
+
+  // An aged background port whose first request no earlier port and no write contends with
+  // is granted.
+  for (genvar g = 0; g < NUM_BG; g++) begin : g_chk_age
+    a_aged_served :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (aged[g] && rd_req[NL+g][0] && !rd_first_wr[NL+g]) |-> rd_gnt[NL+g][0])
+    else $error("acg_sbuf: an aged background port was not served");
+  end
 
   // The two slots of a port ask for different banks (consecutive entries).
   for (genvar r = 0; r < NUM_RD; r++) begin : g_chk_slot

@@ -30,6 +30,8 @@ module acg_sbuf_regs #(
     // Read port status
     input  logic                     [NUM_RD-1:0]                      rd_busy_i,
     input  logic                     [NUM_RD-1:0]                      ovr_evt_i,
+    // Time-mapping registers (TMAP) of every band
+    output logic                     [    NP-1:0][               31:0] tmap_o,
     // Event to the interrupt controller
     output logic                                                       overrun_evt_o
 );
@@ -223,6 +225,7 @@ module acg_sbuf_regs #(
   end
 
   assign overrun_evt_o = overrun_evt_q;
+  assign tmap_o        = tmap_q;
 
   // Assertions
 `ifndef SYNTHESIS

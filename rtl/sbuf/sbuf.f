@@ -5,3 +5,6 @@ rtl/sbuf/acg_sbuf_align.sv
 rtl/sbuf/acg_sbuf_reader.sv
 rtl/sbuf/acg_sbuf_regs.sv
 rtl/sbuf/acg_sbuf.sv
+rtl/sbuf/acg_sbuf_snap_tmap.sv
+rtl/sbuf/acg_sbuf_snap_regs.sv
+rtl/sbuf/acg_sbuf_snap.sv

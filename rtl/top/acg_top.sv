@@ -71,9 +71,15 @@ module acg_top #(
   localparam int unsigned CT_LOCK = 5;
   localparam int unsigned CT_ACQ = 6;
   localparam int unsigned CT_JOBQ = 7;
-  localparam int unsigned N_CORE_TGT = 8;
+  localparam int unsigned CT_SNAP = 8;
+  localparam int unsigned N_CORE_TGT = 9;
+  // The sample buffer's window is 0x20000 - 0x3FFFF: its own registers in the first 4 KiB,
+  // snapshot capture in the next 4 KiB, the rest unmapped.
   localparam logic [REG_ADDR_W-1:0] RA_SBUF_BASE = 20'h2_0000;
-  localparam logic [REG_ADDR_W-1:0] RA_SBUF_LAST = 20'h3_FFFF;
+  localparam logic [REG_ADDR_W-1:0] RA_SBUF_LAST = 20'h2_0FFF;
+  localparam logic [REG_ADDR_W-1:0] RA_SNAP_BASE =
+      RA_SBUF_BASE + REG_ADDR_W'(acg_sbuf_pkg::SNAP_REG_OFFSET);
+  localparam logic [REG_ADDR_W-1:0] RA_SNAP_LAST = 20'h2_1FFF;
   localparam logic [REG_ADDR_W-1:0] RA_CHAN_BASE = 20'h4_0000;
   localparam logic [REG_ADDR_W-1:0] RA_CHAN_LAST = 20'h4_FFFF;
   localparam logic [REG_ADDR_W-1:0] RA_SCHED_BASE = 20'h6_0000;
@@ -89,6 +95,7 @@ module acg_top #(
   localparam logic [REG_ADDR_W-1:0] RA_JOBQ_BASE = 20'h7_8000;
   localparam logic [REG_ADDR_W-1:0] RA_JOBQ_LAST = 20'h7_FFFF;
   localparam logic [N_CORE_TGT-1:0][REG_ADDR_W-1:0] CORE_BASES = {
+    RA_SNAP_BASE,
     RA_JOBQ_BASE,
     RA_ACQ_BASE,
     RA_LOCK_BASE,
@@ -99,6 +106,7 @@ module acg_top #(
     RA_SBUF_BASE
   };
   localparam logic [N_CORE_TGT-1:0][REG_ADDR_W-1:0] CORE_LASTS = {
+    RA_SNAP_LAST,
     RA_JOBQ_LAST,
     RA_ACQ_LAST,
     RA_LOCK_LAST,
@@ -216,6 +224,8 @@ module acg_top #(
   acg_reg_req_t              smp_tgt_req   [N_SMP_TGT];
   acg_reg_rsp_t              smp_tgt_rsp   [N_SMP_TGT];
   logic         [TIME_W-1:0] smp_time;
+  logic                      tcap_valid;
+  logic         [TIME_W-1:0] tcap_time;
   logic         [    NP-1:0] fe_drop_evt;
   logic         [    NP-1:0] fe_word_valid;
   logic         [    NP-1:0] fe_word_ready;
@@ -241,12 +251,14 @@ module acg_top #(
       .rsp_t(acg_reg_rsp_t),
       .BASE (RA_TIMEBASE_BASE)
   ) u_timebase (
-      .clk_i    (clk_smp_i),
-      .rst_ni   (rst_smp_n),
-      .tcap_i   (time_capture_i),
-      .time_o   (smp_time),
-      .reg_req_i(smp_tgt_req[NP]),
-      .reg_rsp_o(smp_tgt_rsp[NP])
+      .clk_i      (clk_smp_i),
+      .rst_ni     (rst_smp_n),
+      .tcap_i     (time_capture_i),
+      .time_o     (smp_time),
+      .cap_valid_o(tcap_valid),
+      .cap_time_o (tcap_time),
+      .reg_req_i  (smp_tgt_req[NP]),
+      .reg_rsp_o  (smp_tgt_rsp[NP])
   );
 
   for (genvar p = 0; p < NP; p++) begin : g_fe
@@ -281,18 +293,25 @@ module acg_top #(
   // ------------------------------------------------------------------------------------------
   // Core domain: register demultiplexer, band buffers
   // ------------------------------------------------------------------------------------------
-  acg_reg_req_t                 core_tgt_req     [N_CORE_TGT];
-  acg_reg_rsp_t                 core_tgt_rsp     [N_CORE_TGT];
-  acg_sbuf_wstat_t [    NP-1:0] sbuf_wstat;
-  logic            [NUM_RD-1:0] sbuf_cmd_valid;
-  logic            [NUM_RD-1:0] sbuf_cmd_ready;
-  acg_sbuf_cmd_t   [NUM_RD-1:0] sbuf_cmd;
-  logic            [NUM_RD-1:0] sbuf_data_valid;
-  logic            [NUM_RD-1:0] sbuf_data_ready;
-  acg_sbuf_data_t  [NUM_RD-1:0] sbuf_data;
-  logic                         sbuf_overrun_evt;
-  logic                         rec_drop_evt;
-  acg_rec_beat_t                rec_epoch;
+  acg_reg_req_t                            core_tgt_req     [N_CORE_TGT];
+  acg_reg_rsp_t                            core_tgt_rsp     [N_CORE_TGT];
+  acg_sbuf_wstat_t         [       NP-1:0] sbuf_wstat;
+  logic                    [   NUM_RD-1:0] sbuf_cmd_valid;
+  logic                    [   NUM_RD-1:0] sbuf_cmd_ready;
+  acg_sbuf_cmd_t           [   NUM_RD-1:0] sbuf_cmd;
+  logic                    [   NUM_RD-1:0] sbuf_data_valid;
+  logic                    [   NUM_RD-1:0] sbuf_data_ready;
+  acg_sbuf_data_t          [   NUM_RD-1:0] sbuf_data;
+  acg_sbuf_pkg::sbuf_seg_t [       NP-1:0] sbuf_seg;
+  logic                                    sbuf_overrun_evt;
+  acg_rec_beat_t                           rec_snap;
+  // Per-ring staging drop pulses: only snapshot capture counts its dropped records; the
+  // other producers leave the count to the DMA's DROP registers.
+  // verilator lint_off UNUSEDSIGNAL
+  logic                    [DMA_RINGS-1:0] rec_stage_drop;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                    rec_drop_evt;
+  acg_rec_beat_t                           rec_epoch;
 
   acg_reg_demux #(
       .N        (N_CORE_TGT),
@@ -329,16 +348,39 @@ module acg_top #(
       .data_o       (sbuf_data),
       .reg_req_i    (core_tgt_req[CT_SBUF]),
       .reg_rsp_o    (core_tgt_rsp[CT_SBUF]),
+      .seg_o        (sbuf_seg),
       .overrun_evt_o(sbuf_overrun_evt)
   );
 
-  // Read port NL is the acquisition engine's (below). The snapshot reader is not built yet:
-  // its read port stays idle.
-  for (genvar r = NL + 1; r < NUM_RD; r++) begin : g_rd_idle
-    assign sbuf_cmd_valid[r]  = 1'b0;
-    assign sbuf_cmd[r]        = '0;
-    assign sbuf_data_ready[r] = 1'b1;
-  end
+  // Snapshot capture on read port NL + 1 (port NL is the acquisition engine's, below). Its
+  // overrun words raise IRQB_SBUF_OVERRUN through the read port; its records go to ring 3.
+  acg_sbuf_snap #(
+      .CFG      (CFG),
+      .req_t    (acg_reg_req_t),
+      .rsp_t    (acg_reg_rsp_t),
+      .cmd_t    (acg_sbuf_cmd_t),
+      .data_t   (acg_sbuf_data_t),
+      .BASE_ADDR(RA_SNAP_BASE)
+  ) u_snap (
+      .clk_i       (clk_core_i),
+      .rst_ni      (rst_core_n),
+      .clk_smp_i   (clk_smp_i),
+      .rst_smp_ni  (rst_smp_n),
+      .cap_valid_i (tcap_valid),
+      .cap_time_i  (tcap_time),
+      .wstat_i     (sbuf_wstat),
+      .seg_i       (sbuf_seg),
+      .cmd_valid_o (sbuf_cmd_valid[NL+1]),
+      .cmd_ready_i (sbuf_cmd_ready[NL+1]),
+      .cmd_o       (sbuf_cmd[NL+1]),
+      .data_valid_i(sbuf_data_valid[NL+1]),
+      .data_ready_o(sbuf_data_ready[NL+1]),
+      .data_i      (sbuf_data[NL+1]),
+      .rec_o       (rec_snap),
+      .rec_drop_i  (rec_stage_drop[RING_SNAP]),
+      .reg_req_i   (core_tgt_req[CT_SNAP]),
+      .reg_rsp_o   (core_tgt_rsp[CT_SNAP])
+  );
 
   // ------------------------------------------------------------------------------------------
   // Core domain: correlator lanes (each with its code generator) and the memory-code RAM
@@ -662,13 +704,14 @@ module acg_top #(
   logic          [DMA_RINGS-1:0] ring_err_evt;
 
   // Ring 0 carries the loop engine's epoch records, ring 1 the job queue's result records,
-  // ring 2 the acquisition engine's correlation-map dumps. The snapshot capture (ring 3) is
-  // not built yet.
+  // ring 2 the acquisition engine's correlation-map dumps, ring 3 the snapshot capture's
+  // records.
   always_comb begin : p_rec
     rec             = '0;
     rec[RING_EPOCH] = rec_epoch;
     rec[RING_ACQ]   = rec_acq;
     rec[RING_MAP]   = rec_map;
+    rec[RING_SNAP]  = rec_snap;
   end
 
   acg_dma #(
@@ -683,6 +726,7 @@ module acg_top #(
       .rst_core_ni      (rst_core_n),
       .rec_i            (rec),
       .rec_drop_evt_o   (rec_drop_evt),
+      .stage_drop_o     (rec_stage_drop),
       .clk_bus_i        (clk_bus_i),
       .rst_bus_ni       (rst_bus_n),
       .reg_req_i        (dma_reg_req),

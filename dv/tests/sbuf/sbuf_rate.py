@@ -4,10 +4,14 @@ writer-to-reader latency (a word written in cycle t is delivered from t + 5). Th
 port streams a long command on band 0 with data_ready high, with the writer idle and with the
 writer at the fastest port rate (decimation 4: one word per 8 * 4 sample cycles = 160 core
 cycles): the words per core cycle of every port (over its own first to last word) are
-measured and printed, and each lane must sustain one word a cycle (requirement: a lane
-streaming one word a cycle keeps its rate with the other readers on the same band). A third
-run with the writer at one word every 8 cycles (20 times the fastest port rate, each write
-taking a bank cycle) is measured and printed only.
+measured and printed, then with the writer at one word every 8 cycles (20 times the fastest
+port rate, each write taking a bank cycle). Every port is checked against its guaranteed rate
+(sample-buffer chapter, read priorities), computed by the model from the port's span and the
+words written in it: each lane one word a cycle with two or more banks (requirement: a lane
+streaming one word a cycle keeps its rate with the other readers on the same band), the
+single-bank lane the cycles left by the writer and the aged grants, each background port
+(acquisition, snapshot) its minimum share, over its own stream and over lane 0's stream while
+every port reads, so that no reader is starved.
 """
 
 import pyuvm
@@ -20,7 +24,6 @@ from acg_model import sbuf as sbm
 class SbufRate(SbufTestBase):
     SEED = 1501
     WATCHDOG_CYCLES = 200000
-    LANE_RATE_MIN = 0.98
 
     async def body(self):
         b = self.bench
@@ -48,9 +51,8 @@ class SbufRate(SbufTestBase):
                        f"t + {sbm.WR_TO_DATA}")
         # All readers on band 0.
         length = 1500 if self.cfg_name == "main" else 800
-        for phase, wr_every, check in (("writer idle", 0, True),
-                                       ("writer 1 word / 160 cycles", 160, True),
-                                       ("writer 1 word / 8 cycles, measured only", 8, False)):
+        for phase, wr_every in (("writer idle", 0), ("writer 1 word / 160 cycles", 160),
+                                ("writer 1 word / 8 cycles", 8)):
             w = 8 * len(b.bands[0].words)
             if wr_every:
                 b.wr_prob[0] = 1.0 / wr_every
@@ -63,20 +65,42 @@ class SbufRate(SbufTestBase):
             while not all(len(r.done) > m for r, m in zip(b.readers, marks)):
                 await self.cycles(1)
             rates = []
+            guar = []
             for r, m in zip(b.readers, marks):
                 cmd, acc, taken, first = r.done[m]
                 span = taken[-1][0] - first + 1
+                writes = sum(1 for wd in b.bands[0].words if first <= wd.cycle <= taken[-1][0])
                 rates.append(len(taken) / span)
+                guar.append(sbm.guaranteed_words(self.cfg, r.port, span, writes) / span)
                 if len(taken) != length:
                     self.error(f"{phase}: port {r.port} stream of {len(taken)} words")
             names = [f"lane{k}" for k in range(lanes)] + ["acq", "snap"]
-            text = ", ".join(f"{nm} {rt:.3f}" for nm, rt in zip(names, rates))
+            text = ", ".join(f"{nm} {rt:.3f} (guaranteed {g:.3f})"
+                             for nm, rt, g in zip(names, rates, guar))
             self.logger.info(f"read rate, words per core cycle, all ports on band 0, "
                              f"{phase}: {text}")
             print(f"SBUF READ RATE ({self.cfg_name}, {phase}): {text}")
-            for k in range(lanes if check else 0):
-                if rates[k] < self.LANE_RATE_MIN:
-                    self.error(f"{phase}: lane {k} reads {rates[k]:.3f} words a cycle, "
-                               "required one word a cycle")
+            for nm, rt, g in zip(names, rates, guar):
+                if rt < g:
+                    self.error(f"{phase}: {nm} reads {rt:.3f} words a cycle, guaranteed "
+                               f"{g:.3f}")
+            # Starvation: each background port's words inside lane 0's span, while every
+            # port streams (a port that only reads after the lanes finish fails here).
+            _, _, ltaken, lfirst = b.readers[0].done[marks[0]]
+            lo, hi = lfirst, ltaken[-1][0]
+            span = hi - lo + 1
+            writes = sum(1 for wd in b.bands[0].words if lo <= wd.cycle <= hi)
+            conc = []
+            for r, m in zip(b.readers[lanes:], marks[lanes:]):
+                taken = r.done[m][2]
+                n_in = sum(1 for t in taken if lo <= t[0] <= hi)
+                g = sbm.guaranteed_words(self.cfg, r.port, span, writes) / span
+                conc.append((n_in / span, g))
+                if n_in / span < g:
+                    self.error(f"{phase}: port {r.port} reads {n_in / span:.3f} words a cycle "
+                               f"during lane 0's stream, guaranteed {g:.3f}")
+            text = ", ".join(f"{nm} {rt:.3f} (guaranteed {g:.3f})"
+                             for nm, (rt, g) in zip(names[lanes:], conc))
+            print(f"SBUF READ RATE ({self.cfg_name}, {phase}, during lane 0's stream): {text}")
             await self.wait_writer()
             b.wr_prob[0] = 1.0
