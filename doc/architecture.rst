@@ -335,5 +335,5 @@ issues for what fails): common cells, front end and time base, sample buffer, co
 with the memory-code RAM, correlator lanes, channel unit, scheduler, loop engine, results
 DMA (ring 0 fed by the loop engine), registers with the interrupt controller and the
 deny-all Q-Channel device. Specified, not built: lock unit, acquisition engine, job queue and
-handover, snapshot capture, core power controller. The reference model covers the sample
+handover, core power controller (snapshot capture is built: sample-buffer chapter). The reference model covers the sample
 path, the code generator, the lane, the channel unit, the scheduler and the loop engine.

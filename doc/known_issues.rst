@@ -7,8 +7,15 @@ weakness found by review or by a test. Nothing here is claimed done anywhere els
 Features not yet built
 ----------------------
 
-- Snapshot capture: specified (sample-buffer chapter, section Snapshot capture; formats
-  chapter, section Snapshot records); the RTL and its unit tests are being written.
+- Snapshot capture: built and unit-tested (test_sbuf, both configurations); no top-level
+  snapshot test yet (ring 3 through the DMA and AXI, the time-capture strobe from the top-level
+  port, the error interrupt from an overrunning capture at IRQ_STATUS).
+- Snapshot capture: an ABORT cannot withdraw a read command already offered to the read port;
+  the capture ends once that command's samples have been read (they are written when it is
+  offered, so this takes at most two 30-word streams).
+- Snapshot capture: the capture's own error interrupt is the read port's overrun event
+  (IRQ_STATUS bit SBUF_OVERRUN, shared with every read port); there is no separate snapshot
+  bit, and a dropped snapshot record raises only the DMA's REC_DROP.
 - Q-Channel: the quiesce sequence (drain the DMA, complete open epochs, park the lanes) is not
   built; every quiesce request is answered with QDENY, which the Q-Channel protocol allows.
 - Power: the CG_EN register exists but drives no clock gate; per-channel clock gates and the
@@ -93,13 +100,17 @@ Missed targets and measured weaknesses
   runs in the smallest configuration only; the main configuration and the host release
   racing the handover at the top level are not tested there (the race is covered at the
   channel unit, test_chan).
-- Sample buffer, smallest configuration (one single-port bank): a streaming reader gets at
-  most one minus the write rate; measured lane 0.990 words a cycle with a writer at one word
-  every 160 cycles (test_sbuf). Its lane takes four samples a cycle (half a word), so the
-  lane is not starved, but the one-word-a-cycle figure is not met there.
-- Sample buffer, main configuration: the lanes' two-request reads come out of the lower
-  priority readers: the snapshot reader gets 0.969 words a cycle with the writer at one word
-  every 160 cycles and 0.750 at one every 8 (test_sbuf).
+- Sample buffer, smallest configuration (one single-port bank): the ports share one access a
+  cycle less the writes, and the acquisition and snapshot ports' guaranteed share (one access
+  in 16 cycles each) comes out of the lane: measured lane 0.875 words a cycle with the writer
+  idle and 0.866 with a writer at one word every 160 cycles (test_sbuf; it read 1.000 and
+  0.990 under the earlier fixed priority, when those ports read nothing while the lane
+  streamed). The lane takes four samples a cycle (half a word), so it is not starved, but the
+  one-word-a-cycle figure is not met there, and the rate test now checks the smallest
+  configuration's lane against its stated guarantee instead of 0.98.
+- Sample buffer: the background ports' guarantee (about 0.05 words a cycle) is a worst-case
+  bound from the ageing threshold; in the main configuration they measure 0.83 to 1.0 words a
+  cycle, but only the bound is checked.
 - Lane: a 16-word slot hides the next context load only when the channel unit answers in the
   next cycle; with the real channel unit's first beat two cycles after the request a 16-word
   slot can still cost one cycle (measured only in a private run, not in the committed test).

@@ -70,8 +70,16 @@ Unit tests
 ``test_sbuf`` (built; configurations: main, small)
    sample buffer: random writer and random readers on all ports with random backpressure, every
    word checked against the model; a reader lagging at the wrap flagged overrun exactly as the
-   validity rule says; discontinuity; per-lane read rate with all readers active (target one word
-   a cycle)
+   validity rule says; discontinuity; every port's read rate with all readers active against its
+   stated guarantee (lanes one word a cycle in the main configuration; the acquisition and
+   snapshot ports' minimum share, also while the lanes stream). Snapshot capture (the unit
+   drives the snapshot read port, its records go through one real record staging): every record
+   checked field by field and sample by sample against the buffer model; modes NOW, SIDX, TIME
+   (future, past, before the segment) and TCAP (negative offset, strobe before START ignored);
+   start index and time tag from the model's time mapping; overrun at the first word, at a
+   discontinuity and when the writer outruns the capture, with padding; ABORT while running
+   and while armed; staging-full drops counted exactly; registers (reset, masks, unmapped,
+   read-only)
 
 ``test_dma`` (built; configurations: main, small)
    DMA: four rings at once, random AW/W/B backpressure, SLVERR and DECERR on one ring while the
@@ -227,6 +235,8 @@ acquisition partial correlations           2,048 per core cycle          test_ac
 acquisition engine busy                    at least 90% of a job         test_acq, test_top_acq
 epoch-record DMA write-data utilization    at least 80% coalesced        test_dma, test_top_load
 per-lane sample-buffer read rate           one word a cycle              test_sbuf
+sample-buffer background port read rate    guaranteed share (sbuf        test_sbuf
+                                           chapter, read priorities)
 context switch idle cycles                 0 (design goal)               test_lane
 ========================================== ============================= =====================
 

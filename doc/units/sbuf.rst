@@ -59,13 +59,18 @@ Module             Function
 acg_sbuf           top: writers, bank arbiters and RAMs, read ports, registers
 acg_sbuf_writer    one per band: input register, packing, write index, segment
                    base, discontinuity count, writer status
-acg_sbuf_bank_arb  one per bank: write-first fixed-priority arbitration of the
-                   read requests (two per port), RAM control
+acg_sbuf_bank_arb  one per bank: write-first arbitration of the read requests (two
+                   per port) in the cycle's port order, RAM control
 acg_sbuf_reader    one per read port: command, distance to the writer, RAM read
                    issue, return path, prefetch FIFO
 acg_sbuf_align     inside each reader: sample alignment, overrun and
                    discontinuity marking, end of stream
 acg_sbuf_regs      register block
+acg_sbuf_snap      snapshot capture (beside acg_sbuf, on read port
+                   ``num_lanes + 1``): control, read commands, record packing
+acg_sbuf_snap_regs snapshot capture registers
+acg_sbuf_snap_tmap snapshot start index and time tag (sequential division and
+                   product)
 ================== ==============================================================
 
 Parameters
@@ -113,6 +118,9 @@ data_o            out  ``acg_sbuf_data_t`` [NUM_RD-1:0] eight samples, overrun, 
 *Register port*
 reg_req_i         in   req_t                            register request
 reg_rsp_o         out  rsp_t                            register response
+*Snapshot capture*
+seg_o             out  ``sbuf_seg_t`` [NP-1:0]          per band: segment base index and time,
+                                                        TMAP DECIM and GDELAY
 *Events*
 overrun_evt_o     out  1                                one-cycle pulse: a read port delivered
                                                         an overrun word
@@ -464,7 +472,13 @@ N``; for the second entry ``2 <= W/8 - w``) and an overrun only for an overwritt
 prefetch FIFO never written when full, its two halves in word order, and the reservation count
 never above ``P``; a second entry only with a readable first one; an overrun word always the
 last; no word after the last; the write index advancing by exactly one word per write and only
-then; register requests held until the response.
+then; register requests held until the response; the port order a permutation of the ports
+and an aged background port served whenever no write and no earlier port takes its bank.
+Snapshot capture: records of at most 16 beats ending with ``last``; a read command held
+stable until accepted, of 1 to 30 words, offered only with its samples written; data only
+with a stream open and at most two streams open; no word beyond the capture's length;
+padding only in an open record; the time-capture FIFO never full when written; the mapping
+unit's remainder below DECIM and its done a one-cycle pulse.
 
 Snapshot capture
 ----------------
@@ -496,8 +510,8 @@ Trigger modes (SNAP_CTRL.MODE) and the start index
 A write of SNAP_CMD with START = 1 while STATE is IDLE or DONE and SNAP_BLOCKS is not 0
 *accepts* a capture (otherwise the START bit is ignored). Call ``c0`` the cycle in which the
 register write is applied (the cycle in which the register port sees the request; the response
-follows in the next cycle). In ``c0`` the unit copies MODE, BAND and BLOCKS, clears the status
-flags, DROP and SAMPLES, and increments SNAP_ID. ``W`` below is the band's write index
+follows in the next cycle). In ``c0`` the unit copies MODE, BAND, BLOCKS, SNAP_SIDX and
+SNAP_TIME, clears the status flags, DROP and SAMPLES, and increments SNAP_ID. ``W`` below is the band's write index
 (``wstat_o[BAND].wr_sidx``) and SEG_SIDX, SEG_TIME, DECIM and GDELAY are the band's segment
 base index and time and its TMAP fields (DECIM = 0 acts as 1), all as they are in the *mapping
 cycle* ``c1``.
@@ -540,12 +554,14 @@ discarded. The strobe reaches the core 4 to 6 sample cycles plus 2 to 3 core cyc
 CAP is latched; strobes are at least 4 sample cycles apart (time-base rule), so the FIFO never
 fills.
 
-Start-up. After ``c1`` the unit computes ``S`` (MODE TIME, TCAP: a restoring division of
-``D`` by DECIM, one quotient bit a cycle, 66 cycles) and TTAG (a shift-and-add product of
-``S - SEG_SIDX`` and DECIM, one bit of the 48-bit operand a cycle, 48 cycles, then the two
-64-bit additions in two cycles each). It then presents the header record (2 beats, in two
-consecutive cycles) and starts reading. SNAP_START and SNAP_TTAG hold ``S`` and TTAG from then
-on.
+Start-up. After ``c1`` the unit (``acg_sbuf_snap_tmap``, one wide addition a cycle) computes
+``S`` (MODE TIME, TCAP: ``D`` in two cycles, the rounding in one, a restoring division of the
+66-bit rounded dividend by DECIM with one quotient bit a cycle, 66 cycles, and the addition of
+SEG_SIDX) and TTAG (a shift-and-add product of ``S - SEG_SIDX`` and DECIM, one bit of the
+48-bit operand a cycle, 48 cycles, then the two 64-bit additions). The first header beat is
+presented in cycle ``c1 + 54`` (MODE NOW, SIDX), ``c1 + 124`` (TIME, TCAP) or ``c1 + 57``
+(TIME, TCAP with ``D <= 0``), the second in the next cycle; then the unit starts reading.
+SNAP_START and SNAP_TTAG hold ``S`` and TTAG from the first header beat on.
 
 Reading
 ~~~~~~~
@@ -553,16 +569,17 @@ Reading
 The capture reads ``2 * BLOCKS`` words as a sequence of read commands on the snapshot port:
 command ``k`` (k = 0, 1, ...) has ``start = S + 240 k`` and ``words = min(30, words left)``,
 so each command covers exactly the samples of data record ``k``. Command ``k`` is offered
-only when all its samples are written (``W >= start + 8 * words``, compared in the cycle
-before the offer) and at most two commands are open at the port; once offered it is held until
+only when all its samples are written (``W >= start + 8 * words``, compared with a copy of
+``W`` registered in the previous cycle: ``W`` only grows, so the copy is a safe bound); the
+read port accepts it when it has fewer than two streams open; once offered it is held until
 accepted (read-port protocol). So every stream the unit opens ends without waiting for the
 writer, and an ABORT completes within the two open streams' reads.
 
 A capture whose start index is ahead of the writer waits (STATE ARMED) until the writer has
 written its first 240 samples (or all of them if fewer); a capture that starts on samples in
 the buffer reads them at the port's rate (at least the background guarantee of 0.05 words a
-cycle, up to about 0.88 with no other reader, one word a cycle within a stream and a first-word
-latency of 7 or 8 cycles per 30-word command, partly hidden by the early command). It
+cycle; one word a cycle within a stream, with the first-word latency of 7 or 8 cycles of each
+30-word command partly hidden by the early command; the catch-up rate is not measured). It
 overruns if the samples are overwritten before they are read: for a start index ``S`` that is
 ``A`` words behind the writer, an overrun is certain if ``A > N`` at ``c1`` and cannot occur on
 bank cycles if ``(N - A) / A`` exceeds ``f / (0.05 - f)`` (``f``: write rate); between those
@@ -573,9 +590,9 @@ even word of a beat (words 0, 2, 4, ... of the capture) into bytes 0 .. 7, the o
 bytes 8 .. 15. Byte ``j`` of a data beat is sample ``j`` of the beat as ``acg_smp_iq_t``: bits
 [7:4] the I code, [3:0] the Q code (smallest configuration: ``mag[1:0] = 0``). Data record
 ``k`` is one record header beat and ``n_k = min(15, beats left)`` data beats: 30 words, or the
-rest of the capture. Its header beat is presented with the first data beat's two words received
-(in the cycle after the second word arrives), each data beat in the cycle after its second word
-arrives, so beats leave as the words come, at most one beat a cycle.
+rest of the capture. Its header beat is presented in the cycle after the record's first word
+arrives, each data beat in the cycle after its second word arrives, so beats leave as the words
+come, at most one beat a cycle.
 
 Overrun and abort. On an overrun word, or when an ABORT is applied, the unit stops offering
 commands. The overrun word and every later word of the open streams are discarded; words
@@ -612,8 +629,9 @@ ABORT (SNAP_CMD[1] = 1) in ARMED or RUNNING: the capture ends as above with END 
 overrun word arrived first, END = 1 and the abort only sets ABORTED). An ABORT in ARMED before
 the header record was presented ends the capture without any record (no header, no end record)
 and STATE becomes DONE with ABORTED set; after the header, the end record is presented. ABORT in
-IDLE or DONE is ignored. START and ABORT in the same write: START is applied if the state allows
-it, ABORT is ignored.
+IDLE or DONE is ignored; an ABORT after the capture's last word was received (padding, end
+record, draining) only sets ABORTED. START and ABORT in the same write: START is applied if the
+state allows it, ABORT is ignored.
 
 Registers
 ~~~~~~~~~
@@ -686,38 +704,49 @@ port streams band 0 at the same time, at different offsets (13 words apart; port
 unaligned), with ``data_ready_i`` always high: one stream of 1,500 words per port (main) or
 800 words (smallest), with the writer idle, then writing with probability 1/160 per cycle
 (decimation 4 at 81.84 Msps: the fastest port rate) and 1/8 per cycle (20 times that rate).
-Rate = words delivered / cycles from the port's first ``data_valid_o`` to its last word taken.
-The lanes must read at least 0.98 words a cycle in the first two cases (checked); the third
-case is measured only.
+Rate = words delivered / cycles from the port's first ``data_valid_o`` to its last word taken;
+for the background ports also the words delivered within lane 0's span, while every port
+streams ("during lane 0"). Each figure is checked against the port's guarantee (section *Read
+ports*, guaranteed read rates), computed from the span and the words written in it; the
+guarantee is in brackets.
 
-================================ ========== ========= ========= ==========
-Case                             lane 0     lane 1    acq.      snapshot
-================================ ========== ========= ========= ==========
-main, writer idle                1.000      1.000     0.997     1.000
-main, write every 160 cycles     1.000      1.000     0.997     0.969
-main, write every 8 cycles       1.000      1.000     0.997     0.750
-smallest, writer idle            1.000      --        1.000     1.000
-smallest, write every 160 cycles 0.990      --        0.996     0.996
-smallest, write every 8 cycles   0.874      --        0.897     0.870
-================================ ========== ========= ========= ==========
+================================ =============== =============== =============== ===============
+Case                             lane 0          lane 1          acq. (during    snapshot
+                                                                 lane 0)         (during lane 0)
+================================ =============== =============== =============== ===============
+main, writer idle                1.000 (0.980)   1.000 (0.980)   0.997 / 0.996   1.000 / 0.996
+                                                                 (0.058)         (0.058)
+main, write every 160 cycles     1.000 (0.980)   1.000 (0.980)   0.982 / 0.977   0.984 / 0.983
+                                                                 (0.058)         (0.058)
+main, write every 8 cycles       1.000 (0.980)   1.000 (0.980)   0.856 / 0.827   0.854 / 0.828
+                                                                 (0.052)         (0.052)
+smallest, writer idle            0.875 (0.873)   --              0.338 / 0.061   0.337 / 0.061
+                                                                 (0.058)         (0.058)
+smallest, write every 160 cycles 0.866 (0.864)   --              0.335 / 0.061   0.335 / 0.061
+                                                                 (0.057)         (0.057)
+smallest, write every 8 cycles   0.758 (0.755)   --              0.299 / 0.061   0.297 / 0.061
+                                                                 (0.051)         (0.051)
+================================ =============== =============== =============== ===============
 
-Main configuration: a lane loses a request cycle when the writer takes the bank it needs, or
-when the other lane (or, for lane 1, lane 0's second request) holds it; the port's second
-request makes the entry up in a later cycle while its prefetch FIFO is below ``P - 1``, so
-the lanes keep one word a cycle with every reader active, up to one write every 8 cycles. The
-four ports at one word a cycle need all four banks, so the cycles taken by writes and by the
-lanes' refills come from the lower-priority readers: the acquisition reader loses a few
-words while the lanes fill their prefetch FIFOs at the start, and the snapshot reader, last
-in priority, gets the bank cycles that are left.
+Main configuration: a lane loses a request cycle when the writer takes the bank it needs, when
+the other lane (or, for lane 1, lane 0's second request) holds it, or when an aged background
+port takes it; the port's second request makes the entry up in a later cycle while its
+prefetch FIFO is below ``P - 1``, so the lanes keep one word a cycle with every reader active,
+up to one write every 8 cycles. The four ports at one word a cycle need all four banks, so the
+cycles taken by writes and by the lanes' refills come from the background ports, which share
+them in turn: with the writer at one word every 8 cycles each reads about 0.85 words a cycle
+(the snapshot reader read 0.750 under the earlier fixed priority).
 
-Smallest configuration (one bank): a single-port bank gives one access a cycle and each
-write takes one, so a port streaming continuously reads at most ``1 - f`` words a cycle for
-a write rate ``f`` (0.994 at one write every 160 cycles; the stream measured above met 8
-random writes in about 808 cycles). A lost cycle cannot be made up with one bank; the
-smallest configuration's lane takes 4 samples a cycle (``lane_smp = 4``), one word every two
-cycles, which the bank serves with that margin. The acquisition and snapshot ports read in the
-cycles that the lane leaves, so their streams run mostly after the lane's; each rate is
-measured over the port's own stream.
+Smallest configuration (one bank): a single-port bank gives one access a cycle and each write
+takes one, so the ports share ``1 - f`` accesses a cycle for a write rate ``f``. With every
+port streaming, each background port is aged once every 16 cycles and takes one access, so the
+lane reads ``1 - f - 2/16`` (0.875 with the writer idle) and each background port one word in
+16 cycles while the lane streams; after the lane's stream they share the bank, so over their
+own streams they read about a third of a word a cycle. The smallest configuration's lane takes
+4 samples a cycle (``lane_smp = 4``), one word every two cycles, which the bank serves with
+that margin (the one-word-a-cycle lane figure is a main-configuration figure; the test
+checked 0.98 words a cycle here too before the background ports had a guaranteed share, when
+they read nothing while the lane streamed).
 
 Command turnaround: first word 7 cycles (aligned) or 8 cycles (unaligned) after the command
 is accepted (checked by the same test), command ready in the cycle after the last word is

@@ -13,7 +13,7 @@ import numpy as np
 import pyuvm
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from acg_env.env_base import PERIOD_CORE_PS, AcgTestBase, RegPortMaster
+from acg_env.env_base import PERIOD_CORE_PS, PERIOD_SAMPLE_PS, AcgTestBase, RegPortMaster
 from acg_model import cfg as acg_cfg
 from acg_model import sbuf as sbm
 
@@ -108,6 +108,15 @@ class SbufBench(pyuvm.uvm_component):
         self.running = False
         self.stream_hook = None  # called with (reader, cmd, accept, taken) per finished stream
         self.wstat_checks = 0
+        # Snapshot capture: the snapshot unit drives the last read port while snap_en is 1.
+        self.snap_en = 0
+        self.snap_port = self.nrd - 1
+        self.stage_ready_prob = 1.0
+        self.rec_beats = []  # (cycle, last, data) presented by the snapshot unit
+        self.stage_beats = []  # (cycle, last, data) taken from the staging
+        self.stage_drops = []  # cycles of staging drop pulses
+        self.snap_starts = []  # cycles c0 of register writes with SNAP_CMD.START
+        self.stage_ready_now = 1
 
     def error(self, msg):
         if len(self.errors) < 30:
@@ -187,11 +196,14 @@ class SbufBench(pyuvm.uvm_component):
             words_v = 0
             rdy = 0
             for r in self.readers:
-                if r.may_offer() and not r.queue and r.gen is not None:
+                if self.snap_en and r.port == self.snap_port:
+                    pass  # commands come from the snapshot unit (monitored)
+                elif r.may_offer() and not r.queue and r.gen is not None:
                     nxt = r.gen(r, cyc)
                     if nxt is not None:
                         r.queue.append(nxt)
-                if r.may_offer() and r.queue:
+                if r.may_offer() and r.queue and not (self.snap_en and
+                                                      r.port == self.snap_port):
                     if r.start_at is None:
                         r.start_at = cyc + r.queue[0][1]
                     if cyc >= r.start_at:
@@ -208,12 +220,18 @@ class SbufBench(pyuvm.uvm_component):
                     r.ready_now = 1 if r.ready_fn(cyc) else 0
                 else:
                     r.ready_now = 1 if r.rng.random() < r.ready_prob else 0
+                if self.snap_en and r.port == self.snap_port:
+                    r.ready_now = 1  # the snapshot unit always takes its words
                 rdy |= r.ready_now << r.port
             put("cmd_valid", cv)
             put("cmd_band", band_v)
             put("cmd_start", start_v)
             put("cmd_words", words_v)
             put("data_ready", rdy)
+            put("snap_en", self.snap_en)
+            self.stage_ready_now = 1 if (self.stage_ready_prob >= 1.0 or
+                                         self.rng.random() < self.stage_ready_prob) else 0
+            put("stage_ready", self.stage_ready_now)
             for b, smp, ttag, disc in wrote:
                 self.bands[b].write(smp, ttag, disc, cyc)
             # Outputs of this cycle
@@ -238,6 +256,19 @@ class SbufBench(pyuvm.uvm_component):
             if ((act >> b) & 1) != (1 if exp > 0 else 0):
                 self.error(f"cycle {cyc}: band {b} active {(act >> b) & 1}, W = {exp}")
         self.wstat_checks += 1
+        # Snapshot capture: START writes, record beats, staging output and drops
+        if (int(d.snap_reg_valid.value) and not int(d.snap_reg_ready.value) and
+                int(d.snap_reg_write.value) and
+                int(d.snap_reg_addr.value) == sbm.SNAP_BASE + sbm.SNAP_CMD and
+                int(d.snap_reg_wdata.value) & sbm.CMD_START and int(d.snap_reg_wstrb.value) & 1):
+            self.snap_starts.append(cyc)
+        if int(d.rec_valid.value):
+            self.rec_beats.append((cyc, int(d.rec_last.value), int(d.rec_data.value)))
+        if int(d.stage_valid.value) and self.stage_ready_now:
+            self.stage_beats.append((cyc, int(d.stage_last.value), int(d.stage_data.value)))
+        if int(d.stage_drop.value):
+            self.stage_drops.append(cyc)
+        snap_cv = int(d.snap_cmd_valid.value) if self.snap_en else 0
         # Overrun event: the cycle after a data handshake with overrun = 1
         exp_evt = cyc in self.ovr_expect
         if bool(ovr_evt) != exp_evt:
@@ -261,7 +292,12 @@ class SbufBench(pyuvm.uvm_component):
             if not r.streams and not rdy_p:
                 if r.last_taken_cycle is None or cyc > r.last_taken_cycle + 2:
                     self.error(f"cycle {cyc}: port {p} cmd_ready low with no stream open")
-            if r.offer is not None and (cv >> p) & 1 and rdy_p:
+            if self.snap_en and p == self.snap_port:
+                if snap_cv and rdy_p:
+                    r.streams.append(Stream(sbm.ReadCmd(int(d.snap_cmd_band.value),
+                                                        int(d.snap_cmd_start.value),
+                                                        int(d.snap_cmd_words.value)), cyc))
+            elif r.offer is not None and (cv >> p) & 1 and rdy_p:
                 r.streams.append(Stream(r.offer, cyc))
                 r.offer = None
             if valid and not r.streams:
@@ -313,21 +349,25 @@ def make_words(rng, n, ttag0=1000, ttag_step=160, disc_at=()):
 class SbufTestBase(AcgTestBase):
     """Clock, reset, bench and register port of the acg_sbuf unit testbench."""
 
-    CLOCKS = {"clk": PERIOD_CORE_PS}
-    RESETS = {"rst_n": "clk"}
+    CLOCKS = {"clk": PERIOD_CORE_PS, "clk_smp": PERIOD_SAMPLE_PS}
+    RESETS = {"rst_n": "clk", "rst_smp_n": "clk_smp"}
     WATCHDOG_CLOCK = "clk"
 
     def build_env(self):
         self.cfg_name, self.cfg = acg_cfg.current()
         self.bench = SbufBench("bench", self)
         self.reg = RegPortMaster(self.dut, "reg", self.dut.clk)
+        self.sreg = RegPortMaster(self.dut, "snap_reg", self.dut.clk)
 
     async def init_inputs(self):
         d = self.dut
         for name in ("wr_valid", "wr_smp", "wr_ttag", "wr_disc", "cmd_valid", "cmd_band",
-                     "cmd_start", "cmd_words", "data_ready"):
+                     "cmd_start", "cmd_words", "data_ready", "snap_en", "cap_valid",
+                     "cap_time"):
             getattr(d, name).value = 0
+        d.stage_ready.value = 1
         self.reg.idle()
+        self.sreg.idle()
 
     def check_phase(self):
         self.errors.extend(self.bench.errors)
@@ -391,3 +431,120 @@ class SbufTestBase(AcgTestBase):
         cmd, acc, taken, first = self.bench.readers[r].done[cmd_idx]
         span = taken[-1][0] - taken[0][0] + 1
         return len(taken) / span, taken[0][0] - acc
+
+    # ------------------------------------------------------------------ snapshot capture
+    async def srd(self, off, expect_err=0):
+        val, err = await self.sreg.read(sbm.SNAP_BASE + off)
+        if err != expect_err:
+            self.error(f"snapshot read 0x{off:03x}: err {err}, expected {expect_err}")
+        return val
+
+    async def swr(self, off, val, expect_err=0, wstrb=0xF):
+        err = await self.sreg.write(sbm.SNAP_BASE + off, val, wstrb)
+        if err != expect_err:
+            self.error(f"snapshot write 0x{off:03x}: err {err}, expected {expect_err}")
+        return err
+
+    async def snap_program(self, mode, band, blocks, sidx=0, stime=0):
+        await self.swr(sbm.SNAP_CTRL, (mode & 3) | ((band & 3) << 4))
+        await self.swr(sbm.SNAP_BLOCKS, blocks)
+        await self.swr(sbm.SNAP_SIDX_LO, sidx & 0xFFFFFFFF)
+        await self.swr(sbm.SNAP_SIDX_HI, (sidx >> 32) & 0xFFFF)
+        await self.swr(sbm.SNAP_TIME_LO, stime & 0xFFFFFFFF)
+        await self.swr(sbm.SNAP_TIME_HI, (stime >> 32) & 0xFFFFFFFF)
+
+    async def snap_start(self, mode, band, blocks, sidx=0, stime=0):
+        """Program and start a capture; returns (c0, index of its first record beat)."""
+        self.bench.snap_en = 1
+        await self.snap_program(mode, band, blocks, sidx, stime)
+        mark = len(self.bench.rec_beats)
+        n = len(self.bench.snap_starts)
+        await self.swr(sbm.SNAP_CMD, sbm.CMD_START)
+        await self.cycles(1)
+        if len(self.bench.snap_starts) != n + 1:
+            self.error("START write not seen by the monitor")
+            return None, mark
+        return self.bench.snap_starts[-1], mark
+
+    async def snap_wait(self, state=sbm.ST_DONE, limit=400000):
+        for _ in range(limit // 4):
+            st = await self.srd(sbm.SNAP_STATUS)
+            if st & 3 == state:
+                return st
+            await self.cycles(1)
+        self.error(f"snapshot capture did not reach state {state}")
+        return None
+
+    async def tcap(self, t):
+        """One time-capture event on the sample clock with captured time t."""
+        d = self.dut
+        await RisingEdge(d.clk_smp)
+        d.cap_valid.value = 1
+        d.cap_time.value = t & sbm.TIME_MASK
+        await RisingEdge(d.clk_smp)
+        d.cap_valid.value = 0
+
+    async def snap_check(self, exp, mark, band=0):
+        """Check the records of one finished capture (presented from rec_beats[mark]) with the
+        model, the staging output (drops) and the status registers. Returns the end record's
+        summary."""
+        b = self.bench
+        # let the staging drain so that every accepted record has come out
+        for _ in range(2000):
+            if not int(self.dut.stage_valid.value):
+                break
+            await self.cycles(1)
+        await self.cycles(20)
+        beats = [(last, data) for _, last, data in b.rec_beats[mark:]]
+        recs, rest = sbm.split_records(beats)
+        if rest:
+            self.error(f"capture {exp['snap_id']}: {len(rest)} beats after the last record")
+        errs, summ = sbm.check_capture(recs, exp, b.bands[band])
+        for e in errs:
+            self.error(f"capture {exp['snap_id']}: {e}")
+        if not summ:
+            return summ
+        out, _ = sbm.split_records([(last, data) for _, last, data in b.stage_beats])
+        got = [r for r in out if sbm.fld(r[0], 16, 8) == exp["snap_id"] and
+               sbm.fld(r[0], 0, 8) in (sbm.TYPE_HDR, sbm.TYPE_DATA)]
+        presented = [r for r in recs if sbm.fld(r[0], 0, 8) in (sbm.TYPE_HDR, sbm.TYPE_DATA)]
+        for r in got:
+            if r not in presented:
+                self.error(f"capture {exp['snap_id']}: staging output record not presented")
+        drops = len(presented) - len(got)
+        if summ["drops"] != drops:
+            self.error(f"capture {exp['snap_id']}: end record DROPS {summ['drops']}, staging "
+                       f"dropped {drops}")
+        st = await self.srd(sbm.SNAP_STATUS)
+        want = (sbm.ST_DONE | ((1 if exp["end"] == sbm.END_OVERRUN else 0) << 8) |
+                ((1 if exp.get("aborted") else 0) << 9) | ((1 if drops else 0) << 10) |
+                (exp["ttag_valid"] << 11) | ((exp["snap_id"] & 0xFF) << 16))
+        if st != want:
+            self.error(f"capture {exp['snap_id']}: SNAP_STATUS 0x{st:08x}, expected "
+                       f"0x{want:08x}")
+        for off, val, name in ((sbm.SNAP_START_LO, exp["start"] & 0xFFFFFFFF, "START_LO"),
+                               (sbm.SNAP_START_HI, exp["start"] >> 32, "START_HI"),
+                               (sbm.SNAP_TTAG_LO, exp["ttag"] & 0xFFFFFFFF, "TTAG_LO"),
+                               (sbm.SNAP_TTAG_HI, exp["ttag"] >> 32, "TTAG_HI"),
+                               (sbm.SNAP_SAMPLES, summ["samples"], "SAMPLES"),
+                               (sbm.SNAP_DROP, drops, "DROP")):
+            got_v = await self.srd(off)
+            if got_v != val:
+                self.error(f"capture {exp['snap_id']}: SNAP_{name} {got_v}, expected {val}")
+        summ["drops_seen"] = drops
+        return summ
+
+    def snap_expect(self, snap_id, mode, blocks, start, band=0, trig=0, end=0, c1=None,
+                    **kw):
+        """Expected header and end fields of a capture with start index `start`; the time
+        tag from the band's segment and TMAP at cycle c1 (TMAP as programmed in self.tmap)."""
+        b = self.bench
+        cyc = b.cycle if c1 is None else c1
+        seg_sidx, seg_time = sbm.seg_at(b.bands[band], cyc)
+        decim, gdelay = getattr(self, "tmap", (1, 0))
+        ttag, tv = sbm.start_ttag(start, seg_sidx, seg_time, decim, gdelay)
+        exp = {"snap_id": snap_id, "mode": mode, "band": band, "blocks": blocks,
+               "start": start, "ttag": ttag, "ttag_valid": tv, "trig": trig,
+               "decim": decim, "end": end}
+        exp.update(kw)
+        return exp

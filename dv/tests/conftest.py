@@ -15,6 +15,7 @@ _FIGURES = []
 # each test's captured output and listed at the end of the run.
 _FIGURE_TAGS = (
     "SBUF READ RATE",
+    "SBUF SNAP DROP",
     "SBUF B2B",
     "LANE_B2B",
     "SCHED_LOAD",

@@ -19,11 +19,16 @@ SBUF_TESTS = [
     "sbuf.sbuf_rate",
     "sbuf.sbuf_regs",
     "sbuf.sbuf_b2b",
+    "sbuf.sbuf_snap_basic",
+    "sbuf.sbuf_snap_trig",
+    "sbuf.sbuf_snap_stop",
+    "sbuf.sbuf_snap_drop",
 ]
 
 
 def sbuf_sources():
-    return ["rtl/sbuf/sbuf.f", "dv/tb/acg_sbuf_tb.sv"]
+    return ["rtl/sbuf/sbuf.f", "rtl/dma/acg_dma_pkg.sv", "rtl/dma/acg_dma_stage.sv",
+            "dv/tb/acg_sbuf_tb.sv"]
 
 
 @pytest.mark.parametrize("cfg", ["main", "small"])

@@ -7,8 +7,8 @@ acquisition engine with hardware handover, hardware tracking loops, lock and C/N
 and an AXI4 results DMA.
 
 What is built and tested today is listed under "Status and measured results"; the rest of
-the specification in doc/ (snapshot capture, power states, quiesce, the software header and
-driver) is not built yet, and doc/known_issues.rst lists every open item.
+the specification in doc/ (power states, quiesce, the software header and driver) is not
+built yet, and doc/known_issues.rst lists every open item.
 
 ## Block diagram
 
@@ -78,7 +78,9 @@ tests through AXI4-Lite and the AXI4 memory model):
   requantization, AGC histograms, time tags, sample-to-core FIFO) and the sample time base
   with time capture;
 - sample buffer (banked band buffers, a read port for each lane, the acquisition reader and
-  the snapshot reader, exact overrun check);
+  the snapshot reader, exact overrun check, read priorities with a guaranteed share for the
+  acquisition and snapshot readers) and snapshot capture (host, time or time-capture trigger,
+  ring-3 records; unit-tested only);
 - code generator (code NCO, programmable dual-LFSR, memory-code RAM, BOC(1,1), secondary
   code, 16-position delay line, finger combiner);
 - correlator lanes, channel state (state/configuration/shadow RAMs, ownership, free pool),
