@@ -61,6 +61,7 @@ RF samples (rf_valid_i, rf_i_i,  front end     sample        none: synchronous t
 rf_q_i)
 time_capture_i                   SoC timebase  sample        ``acg_sync_2ff`` and edge detect (time base)
 front-end words (per port)       sample        core          ``acg_fifo_async`` (4 words, ``acg_sword_t``)
+snapshot capture time (CAP)      sample        core          ``acg_fifo_async`` (4 entries, 64 bits)
 register accesses, bus to sample bus           sample        ``acg_reg_bridge``
 register accesses, bus to core   bus           core          ``acg_reg_bridge``
 interrupt events, sample         sample        bus           ``acg_irq_sync`` (per bit; two

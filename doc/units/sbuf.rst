@@ -118,7 +118,7 @@ data_o            out  ``acg_sbuf_data_t`` [NUM_RD-1:0] eight samples, overrun, 
 *Register port*
 reg_req_i         in   req_t                            register request
 reg_rsp_o         out  rsp_t                            register response
-*Snapshot capture*
+*Snapshot*
 seg_o             out  ``sbuf_seg_t`` [NP-1:0]          per band: segment base index and time,
                                                         TMAP DECIM and GDELAY
 *Events*
@@ -693,6 +693,20 @@ reg_rsp_o         out  rsp_t                            register response
 ================= ==== ================================ ========================================
 
 ``acg_sbuf`` gives ``seg_o`` (per band: SEG_SIDX, SEG_TIME, DECIM, GDELAY) for it.
+
+Verification status. Run in the unit testbench (``dv/tests/sbuf/sbuf_snap_*.py``, both
+configurations, Verilator 5.052, fixed seeds, random initial state, assertions on; the
+snapshot unit drives the snapshot read port and its records go through one ``acg_dma_stage``):
+every record presented is checked field by field and sample by sample against the buffer
+model (``dv/acg_model/sbuf.py``, which also gives the start index and time tag), every stream
+of the snapshot port by the read-port checker, and DROP against the records that left the
+staging. Covered: MODE NOW, SIDX, TIME (future, past, before the segment) and TCAP (negative
+offset; a strobe before START ignored); TTAG_VALID = 0; overrun at the first word, at a
+discontinuity and when the writer outruns the capture, with padding; ABORT while running and
+while armed; staging drops (main: 14 of 21 records dropped with the staging output taken in
+5 % of the cycles; smallest: 17 of 21). Not run: the top-level path (DMA ring 3 to memory,
+time-capture strobe at the block's port, IRQ_STATUS), a change of TMAP or a discontinuity
+between ``c0`` and a TCAP strobe, SNAP_ID wrapping, BLOCKS above 600.
 
 Throughput and timing
 ---------------------

@@ -220,6 +220,7 @@ module acg_acq_tb #(
       .data_o       (data),
       .reg_req_i    (sb_reg_req),
       .reg_rsp_o    (sb_reg_rsp),
+      .seg_o        (),
       .overrun_evt_o(sb_overrun_evt)
   );
 

@@ -155,6 +155,7 @@ module acg_dma_tb #(
       .rst_core_ni      (rst_core_n),
       .rec_i            (rec),
       .rec_drop_evt_o   (rec_drop_evt),
+      .stage_drop_o     (),
       .clk_bus_i        (clk_bus_g),
       .rst_bus_ni       (rst_bus_n),
       .reg_req_i        (reg_req),

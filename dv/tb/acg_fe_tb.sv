@@ -100,12 +100,14 @@ module acg_fe_tb #(
       .rsp_t(acg_pkg::acg_reg_rsp_t),
       .BASE (20'h1_8000)
   ) u_timebase (
-      .clk_i    (clk_smp),
-      .rst_ni   (rst_smp_dut_n),
-      .tcap_i   (tcap),
-      .time_o   (time_cnt),
-      .reg_req_i(tb_req),
-      .reg_rsp_o(tb_rsp)
+      .clk_i      (clk_smp),
+      .rst_ni     (rst_smp_dut_n),
+      .tcap_i     (tcap),
+      .time_o     (time_cnt),
+      .cap_valid_o(),
+      .cap_time_o (),
+      .reg_req_i  (tb_req),
+      .reg_rsp_o  (tb_rsp)
   );
 
   acg_fe #(

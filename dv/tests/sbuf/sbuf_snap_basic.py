@@ -1,5 +1,6 @@
 """Snapshot capture, basic captures: register reset values, masks and unmapped offsets; then
-captures checked record by record and sample by sample against the buffer model (header,
+captures checked record by record and sample by sample against the buffer model (header in
+c0 + 54,
 data records of 240 samples with the last one shorter, end record, status registers): MODE
 SIDX from samples already in the buffer at an unaligned start, MODE NOW of one block and of
 31 blocks following a running writer, a capture of the last band (main configuration), a START
@@ -60,6 +61,8 @@ class SbufSnapBasic(SbufTestBase):
         c0, mark = await self.snap_start(sbm.MODE_SIDX, 0, 40, sidx=sidx)
         snap_id += 1
         await self.snap_wait()
+        if b.rec_beats[mark][0] - c0 != 54:
+            self.error(f"header beat in c0 + {b.rec_beats[mark][0] - c0}, specified c0 + 54")
         await self.snap_check(self.snap_expect(snap_id, sbm.MODE_SIDX, 40, sidx, c1=c0), mark)
         # MODE NOW with a running writer: one block, then 31 blocks following the writer
         b.wr_prob[0] = 1.0 / 40

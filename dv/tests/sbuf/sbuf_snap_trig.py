@@ -3,7 +3,8 @@ start time in the future (the capture waits, ARMED, for the writer), in the buff
 before the segment start (start index = segment base); MODE SIDX with a start index before the
 current segment (TTAG_VALID = 0, samples still valid); MODE TCAP with a negative offset, a
 strobe before the START ignored and the capture ARMED until the strobe. Start indices and time
-tags are computed by the model from the band's segment base and TMAP.
+tags are computed by the model from the band's segment base and TMAP; the header's first beat
+comes c0 + 124 (c0 + 57 for a time before the segment) cycles after the START.
 """
 
 import pyuvm
@@ -65,6 +66,8 @@ class SbufSnapTrig(SbufTestBase):
         if start != w - 1000:
             self.error(f"model: time on a sample instant maps to {start}, expected {w - 1000}")
         await self.snap_wait()
+        if b.rec_beats[mark][0] - c0 != 124:
+            self.error(f"header beat in c0 + {b.rec_beats[mark][0] - c0}, specified c0 + 124")
         await self.snap_check(self.snap_expect(snap_id, sbm.MODE_TIME, 30, start, trig=t,
                                                c1=c0), mark)
         # TIME before the segment start: the segment base
@@ -74,6 +77,8 @@ class SbufSnapTrig(SbufTestBase):
         if start != seg_sidx:
             self.error(f"model: early time maps to {start}, expected the segment base")
         await self.snap_wait()
+        if b.rec_beats[mark][0] - c0 != 57:
+            self.error(f"header beat in c0 + {b.rec_beats[mark][0] - c0}, specified c0 + 57")
         await self.snap_check(self.snap_expect(snap_id, sbm.MODE_TIME, 3, start, trig=t,
                                                c1=c0), mark)
         # New segment; SIDX before it (TTAG_VALID = 0) ending before the segment start
