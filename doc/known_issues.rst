@@ -108,6 +108,9 @@ Missed targets and measured weaknesses
   streamed). The lane takes four samples a cycle (half a word), so it is not starved, but the
   one-word-a-cycle figure is not met there, and the rate test now checks the smallest
   configuration's lane against its stated guarantee instead of 0.98.
+- Sample buffer and snapshot capture: synthesis timing not re-run after the read priorities
+  (port order multiplexers around each bank arbiter) and snapshot capture were added; the
+  last figure (+186 ps at the floorplan stage) predates them.
 - Sample buffer: the background ports' guarantee (about 0.05 words a cycle) is a worst-case
   bound from the ageing threshold; in the main configuration they measure 0.83 to 1.0 words a
   cycle, but only the bound is checked.

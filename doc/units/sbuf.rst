@@ -767,7 +767,10 @@ is accepted (checked by the same test), command ready in the cycle after the las
 taken, so back-to-back streams of ``n`` words start every ``n + 7`` (aligned) or ``n + 8``
 (unaligned) cycles.
 
-Timing: ``acg_sbuf`` (main configuration, RAMs mapped onto the ASAP7 ``fakeram7_2048x39``
+Timing: measured before the read priorities (port order, ageing) and snapshot capture were
+added and not re-run since; the port order adds one multiplexer level before and after each
+bank's fixed-priority arbiter. ``acg_sbuf`` (main configuration, RAMs mapped onto the ASAP7
+``fakeram7_2048x39``
 macros through ``ACG_ASAP7``) was synthesized with Yosys (``read_slang``, ``synth -flatten``,
 ABC with ``-D 2444``) onto ASAP7 RVT cells at the slow corner (40,432 cells) and timed with
 OpenROAD before placement (``repair_design`` and ``repair_timing``, wire load models, ideal
