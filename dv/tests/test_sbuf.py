@@ -23,6 +23,7 @@ SBUF_TESTS = [
     "sbuf.sbuf_snap_trig",
     "sbuf.sbuf_snap_stop",
     "sbuf.sbuf_snap_drop",
+    "sbuf.sbuf_snap_random",
 ]
 
 
