@@ -79,7 +79,8 @@ Unit tests
    start index and time tag from the model's time mapping; overrun at the first word, at a
    discontinuity and when the writer outruns the capture, with padding; ABORT while running
    and while armed; staging-full drops counted exactly; registers (reset, masks, unmapped,
-   read-only); random captures under random traffic on every other port
+   read-only); random captures under random traffic on every other port; reset in the middle
+   of a capture
 
 ``test_dma`` (built; configurations: main, small)
    DMA: four rings at once, random AW/W/B backpressure, SLVERR and DECERR on one ring while the

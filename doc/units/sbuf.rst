@@ -706,7 +706,9 @@ discontinuity and when the writer outruns the capture, with padding; ABORT while
 while armed; staging drops (main: 14 of 21 records dropped with the staging output taken in
 5 % of the cycles; smallest: 17 of 21); twelve random captures (modes NOW, SIDX, TIME, random
 bands, lengths and starts, staging taken at random rates) with the writer at one word every
-40 cycles on every band and the other ports streaming random commands. Not run: the top-level path (DMA ring 3 to memory,
+40 cycles on every band and the other ports streaming random commands; both resets in the
+middle of a capture (registers back to their reset values, no record, a TCAP capture armed
+after it, a new capture correct). Not run: the top-level path (DMA ring 3 to memory,
 time-capture strobe at the block's port, IRQ_STATUS), a change of TMAP or a discontinuity
 between ``c0`` and a TCAP strobe, SNAP_ID wrapping, BLOCKS above 600.
 

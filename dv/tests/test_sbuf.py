@@ -24,6 +24,7 @@ SBUF_TESTS = [
     "sbuf.sbuf_snap_stop",
     "sbuf.sbuf_snap_drop",
     "sbuf.sbuf_snap_random",
+    "sbuf.sbuf_snap_reset",
 ]
 
 
