@@ -511,10 +511,10 @@ A write of SNAP_CMD with START = 1 while STATE is IDLE or DONE and SNAP_BLOCKS i
 *accepts* a capture (otherwise the START bit is ignored). Call ``c0`` the cycle in which the
 register write is applied (the cycle in which the register port sees the request; the response
 follows in the next cycle). In ``c0`` the unit copies MODE, BAND, BLOCKS, SNAP_SIDX and
-SNAP_TIME, clears the status flags, DROP and SAMPLES, and increments SNAP_ID. ``W`` below is the band's write index
-(``wstat_o[BAND].wr_sidx``) and SEG_SIDX, SEG_TIME, DECIM and GDELAY are the band's segment
-base index and time and its TMAP fields (DECIM = 0 acts as 1), all as they are in the *mapping
-cycle* ``c1``.
+SNAP_TIME, clears the status flags, DROP and SAMPLES, and increments SNAP_ID. ``W`` below is
+the band's write index (``wstat_o[BAND].wr_sidx``) and SEG_SIDX, SEG_TIME, DECIM and GDELAY
+are the band's segment base index and time and its TMAP fields (DECIM = 0 acts as 1), all as
+they are in the *mapping cycle* ``c1``.
 
 ========= ===== ====================================================== ======================
 MODE      Value Start index ``S``                                      Mapping cycle ``c1``
@@ -550,8 +550,8 @@ count into CAP at each strobe and presents CAP with a one-cycle event in the sam
 unit carries CAP into the core domain through an ``acg_fifo_async`` of 4 entries (written at
 the event, read in the core domain every cycle). Events that reach the core side while the
 unit is not waiting for one (any state other than ARMED in MODE TCAP before the event) are
-discarded. The strobe reaches the core 4 to 6 sample cycles plus 2 to 3 core cycles after
-CAP is latched; strobes are at least 4 sample cycles apart (time-base rule), so the FIFO never
+discarded. The event is written into the FIFO one sample cycle after CAP is latched and
+reaches the core side 2 to 3 core cycles later; strobes are at least 4 sample cycles apart (time-base rule), so the FIFO never
 fills.
 
 Start-up. After ``c1`` the unit (``acg_sbuf_snap_tmap``, one wide addition a cycle) computes
@@ -636,7 +636,8 @@ state allows it, ABORT is ignored.
 Registers
 ~~~~~~~~~
 
-Offsets from ``BASE_ADDR + 0x1000`` (block 0x21000 .. 0x21FFF; the rest of 0x22000 .. 0x3FFFF
+Offsets from the snapshot block's base, the sample buffer's ``BASE_ADDR + 0x1000`` (parameter
+``BASE_ADDR`` of ``acg_sbuf_snap``; block addresses 0x21000 .. 0x21FFF, and 0x22000 .. 0x3FFFF
 answers SLVERR). Access rules as for the sample-buffer registers above (32-bit, ``wstrb`` per
 byte, response in the cycle after the request, unlisted offsets answer ``err = 1``).
 
