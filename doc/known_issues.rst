@@ -100,20 +100,27 @@ Missed targets and measured weaknesses
   runs in the smallest configuration only; the main configuration and the host release
   racing the handover at the top level are not tested there (the race is covered at the
   channel unit, test_chan).
-- Sample buffer, smallest configuration (one single-port bank): the ports share one access a
-  cycle less the writes, and the acquisition and snapshot ports' guaranteed share (one access
-  in 16 cycles each) comes out of the lane: measured lane 0.875 words a cycle with the writer
-  idle and 0.866 with a writer at one word every 160 cycles (test_sbuf; it read 1.000 and
-  0.990 under the earlier fixed priority, when those ports read nothing while the lane
-  streamed). The lane takes four samples a cycle (half a word), so it is not starved, but the
-  one-word-a-cycle figure is not met there, and the rate test now checks the smallest
-  configuration's lane against its stated guarantee instead of 0.98.
+- Sample buffer, smallest configuration (one single-port bank): the ageing limit is 255 there
+  (15 with two or more banks) so that the lane keeps 0.98 words a cycle with every port
+  streaming (measured 0.993 with the writer idle and 0.982 with a writer at one word every 160
+  cycles, test_sbuf); the acquisition and snapshot ports' guaranteed share is then about one
+  access in 257 cycles (0.0039 words a cycle), below the write rate of a band decimated by 4
+  to 6 (up to one word in 160 cycles). While the lane reads one word every cycle, a snapshot
+  capture following such a writer can fall behind it and overrun. No single-bank limit gives
+  both the lane's 0.98 and a background share above 1/160 with margin (sample-buffer chapter,
+  read priorities); a share that grows when a background port lags its writer (from the word
+  distance the port already keeps) is not built.
 - Sample buffer and snapshot capture: synthesis timing not re-run after the read priorities
   (port order multiplexers around each bank arbiter) and snapshot capture were added; the
   last figure (+186 ps at the floorplan stage) predates them.
-- Sample buffer: the background ports' guarantee (about 0.05 words a cycle) is a worst-case
-  bound from the ageing threshold; in the main configuration they measure 0.83 to 1.0 words a
-  cycle, but only the bound is checked.
+- Sample buffer: the background ports' guarantee (0.051 to 0.058 words a cycle in the main
+  configuration, 0.0034 to 0.0039 in the smallest) is a worst-case bound from the ageing
+  limit; in the main configuration they measure 0.83 to 1.0 words a cycle, but only the bound
+  is checked.
+- Sample buffer: the background order alternates every cycle, so a lane that requests in
+  exactly every other cycle (as the smallest configuration's lane can at its datapath rate)
+  leaves all its free cycles to the same background port, and the other then reads only in
+  its aged cycles; not tested.
 - Lane: a 16-word slot hides the next context load only when the channel unit answers in the
   next cycle; with the real channel unit's first beat two cycles after the request a 16-word
   slot can still cost one cycle (measured only in a private run, not in the committed test).

@@ -72,7 +72,9 @@ Unit tests
    word checked against the model; a reader lagging at the wrap flagged overrun exactly as the
    validity rule says; discontinuity; every port's read rate with all readers active against its
    stated guarantee (lanes one word a cycle in the main configuration; the acquisition and
-   snapshot ports' minimum share, also while the lanes stream). Snapshot capture (the unit
+   snapshot ports' minimum share, also while the lanes stream) and every lane at 0.98 words a
+   cycle or more with the writer idle and at one word every 160 cycles in both configurations.
+   Snapshot capture (the unit
    drives the snapshot read port, its records go through one real record staging): every record
    checked field by field and sample by sample against the buffer model; modes NOW, SIDX, TIME
    (future, past, before the segment) and TCAP (negative offset, strobe before START ignored);

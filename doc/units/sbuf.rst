@@ -278,20 +278,48 @@ can be starved. Per bank, per cycle, the bank is given to:
    which the one-bit register ``bg_swap`` is 0, snapshot reader first when it is 1;
    ``bg_swap`` is 0 after reset and inverts at every clock edge.
 
-Ageing. Each background port has a wait count of 4 bits, 0 after reset. In a cycle in which
-the port makes a first request that is not granted, the count increments (saturating at 15);
-in a cycle in which its first request is granted, or in which it makes no request, the count
-becomes 0. The port is *aged* in a cycle when its count is ``AGE = 15`` (the value registered
-at the start of that cycle), that is, after 15 consecutive refused requests. The port order is
-formed from registers only (``bg_swap`` and the two counts), in parallel with the bank
-requests.
+Ageing. Each background port has a wait count of ``AGE_W = clog2(AGE + 1)`` bits, 0 after
+reset. In a cycle in which the port makes a first request that is not granted, the count
+increments (saturating at ``AGE``); in a cycle in which its first request is granted, or in
+which it makes no request, the count becomes 0. The port is *aged* in a cycle when its count
+is ``AGE`` (the value registered at the start of that cycle), that is, after ``AGE``
+consecutive refused requests. The port order is formed from registers only (``bg_swap`` and
+the two counts), in parallel with the bank requests. The ageing limit ``AGE`` is a
+configuration constant, ``acg_sbuf_pkg::sbuf_age(CFG.sbuf_banks)``, set by the number of banks:
+
+=============================== ======= ===== ======= ============================================
+Configuration                   banks   AGE   AGE_W   reason
+=============================== ======= ===== ======= ============================================
+two or more banks (main)        4       15    4       a lane makes up a cycle lost to an aged
+                                                      port with its second request
+one bank (smallest)             1       255   8       every aged grant is a cycle the lane loses
+=============================== ======= ===== ======= ============================================
+
+Choice of ``AGE``. The fastest band write rate is one word every 160 core cycles
+(``f_max = 1/160``: 81.84 Msps decimated by 4 is 20.46 Msps, eight samples a word, five core
+cycles per sample-clock cycle). With two or more banks ``AGE`` only sets the background ports'
+share: 15 gives ``(1 - f) / 17``, 0.058 words a cycle at ``f_max``, more than nine times the
+write rate. With one bank every bank cycle that an aged port takes is a cycle the lane loses,
+and with every port streaming the lane reads ``1 - f - 2 / (AGE + 1)`` words a cycle. The lane
+keeps 0.98 at ``f_max`` if ``2 / (AGE + 1) <= 0.02 - 1/160 = 0.01375``, that is ``AGE >= 145``;
+``AGE = 255`` (an 8-bit count) gives ``1 - 1/160 - 2/256 = 0.986`` (0.992 with the writer
+idle). A background share above ``f_max`` would need ``(1 - 1/160) / (AGE + 2) > 1/160``, that
+is ``AGE <= 156``. Both hold only for ``145 <= AGE <= 156``, each with less than 0.001 words a
+cycle of margin when the writes come exactly at their mean rate (``AGE = 150``: lane 0.9805,
+background 0.0065); a run of the rate test (section *Throughput and timing*) with
+``AGE = 150`` left the lane 0.977 at 1/160, its random writes putting 9 words in the lane's
+stream of 819 cycles. The single-bank limit is therefore set for the
+lane (255), and the background guarantee there is below ``f_max`` (next paragraphs; known
+issues). The RTL checks at elaboration that ``1 <= AGE <= 255``, that with two or more banks
+``AGE + 3 < 160`` (background share above ``f_max``) and that with one bank
+``(AGE + 1) * (2 * 160 - 100) >= 200 * 160`` (lane at least 0.98 at ``f_max``).
 
 A port that loses its bank retries the same entry in the next cycle; a second request granted
 while the first is not is a wasted read of its bank and is requested again. A port's second
 request is withdrawn (not presented to the bank) when the writer takes the first request's
 bank, or when a request of a port earlier in the cycle's port order asks for that bank. The
-writer takes one bank access per word: at the front end's highest rate (81.84 Msps, one word
-every 40 core cycles) that is 2.5 % of one bank's cycles. A burst of words from the
+writer takes one bank access per word: at the front end's highest output rate (20.46 Msps, one
+word every 160 core cycles) that is 0.625 % of one bank's cycles. A burst of words from the
 conditioner's FIFO at one word a cycle takes the banks in turn and, with a single bank, holds
 off every read for its duration. Two lanes that stream the same band in the same bank phase
 collide once and then fall into different banks.
@@ -300,30 +328,41 @@ Guaranteed read rates. Let every port stream continuously (``data_ready_i`` high
 written) on one band, and consider one port's stream from its first word to its last, ``S``
 cycles in which the band's writer writes ``w`` words (write rate ``f = w / S``). Rates are
 words delivered per cycle over that span; the bounds hold for ``f <= 1/8`` with the writes
-spread over the stream as the front end delivers them (at most one word every 40 cycles; the
-unit test writes at random with probability 1/160 and 1/8 per cycle):
+spread over the stream as the front end delivers them (on average at most one word every 160
+cycles, the front end's fastest output rate; the unit test writes at random with probability
+1/160 and 1/8 per cycle). The last two columns give the rate for long spans at ``f = 1/160``
+and ``f = 1/8``:
 
-================================ ====================================================== ======
-Port                             Guaranteed words in the span                           at 1/8
-================================ ====================================================== ======
-lane (main, 4 banks)             ``0.98 S``: a cycle lost to the writer or to an aged   0.98
-                                 port is made up by the second request
-lane (smallest, 1 bank)          ``S - w - 2 ceil(S / (AGE + 1))``: the writer's cycles  0.75
-                                 and at most one grant per background port in every
-                                 ``AGE + 1`` cycles; the lane consumes half a word a
-                                 cycle (``lane_smp = 4``)
-background port (both            ``(S - w) / (AGE + 2) - 1``: an aged port is granted   0.05
-configurations)                  after at most ``AGE`` refusals, one cycle for the
-                                 other aged port and the writer's cycles
-================================ ====================================================== ======
+=============================== ==================================================== ====== ======
+Port                            Guaranteed words in the span                         1/160  1/8
+=============================== ==================================================== ====== ======
+lane (main, 4 banks)            ``0.98 S``: a cycle lost to the writer or to an aged 0.98   0.98
+                                port is made up by the second request
+lane (smallest, 1 bank)         ``S - w - 2 ceil(S / (AGE + 1))``: the writer's      0.986  0.867
+                                cycles and at most one grant per background port in
+                                every ``AGE + 1`` cycles (``AGE = 255``)
+background port (main,          ``floor((S - w) / (AGE + 2)) - 1``: an aged port is  0.058  0.051
+``AGE = 15``)                   granted after at most ``AGE`` refusals and one cycle
+                                for the other aged port, not counting the writer's
+                                cycles; one entry more than words for an unaligned
+                                start
+background port (smallest,      as above                                             0.0039 0.0034
+``AGE = 255``)
+=============================== ==================================================== ====== ======
 
-The background guarantee, 0.05 words a cycle, is twice the fastest write rate (1/40), so a
-snapshot capture that follows the writer never falls behind it on bank cycles, and a capture
-that starts on samples already in the buffer gains on the writer by at least 0.025 words a
-cycle. In the main configuration the background ports in practice share the bank cycles that
-the two lanes leave (about ``2 - f`` a cycle) and read close to one word a cycle each
-(measured figures in section Throughput and timing); in the smallest configuration they read
-mostly in the cycles that the lane leaves and in their aged cycles.
+With two or more banks the background guarantee, 0.058 words a cycle at ``f_max``, is more
+than nine times the fastest write rate, so a snapshot capture that follows the writer never
+falls behind it on bank cycles, and a capture that starts on samples already in the buffer
+gains on the writer by at least 0.05 words a cycle. With one bank the guarantee,
+``(1 - f) / 257``, is above the write rate of a band decimated by ``D >= 7`` (one word every
+``40 D`` cycles; GPS L1 C/A at D = 20 writes one word every 800 cycles) but not at D = 4 to 6:
+while the lane reads a word in every cycle, a capture that follows such a writer can fall
+behind it and overrun. In the main configuration the background ports in practice share the
+bank cycles that the two lanes leave (about ``2 - f`` a cycle) and read close to one word a
+cycle each (measured figures in section Throughput and timing); in the smallest configuration
+they read in the cycles that the lane leaves (its datapath takes four samples, half a word, a
+cycle, ``lane_smp = 4``, so its prefetch FIFO fills and it leaves about half of the bank
+cycles free) and in their aged cycles; only the aged share is guaranteed by the arbitration.
 
 Validity rule
 -------------
@@ -577,13 +616,15 @@ writer, and an ABORT completes within the two open streams' reads.
 
 A capture whose start index is ahead of the writer waits (STATE ARMED) until the writer has
 written its first 240 samples (or all of them if fewer); a capture that starts on samples in
-the buffer reads them at the port's rate (at least the background guarantee of 0.05 words a
-cycle; one word a cycle within a stream, with the first-word latency of 7 or 8 cycles of each
-30-word command partly hidden by the early command; the catch-up rate is not measured). It
-overruns if the samples are overwritten before they are read: for a start index ``S`` that is
-``A`` words behind the writer, an overrun is certain if ``A > N`` at ``c1`` and cannot occur on
-bank cycles if ``(N - A) / A`` exceeds ``f / (0.05 - f)`` (``f``: write rate); between those
-bounds it depends on the other readers.
+the buffer reads them at the port's rate (at least the background guarantee ``g`` of section
+*Read priorities*: 0.058 words a cycle with two or more banks, 0.0039 with one; one word a
+cycle within a stream, with the first-word latency of 7 or 8 cycles of each 30-word command
+partly hidden by the early command; the catch-up rate is not measured). It overruns if the
+samples are overwritten before they are read: for a start index ``S`` that is ``A`` words
+behind the writer, an overrun is certain if ``A > N`` at ``c1`` and, for a write rate
+``f < g``, cannot occur on bank cycles if ``(N - A) / A`` exceeds ``f / (g - f)``; between
+those bounds, and with one bank for ``f >= g`` (decimation 4 to 6), it depends on the other
+readers.
 
 Packing. Each word from the port (eight samples, ``smp[0]`` first) goes into half a beat: the
 even word of a beat (words 0, 2, 4, ... of the capture) into bytes 0 .. 7, the odd word into
@@ -726,25 +767,27 @@ unaligned), with ``data_ready_i`` always high: one stream of 1,500 words per por
 Rate = words delivered / cycles from the port's first ``data_valid_o`` to its last word taken;
 for the background ports also the words delivered within lane 0's span, while every port
 streams ("during lane 0"). Each figure is checked against the port's guarantee (section *Read
-ports*, guaranteed read rates), computed from the span and the words written in it; the
-guarantee is in brackets.
+priorities*, guaranteed read rates), computed from the span and the words written in it; the
+guarantee is in brackets (over the port's own stream / during lane 0 where they differ). With
+the writer idle and at one word every 160 cycles every lane is also checked at 0.98 words a
+cycle or more, in both configurations.
 
 ================================ =============== =============== =============== ===============
 Case                             lane 0          lane 1          acq. (during    snapshot
                                                                  lane 0)         (during lane 0)
 ================================ =============== =============== =============== ===============
-main, writer idle                1.000 (0.980)   1.000 (0.980)   0.997 / 0.996   1.000 / 0.996
+main, writer idle                1.000 (0.980)   1.000 (0.980)   1.000 / 0.996   0.997 / 0.996
                                                                  (0.058)         (0.058)
-main, write every 160 cycles     1.000 (0.980)   1.000 (0.980)   0.982 / 0.977   0.984 / 0.983
-                                                                 (0.058)         (0.058)
-main, write every 8 cycles       1.000 (0.980)   1.000 (0.980)   0.856 / 0.827   0.854 / 0.828
-                                                                 (0.052)         (0.052)
-smallest, writer idle            0.875 (0.873)   --              0.338 / 0.061   0.337 / 0.061
-                                                                 (0.058)         (0.058)
-smallest, write every 160 cycles 0.866 (0.864)   --              0.335 / 0.061   0.335 / 0.061
-                                                                 (0.057)         (0.057)
-smallest, write every 8 cycles   0.758 (0.755)   --              0.299 / 0.061   0.297 / 0.061
+main, write every 160 cycles     1.000 (0.980)   1.000 (0.980)   0.984 / 0.983   0.982 / 0.977
+                                                                 (0.058 / 0.057) (0.058 / 0.057)
+main, write every 8 cycles       1.000 (0.980)   1.000 (0.980)   0.854 / 0.828   0.856 / 0.827
                                                                  (0.051)         (0.051)
+smallest, writer idle            0.993 (0.990)   --              0.423 / 0.002   0.424 / 0.002
+                                                                 (0.003 / 0.002) (0.003 / 0.002)
+smallest, write every 160 cycles 0.982 (0.979)   --              0.420 / 0.002   0.420 / 0.002
+                                                                 (0.003 / 0.002) (0.003 / 0.002)
+smallest, write every 8 cycles   0.869 (0.866)   --              0.361 / 0.002   0.363 / 0.002
+                                                                 (0.003 / 0.002) (0.003 / 0.002)
 ================================ =============== =============== =============== ===============
 
 Main configuration: a lane loses a request cycle when the writer takes the bank it needs, when
@@ -756,16 +799,18 @@ cycles taken by writes and by the lanes' refills come from the background ports,
 them in turn: with the writer at one word every 8 cycles each reads about 0.85 words a cycle
 (the snapshot reader read 0.750 under the earlier fixed priority).
 
-Smallest configuration (one bank): a single-port bank gives one access a cycle and each write
-takes one, so the ports share ``1 - f`` accesses a cycle for a write rate ``f``. With every
-port streaming, each background port is aged once every 16 cycles and takes one access, so the
-lane reads ``1 - f - 2/16`` (0.875 with the writer idle) and each background port one word in
-16 cycles while the lane streams; after the lane's stream they share the bank, so over their
-own streams they read about a third of a word a cycle. The smallest configuration's lane takes
-4 samples a cycle (``lane_smp = 4``), one word every two cycles, which the bank serves with
-that margin (the one-word-a-cycle lane figure is a main-configuration figure; the test
-checked 0.98 words a cycle here too before the background ports had a guaranteed share, when
-they read nothing while the lane streamed).
+Smallest configuration (one bank, ``AGE = 255``): a single-port bank gives one access a cycle
+and each write takes one, so the ports share ``1 - f`` accesses a cycle for a write rate
+``f``. With every port streaming, each background port is aged once in every 256 cycles and
+takes one access, so the lane reads ``1 - f - 2/256``: 0.993 with the writer idle (6 cycles
+lost in a stream of 806), 0.982 with the writer at random with probability 1/160 (9 words
+written in the lane's stream of 815 cycles, one in 91, more than the mean). Each background
+port delivers two words of its unaligned stream within lane 0's stream (0.002 words a cycle,
+the guaranteed figure: not starved, but below the fastest write rate, section *Read
+priorities*); after the lane's stream they share the bank, so over their own streams they read
+about 0.42 words a cycle. The lane's datapath takes 4 samples a cycle (``lane_smp = 4``), one
+word every two cycles, so in operation the lane leaves about half of the bank cycles to the
+background ports; the test streams the lane at one word a cycle, its worst case.
 
 Command turnaround: first word 7 cycles (aligned) or 8 cycles (unaligned) after the command
 is accepted (checked by the same test), command ready in the cycle after the last word is

@@ -36,8 +36,9 @@ STATUS_ACTIVE = 1
 STATUS_DISC = 2
 
 
-# Read priorities: a background port refused AGE consecutive cycles is served first.
-AGE = 15
+# Read priorities: a background port refused age(cfg) consecutive cycles is served first.
+AGE_BANKS = 15  # two or more banks
+AGE_ONE_BANK = 255  # one bank
 LANE_MAIN_MIN = 0.98  # lanes with two or more banks: one word a cycle
 
 
@@ -45,15 +46,21 @@ def num_readers(cfg):
     return cfg["num_lanes"] + 2
 
 
+def age(cfg):
+    """Ageing limit AGE of a configuration (sample-buffer chapter, read priorities)."""
+    return AGE_BANKS if cfg["sbuf_banks"] >= 2 else AGE_ONE_BANK
+
+
 def guaranteed_words(cfg, port, span, writes):
     """Words a port is guaranteed to deliver over a span of `span` cycles in which the band's
     writer wrote `writes` words, with every port streaming continuously (sample-buffer
     chapter, read priorities: guaranteed read rates)."""
+    lim = age(cfg)
     if port < cfg["num_lanes"]:
         if cfg["sbuf_banks"] >= 2:
             return LANE_MAIN_MIN * span
-        return span - writes - 2 * -(-span // (AGE + 1))
-    return (span - writes) / (AGE + 2) - 1
+        return span - writes - 2 * -(-span // (lim + 1))
+    return (span - writes) // (lim + 2) - 1
 
 
 def config_reg(cfg):

@@ -5,10 +5,10 @@
 //   then the acquisition reader, then the snapshot reader), each able to read any band at
 //   any sample offset, with per-port alignment, prefetch and overrun detection. Read
 //   priorities: lanes first; the two background ports (acquisition, snapshot) alternate
-//   below them and one refused 15 consecutive cycles is served before the lanes. Registers
-//   for write index, segment base index and time, discontinuity count, time mapping,
-//   per-reader overrun counters and status; seg_o gives the segment base and time mapping
-//   of every band to snapshot capture.
+//   below them and one refused AGE consecutive cycles (15 with two or more banks, 255 with
+//   one) is served before the lanes. Registers for write index, segment base index and
+//   time, discontinuity count, time mapping, per-reader overrun counters and status; seg_o
+//   gives the segment base and time mapping of every band to snapshot capture.
 // Latency: word on wr_valid_i in cycle t -> written in t + 1, in wstat_o from t + 2, on a
 //   waiting read port's data_o from t + 5. Read command accepted in cycle A -> first word
 //   in A + 7 (aligned start) or A + 8, then one word a cycle per port; with two or more
@@ -63,10 +63,30 @@ module acg_sbuf #(
   localparam int unsigned PORT_W = $clog2(NUM_RD);
   // Background ports: the acquisition reader (port NL) and the snapshot reader (port NL + 1).
   localparam int unsigned NUM_BG = 2;
-  localparam int unsigned AGE_W = acg_sbuf_pkg::SBUF_AGE_W;
+  // Ageing limit and wait-count width (sbuf.rst, read priorities).
+  localparam int unsigned AGE = acg_sbuf_pkg::sbuf_age(CFG.sbuf_banks);
+  localparam int unsigned AGE_W = $clog2(AGE + 1);
+  localparam int unsigned WR_GAP = acg_sbuf_pkg::SBUF_WR_GAP_MIN;
+  localparam int unsigned LANE_PCT = acg_sbuf_pkg::SBUF_LANE_MIN_PCT;
 
   if (!acg_pkg::cfg_ok(CFG) || (ROWS < 2)) begin : g_cfg_check
     $error("acg_sbuf: invalid configuration");
+  end
+
+  if ((AGE < 1) || (AGE > 255)) begin : g_age_check
+    $error("acg_sbuf: ageing limit out of range");
+  end
+
+  // Two or more banks: the background guarantee (1 - 1/WR_GAP) / (AGE + 2) is above the
+  // fastest write rate 1/WR_GAP.
+  if ((NB >= 2) && (AGE + 3 >= WR_GAP)) begin : g_age_bg_check
+    $error("acg_sbuf: ageing limit too long for the background read rate");
+  end
+
+  // One bank: the lane keeps 1 - 1/WR_GAP - 2/(AGE + 1) of the cycles, at least LANE_PCT %.
+  if ((NB == 1) &&
+      ((AGE + 1) * ((100 - LANE_PCT) * WR_GAP - 100) < 200 * WR_GAP)) begin : g_age_lane_check
+    $error("acg_sbuf: ageing limit too short for the single-bank lane rate");
   end
 
   // Writers
@@ -115,7 +135,7 @@ module acg_sbuf #(
   // inverts every cycle. Formed from registers only (bg_swap_q, age_q).
   // ------------------------------------------------------------------------------------------
   for (genvar g = 0; g < NUM_BG; g++) begin : g_age
-    assign aged[g] = (age_q[g] == acg_sbuf_pkg::SBUF_AGE_MAX);
+    assign aged[g] = (age_q[g] == AGE_W'(AGE));
 
     // Consecutive cycles with the first request refused, saturating; a grant or a cycle
     // without a request clears the count.

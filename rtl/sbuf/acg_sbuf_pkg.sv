@@ -15,10 +15,25 @@ package acg_sbuf_pkg;
   // Entry count of one stream: up to 65,536 words plus one for an unaligned start.
   localparam int unsigned SBUF_LEFT_W = acg_pkg::SBUF_LEN_W + 1;
 
-  // Read priorities: a background port (acquisition, snapshot) refused this many consecutive
-  // cycles is served before the lanes.
-  localparam int unsigned SBUF_AGE_W = 4;
-  localparam logic [SBUF_AGE_W-1:0] SBUF_AGE_MAX = 4'd15;
+  // Read priorities: a background port (acquisition, snapshot) refused AGE consecutive cycles
+  // is served before the lanes, AGE = sbuf_age(CFG.sbuf_banks). With two or more banks a lane
+  // makes up a cycle lost to an aged port with its second request, so AGE is short and gives
+  // each background port more than the fastest write rate. With one bank every aged grant is
+  // a cycle the lane loses: AGE is long enough to leave the lane SBUF_LANE_MIN_PCT % of the
+  // cycles at the fastest write rate (the background share is then below that rate, see
+  // sbuf.rst). The bounds are checked at elaboration in acg_sbuf.
+  localparam int unsigned SBUF_AGE_BANKS = 15;
+  localparam int unsigned SBUF_AGE_ONE_BANK = 255;
+  // Fastest band write rate: one word every 160 core cycles (81.84 Msps decimated by 4 is
+  // 20.46 Msps, eight samples a word, five core cycles per 81.84 MHz sample cycle).
+  localparam int unsigned SBUF_WR_GAP_MIN = 160;
+  // Lane read rate with every port streaming at the fastest write rate, percent of cycles.
+  localparam int unsigned SBUF_LANE_MIN_PCT = 98;
+
+  // Ageing limit of a configuration with `banks` banks per band buffer (CFG.sbuf_banks).
+  function automatic int unsigned sbuf_age(int unsigned banks);
+    return (banks >= 2) ? SBUF_AGE_BANKS : SBUF_AGE_ONE_BANK;
+  endfunction
 
   // Segment base and time mapping of one band, for snapshot capture.
   typedef struct packed {

@@ -5,10 +5,12 @@ port streams a long command on band 0 with data_ready high, with the writer idle
 writer at the fastest port rate (decimation 4: one word per 8 * 4 sample cycles = 160 core
 cycles): the words per core cycle of every port (over its own first to last word) are
 measured and printed, then with the writer at one word every 8 cycles (20 times the fastest
-port rate, each write taking a bank cycle). Every port is checked against its guaranteed rate
-(sample-buffer chapter, read priorities), computed by the model from the port's span and the
-words written in it: each lane one word a cycle with two or more banks (requirement: a lane
-streaming one word a cycle keeps its rate with the other readers on the same band), the
+port rate, each write taking a bank cycle). With the writer idle and at one word every 160
+cycles each lane must sustain one word a cycle, at least 0.98 words a cycle, in both
+configurations (requirement: a lane streaming one word a cycle keeps its rate with the other
+readers on the same band). In all three runs every port is also checked against its
+guaranteed rate (sample-buffer chapter, read priorities), computed by the model from the
+port's span and the words written in it: each lane 0.98 with two or more banks, the
 single-bank lane the cycles left by the writer and the aged grants, each background port
 (acquisition, snapshot) its minimum share, over its own stream and over lane 0's stream while
 every port reads, so that no reader is starved.
@@ -24,6 +26,7 @@ from acg_model import sbuf as sbm
 class SbufRate(SbufTestBase):
     SEED = 1501
     WATCHDOG_CYCLES = 200000
+    LANE_RATE_MIN = 0.98
 
     async def body(self):
         b = self.bench
@@ -51,8 +54,9 @@ class SbufRate(SbufTestBase):
                        f"t + {sbm.WR_TO_DATA}")
         # All readers on band 0.
         length = 1500 if self.cfg_name == "main" else 800
-        for phase, wr_every in (("writer idle", 0), ("writer 1 word / 160 cycles", 160),
-                                ("writer 1 word / 8 cycles", 8)):
+        for phase, wr_every, check in (("writer idle", 0, True),
+                                       ("writer 1 word / 160 cycles", 160, True),
+                                       ("writer 1 word / 8 cycles", 8, False)):
             w = 8 * len(b.bands[0].words)
             if wr_every:
                 b.wr_prob[0] = 1.0 / wr_every
@@ -80,6 +84,10 @@ class SbufRate(SbufTestBase):
             self.logger.info(f"read rate, words per core cycle, all ports on band 0, "
                              f"{phase}: {text}")
             print(f"SBUF READ RATE ({self.cfg_name}, {phase}): {text}")
+            for k in range(lanes if check else 0):
+                if rates[k] < self.LANE_RATE_MIN:
+                    self.error(f"{phase}: lane {k} reads {rates[k]:.3f} words a cycle, "
+                               "required one word a cycle")
             for nm, rt, g in zip(names, rates, guar):
                 if rt < g:
                     self.error(f"{phase}: {nm} reads {rt:.3f} words a cycle, guaranteed "

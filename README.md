@@ -105,8 +105,8 @@ end under "Measured figures"). Targets are the requirements'.
 
 | figure | target | measured (main / smallest) | test |
 |---|---|---|---|
-| lane read rate, all readers active, writer one word per 160 cycles | 1 word a cycle per lane | 1.000 / 0.866 (one bank, shared with the guaranteed acquisition and snapshot reads) | test_sbuf |
-| acquisition and snapshot read rate while the lanes stream, writer one word per 8 cycles | guaranteed share, about 0.05 (sbuf chapter) | 0.827 and 0.828 / 0.061 and 0.061 | test_sbuf |
+| lane read rate, all readers active, writer one word per 160 cycles | 1 word a cycle per lane | 1.000 / 0.982 (one bank: the acquisition and snapshot reads take one access in 256 cycles each) | test_sbuf |
+| acquisition and snapshot read rate while the lanes stream, writer one word per 8 cycles | guaranteed share, 0.051 / 0.0034 (sbuf chapter) | 0.828 and 0.827 / 0.002 and 0.002 | test_sbuf |
 | idle cycles between back-to-back streams of a read port (next command offered early, streams of 8 words or more) | 0 | 0 / 0 | test_sbuf |
 | idle cycles the lane adds between back-to-back slots (16 to 48 words) | 0 | 0 / 0 | test_lane, test_lane_short_slots |
 | lane busy, 64 channels at 20.46 Msps + 64 at 4.092 Msps (0.1 ms epochs, scheduler with lane models) | at most 50% | 27.5% and 23.5% / - | test_sched |
