@@ -7,7 +7,15 @@ weakness found by review or by a test. Nothing here is claimed done anywhere els
 Features not yet built
 ----------------------
 
-- Snapshot capture: not built; the snapshot read port is idle and ring 3 has no producer.
+- Snapshot capture: built and unit-tested (test_sbuf, both configurations); no top-level
+  snapshot test yet (ring 3 through the DMA and AXI, the time-capture strobe from the top-level
+  port, the error interrupt from an overrunning capture at IRQ_STATUS).
+- Snapshot capture: an ABORT cannot withdraw a read command already offered to the read port;
+  the capture ends once that command's samples have been read (they are written when it is
+  offered, so this takes at most two 30-word streams).
+- Snapshot capture: the capture's own error interrupt is the read port's overrun event
+  (IRQ_STATUS bit SBUF_OVERRUN, shared with every read port); there is no separate snapshot
+  bit, and a dropped snapshot record raises only the DMA's REC_DROP.
 - Q-Channel: the quiesce sequence (drain the DMA, complete open epochs, park the lanes) is not
   built; every quiesce request is answered with QDENY, which the Q-Channel protocol allows.
 - Power: the CG_EN register exists but drives no clock gate; per-channel clock gates and the
@@ -92,13 +100,27 @@ Missed targets and measured weaknesses
   runs in the smallest configuration only; the main configuration and the host release
   racing the handover at the top level are not tested there (the race is covered at the
   channel unit, test_chan).
-- Sample buffer, smallest configuration (one single-port bank): a streaming reader gets at
-  most one minus the write rate; measured lane 0.990 words a cycle with a writer at one word
-  every 160 cycles (test_sbuf). Its lane takes four samples a cycle (half a word), so the
-  lane is not starved, but the one-word-a-cycle figure is not met there.
-- Sample buffer, main configuration: the lanes' two-request reads come out of the lower
-  priority readers: the snapshot reader gets 0.969 words a cycle with the writer at one word
-  every 160 cycles and 0.750 at one every 8 (test_sbuf).
+- Sample buffer, smallest configuration (one single-port bank): the ageing limit is 255 there
+  (15 with two or more banks) so that the lane keeps 0.98 words a cycle with every port
+  streaming (measured 0.993 with the writer idle and 0.982 with a writer at one word every 160
+  cycles, test_sbuf); the acquisition and snapshot ports' guaranteed share is then about one
+  access in 257 cycles (0.0039 words a cycle), below the write rate of a band decimated by 4
+  to 6 (up to one word in 160 cycles). While the lane reads one word every cycle, a snapshot
+  capture following such a writer can fall behind it and overrun. No single-bank limit gives
+  both the lane's 0.98 and a background share above 1/160 with margin (sample-buffer chapter,
+  read priorities); a share that grows when a background port lags its writer (from the word
+  distance the port already keeps) is not built.
+- Sample buffer and snapshot capture: synthesis timing not re-run after the read priorities
+  (port order multiplexers around each bank arbiter) and snapshot capture were added; the
+  last figure (+186 ps at the floorplan stage) predates them.
+- Sample buffer: the background ports' guarantee (0.051 to 0.058 words a cycle in the main
+  configuration, 0.0034 to 0.0039 in the smallest) is a worst-case bound from the ageing
+  limit; in the main configuration they measure 0.83 to 1.0 words a cycle, but only the bound
+  is checked.
+- Sample buffer: the background order alternates every cycle, so a lane that requests in
+  exactly every other cycle (as the smallest configuration's lane can at its datapath rate)
+  leaves all its free cycles to the same background port, and the other then reads only in
+  its aged cycles; not tested.
 - Lane: a 16-word slot hides the next context load only when the channel unit answers in the
   next cycle; with the real channel unit's first beat two cycles after the request a 16-word
   slot can still cost one cycle (measured only in a private run, not in the committed test).

@@ -7,8 +7,8 @@ acquisition engine with hardware handover, hardware tracking loops, lock and C/N
 and an AXI4 results DMA.
 
 What is built and tested today is listed under "Status and measured results"; the rest of
-the specification in doc/ (snapshot capture, power states, quiesce, the software header and
-driver) is not built yet, and doc/known_issues.rst lists every open item.
+the specification in doc/ (power states, quiesce, the software header and driver) is not
+built yet, and doc/known_issues.rst lists every open item.
 
 ## Block diagram
 
@@ -78,7 +78,9 @@ tests through AXI4-Lite and the AXI4 memory model):
   requantization, AGC histograms, time tags, sample-to-core FIFO) and the sample time base
   with time capture;
 - sample buffer (banked band buffers, a read port for each lane, the acquisition reader and
-  the snapshot reader, exact overrun check);
+  the snapshot reader, exact overrun check, read priorities with a guaranteed share for the
+  acquisition and snapshot readers) and snapshot capture (host, time or time-capture trigger,
+  ring-3 records; unit-tested only);
 - code generator (code NCO, programmable dual-LFSR, memory-code RAM, BOC(1,1), secondary
   code, 16-position delay line, finger combiner);
 - correlator lanes, channel state (state/configuration/shadow RAMs, ownership, free pool),
@@ -103,7 +105,8 @@ end under "Measured figures"). Targets are the requirements'.
 
 | figure | target | measured (main / smallest) | test |
 |---|---|---|---|
-| lane read rate, all readers active, writer one word per 160 cycles | 1 word a cycle per lane | 1.000 / 0.990 (one bank) | test_sbuf |
+| lane read rate, all readers active, writer one word per 160 cycles | 1 word a cycle per lane | 1.000 / 0.982 (one bank: the acquisition and snapshot reads take one access in 256 cycles each) | test_sbuf |
+| acquisition and snapshot read rate while the lanes stream, writer one word per 8 cycles | guaranteed share, 0.051 / 0.0034 (sbuf chapter) | 0.828 and 0.827 / 0.002 and 0.002 | test_sbuf |
 | idle cycles between back-to-back streams of a read port (next command offered early, streams of 8 words or more) | 0 | 0 / 0 | test_sbuf |
 | idle cycles the lane adds between back-to-back slots (16 to 48 words) | 0 | 0 / 0 | test_lane, test_lane_short_slots |
 | lane busy, 64 channels at 20.46 Msps + 64 at 4.092 Msps (0.1 ms epochs, scheduler with lane models) | at most 50% | 27.5% and 23.5% / - | test_sched |
