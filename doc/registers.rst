@@ -76,7 +76,7 @@ Byte address      Contents                             Owner
 Global registers (0x00000 - 0x000FF)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Offsets 0x01C to 0x0FC in this block are unmapped and answer SLVERR.
+Offsets 0x02C to 0x0FC in this block are unmapped and answer SLVERR.
 
 ======= ============== ==== =============== ===================================================
 Address Name           Type Reset           Description
@@ -89,11 +89,15 @@ Address Name           Type Reset           Description
                                             (``acg_pkg::cfg_id(CFG)``)
 0x0000C SCRATCH        RW   0x0000_0000     no function; for bus tests and software
 0x00010 CG_EN          RW   0x0000_007F     unit clock-gate enables
-0x00014 QCH_STATUS     RO   0x0000_0018 (*) Q-Channel device state and signals
+0x00014 QCH_STATUS     RO   0x0000_0418 (*) Q-Channel device state and signals
 0x00018 QCH_DENY_COUNT RO   0x0000_0000     number of quiesce requests denied
+0x0001C QCH_CTRL       RW   0x0000_0000     [0] ABORT: a quiesce aborts a running job
+0x00020 QCH_TMO        RW   0x0010_0000     [23:0] quiesce time limit in bus cycles
+0x00024 QCH_ACC_COUNT  RO   0x0000_0000     number of quiesce requests accepted
+0x00028 QCH_REQ_CYCLES RO   0x0000_0000     duration of the last quiesce request
 ======= ============== ==== =============== ===================================================
 
-(*) with the work-pending input low; bit 6 follows that input (see QCH_STATUS).
+(*) with the block idle; bits 6, 9, 10 and 11 follow the block's state (see QCH_STATUS).
 
 CONFIG_ID fields (``acg_pkg::cfg_id``):
 
@@ -114,13 +118,28 @@ Bits    Field      Meaning                                  main   small
 CONFIG_ID value: main configuration (``ACG_CFG_MAIN``) 0x077D_77FC; smallest configuration
 (``ACG_CFG_SMALL``) 0x0308_3071.
 
-CG_EN fields. Each bit enables the clock of one unit through its clock-gate cell. 1 = clock
-running. Test mode forces every gate open whatever CG_EN holds. The register is in the bus
-domain; each bit is synchronized (two flops) into the domain of the gate it drives, so a
-change reaches the gate two to three cycles of that domain after the register is written
-(the register is written before the write response is returned).
+CG_EN fields. Each bit enables the clock of one unit through its clock-gate cells (chapter
+*Power control*, section Clock gates). 1 = clock running. Test mode forces every gate open
+whatever CG_EN holds. The register is in the bus domain; each bit is synchronized (two flops)
+into the domain of the gate it drives, so a change reaches the gate two to three cycles of
+that domain after the register is written (the register is written before the write
+response is returned).
 Software must gate a unit only while it is idle (no stream running, no job, no burst
-outstanding); gating a busy unit freezes it in place and is not a supported use.
+outstanding, no record on its way); gating a busy unit freezes it in place and is not a
+supported use. A lane is gated only while the scheduler is parked or no channel runs.
+
+Accesses to a gated unit: while a unit's CG_EN bit is 0 and test mode is low, every access to
+the unit's register range answers SLVERR (RDATA = 0, the write discarded), as an unmapped
+address does, without reaching the unit: FE 0x10000 - 0x17FFF, SBUF 0x20000 - 0x3FFFF, ACQ
+0x70000 - 0x7FFFF, TRK 0x90000 - 0x9FFFF, DMA 0x01000 - 0x01FFF. The time base, the channel
+windows, the scheduler and the memory-code RAM are never gated. The rule takes effect with
+the access after the write to CG_EN.
+
+Reset: a bus-domain reset sets CG_EN to 0x7F. A reset of the sample domain sets FE, a reset of
+the core domain sets SBUF, LANE0, LANE1, ACQ, TRK and DMA back to 1, and holds them at 1 (they
+read 1 and writes to them have no effect) until the bus domain sees that domain out of reset
+(about three bus cycles after its release); every gate is also held open for the first 16
+cycles of its domain after a reset. So no unit leaves reset with its clock stopped.
 
 ====== ========= ====== ========================================================
 Bits   Field     Domain Gated unit
@@ -138,27 +157,53 @@ Bits   Field     Domain Gated unit
 
 QCH_STATUS fields (the Q-Channel device interface, see *Q-Channel* below):
 
-====== ========== ==================================================================
-Bits   Field      Meaning
-====== ========== ==================================================================
-[2:0]  STATE      device state: 0 Q_RUN, 1 Q_REQUEST, 2 Q_STOPPED, 3 Q_EXIT,
-                  4 Q_DENIED, 5 Q_CONTINUE (6 and 7 never occur)
-[3]    QREQN      QREQn as seen by the device (after the two-flop synchronizer)
-[4]    QACCEPTN   QACCEPTn output
-[5]    QDENY      QDENY output
-[6]    QACTIVE    QACTIVE output (the registered work-pending input)
-[7]    QUIESCE    quiesce request to the units: high in Q_STOPPED, and in Q_REQUEST
-                  while quiescing is possible (never while every request is denied)
-[31:8] -          reserved
-====== ========== ==================================================================
+======= =========== ==================================================================
+Bits    Field       Meaning
+======= =========== ==================================================================
+[2:0]   STATE       device state: 0 Q_RUN, 1 Q_REQUEST, 2 Q_STOPPED, 3 Q_EXIT,
+                    4 Q_DENIED, 5 Q_CONTINUE (6 and 7 never occur)
+[3]     QREQN       QREQn as seen by the device (after the two-flop synchronizer)
+[4]     QACCEPTN    QACCEPTn output
+[5]     QDENY       QDENY output
+[6]     QACTIVE     QACTIVE output (registered: work pending OR the DMA not idle)
+[7]     QUIESCE     quiesce request to the core (``quiesce_core``): high in Q_REQUEST and
+                    Q_STOPPED
+[8]     DMA_QUIESCE quiesce request to the DMA: high in the DMA phase of Q_REQUEST and in
+                    Q_STOPPED
+[9]     CORE_DONE   the core reports quiesced (``quiesce_done``, synchronized)
+[10]    DMA_IDLE    the DMA reports idle (``idle_o``)
+[11]    JOB_RUNNING an acquisition job is running (``job_running``, synchronized)
+[13:12] DENY_CAUSE  cause of the last denial: 0 none since reset, 1 JOB (a job running with
+                    QCH_CTRL.ABORT = 0), 2 RING_FULL (a record dropped at a full ring),
+                    3 TIMEOUT (QCH_TMO bus cycles passed)
+[31:14] -           reserved
+======= =========== ==================================================================
 
-Reset value 0x0000_0018: STATE = Q_RUN, QREQN = 1, QACCEPTN = 1, QDENY = 0, QACTIVE = 0,
-QUIESCE = 0. While a request is denied (Q_DENIED, QREQn LOW) the register reads 0x0000_0034
-with the work-pending input low (0x0000_0074 with it high). A read returns the state of the
-bus cycle in which the access reached the register block.
+Reset value 0x0000_0418 with the block idle: STATE = Q_RUN, QREQN = 1, QACCEPTN = 1, QDENY = 0,
+QACTIVE = 0, QUIESCE = 0, DMA_QUIESCE = 0, CORE_DONE = 0, DMA_IDLE = 1, JOB_RUNNING = 0,
+DENY_CAUSE = 0. In Q_STOPPED with the block idle it reads 0x0000_0782 (0x0000_07C2 with
+QACTIVE high); in Q_DENIED it reads 0x24 plus the signal bits and the cause. A read returns
+the state of the bus cycle in which the access reached the register block.
 
 QCH_DENY_COUNT: [15:0] count of transitions into Q_DENIED since reset, saturating at
 0xFFFF; [31:16] reserved.
+
+QCH_CTRL: [0] ABORT (RW): 0: a quiesce request that finds an acquisition job running is
+denied (cause JOB); 1: the core aborts the running job (it reports status 5) and the quiesce
+goes on. [31:1] reserved. Read by the core through a two-flop synchronizer: write it before
+lowering QREQn.
+
+QCH_TMO: [23:0] (RW) time limit of a quiesce request in bus cycles, counted from the entry
+into Q_REQUEST (count 0 in that cycle); the request is denied (cause TIMEOUT) in the cycle
+the count equals QCH_TMO without an accept, so 0 denies every request that is not accepted in
+its first cycle. Reset 0x10_0000 (2.6 ms at 400 MHz), above one 1 ms epoch. [31:24] reserved.
+
+QCH_ACC_COUNT: [15:0] count of transitions into Q_STOPPED since reset, saturating at
+0xFFFF; [31:16] reserved.
+
+QCH_REQ_CYCLES: [23:0] bus cycles the last completed request spent in Q_REQUEST (from the
+entry cycle, counted as 0, to the cycle that decided accept or deny), saturating at
+0xFF_FFFF; 0 after reset. [31:24] reserved.
 
 Interrupt controller (0x00100 - 0x001FF)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -237,10 +282,16 @@ QREQn may come from an asynchronous controller and is synchronized with two flop
 device resets into Q_RUN (QACCEPTn HIGH, QDENY LOW): the controller holds QREQn HIGH while
 the bus-domain reset is asserted and when it is released.
 
-The quiesce sequence (drain the DMA, complete open epochs, park the lanes) is not built yet.
-Until it is, the block denies every quiesce request: QREQn LOW leads to QDENY HIGH (Q_DENIED),
-QREQn HIGH again leads to QDENY LOW (Q_CONTINUE, then Q_RUN). QCH_DENY_COUNT counts the
-denials. QACTIVE is HIGH while the block has work pending.
+QREQn LOW starts the quiesce sequence (chapter *Power control*, section Quiesce): the core
+stops starting jobs, completes its open epochs and parks, then the DMA writes every staged
+record and has no burst outstanding; then QACCEPTn falls (Q_STOPPED). QREQn HIGH again
+resumes the block (Q_EXIT), and QACCEPTn rises once the core has left its quiesced state. The
+request is denied (QDENY HIGH, Q_DENIED; then on QREQn HIGH Q_CONTINUE and Q_RUN) only in the
+three cases of QCH_STATUS.DENY_CAUSE: a job running with QCH_CTRL.ABORT = 0, a record dropped
+at a full ring during the request, QCH_TMO bus cycles passed. A denied request leaves the
+units running. QCH_ACC_COUNT and QCH_DENY_COUNT count the answers. QACTIVE is HIGH while the
+block has work pending (a channel running, a job pending or running, a record staged or in
+flight).
 
 Sample domain (0x10000 - 0x1FFFF)
 ---------------------------------

@@ -117,6 +117,10 @@ ring_err_evt_o       out  logic [3:0]                       one-cycle pulse per 
 quiesce_i            in   logic                             quiesce request (bus domain, level)
 idle_o               out  logic                             no record staged or in flight, no
                                                             burst outstanding (registered)
+full_drop_o          out  logic                             one-cycle pulse (registered): a ring
+                                                            in RUN dropped a record at its
+                                                            entry by the ring-full rule
+                                                            (section 7; quiesce deny cause)
 ==================== ==== ================================= ====================================
 
 Both resets must be asserted together (they overlap at power-up and at every block reset);
@@ -421,6 +425,12 @@ ring is not busy (section 12). It therefore falls within about 6 bus cycles afte
 first beat is presented and rises only when every accepted record has been written and every
 burst has its response. An errored ring does not keep ``idle_o`` low once its responses are
 collected and its buffer discarded.
+
+``full_drop_o`` pulses one cycle after the entry of a ring in RUN drops a record because
+``D`` is below 272 bytes (section 7); drops in OFF, DRAIN or STOP do not raise it. Several
+rings dropping in one cycle give one pulse. The Q-Channel device denies a quiesce request
+when it sees the pulse (chapter *Power control*): the record could not be written, so the
+block is not drained of it.
 
 15. Registers
 -------------

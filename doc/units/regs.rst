@@ -18,8 +18,10 @@ acg_axil_sub.sv     AXI4-Lite subordinate to register port
 acg_reg_demux.sv    register-port address decoder, N targets
 acg_irq_sync.sv     interrupt event crossing (per bit, four-phase handshake)
 acg_irq_ctrl.sv     interrupt controller with its registers
-acg_qch_ctrl.sv     Q-Channel device state machine
-acg_regs_global.sv  global registers (ID, VERSION, CONFIG_ID, SCRATCH, CG_EN, Q-Channel)
+acg_reg_cg_guard.sv SLVERR answer for accesses to clock-gated units
+acg_qch_ctrl.sv     Q-Channel device state machine and quiesce sequence
+acg_regs_global.sv  global registers (ID, VERSION, CONFIG_ID, SCRATCH, CG_EN, Q-Channel
+                    status, control, time limit and counters)
 acg_regs.sv         the block: instantiates all of the above and two acg_reg_bridge cells
 =================== =====================================================================
 
@@ -85,14 +87,21 @@ qreqn_i              in     async        Q-Channel QREQn
 qacceptn_o           out    bus          Q-Channel QACCEPTn (flop output)
 qdeny_o              out    bus          Q-Channel QDENY (flop output)
 qactive_o            out    bus          Q-Channel QACTIVE (flop output)
-quiesce_possible_i   in     bus          1: a quiesce request may be accepted (tie 0 until the
-                                         quiesce sequence is built: every request is denied)
-quiesce_done_i       in     bus          1: the units are quiescent (tie 0 for now)
-quiesce_req_o        out    bus          quiesce request to the units (Q_STOPPED; Q_REQUEST
-                                         while quiesce_possible_i is high)
-work_pending_i       in     bus          1: the block has work pending (drives QACTIVE)
+test_mode_i          in     static       test mode: every access passes to its unit (gates open)
+quiesce_core_o       out    core         quiesce request to the core (synchronized here)
+quiesce_abort_o      out    core         QCH_CTRL.ABORT (synchronized here)
+quiesce_done_i       in     core         the core is quiescent (synchronized here)
+work_pending_i       in     core         the core has work pending (synchronized here)
+job_running_i        in     core         an acquisition job is running (synchronized here)
+dma_quiesce_o        out    bus          drain request to the DMA (its ``quiesce_i``)
+dma_idle_i           in     bus          the DMA's ``idle_o``
+dma_full_drop_i      in     bus          the DMA's ``full_drop_o`` (deny cause RING_FULL)
 cg_en_o[CG_W]        out    per bit      clock-gate enables, bit map below
+cg_dma_core_o        out    core         the DMA enable synchronized into the core domain
 ==================== ====== ============ ==========================================================
+
+The meaning of the quiesce levels and their rules are in the chapter *Power control*, section
+Interfaces.
 
 Every interrupt event is a one-cycle pulse in its own domain. Only the bits a domain can raise
 are built (``acg_regs_pkg::IRQ_BUS_MASK``, ``IRQ_CORE_MASK``, ``IRQ_SMP_MASK``); an event on
@@ -217,9 +226,30 @@ Bit     Name          Clock    acg_sync_2ff
 6       CGB_DMA       bus      none (same domain)
 ======= ============= ======== ======================================================
 
-The clock-gate cells themselves (``acg_clock_gate``, with test mode forcing them open) sit in
-the units or the top level. Per-channel clock gating and the duty-cycled tracking idle are
-not built yet.
+The DMA bit is also synchronized into the core domain (``cg_dma_core_o``, reset value 1,
+``rst_core_ni``) for the gate of the DMA's record staging. The clock-gate cells themselves
+(``acg_clock_gate``, with test mode forcing them open) sit in ``acg_top`` (chapter *Power
+control*, section Clock gates).
+
+Reset hold. A flop in each of the sample and core domains, reset to 0 by that domain's reset
+and set to 1 at its first clock edge after the release, crosses to the bus domain through
+``acg_sync_2ff`` as the domain's "out of reset" level. While the level reads 0 the domain's
+CG_EN bits are held at 1 (FE for the sample domain; SBUF, LANE0, LANE1, ACQ, TRK, DMA for the
+core domain). In the sample and core domains a 5-bit down counter, reset to 16, forces the
+synchronized enables to 1 until it reaches 0. So every gate is open during a reset and after
+it until software writes CG_EN again.
+
+Gated-unit answer (``acg_reg_cg_guard``). Between the subordinate and the top decoder a
+guard compares each new request's address with the ranges of the gated units (FE, SBUF, ACQ,
+TRK, DMA; table in the chapter *Power control*). If the range's CG_EN bit (bus-domain value)
+is 0 and test mode is low, the guard answers the access itself one cycle after valid with
+err = 1 and rdata = 0, and the decoders never see it; otherwise the request passes in the same
+cycle (valid from the requester, gated only in the decision cycle), so the latencies of the
+table below are unchanged, and a gated access takes the latency of an address in no range.
+The decision is kept until the access ends, so a CG_EN change during an access (only the
+reset hold can cause one) does not cut it.
+
+Per-channel clock gating and the duty-cycled tracking idle are not built yet.
 
 acg_irq_ctrl: interrupt controller
 ----------------------------------
@@ -281,41 +311,41 @@ acg_qch_ctrl: Q-Channel device
 
 The Q-Channel follows the AMBA Low Power Interface specification (Q-Channel interface).
 ``qreqn_i`` passes ``acg_sync_2ff`` (reset value 1); the device state ``acg_qch_state_e``
-is one register, and QACCEPTn, QDENY, QACTIVE and ``quiesce_req_o`` are separate flops loaded
-from the next state, so every output changes in the same cycle as the state and comes
-straight from a flop (no glitch towards an asynchronous controller).
+is one register, and QACCEPTn, QDENY, QACTIVE, ``quiesce_core`` and the DMA drain request are
+separate flops loaded from the next state, so every output changes in the same cycle as the
+state and comes straight from a flop (no glitch towards an asynchronous controller). In
+Q_REQUEST a phase register (``acg_qch_phase_e``) follows the sequence of the chapter *Power
+control*: PH_CORE (wait for the synchronized ``quiesce_done``), PH_SETTLE (QCH_SETTLE = 16
+cycles), PH_DMA (DMA drain request high, wait for ``dma_idle_i``).
 
-============== ===== ======== ===== ==================================== ==========
-State          QREQn QACCEPTn QDENY Leaves when (device view)            To
-============== ===== ======== ===== ==================================== ==========
-Q_RUN (0)      1     1        0     synchronized QREQn low               Q_REQUEST
-Q_REQUEST (1)  0     1        0     quiesce_possible_i low               Q_DENIED
-                                    else quiesce_done_i high             Q_STOPPED
-Q_STOPPED (2)  0     0        0     synchronized QREQn high              Q_EXIT
-Q_EXIT (3)     1     0        0     next cycle (units resume at once)    Q_RUN
-Q_DENIED (4)   0     1        1     synchronized QREQn high              Q_CONTINUE
-Q_CONTINUE (5) 1     1        1     next cycle                           Q_RUN
-============== ===== ======== ===== ==================================== ==========
+============== ===== ======== ===== ============================================ ==========
+State          QREQn QACCEPTn QDENY Leaves when (device view)                    To
+============== ===== ======== ===== ============================================ ==========
+Q_RUN (0)      1     1        0     synchronized QREQn low                       Q_REQUEST
+Q_REQUEST (1)  0     1        0     a deny cause (job, ring full, timeout)       Q_DENIED
+                                    else PH_DMA with dma_idle_i and done high    Q_STOPPED
+Q_STOPPED (2)  0     0        0     synchronized QREQn high                      Q_EXIT
+Q_EXIT (3)     1     0        0     synchronized quiesce_done low                Q_RUN
+Q_DENIED (4)   0     1        1     synchronized QREQn high                      Q_CONTINUE
+Q_CONTINUE (5) 1     1        1     synchronized quiesce_done low                Q_RUN
+============== ===== ======== ===== ============================================ ==========
 
-``quiesce_req_o`` is high in Q_STOPPED, and in Q_REQUEST while ``quiesce_possible_i`` is
-high; with ``quiesce_possible_i`` tied low it never rises. QACTIVE is ``work_pending_i``
-registered. QCH_DENY_COUNT counts Q_REQUEST to Q_DENIED transitions (16 bits, saturating).
-A QREQn change the protocol does not allow in the current state is ignored (and flagged by
-an assertion).
+``quiesce_core`` is high in Q_REQUEST and Q_STOPPED; the DMA drain request in PH_DMA and
+Q_STOPPED. The request counter counts bus cycles in Q_REQUEST from 0 at the entry; the
+timeout compares it with QCH_TMO, and its value at the decision is kept in QCH_REQ_CYCLES.
+QACTIVE is (``work_pending`` synchronized OR NOT ``dma_idle_i``) registered. QCH_DENY_COUNT
+and QCH_ACC_COUNT count the transitions into Q_DENIED and Q_STOPPED (16 bits, saturating).
+A QREQn change the protocol does not allow in the current state is ignored (and flagged by an
+assertion).
 
 Reset: the device resets into Q_RUN with QACCEPTn HIGH, QDENY LOW, QACTIVE LOW; the
 controller must hold QREQn HIGH during the bus-domain reset and at its release.
 
-Current use: until the quiesce sequence exists (start no new job, complete open epochs,
-park the lanes, drain the DMA; chapter *Power control*), ``quiesce_possible_i`` is tied
-low, so every request goes Q_RUN, Q_REQUEST (one cycle), Q_DENIED: QDENY rises at the
-fourth bus edge after QREQn falls (two synchronizer edges, one edge into Q_REQUEST, one into
-Q_DENIED), plus one edge when the synchronizer's first flop resolves late. On QREQn HIGH the
-device goes to Q_CONTINUE (QDENY still high, at the third edge) and Q_RUN (QDENY low, at the
-fourth edge). The accept path (Q_STOPPED, Q_EXIT) is built and reached only when
-``quiesce_possible_i`` is high; it has been run only in a directed simulation of
-``acg_qch_ctrl`` alone (accept, exit, and a denial when ``quiesce_possible_i`` falls during
-Q_REQUEST), not at the top level.
+QDENY for a cause present in the first cycle of Q_REQUEST (QCH_TMO = 0, or a job running with
+ABORT = 0 already synchronized) rises at the fourth bus edge after QREQn falls (two
+synchronizer edges, one into Q_REQUEST, one into Q_DENIED), plus one edge when the
+synchronizer's first flop resolves late. On QREQn HIGH the device goes to Q_CONTINUE (at the
+third edge) and, once the core's done level is low, to Q_RUN.
 
 Latencies
 ---------
@@ -356,7 +386,11 @@ Each module ends with concurrent assertions (checked by Verilator with ``--asser
 * acg_irq_ctrl: ready a one-cycle pulse and only with a request; request held; a status bit
   rises only with an event or IRQ_SET and falls only with a W1C write; bus events only on
   bus bits; lines follow the pending bits one cycle later.
-* acg_qch_ctrl: outputs match the state; legal state; never QACCEPTn LOW with QDENY HIGH;
+* acg_reg_cg_guard: a request passed downstream only when not blocked, a blocked request never
+  reaches the decoders; answer a one-cycle pulse; decision held for the whole access.
+* acg_qch_ctrl: the core and DMA requests match the state and phase; Q_STOPPED only with the
+  DMA drained and the core done; outputs match the state; legal state; never QACCEPTn LOW
+  with QDENY HIGH;
   QACCEPTn falls only in Q_REQUEST and rises only with QREQn high; QDENY rises only in
   Q_REQUEST and falls only with QREQn high; QACCEPTn and QDENY never change together; the
   controller lowers QREQn only in Q_RUN and raises it only in Q_STOPPED or Q_DENIED.
@@ -387,5 +421,5 @@ Checks run
   written separately
   from this chapter (``dv/tests/test_regs.py``, test plan).
 
-Not built yet: the quiesce sequence behind the Q-Channel accept path, per-channel clock gates
-and the duty-cycled tracking idle.
+Not built yet: the core-domain controller of the quiesce (``acg_pwr_core``), per-channel clock
+gates and the duty-cycled tracking idle.
