@@ -8,16 +8,34 @@ Features not yet built
 ----------------------
 
 - Snapshot capture: not built; the snapshot read port is idle and ring 3 has no producer.
-- Q-Channel: the quiesce sequence (drain the DMA, complete open epochs, park the lanes) is not
-  built; every quiesce request is answered with QDENY, which the Q-Channel protocol allows.
-- Power: the CG_EN register exists but drives no clock gate; per-channel clock gates and the
-  duty-cycled tracking idle (RESUME) are not built; the scheduler's park input is tied low.
+- Q-Channel: the bus-side sequence is built (power chapter, Quiesce), but the core-domain
+  controller (``acg_pwr_core``) is not: ``acg_top`` drives the core side with a stand-in that
+  parks the scheduler and holds new jobs on ``quiesce_core``, reports done once parked with
+  no job running, and ignores QCH_CTRL.ABORT (a running job is not aborted by the quiesce;
+  with ABORT = 1 the request waits for the job or the time limit). The stand-in does not wait
+  for the loop engine and lock unit to drain, and the scheduler parks at the end of a slot,
+  not at each channel's epoch boundary, so an open epoch is not completed and a record the
+  loop engine emits after the park may reach the DMA after QACCEPTn fell (it is held there
+  and written after the exit, not lost). Channels are not propagated across the stop (no
+  resume rule): tracking after an exit is not specified until the controller exists.
+- Q-Channel at the top level: the tests of the sequence are register-level ones in
+  test_regs (idle accept, time limit, job and ring-full denials, accept after a job abort);
+  tracking load, the errored burst (cp_quiesce_errored_burst) and acquisition during a
+  quiesce are not tested at the top level yet.
+- Power: per-channel clock gates, lane idle gating (inside the lane) and the duty-cycled
+  tracking idle (RESUME) are not built. A gated lane is not skipped by the scheduler (software
+  gates a lane only while parked or with no channel running); records presented to a gated
+  DMA are lost uncounted.
+- Clock gates in simulation: the gated clocks are modelled with the behavioural
+  ``acg_clock_gate`` (falling-edge enable flop and AND); no test checks that a gated unit's
+  clock really stops (the tests check the register answers and that the units work with the
+  gates open and after re-opening), and no timing run has included the gate cells yet.
 - Software register header and driver (sw/) are not written.
 - make pnr, coverage, formal and mutants targets are not built.
 - Acquisition replica: no secondary-code wipe-off (formats chapter, section Acquisition
   engine); pilot jobs keep the coherent interval within one primary period or take the loss.
-- Q-Channel and power: the job queue's ``quiesce_i`` is tied low and the busy outputs of the
-  acquisition engine and the job queue have no consumer until the quiesce sequence is built.
+- Q-Channel and power: the acquisition engine's busy output has no consumer until the
+  core-domain controller is built.
 - The epoch-close message has no RESUME bit (the lane chapter places one); the loop engine
   takes RESUME on a separate port, tied low at the top level.
 

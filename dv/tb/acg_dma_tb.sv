@@ -61,6 +61,7 @@ module acg_dma_tb #(
     output logic [ acg_pkg::DMA_RINGS-1:0] ring_err_evt,
     input  logic                           quiesce,
     output logic                           idle,
+    output logic                           full_drop,
     // Protocol checker handshake counters, read by the tests at the end of a run
     output logic [                   31:0] chk_axi_aw_cnt,
     output logic [                   31:0] chk_axi_wlast_cnt,
@@ -164,7 +165,8 @@ module acg_dma_tb #(
       .ring_thresh_evt_o(ring_thresh_evt),
       .ring_err_evt_o   (ring_err_evt),
       .quiesce_i        (quiesce),
-      .idle_o           (idle)
+      .idle_o           (idle),
+      .full_drop_o      (full_drop)
   );
 
   acg_axi_wr_chk u_axi_chk (

@@ -13,6 +13,7 @@ DMA_TESTS = [
     "dma.dma_full",
     "dma.dma_util",
     "dma.dma_quiesce",
+    "dma.dma_quiesce_err",
 ]
 
 

@@ -7,7 +7,8 @@
 // Latency: see the specification; records are exposed only after OKAY responses.
 // Handshakes: rec_i valid only (never back-pressured); register port (acg_pkg); AXI4 AW, W,
 //   B with valid held until ready. Events are one-cycle pulses in their own domain.
-// idle_o: registered; no record staged or in flight and no burst outstanding.
+// idle_o: registered; no record staged or in flight and no burst outstanding. full_drop_o:
+//   registered pulse, a ring in RUN dropped a record because the ring lacked room.
 module acg_dma #(
     parameter acg_pkg::acg_cfg_t                           CFG       = acg_pkg::ACG_CFG_MAIN,
     parameter type                                         axi_req_t = acg_pkg::acg_axi_req_t,
@@ -35,7 +36,9 @@ module acg_dma #(
     output logic                   [acg_pkg::DMA_RINGS-1:0] ring_err_evt_o,
     // Bus domain: quiesce and idle
     input  logic                                            quiesce_i,
-    output logic                                            idle_o
+    output logic                                            idle_o,
+    // Bus domain: a ring in RUN dropped a record by the ring-full rule (one-cycle pulse)
+    output logic                                            full_drop_o
 );
 
   import acg_dma_pkg::*;
@@ -88,6 +91,8 @@ module acg_dma #(
   logic                                                              b_ready;
   logic                                                              idle_q;
   logic                                                              drained_q;
+  logic                                                              full_drop_q;
+  logic           [              RINGS-1:0]                          ring_full_drop;
   logic                                                              idle_now;
   logic           [              RINGS-1:0]                          ring_quiet;
 
@@ -199,7 +204,8 @@ module acg_dma #(
         .b_valid_i        (b_valid[r]),
         .b_resp_i         (b_resp),
         .thresh_evt_o     (ring_thresh_evt_o[r]),
-        .err_evt_o        (ring_err_evt_o[r])
+        .err_evt_o        (ring_err_evt_o[r]),
+        .full_drop_o      (ring_full_drop[r])
     );
 
     assign ring_quiet[r] = !ring_stat[r].busy && !xing_valid[r];
@@ -289,6 +295,16 @@ module acg_dma #(
   end
 
   assign idle_o = idle_q;
+
+  always_ff @(posedge clk_bus_i or negedge rst_bus_ni) begin
+    if (!rst_bus_ni) begin
+      full_drop_q <= 1'b0;
+    end else begin
+      full_drop_q <= (ring_full_drop != '0);
+    end
+  end
+
+  assign full_drop_o = full_drop_q;
 
   // Assertions
 `ifndef SYNTHESIS

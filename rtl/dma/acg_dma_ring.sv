@@ -43,9 +43,10 @@ module acg_dma_ring #(
     // Registered B response of this ring
     input  logic                                                      b_valid_i,
     input  logic                        [                        1:0] b_resp_i,
-    // Events (one-cycle pulses)
+    // Events (one-cycle pulses); full_drop_o: a record dropped in RUN by the ring-full rule
     output logic                                                      thresh_evt_o,
-    output logic                                                      err_evt_o
+    output logic                                                      err_evt_o,
+    output logic                                                      full_drop_o
 );
 
   import acg_dma_pkg::*;
@@ -95,6 +96,7 @@ module acg_dma_ring #(
   logic            [  DMA_ITMO_W-1:0] itmr_q;
   logic                               thresh_evt_q;
   logic                               err_evt_q;
+  logic                               full_drop_q;
   logic                               err_valid_q;
   logic            [      ADDR_W-1:0] err_addr_q;
   logic            [             1:0] err_resp_q;
@@ -566,11 +568,26 @@ module acg_dma_ring #(
     stat_o.commit      = commit_q;
   end
 
+  // Ring-full drop: the entry drops a record in RUN only because the ring lacks room.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_drop_q <= 1'b0;
+    end else begin
+      full_drop_q <= entry_drop && (state_q == RING_RUN);
+    end
+  end
+
   assign thresh_evt_o = thresh_evt_q;
   assign err_evt_o    = err_evt_q;
+  assign full_drop_o  = full_drop_q;
 
   // Assertions
 `ifndef SYNTHESIS
+  a_full_drop_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (entry_drop && (state_q == RING_RUN)) |-> !room_ok)
+  else $error("acg_dma_ring: ring-full drop with room in the ring");
+
   a_buf_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> buf_in_ready)
   else $error("acg_dma_ring: bus-side buffer written while full");

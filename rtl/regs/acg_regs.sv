@@ -5,8 +5,10 @@
 //   smp_reg_req_o (sample clock), 0x20000-0xFFFFF through an acg_reg_bridge to
 //   core_reg_req_o (core clock). In the bus domain a second acg_reg_demux serves the global
 //   registers (0x00000-0x000FF), the interrupt controller (0x00100-0x001FF) and the DMA port
-//   dma_reg_req_o (0x01000-0x01FFF); other bus addresses answer SLVERR. The clock-gate
-//   enables are synchronized into the domain of each gate (bit map in acg_regs_pkg).
+//   dma_reg_req_o (0x01000-0x01FFF); other bus addresses answer SLVERR. acg_reg_cg_guard
+//   answers SLVERR for the ranges of clock-gated units. The clock-gate enables are
+//   synchronized into the domain of each gate (bit map in acg_regs_pkg), with a reset hold;
+//   the quiesce levels to and from the core domain are synchronized here.
 // Latency: a bus-domain register read gives RVALID 8 bus cycles after the AR handshake when
 //   idle (see the unit chapter for all paths).
 // Handshakes: AXI4-Lite; register ports as in acg_pkg on each clock. The sample and core
@@ -44,18 +46,27 @@ module acg_regs #(
     input  logic      [acg_pkg::IRQ_SRC_W-1:0] irq_evt_smp_i,
     // Interrupt outputs (levels, clk_bus_i), indexed by acg_pkg::acg_irq_e
     output logic      [  acg_pkg::NUM_IRQ-1:0] irq_o,
+    // Test mode (static): every gate open, every access passed to its unit
+    input  logic                               test_mode_i,
     // Q-Channel (QREQn asynchronous; outputs on clk_bus_i)
     input  logic                               qreqn_i,
     output logic                               qacceptn_o,
     output logic                               qdeny_o,
     output logic                               qactive_o,
-    input  logic                               quiesce_possible_i,
+    // Quiesce, core side (clk_core_i levels, synchronized here)
+    output logic                               quiesce_core_o,
+    output logic                               quiesce_abort_o,
     input  logic                               quiesce_done_i,
-    output logic                               quiesce_req_o,
-    // Work pending in the block (clk_bus_i level, drives QACTIVE)
     input  logic                               work_pending_i,
-    // Clock-gate enables, each bit on the clock of the gate it drives (acg_regs_pkg CGB_*)
-    output logic      [acg_regs_pkg::CG_W-1:0] cg_en_o
+    input  logic                               job_running_i,
+    // Quiesce, DMA side (clk_bus_i)
+    output logic                               dma_quiesce_o,
+    input  logic                               dma_idle_i,
+    input  logic                               dma_full_drop_i,
+    // Clock-gate enables, each bit on the clock of the gate it drives (acg_regs_pkg CGB_*),
+    // and the DMA bit on the core clock
+    output logic      [acg_regs_pkg::CG_W-1:0] cg_en_o,
+    output logic                               cg_dma_core_o
 );
 
   import acg_pkg::*;
@@ -88,6 +99,18 @@ module acg_regs #(
   // Core-domain clock-gate enables: the contiguous bits CGB_SBUF .. CGB_TRK
   localparam int unsigned CG_CORE_W = CGB_TRK - CGB_SBUF + 1;
 
+  // Ranges of the clock-gated units' registers and their CG_EN bits (power chapter)
+  localparam int unsigned GUARD_N = 5;
+  localparam logic [GUARD_N-1:0][REG_ADDR_W-1:0] GUARD_BASES = {
+    20'h9_0000, 20'h7_0000, 20'h2_0000, 20'h1_0000, RA_DMA_BASE
+  };
+  localparam logic [GUARD_N-1:0][REG_ADDR_W-1:0] GUARD_LASTS = {
+    20'h9_FFFF, 20'h7_FFFF, 20'h3_FFFF, 20'h1_7FFF, RA_DMA_LAST
+  };
+  localparam logic [GUARD_N-1:0][7:0] GUARD_BITS = {
+    8'(CGB_TRK), 8'(CGB_ACQ), 8'(CGB_SBUF), 8'(CGB_FE), 8'(CGB_DMA)
+  };
+
   if (!cfg_ok(CFG)) begin : g_cfg_check
     $error("acg_regs: invalid configuration");
   end
@@ -97,14 +120,30 @@ module acg_regs #(
 
   reg_req_t                        axil_reg_req;
   reg_rsp_t                        axil_reg_rsp;
-  reg_req_t                        top_req      [TOP_N];
-  reg_rsp_t                        top_rsp      [TOP_N];
-  reg_req_t                        bus_req      [BUS_N];
-  reg_rsp_t                        bus_rsp      [BUS_N];
+  reg_req_t                        guard_req;
+  reg_rsp_t                        guard_rsp;
+  reg_req_t                        top_req          [TOP_N];
+  reg_rsp_t                        top_rsp          [TOP_N];
+  reg_req_t                        bus_req          [BUS_N];
+  reg_rsp_t                        bus_rsp          [BUS_N];
   acg_qch_status_t                 qch_status;
   logic            [     CG_W-1:0] cg_en_bus;
   logic                            cg_fe_smp;
   logic            [CG_CORE_W-1:0] cg_core;
+  logic                            cg_dma_core;
+  logic            [     CG_W-1:0] cg_force;
+  logic                            qch_abort;
+  logic            [QCH_TMO_W-1:0] qch_tmo;
+  logic                            quiesce_core;
+  logic                            core_done_bus;
+  logic                            work_pending_bus;
+  logic                            job_running_bus;
+  logic                            smp_up_q;
+  logic                            core_up_q;
+  logic                            smp_up_bus;
+  logic                            core_up_bus;
+  logic            [CG_HOLD_W-1:0] smp_hold_q;
+  logic            [CG_HOLD_W-1:0] core_hold_q;
 
   // ------------------------------------------------------------------------------------------
   // AXI4-Lite to register port, then the top-level decode by clock domain
@@ -123,6 +162,26 @@ module acg_regs #(
       .reg_rsp_i (axil_reg_rsp)
   );
 
+  // Accesses to a clock-gated unit are answered here and never reach a bridge.
+  acg_reg_cg_guard #(
+      .N        (GUARD_N),
+      .BASES    (GUARD_BASES),
+      .LASTS    (GUARD_LASTS),
+      .CG_W     (CG_W),
+      .CG_BIT   (GUARD_BITS),
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
+  ) u_cg_guard (
+      .clk_i      (clk_bus_i),
+      .rst_ni     (rst_bus_ni),
+      .cg_en_i    (cg_en_bus),
+      .test_mode_i(test_mode_i),
+      .req_i      (axil_reg_req),
+      .rsp_o      (axil_reg_rsp),
+      .req_o      (guard_req),
+      .rsp_i      (guard_rsp)
+  );
+
   acg_reg_demux #(
       .N        (TOP_N),
       .BASES    (TOP_BASES),
@@ -132,8 +191,8 @@ module acg_regs #(
   ) u_top_demux (
       .clk_i (clk_bus_i),
       .rst_ni(rst_bus_ni),
-      .req_i (axil_reg_req),
-      .rsp_o (axil_reg_rsp),
+      .req_i (guard_req),
+      .rsp_o (guard_rsp),
       .req_o (top_req),
       .rsp_i (top_rsp)
   );
@@ -201,6 +260,9 @@ module acg_regs #(
       .reg_req_i   (bus_req[BUS_GLOBAL]),
       .reg_rsp_o   (bus_rsp[BUS_GLOBAL]),
       .qch_status_i(qch_status),
+      .qch_abort_o (qch_abort),
+      .qch_tmo_o   (qch_tmo),
+      .cg_force_i  (cg_force),
       .cg_en_o     (cg_en_bus)
   );
 
@@ -223,19 +285,99 @@ module acg_regs #(
       .irq_o         (irq_o)
   );
 
-  acg_qch_ctrl u_qch (
-      .clk_i             (clk_bus_i),
-      .rst_ni            (rst_bus_ni),
-      .qreqn_i           (qreqn_i),
-      .qacceptn_o        (qacceptn_o),
-      .qdeny_o           (qdeny_o),
-      .qactive_o         (qactive_o),
-      .work_pending_i    (work_pending_i),
-      .quiesce_possible_i(quiesce_possible_i),
-      .quiesce_done_i    (quiesce_done_i),
-      .quiesce_req_o     (quiesce_req_o),
-      .status_o          (qch_status)
+  // ------------------------------------------------------------------------------------------
+  // Q-Channel device and the quiesce levels. Each level leaves a flop of its source domain
+  // and is synchronized in its destination domain here.
+  // ------------------------------------------------------------------------------------------
+  acg_sync_2ff #(
+      .WIDTH    (3),
+      .RESET_VAL(3'b000)
+  ) u_sync_qch_core (
+      .clk_i (clk_bus_i),
+      .rst_ni(rst_bus_ni),
+      .d_i   ({quiesce_done_i, work_pending_i, job_running_i}),
+      .q_o   ({core_done_bus, work_pending_bus, job_running_bus})
   );
+
+  acg_qch_ctrl u_qch (
+      .clk_i          (clk_bus_i),
+      .rst_ni         (rst_bus_ni),
+      .qreqn_i        (qreqn_i),
+      .qacceptn_o     (qacceptn_o),
+      .qdeny_o        (qdeny_o),
+      .qactive_o      (qactive_o),
+      .abort_i        (qch_abort),
+      .tmo_i          (qch_tmo),
+      .quiesce_core_o (quiesce_core),
+      .core_done_i    (core_done_bus),
+      .job_running_i  (job_running_bus),
+      .work_pending_i (work_pending_bus),
+      .dma_quiesce_o  (dma_quiesce_o),
+      .dma_idle_i     (dma_idle_i),
+      .dma_full_drop_i(dma_full_drop_i),
+      .status_o       (qch_status)
+  );
+
+  acg_sync_2ff #(
+      .WIDTH    (2),
+      .RESET_VAL(2'b00)
+  ) u_sync_qch_out (
+      .clk_i (clk_core_i),
+      .rst_ni(rst_core_ni),
+      .d_i   ({quiesce_core, qch_abort}),
+      .q_o   ({quiesce_core_o, quiesce_abort_o})
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Reset hold of the clock gates. Each of the sample and core domains has a flop that is 0
+  // in its reset and 1 from its first edge after the release; while the bus domain reads it
+  // as 0, that domain's CG_EN bits are held at 1. In the domain itself a counter forces the
+  // synchronized enables open for CG_HOLD_CYCLES after the release, which covers the bus
+  // domain's view of the reset arriving a few cycles late.
+  // ------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_smp_i or negedge rst_smp_ni) begin
+    if (!rst_smp_ni) begin
+      smp_up_q <= 1'b0;
+    end else begin
+      smp_up_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_core_i or negedge rst_core_ni) begin
+    if (!rst_core_ni) begin
+      core_up_q <= 1'b0;
+    end else begin
+      core_up_q <= 1'b1;
+    end
+  end
+
+  acg_sync_2ff #(
+      .WIDTH    (2),
+      .RESET_VAL(2'b00)
+  ) u_sync_up (
+      .clk_i (clk_bus_i),
+      .rst_ni(rst_bus_ni),
+      .d_i   ({smp_up_q, core_up_q}),
+      .q_o   ({smp_up_bus, core_up_bus})
+  );
+
+  assign cg_force = (smp_up_bus ? '0 : CG_SMP_RST_MASK) | (core_up_bus ? '0 : CG_CORE_RST_MASK);
+
+  always_ff @(posedge clk_smp_i or negedge rst_smp_ni) begin
+    if (!rst_smp_ni) begin
+      smp_hold_q <= CG_HOLD_W'(CG_HOLD_CYCLES);
+    end else if (smp_hold_q != '0) begin
+      smp_hold_q <= smp_hold_q - CG_HOLD_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk_core_i or negedge rst_core_ni) begin
+    if (!rst_core_ni) begin
+      core_hold_q <= CG_HOLD_W'(CG_HOLD_CYCLES);
+    end else if (core_hold_q != '0) begin
+      core_hold_q <= core_hold_q - CG_HOLD_W'(1);
+    end
+  end
 
   // ------------------------------------------------------------------------------------------
   // Clock-gate enables: quasi-static register bits, each synchronized into the domain of its
@@ -253,21 +395,23 @@ module acg_regs #(
   );
 
   acg_sync_2ff #(
-      .WIDTH    (CG_CORE_W),
-      .RESET_VAL(CG_EN_RESET[CGB_TRK:CGB_SBUF])
+      .WIDTH    (CG_CORE_W + 1),
+      .RESET_VAL({CG_EN_RESET[CGB_DMA], CG_EN_RESET[CGB_TRK:CGB_SBUF]})
   ) u_sync_cg_core (
       .clk_i (clk_core_i),
       .rst_ni(rst_core_ni),
-      .d_i   (cg_en_bus[CGB_TRK:CGB_SBUF]),
-      .q_o   (cg_core)
+      .d_i   ({cg_en_bus[CGB_DMA], cg_en_bus[CGB_TRK:CGB_SBUF]}),
+      .q_o   ({cg_dma_core, cg_core})
   );
 
   always_comb begin
     cg_en_o                   = '0;
-    cg_en_o[CGB_FE]           = cg_fe_smp;
-    cg_en_o[CGB_TRK:CGB_SBUF] = cg_core;
+    cg_en_o[CGB_FE]           = cg_fe_smp || (smp_hold_q != '0);
+    cg_en_o[CGB_TRK:CGB_SBUF] = cg_core | {CG_CORE_W{core_hold_q != '0}};
     cg_en_o[CGB_DMA]          = cg_en_bus[CGB_DMA];
   end
+
+  assign cg_dma_core_o = cg_dma_core || (core_hold_q != '0);
 
   // Assertions
 `ifndef SYNTHESIS

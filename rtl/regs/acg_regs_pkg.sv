@@ -33,7 +33,11 @@ package acg_regs_pkg;
     GREG_SCRATCH        = 6'h03,  // 0x00C RW
     GREG_CG_EN          = 6'h04,  // 0x010 RW
     GREG_QCH_STATUS     = 6'h05,  // 0x014 RO
-    GREG_QCH_DENY_COUNT = 6'h06   // 0x018 RO
+    GREG_QCH_DENY_COUNT = 6'h06,  // 0x018 RO
+    GREG_QCH_CTRL       = 6'h07,  // 0x01C RW
+    GREG_QCH_TMO        = 6'h08,  // 0x020 RW
+    GREG_QCH_ACC_COUNT  = 6'h09,  // 0x024 RO
+    GREG_QCH_REQ_CYCLES = 6'h0A   // 0x028 RO
   } acg_greg_e;
 
   // Interrupt controller word offsets
@@ -78,6 +82,19 @@ package acg_regs_pkg;
   // Q-Channel device (AMBA Low Power Interface, Q-Channel interface states)
   // ------------------------------------------------------------------------------------------
   localparam int unsigned QCH_CNT_W = 16;
+  // Quiesce time limit and request duration (bus cycles)
+  localparam int unsigned QCH_TMO_W = 24;
+  localparam logic [QCH_TMO_W-1:0] QCH_TMO_RESET = 24'h10_0000;
+  // Bus cycles between the core's done level and the DMA drain request: covers the DMA's
+  // idle level falling for a record presented before the core's done level rose.
+  localparam int unsigned QCH_SETTLE = 16;
+  localparam int unsigned QCH_SETTLE_W = $clog2(QCH_SETTLE + 1);
+  // Core and sample domains: cycles after a reset release with every gate forced open
+  localparam int unsigned CG_HOLD_CYCLES = 16;
+  localparam int unsigned CG_HOLD_W = $clog2(CG_HOLD_CYCLES + 1);
+  // CG_EN bits set back to 1 by a reset of the sample or the core domain
+  localparam logic [CG_W-1:0] CG_SMP_RST_MASK = CG_W'(1) << CGB_FE;
+  localparam logic [CG_W-1:0] CG_CORE_RST_MASK = CG_CORE_MASK | (CG_W'(1) << CGB_DMA);
 
   typedef enum logic [2:0] {
     Q_RUN      = 3'd0,  // QREQn 1, QACCEPTn 1, QDENY 0
@@ -88,14 +105,36 @@ package acg_regs_pkg;
     Q_CONTINUE = 3'd5   // QREQn 1, QACCEPTn 1, QDENY 1: device withdraws QDENY
   } acg_qch_state_e;
 
-  // Q-Channel status as the global registers show it (QCH_STATUS, QCH_DENY_COUNT)
+  // Phase of the quiesce sequence inside Q_REQUEST
+  typedef enum logic [1:0] {
+    PH_CORE   = 2'd0,  // quiesce_core high, wait for the core's done level
+    PH_SETTLE = 2'd1,  // done seen, wait QCH_SETTLE cycles before draining the DMA
+    PH_DMA    = 2'd2   // DMA drain request high, wait for the DMA's idle level
+  } acg_qch_phase_e;
+
+  // Cause of a denial (QCH_STATUS.DENY_CAUSE)
+  typedef enum logic [1:0] {
+    QD_NONE      = 2'd0,
+    QD_JOB       = 2'd1,  // a job running with QCH_CTRL.ABORT = 0
+    QD_RING_FULL = 2'd2,  // a record dropped at a full ring during the request
+    QD_TIMEOUT   = 2'd3   // QCH_TMO bus cycles passed
+  } acg_qch_deny_e;
+
+  // Q-Channel status as the global registers show it (QCH_STATUS and the counters)
   typedef struct packed {
-    logic [QCH_CNT_W-1:0] deny_cnt;  // denials since reset, saturating
-    logic                 quiesce;   // quiesce request to the units
+    logic [QCH_TMO_W-1:0] req_cycles;   // duration of the last request, saturating
+    logic [QCH_CNT_W-1:0] acc_cnt;      // accepts since reset, saturating
+    logic [QCH_CNT_W-1:0] deny_cnt;     // denials since reset, saturating
+    acg_qch_deny_e        deny_cause;   // cause of the last denial
+    logic                 job_running;  // synchronized job-running level
+    logic                 dma_idle;     // the DMA's idle level
+    logic                 core_done;    // synchronized core done level
+    logic                 dma_quiesce;  // drain request to the DMA
+    logic                 quiesce;      // quiesce request to the core
     logic                 qactive;
     logic                 qdeny;
     logic                 qacceptn;
-    logic                 qreqn;     // after the two-flop synchronizer
+    logic                 qreqn;        // after the two-flop synchronizer
     acg_qch_state_e       state;
   } acg_qch_status_t;
 

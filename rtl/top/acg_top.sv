@@ -4,7 +4,10 @@
 //   their code generators, memory-code RAM, channel state, scheduler, loop engine,
 //   acquisition engine and job queue (core clock); register block, interrupt and Q-Channel
 //   controllers and the results DMA (bus clock, record staging in the core clock); the
-//   register-port demultiplexers of the sample and core domains. No logic beyond wiring.
+//   register-port demultiplexers of the sample and core domains; one acg_clock_gate per unit
+//   instance driven by CG_EN (test mode forces every gate open). No logic beyond wiring,
+//   apart from the core side of the quiesce (see below), which stands in for the core-domain
+//   power controller until that is built.
 // Latency: see the units.
 // Handshakes: AXI4-Lite subordinate (axil_*), AXI4 write manager (axi_*), AMBA Q-Channel,
 //   RF sample ports (valid only, never back-pressured), level interrupts irq_o indexed by
@@ -168,9 +171,19 @@ module acg_top #(
   logic         [         IRQ_SRC_W-1:0] irq_evt_bus;
   logic         [         IRQ_SRC_W-1:0] irq_evt_core;
   logic         [         IRQ_SRC_W-1:0] irq_evt_smp;
-  logic                                  quiesce_req;
+  logic                                  dma_quiesce;
   logic                                  dma_idle;
+  logic                                  dma_full_drop;
+  logic                                  quiesce_core;
+  logic                                  quiesce_done;
+  logic                                  work_pending;
+  logic                                  job_running;
   logic         [acg_regs_pkg::CG_W-1:0] cg_en;
+  logic                                  cg_dma_core;
+  // The abort request of a quiesce goes to the core-domain power controller, not built yet.
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                  quiesce_abort;
+  // verilator lint_on UNUSEDSIGNAL
 
   acg_regs #(
       .CFG       (CFG),
@@ -179,35 +192,121 @@ module acg_top #(
       .reg_req_t (acg_reg_req_t),
       .reg_rsp_t (acg_reg_rsp_t)
   ) u_regs (
-      .clk_bus_i         (clk_bus_i),
-      .rst_bus_ni        (rst_bus_n),
-      .clk_smp_i         (clk_smp_i),
-      .rst_smp_ni        (rst_smp_n),
-      .clk_core_i        (clk_core_i),
-      .rst_core_ni       (rst_core_n),
-      .axil_req_i        (axil_req_i),
-      .axil_rsp_o        (axil_rsp_o),
-      .smp_reg_req_o     (smp_reg_req),
-      .smp_reg_rsp_i     (smp_reg_rsp),
-      .core_reg_req_o    (core_reg_req),
-      .core_reg_rsp_i    (core_reg_rsp),
-      .dma_reg_req_o     (dma_reg_req),
-      .dma_reg_rsp_i     (dma_reg_rsp),
-      .irq_evt_bus_i     (irq_evt_bus),
-      .irq_evt_core_i    (irq_evt_core),
-      .irq_evt_smp_i     (irq_evt_smp),
-      .irq_o             (irq_o),
-      .qreqn_i           (qreqn_i),
-      .qacceptn_o        (qacceptn_o),
-      .qdeny_o           (qdeny_o),
-      .qactive_o         (qactive_o),
-      // The quiesce sequence (drain, complete epochs, park lanes) is not built: every
-      // quiesce request is denied.
-      .quiesce_possible_i(1'b0),
-      .quiesce_done_i    (1'b0),
-      .quiesce_req_o     (quiesce_req),
-      .work_pending_i    (~dma_idle),
-      .cg_en_o           (cg_en)
+      .clk_bus_i      (clk_bus_i),
+      .rst_bus_ni     (rst_bus_n),
+      .clk_smp_i      (clk_smp_i),
+      .rst_smp_ni     (rst_smp_n),
+      .clk_core_i     (clk_core_i),
+      .rst_core_ni    (rst_core_n),
+      .axil_req_i     (axil_req_i),
+      .axil_rsp_o     (axil_rsp_o),
+      .smp_reg_req_o  (smp_reg_req),
+      .smp_reg_rsp_i  (smp_reg_rsp),
+      .core_reg_req_o (core_reg_req),
+      .core_reg_rsp_i (core_reg_rsp),
+      .dma_reg_req_o  (dma_reg_req),
+      .dma_reg_rsp_i  (dma_reg_rsp),
+      .irq_evt_bus_i  (irq_evt_bus),
+      .irq_evt_core_i (irq_evt_core),
+      .irq_evt_smp_i  (irq_evt_smp),
+      .irq_o          (irq_o),
+      .test_mode_i    (test_mode_i),
+      .qreqn_i        (qreqn_i),
+      .qacceptn_o     (qacceptn_o),
+      .qdeny_o        (qdeny_o),
+      .qactive_o      (qactive_o),
+      .quiesce_core_o (quiesce_core),
+      .quiesce_abort_o(quiesce_abort),
+      .quiesce_done_i (quiesce_done),
+      .work_pending_i (work_pending),
+      .job_running_i  (job_running),
+      .dma_quiesce_o  (dma_quiesce),
+      .dma_idle_i     (dma_idle),
+      .dma_full_drop_i(dma_full_drop),
+      .cg_en_o        (cg_en),
+      .cg_dma_core_o  (cg_dma_core)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Unit clock gates (power chapter, Clock gates). Each enable arrives synchronized into its
+  // gate's domain; test mode opens every gate. The time base, the channel unit, the
+  // scheduler, the memory-code RAM, the register decoders and the register block are never
+  // gated.
+  // ------------------------------------------------------------------------------------------
+  localparam int unsigned CGB_FE = acg_regs_pkg::CGB_FE;
+  localparam int unsigned CGB_SBUF = acg_regs_pkg::CGB_SBUF;
+  localparam int unsigned CGB_LANE = acg_regs_pkg::CGB_LANE;
+  localparam int unsigned CGB_ACQ = acg_regs_pkg::CGB_ACQ;
+  localparam int unsigned CGB_TRK = acg_regs_pkg::CGB_TRK;
+  localparam int unsigned CGB_DMA = acg_regs_pkg::CGB_DMA;
+
+  logic [CFG.num_ports-1:0] clk_fe_g;
+  logic [CFG.num_lanes-1:0] clk_lane_g;
+  logic                     clk_sbuf_g;
+  logic                     clk_acq_g;
+  logic                     clk_jobq_g;
+  logic                     clk_trk_g;
+  logic                     clk_dma_core_g;
+  logic                     clk_dma_bus_g;
+
+  for (genvar p = 0; p < CFG.num_ports; p++) begin : g_cg_fe
+    acg_clock_gate u_cg (
+        .clk_i    (clk_smp_i),
+        .en_i     (cg_en[CGB_FE]),
+        .test_en_i(test_mode_i),
+        .clk_o    (clk_fe_g[p])
+    );
+  end
+
+  for (genvar l = 0; l < CFG.num_lanes; l++) begin : g_cg_lane
+    acg_clock_gate u_cg (
+        .clk_i    (clk_core_i),
+        .en_i     (cg_en[CGB_LANE+l]),
+        .test_en_i(test_mode_i),
+        .clk_o    (clk_lane_g[l])
+    );
+  end
+
+  acg_clock_gate u_cg_sbuf (
+      .clk_i    (clk_core_i),
+      .en_i     (cg_en[CGB_SBUF]),
+      .test_en_i(test_mode_i),
+      .clk_o    (clk_sbuf_g)
+  );
+
+  acg_clock_gate u_cg_acq (
+      .clk_i    (clk_core_i),
+      .en_i     (cg_en[CGB_ACQ]),
+      .test_en_i(test_mode_i),
+      .clk_o    (clk_acq_g)
+  );
+
+  acg_clock_gate u_cg_jobq (
+      .clk_i    (clk_core_i),
+      .en_i     (cg_en[CGB_ACQ]),
+      .test_en_i(test_mode_i),
+      .clk_o    (clk_jobq_g)
+  );
+
+  acg_clock_gate u_cg_trk (
+      .clk_i    (clk_core_i),
+      .en_i     (cg_en[CGB_TRK]),
+      .test_en_i(test_mode_i),
+      .clk_o    (clk_trk_g)
+  );
+
+  acg_clock_gate u_cg_dma_core (
+      .clk_i    (clk_core_i),
+      .en_i     (cg_dma_core),
+      .test_en_i(test_mode_i),
+      .clk_o    (clk_dma_core_g)
+  );
+
+  acg_clock_gate u_cg_dma_bus (
+      .clk_i    (clk_bus_i),
+      .en_i     (cg_en[CGB_DMA]),
+      .test_en_i(test_mode_i),
+      .clk_o    (clk_dma_bus_g)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -256,7 +355,7 @@ module acg_top #(
         .rsp_t(acg_reg_rsp_t),
         .BASE (RA_FE_BASE + REG_ADDR_W'(p) * RA_FE_STRIDE)
     ) u_fe (
-        .clk_i       (clk_smp_i),
+        .clk_i       (clk_fe_g[p]),
         .rst_ni      (rst_smp_n),
         .rf_valid_i  (rf_valid_i[p]),
         .rf_i_i      (rf_i_i[p]),
@@ -315,7 +414,7 @@ module acg_top #(
       .rsp_t    (acg_reg_rsp_t),
       .BASE_ADDR(RA_SBUF_BASE)
   ) u_sbuf (
-      .clk_i        (clk_core_i),
+      .clk_i        (clk_sbuf_g),
       .rst_ni       (rst_core_n),
       .wr_valid_i   (fe_word_valid),
       .wr_ready_o   (fe_word_ready),
@@ -373,7 +472,7 @@ module acg_top #(
         .CFG (CFG),
         .LANE(l)
     ) u_lane (
-        .clk_i          (clk_core_i),
+        .clk_i          (clk_lane_g[l]),
         .rst_ni         (rst_core_n),
         .grant_valid_i  (lane_grant_valid[l]),
         .grant_ready_o  (lane_grant_ready[l]),
@@ -482,7 +581,6 @@ module acg_top #(
       .run_o          (chan_run)
   );
 
-  // The power controller's lane park request is not built yet.
   acg_sched #(
       .CFG      (CFG),
       .req_t    (acg_reg_req_t),
@@ -502,7 +600,7 @@ module acg_top #(
       .lane_word_i  (lane_word),
       .idle_o       (sched_idle),
       .overrun_evt_o(chan_overrun_evt),
-      .park_i       (1'b0),
+      .park_i       (quiesce_core),
       .parked_o     (sched_parked),
       .reg_req_i    (core_tgt_req[CT_SCHED]),
       .reg_rsp_o    (core_tgt_rsp[CT_SCHED])
@@ -516,7 +614,7 @@ module acg_top #(
       .BASE_ADDR   (RA_TRK_BASE),
       .LOCK_PRESENT(1'b1)
   ) u_trk (
-      .clk_i         (clk_core_i),
+      .clk_i         (clk_trk_g),
       .rst_ni        (rst_core_n),
       .close_valid_i (lane_close_valid),
       .close_ready_o (lane_close_ready),
@@ -544,7 +642,7 @@ module acg_top #(
       .lock_rsp_t(acg_lock_rsp_t),
       .BASE_ADDR (RA_LOCK_BASE)
   ) u_lock (
-      .clk_i      (clk_core_i),
+      .clk_i      (clk_trk_g),
       .rst_ni     (rst_core_n),
       .lock_req_i (lock_req),
       .lock_rsp_o (lock_rsp),
@@ -568,12 +666,11 @@ module acg_top #(
   acg_rec_beat_t rec_map;
   logic          job_done_evt;
   logic          job_err_evt;
-  // Work-pending status of the engine and the queue, for the power controller's quiesce
-  // sequence, which is not built yet.
+  // The engine's busy level is for the core-domain power controller, not built yet.
   // verilator lint_off UNUSEDSIGNAL
   logic          acq_busy;
-  logic          jobq_busy;
   // verilator lint_on UNUSEDSIGNAL
+  logic          jobq_busy;
 
   acg_acq #(
       .CFG      (CFG),
@@ -585,7 +682,7 @@ module acg_top #(
       .res_t    (acg_acq_res_t),
       .BASE_ADDR(RA_ACQ_BASE)
   ) u_acq (
-      .clk_i          (clk_core_i),
+      .clk_i          (clk_acq_g),
       .rst_ni         (rst_core_n),
       .sb_cmd_valid_o (sbuf_cmd_valid[NL]),
       .sb_cmd_ready_i (sbuf_cmd_ready[NL]),
@@ -611,8 +708,6 @@ module acg_top #(
       .reg_rsp_o      (core_tgt_rsp[CT_ACQ])
   );
 
-  // The power controller's quiesce sequence is not built yet (every quiesce request is
-  // denied), so the queue's start-hold input is tied low.
   acg_jobq #(
       .CFG      (CFG),
       .req_t    (acg_reg_req_t),
@@ -623,7 +718,7 @@ module acg_top #(
       .ho_rsp_t (acg_ho_rsp_t),
       .BASE_ADDR(RA_JOBQ_BASE)
   ) u_jobq (
-      .clk_i         (clk_core_i),
+      .clk_i         (clk_jobq_g),
       .rst_ni        (rst_core_n),
       .job_valid_o   (acq_job_valid),
       .job_ready_i   (acq_job_ready),
@@ -638,11 +733,37 @@ module acg_top #(
       .rec_o         (rec_acq),
       .job_done_evt_o(job_done_evt),
       .job_err_evt_o (job_err_evt),
-      .quiesce_i     (1'b0),
+      .quiesce_i     (quiesce_core),
       .busy_o        (jobq_busy),
       .reg_req_i     (core_tgt_req[CT_JOBQ]),
       .reg_rsp_o     (core_tgt_rsp[CT_JOBQ])
   );
+
+  // ------------------------------------------------------------------------------------------
+  // Core side of the quiesce (power chapter, Interfaces). Stand-in for the core-domain power
+  // controller: the quiesce request parks the scheduler and holds new jobs; the core is done
+  // once parked with no job running. It does not wait for the loop engine and lock unit to
+  // drain and does not abort a job. Levels registered before they cross to the bus domain.
+  // ------------------------------------------------------------------------------------------
+  logic quiesce_done_q;
+  logic work_pending_q;
+  logic job_running_q;
+
+  always_ff @(posedge clk_core_i or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      quiesce_done_q <= 1'b0;
+      work_pending_q <= 1'b0;
+      job_running_q  <= 1'b0;
+    end else begin
+      quiesce_done_q <= quiesce_core && sched_parked && !jobq_busy;
+      work_pending_q <= jobq_busy || (chan_run != '0);
+      job_running_q  <= jobq_busy;
+    end
+  end
+
+  assign quiesce_done = quiesce_done_q;
+  assign work_pending = work_pending_q;
+  assign job_running  = job_running_q;
 
   always_comb begin : p_irq_evt_core
     irq_evt_core                    = '0;
@@ -679,11 +800,11 @@ module acg_top #(
       .reg_rsp_t(acg_reg_rsp_t),
       .BASE     (acg_regs_pkg::RA_DMA_BASE)
   ) u_dma (
-      .clk_core_i       (clk_core_i),
+      .clk_core_i       (clk_dma_core_g),
       .rst_core_ni      (rst_core_n),
       .rec_i            (rec),
       .rec_drop_evt_o   (rec_drop_evt),
-      .clk_bus_i        (clk_bus_i),
+      .clk_bus_i        (clk_dma_bus_g),
       .rst_bus_ni       (rst_bus_n),
       .reg_req_i        (dma_reg_req),
       .reg_rsp_o        (dma_reg_rsp),
@@ -691,8 +812,9 @@ module acg_top #(
       .axi_rsp_i        (axi_rsp_i),
       .ring_thresh_evt_o(ring_thresh_evt),
       .ring_err_evt_o   (ring_err_evt),
-      .quiesce_i        (quiesce_req),
-      .idle_o           (dma_idle)
+      .quiesce_i        (dma_quiesce),
+      .idle_o           (dma_idle),
+      .full_drop_o      (dma_full_drop)
   );
 
   always_comb begin : p_irq_evt_bus

@@ -15,8 +15,11 @@ are counted in DROP.RING; WR_IDX and memory follow. Software then consumes and t
 past its end in a second round, predicted the same way.
 
 Drain: ring 1 disabled while records flow: it goes to DRAIN and then OFF, records arriving
-after the disable are dropped and counted, nothing buffered is lost. Cover points:
-cp_dma_stage_full, cp_dma_ring_full.
+after the disable are dropped and counted, nothing buffered is lost.
+
+full_drop_o (section 14): one pulse for each record dropped by the ring-full rule in RUN
+(records far apart, so one pulse each), none for staging drops or drops in DRAIN or OFF.
+Cover points: cp_dma_stage_full, cp_dma_ring_full.
 """
 
 import cocotb
@@ -53,6 +56,13 @@ class DmaFull(DmaTestBase):
             await ReadOnly()
             if int(self.dut.rec_drop_evt.value):
                 self.drop_pulses.append(self.prod.cycle)
+
+    async def full_drop_monitor(self):
+        while True:
+            await FallingEdge(self.dut.clk_bus)
+            await ReadOnly()
+            if int(self.dut.full_drop.value):
+                self.full_drops += 1
 
     async def staging_full(self):
         sb = self.sb[0]
@@ -126,6 +136,9 @@ class DmaFull(DmaTestBase):
             self.error("ring full: a round without a ring-full drop")
         if cnt["drop_ring"]:
             self.cov.hit("cp_dma_ring_full")
+        if self.full_drops != drop1 + drop2:
+            self.error(f"ring full: {self.full_drops} full_drop_o pulses, {drop1 + drop2} "
+                       f"ring-full drops predicted")
         await self.consume_once(r)
 
     async def drain(self):
@@ -137,13 +150,19 @@ class DmaFull(DmaTestBase):
         await self.wait_producer()
         await self.wait_idle()
         cnt = await self.sw.counters(r)
+        if self.full_drops != self.full_drops_ring:
+            self.error(f"drain: full_drop_o pulsed for drops in DRAIN or OFF "
+                       f"({self.full_drops - self.full_drops_ring} pulses)")
         self.logger.info(f"drain: ring {r} OFF, counters {cnt}")
 
     async def body(self):
         self.drop_pulses = []
+        self.full_drops = 0
         cocotb.start_soon(self.drop_pulse_monitor())
+        cocotb.start_soon(self.full_drop_monitor())
         await self.staging_full()
         await self.ring_full()
+        self.full_drops_ring = self.full_drops
         await self.drain()
         await self.final_checks([0, 1])
         self.check_cover(["cp_dma_stage_full", "cp_dma_ring_full"])

@@ -7,8 +7,8 @@ acquisition engine with hardware handover, hardware tracking loops, lock and C/N
 and an AXI4 results DMA.
 
 What is built and tested today is listed under "Status and measured results"; the rest of
-the specification in doc/ (snapshot capture, power states, quiesce, the software header and
-driver) is not built yet, and doc/known_issues.rst lists every open item.
+the specification in doc/ (snapshot capture, the duty-cycled idle and the core side of the
+quiesce, the software header and driver) is not built yet, and doc/known_issues.rst lists every open item.
 
 ## Block diagram
 
@@ -85,8 +85,10 @@ tests through AXI4-Lite and the AXI4 memory model):
   earliest-deadline scheduler, tracking-loop engine (Costas atan2 PLL, cross-dot FLL,
   normalized DLL, FLL-assisted loop filters, aiding and override, epoch records);
 - results DMA (four rings, burst packing, coalescing, per-ring error stop), register block,
-  interrupt controller, Q-Channel device (denies every request until the quiesce sequence
-  is built);
+  interrupt controller, Q-Channel device with the bus side of the quiesce sequence (core
+  first, then the DMA drain; denial on a running job, a full ring or the time limit), unit
+  clock gates from CG_EN with test mode and reset hold, and SLVERR for accesses to gated
+  units;
 - lock, C/N0 and bit-sync unit (optimistic and pessimistic phase lock, C/N0 over M sums,
   false-frequency lock, energy-search bit synchronization with a pool of search contexts,
   secondary-code synchronization, symbols), answering the loop engine at a fixed latency;
