@@ -76,8 +76,9 @@ Unit tests
 ``test_dma`` (built; configurations: main, small)
    DMA: four rings at once, random AW/W/B backpressure, SLVERR and DECERR on one ring while the
    others run, index never exposing a record without OKAY, error
-   stop/log/interrupt/drop/restart, staging-full and ring-full drops, write-data utilization
-   with coalescing (target at least 80%)
+   stop/log/interrupt/drop/restart, staging-full and ring-full drops (with the ring-full drop
+   pulse), write-data utilization with coalescing (target at least 80%), quiesce flush and
+   drained hold, quiesce during an errored burst with records pending (dma_quiesce_err)
 
 ``test_codegen`` (built; configurations: main, small)
    code generator: GPS C/A PRNs against typed-in standard codes, L5 and E5a from their
@@ -140,7 +141,14 @@ protocol checkers bound).
 ``test_regs`` (built; configurations: main, small)
    registers in all three domains through AXI4-Lite: reset values, write and read-back, W1C
    interrupt status, SLVERR on unmapped addresses in each domain, AW before W, W before AW and
-   together, B and R backpressure, interleaving; Q-Channel deny-all (cp_qch_deny)
+   together, B and R backpressure, interleaving; Q-Channel at the register level
+   (regs_qch: accept of an idle block with QCH_STATUS, counters and exit, QCH_TMO denials,
+   cp_qch_accept, cp_qch_deny_timeout; regs_qch_job: denial with a job running and ABORT = 0,
+   denial on a record dropped at a full ring, accept after a job ends with its record
+   committed, cp_qch_deny_job, cp_qch_deny_ring_full, cp_quiesce_job_running); clock gates
+   (regs_cg: SLVERR for every gated unit's range and OKAY elsewhere, gate outputs stopped or
+   running per CG_EN bit, test mode, CG_EN reset hold on a core or sample reset,
+   cp_cg_gated_access)
 
 ``test_top_smp`` (built; configurations: main, small)
    a synthetic multi-satellite signal on one port; front end programmed through AXI4-Lite; words
@@ -209,8 +217,8 @@ lagging channel at buffer wraparound              cp_lag_at_wrap                
 data-bit flip during PLL pull-in, no Costas slip  cp_bit_flip_pull_in                 test_trk (closed loop, RTL
                                                                                       bit-exact); not yet at top
                                                                                       level
-quiesce during an errored burst with records      cp_quiesce_errored_burst            test_top_qch
-pending
+quiesce during an errored burst with records      cp_quiesce_errored_burst            test_dma (DMA alone),
+pending                                                                               test_top_qch
 ================================================= =================================== ===============================
 
 Measured figures
@@ -272,7 +280,9 @@ The cover points of each unit are listed in its chapter. They are collected by:
   cp_jobq_rec_drop; test_top_acq: cp_handover_latency.
 * test_dma (cp_axi_slverr also in test_top_trk): cp_axi_slverr,
   cp_axi_decerr, cp_dma_ring_full, cp_dma_stage_full, cp_dma_restart, cp_dma_4k_split.
-* test_regs: cp_qch_deny. test_top_qch: cp_quiesce_errored_burst, cp_quiesce_job_running.
+* test_regs: cp_qch_accept, cp_qch_deny_job, cp_qch_deny_ring_full, cp_qch_deny_timeout,
+  cp_quiesce_job_running, cp_cg_gated_access. test_dma (dma_quiesce_err, DMA alone):
+  cp_quiesce_errored_burst. test_top_qch: cp_quiesce_errored_burst, cp_quiesce_job_running.
   test_top_power: cp_duty_idle_resume, cp_lane_idle_gate.
 
 The DMA cover points (cp_axi_slverr: a SLVERR response stops its ring; cp_axi_decerr: the

@@ -411,15 +411,21 @@ Checks run
 * The directed simulation above (reset values, SCRATCH with byte strobes and unaligned
   addresses, RO writes, SLVERR in each domain and gap, sample and core domains held in reset,
   interrupt events from all three domains with enable, W1C with strobes, IRQ_SET, lines, a
-  core event every cycle for 100 cycles while being cleared, Q-Channel denial, and 200
-  concurrent read/write pairs with random B and R backpressure), both configurations,
-  three seeds, all assertions on; and a directed simulation of ``acg_qch_ctrl`` alone
-  (denial, accept, exit, denial when ``quiesce_possible_i`` falls in Q_REQUEST). Two
-  deliberate faults (R released without RREADY; an event request raised before the
-  acknowledge fell) were each reported by the corresponding assertion in that simulation.
-  These simulations are not part of the repository. The committed tests of this block are
-  written separately
-  from this chapter (``dv/tests/test_regs.py``, test plan).
+  core event every cycle for 100 cycles while being cleared, and 200 concurrent read/write
+  pairs with random B and R backpressure), both configurations, three seeds, all assertions
+  on, run on the block before the quiesce sequence and the guard were added. Two deliberate
+  faults (R released without RREADY; an event request raised before the acknowledge fell)
+  were each reported by the corresponding assertion in that simulation. These simulations are
+  not part of the repository. The committed tests of this block are ``dv/tests/test_regs.py``
+  (test plan).
+* Quiesce sequence, clock gates and the guard: ``make lint`` and ``make elab`` on ``acg_top``
+  in both configurations; the committed tests regs_qch, regs_qch_job and regs_cg of
+  test_regs with the earlier test_regs modules, test_dma (with the ring-full drop pulse and a
+  quiesce during an errored burst) and the top-level tracking test top_trk_l1ca (smallest
+  configuration), which runs with every gate open. The Q-Channel protocol checker
+  (``dv/sva/acg_qch_chk.sv``) stays on in every top-level test; the sequence adds no rule at
+  the interface (its rules are the assertions of ``acg_qch_ctrl`` above), so the checker is
+  unchanged.
 
 Not built yet: the core-domain controller of the quiesce (``acg_pwr_core``), per-channel clock
 gates and the duty-cycled tracking idle.

@@ -5,12 +5,15 @@ CG_EN bit at 0 every access to its range answers SLVERR with RDATA = 0 and a wri
 nothing (FE 0x10000 - 0x17FFF, SBUF 0x20000 - 0x3FFFF, ACQ 0x70000 - 0x7FFFF, TRK 0x90000 -
 0x9FFFF, DMA 0x01000 - 0x01FFF); units that are never gated (global registers, time base,
 channel windows, scheduler, memory-code RAM) still answer OKAY; no access hangs. Each bit is
-gated alone and then all together. Test mode with CG_EN = 0 passes every access. A reset of
+gated alone and then all together; in each setting the gate outputs in acg_top are sampled
+just after each edge of their free clock: a gate whose bit is 0 delivers no clock pulse, the
+others one per cycle. Test mode with CG_EN = 0 opens every gate and passes every access. A reset of
 the core domain sets CG_EN bits [6:1] back to 1 and a reset of the sample domain bit 0;
 afterwards every unit answers with its reset values. Cover point: cp_cg_gated_access.
 """
 
 import pyuvm
+from cocotb.triggers import RisingEdge, Timer
 
 from acg_env.regs_env import (A_CG_EN, A_DMA_INFO, A_SCRATCH, FE_BASE, FE_DECIM, FE_STRIDE,
                               OKAY, SB_BASE, SB_CONFIG, SB_CONFIG_DOC, SLVERR, TB_BASE,
@@ -41,6 +44,33 @@ class RegsCg(RegsTestBase):
                  (CGB_TRK, "PCTRL", TRK_PCTRL, 1, 0),
                  (CGB_DMA, "DMA_INFO", A_DMA_INFO, dma_info, None)]
         return regs
+
+    def gates(self):
+        """(CG_EN bit, free clock, gate output name, index or None) of every gate cell."""
+        g = [(CGB_FE, "clk_smp", "clk_fe_g", q) for q in range(self.p["ports"])]
+        g += [(CGB_LANE0 + l, "clk_core", "clk_lane_g", l) for l in range(self.p["lanes"])]
+        g += [(CGB_SBUF, "clk_core", "clk_sbuf_g", None), (CGB_ACQ, "clk_core", "clk_acq_g", None),
+              (CGB_ACQ, "clk_core", "clk_jobq_g", None), (CGB_TRK, "clk_core", "clk_trk_g", None),
+              (CGB_DMA, "clk_core", "clk_dma_core_g", None),
+              (CGB_DMA, "clk_bus", "clk_dma_bus_g", None)]
+        return g
+
+    async def check_clocks(self, cg, what, n=16):
+        """Each gate output is high just after the edges of its free clock if and only if its
+        bit is set (or test mode is on)."""
+        await self.cycles(12)
+        top = self.dut.u_top
+        for bit, clk, name, idx in self.gates():
+            highs = 0
+            for _ in range(n):
+                await RisingEdge(getattr(self.dut, clk))
+                await Timer(100, unit="ps")
+                v = int(getattr(top, name).value)
+                highs += (v >> idx) & 1 if idx is not None else v & 1
+            want = n if (cg >> bit) & 1 else 0
+            if highs != want:
+                self.error(f"{what}: gate {name}{'' if idx is None else f'[{idx}]'} high after "
+                           f"{highs} of {n} edges of {clk}, expected {want}")
 
     async def ungated_ok(self, what):
         """Never-gated units answer OKAY."""
@@ -78,13 +108,16 @@ class RegsCg(RegsTestBase):
             await self.expect_read(A_CG_EN, cg, "CG_EN")
             gated += await self.check_gated(cg, regs, f"CG_EN 0x{cg:02x}")
             await self.ungated_ok(f"CG_EN 0x{cg:02x}")
+            await self.check_clocks(cg, f"CG_EN 0x{cg:02x}")
         await self.expect_write(A_CG_EN, 0, "CG_EN")
+        await self.check_clocks(0, "CG_EN 0")
         gated += await self.check_gated(0, regs, "CG_EN 0")
         await self.ungated_ok("CG_EN 0")
 
         # test mode forces every gate open: every access reaches its unit
         self.dut.test_mode.value = 1
         await self.cycles(4)
+        await self.check_clocks(CG_ALL, "test mode, CG_EN 0")
         await self.check_gated(CG_ALL, regs, "test mode, CG_EN 0")
         self.dut.test_mode.value = 0
         await self.cycles(4)
@@ -92,6 +125,7 @@ class RegsCg(RegsTestBase):
 
         # clocked again: the writes to gated units changed nothing
         await self.expect_write(A_CG_EN, CG_ALL, "CG_EN")
+        await self.check_clocks(CG_ALL, "CG_EN 0x7F")
         await self.check_gated(CG_ALL, regs, "CG_EN 0x7F")
 
         # a domain reset sets its CG_EN bits back to 1
