@@ -26,10 +26,11 @@ Features not yet built
   tracking idle (RESUME) are not built. A gated lane is not skipped by the scheduler (software
   gates a lane only while parked or with no channel running); records presented to a gated
   DMA are lost uncounted.
-- Clock gates in simulation: the gated clocks are modelled with the behavioural
-  ``acg_clock_gate`` (falling-edge enable flop and AND); no test checks that a gated unit's
-  clock really stops (the tests check the register answers and that the units work with the
-  gates open and after re-opening), and no timing run has included the gate cells yet.
+- Clock gates: simulated with the behavioural ``acg_clock_gate`` (falling-edge enable flop
+  and AND). test_regs (regs_cg) checks the gate outputs, the SLVERR answers and the units'
+  registers after re-opening, with no traffic; closing and re-opening a gate under traffic,
+  and a unit's state across a stop, are not tested, and no synthesis or timing run has
+  included the gate cells yet (clock-tree and enable timing unmeasured).
 - Software register header and driver (sw/) are not written.
 - make pnr, coverage, formal and mutants targets are not built.
 - Acquisition replica: no secondary-code wipe-off (formats chapter, section Acquisition

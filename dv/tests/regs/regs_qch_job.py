@@ -13,7 +13,8 @@ with RD_IDX one beat ahead of WR_IDX: the ring is full (results DMA, section 7).
    = RING_FULL (2).
 3. Ring 1 emptied (RD_IDX = WR_IDX), a second job, QCH_CTRL.ABORT = 1: the request waits,
    the host aborts the job, the record is written and committed (ring 1 WR_IDX = 128, COMMIT
-   = 1) before QACCEPTn falls, and the block is accepted (Q_STOPPED); QREQn HIGH resumes it.
+   = 1) before QACCEPTn falls, and the block is accepted (Q_STOPPED) with no AXI burst while
+   stopped; QREQn HIGH resumes it.
 Cover points: cp_qch_deny_job, cp_qch_deny_ring_full, cp_quiesce_job_running.
 """
 
@@ -147,6 +148,7 @@ class RegsQchJob(RegsTestBase):
             self.error("second job aborted: QACCEPTn never fell")
         if int(self.dut.qdeny.value):
             self.error("second job aborted: QDENY high")
+        aw_stop = int(self.dut.chk_axi_aw_cnt.value)
         await self.expect_read(RING1 + R_WR_IDX, REC_BYTES, "ring 1 WR_IDX when stopped")
         await self.expect_read(RING1 + R_COMMIT, 1, "ring 1 COMMIT when stopped")
         await self.expect_read(A_QCH_ACC, 1, "QCH_ACC_COUNT")
@@ -159,6 +161,8 @@ class RegsQchJob(RegsTestBase):
             self.error(f"entry 1 word 15 0x{status:08x}: last STATUS 5 (aborted) expected")
         if not any(rec):
             self.error("ring 1 record of the aborted job is all zero")
+        if int(self.dut.chk_axi_aw_cnt.value) != aw_stop:
+            self.error("an AXI burst was issued while the block was stopped")
         await self.qreqn(1)
         if await self.wait_signal(self.dut.qacceptn, 1, 60) is None:
             self.error("QACCEPTn stayed low after QREQn rose")
