@@ -47,8 +47,9 @@ channel unit, the scheduler, the memory-code RAM and the reset synchronizers.
 
 Register accesses to a gated unit. The register block answers, in the bus domain, every
 access whose address lies in the range of a unit whose CG_EN bit is 0 (and test mode low)
-with SLVERR (read data 0, a write discarded), exactly like an unmapped address: the access
-never reaches the unit or a register bridge, so no bridge waits on a stopped clock. The
+with SLVERR (read data 0, a write discarded), as for an unmapped address, one bus cycle after
+the request leaves the AXI4-Lite subordinate: the access never reaches a decoder, a register
+bridge or the unit, so no bridge waits on a stopped clock. The
 ranges: FE 0x10000 - 0x17FFF (all port ranges and the gap before the time base), SBUF
 0x20000 - 0x3FFFF, ACQ 0x70000 - 0x7FFFF (engine and job queue), TRK 0x90000 - 0x9FFFF (loop
 engine and lock unit), DMA 0x01000 - 0x01FFF. The lanes have no register range. The rule uses

@@ -245,7 +245,9 @@ TRK, DMA; table in the chapter *Power control*). If the range's CG_EN bit (bus-d
 is 0 and test mode is low, the guard answers the access itself one cycle after valid with
 err = 1 and rdata = 0, and the decoders never see it; otherwise the request passes in the same
 cycle (valid from the requester, gated only in the decision cycle), so the latencies of the
-table below are unchanged, and a gated access takes the latency of an address in no range.
+table below are unchanged. A gated access is answered one cycle after it leaves the
+subordinate, before any decoder, so it is no slower than an unmapped bus-domain address (not
+measured separately).
 The decision is kept until the access ends, so a CG_EN change during an access (only the
 reset hold can cause one) does not cut it.
 

@@ -124,6 +124,7 @@ end under "Measured figures"). Targets are the requirements'.
 | acquisition engine busy, C/A, SPC 2, samples buffered, 64-block pass (a shortened dwell) | at least 90% (main) | 92.2% / 93.5% | test_acq |
 | job queue: engine result to handover request | at most 4 cycles | 1 / 1 | test_jobq |
 | confirmation to the handed-over channel's first prompt accumulation | one epoch plus 200 cycles | - / 183 cycles (epoch 13,200) | test_top_ho |
+| Q-Channel accept of an idle block, QREQn low to QACCEPTn low (bus cycles) | none stated (about 30 in the power chapter) | 26 / 26 | test_regs |
 
 Not yet measured: the all-channels-at-once epoch close at the top level (measured at the loop
 engine in test_trk; the top-level load spreads the deadlines), the acquisition busy fraction on
