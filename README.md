@@ -7,8 +7,8 @@ acquisition engine with hardware handover, hardware tracking loops, lock and C/N
 and an AXI4 results DMA.
 
 What is built and tested today is listed under "Status and measured results"; the rest of
-the specification in doc/ (power states, quiesce, the software header and driver) is not
-built yet, and doc/known_issues.rst lists every open item.
+the specification in doc/ (the duty-cycled idle and the core side of the quiesce, the
+software header and driver) is not built yet, and doc/known_issues.rst lists every open item.
 
 ## Block diagram
 
@@ -87,8 +87,10 @@ tests through AXI4-Lite and the AXI4 memory model):
   earliest-deadline scheduler, tracking-loop engine (Costas atan2 PLL, cross-dot FLL,
   normalized DLL, FLL-assisted loop filters, aiding and override, epoch records);
 - results DMA (four rings, burst packing, coalescing, per-ring error stop), register block,
-  interrupt controller, Q-Channel device (denies every request until the quiesce sequence
-  is built);
+  interrupt controller, Q-Channel device with the bus side of the quiesce sequence (core
+  first, then the DMA drain; denial on a running job, a full ring or the time limit), unit
+  clock gates from CG_EN with test mode and reset hold, and SLVERR for accesses to gated
+  units;
 - lock, C/N0 and bit-sync unit (optimistic and pessimistic phase lock, C/N0 over M sums,
   false-frequency lock, energy-search bit synchronization with a pool of search contexts,
   secondary-code synchronization, symbols), answering the loop engine at a fixed latency;
@@ -125,6 +127,7 @@ end under "Measured figures"). Targets are the requirements'.
 | acquisition engine busy, C/A, SPC 2, samples buffered, 64-block pass (a shortened dwell) | at least 90% (main) | 92.2% / 93.5% | test_acq |
 | job queue: engine result to handover request | at most 4 cycles | 1 / 1 | test_jobq |
 | confirmation to the handed-over channel's first prompt accumulation | one epoch plus 200 cycles | - / 183 cycles (epoch 13,200) | test_top_ho |
+| Q-Channel accept of an idle block, QREQn low to QACCEPTn low (bus cycles) | none stated (about 30 in the power chapter) | 26 / 26 | test_regs |
 
 Not yet measured: the all-channels-at-once epoch close at the top level (measured at the loop
 engine in test_trk; the top-level load spreads the deadlines), the acquisition busy fraction on
