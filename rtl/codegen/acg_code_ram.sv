@@ -77,9 +77,10 @@ module acg_code_ram
   logic  [MEM_WORD_W-1:0] merged;
   logic  [    HALF_W-1:0] wmask;
   logic  [MEM_WORD_W-1:0] merged_q;
-  logic                   rsp_ready_q;
-  logic  [    HALF_W-1:0] rsp_rdata_q;
-  logic                   rsp_err_q;
+  logic                   resp_valid;
+  logic                   resp_mapped;
+  logic  [    HALF_W-1:0] resp_value;
+  logic                   resp_access;
   logic                   unused_addr;
 
   logic  [      NREQ-1:0] req;
@@ -136,14 +137,17 @@ module acg_code_ram
   // ------------------------------------------------------------------------------------------
   // Host window
   // ------------------------------------------------------------------------------------------
-  assign access      = reg_req_i.valid && (host_q == H_IDLE) && !rsp_ready_q;
+  // The requester holds the request through the ready cycle: that cycle starts nothing.
+  assign access      = reg_req_i.valid && (host_q == H_IDLE) && !reg_rsp_o.ready;
   assign in_range    = (reg_req_i.addr[REG_ADDR_W-1:SW] == BASE_ADDR[REG_ADDR_W-1:SW]);
   assign offset      = reg_req_i.addr[SW-1:0];
   assign mapped      = in_range && (32'(offset[SW-1:2]) < REG_WORDS);
   assign host_word   = ADDR_W'(offset[SW-1:3]);
   assign host_half   = offset[2];
   assign host_req    = (host_q == H_READ) || (host_q == H_WRITE);
-  assign unused_addr = ^offset[1:0];
+  // Unused: the byte offset, and the response stage's access strobe (the host sequencer
+  // starts accesses itself).
+  assign unused_addr = ^{offset[1:0], resp_access};
 
   for (genvar i = 0; i < 4; i++) begin : g_wmask
     assign wmask[8*i+:8] = {8{reg_req_i.wstrb[i]}};
@@ -186,35 +190,37 @@ module acg_code_ram
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      host_q      <= H_IDLE;
-      rsp_ready_q <= 1'b0;
-      rsp_err_q   <= 1'b0;
+      host_q <= H_IDLE;
     end else begin
       host_q <= host_d;
-      // Ready: an unmapped offset at once, a read with its data, a write at its grant.
-      rsp_ready_q <= (access && !mapped) || ((host_q == H_DATA) && !reg_req_i.write) ||
-          ((host_q == H_WRITE) && host_gnt);
-      if (access) begin
-        rsp_err_q <= !mapped;
-      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (access) begin
-      rsp_rdata_q <= '0;
-    end else if (host_q == H_DATA) begin
-      rsp_rdata_q <= host_half ? ram_rdata[HALF_W+:HALF_W] : ram_rdata[0+:HALF_W];
-      merged_q    <= merged;
+    if (host_q == H_DATA) begin
+      merged_q <= merged;
     end
   end
 
-  always_comb begin
-    reg_rsp_o       = '0;
-    reg_rsp_o.ready = rsp_ready_q;
-    reg_rsp_o.rdata = rsp_rdata_q;
-    reg_rsp_o.err   = rsp_err_q;
-  end
+  // Response (ready in the next cycle): an unmapped offset at once (err), a read with its
+  // data in H_DATA, a write at its grant.
+  assign resp_valid = (access && !mapped) || ((host_q == H_DATA) && !reg_req_i.write) ||
+      ((host_q == H_WRITE) && host_gnt);
+  assign resp_mapped = (host_q != H_IDLE);
+  assign resp_value = host_half ? ram_rdata[HALF_W+:HALF_W] : ram_rdata[0+:HALF_W];
+
+  acg_reg_resp #(
+      .rsp_t(rsp_t)
+  ) u_resp (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_valid_i(resp_valid),
+      .req_write_i(reg_req_i.write),
+      .reg_rsp_o  (reg_rsp_o),
+      .mapped_i   (resp_mapped),
+      .rd_value_i (resp_value),
+      .access_o   (resp_access)
+  );
 
   // Assertions
 `ifndef SYNTHESIS

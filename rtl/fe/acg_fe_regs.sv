@@ -67,10 +67,9 @@ module acg_fe_regs #(
     $error("acg_fe_regs: BASE must be aligned to 4 KiB");
   end
 
-  typedef enum logic [1:0] {
-    ST_IDLE,  // waiting for a request
-    ST_COEF,  // coefficient row read data available: merge and write back
-    ST_RESP   // ready high: the response is on the port
+  typedef enum logic {
+    ST_IDLE,  // waiting for a request, or the response is on the port
+    ST_COEF   // coefficient row read data available: merge and write back
   } state_e;
 
   typedef logic [DW-1:0] word_t;
@@ -91,10 +90,11 @@ module acg_fe_regs #(
   logic                        ro;
   logic                        wr_err;
   logic                        wr_go;
-  logic                        rsp_err_d;
-  word_t                       rsp_rdata_d;
-  logic                        rsp_err_q;
-  word_t                       rsp_rdata_q;
+  logic                        coef_go;
+  logic                        resp_valid;
+  logic                        resp_mapped;
+  word_t                       resp_value;
+  logic                        resp_access;
   // Registers
   logic                        en_q;
   logic                        fmt2_q;
@@ -133,7 +133,8 @@ module acg_fe_regs #(
   // ------------------------------------------------------------------------------------------
   // Decode
   // ------------------------------------------------------------------------------------------
-  assign req_new = (state_q == ST_IDLE) & reg_req_i.valid;
+  // The requester holds the request through the ready cycle: that cycle starts nothing.
+  assign req_new = (state_q == ST_IDLE) & reg_req_i.valid & ~reg_rsp_o.ready;
   assign in_range = (reg_req_i.addr[acg_pkg::REG_ADDR_W-1:OFF_W] ==
                      BASE[acg_pkg::REG_ADDR_W-1:OFF_W]);
   assign off = {reg_req_i.addr[OFF_W-1:2], 2'b00};
@@ -241,15 +242,16 @@ module acg_fe_regs #(
   // ------------------------------------------------------------------------------------------
   // Access sequencing and response
   // ------------------------------------------------------------------------------------------
+  assign coef_go   = req_new & is_coef & coef_ok & ~en_q;
+
   always_comb begin
     state_d = state_q;
     unique case (state_q)
       ST_IDLE: begin
-        if (reg_req_i.valid) begin
-          state_d = (is_coef && coef_ok && !en_q) ? ST_COEF : ST_RESP;
+        if (coef_go) begin
+          state_d = ST_COEF;
         end
       end
-      ST_COEF: state_d = ST_RESP;
       default: state_d = ST_IDLE;
     endcase
   end
@@ -266,45 +268,49 @@ module acg_fe_regs #(
     hc_wr_data_o[coef_tap*COEF_W+:COEF_W] = coef_new;
   end
 
-  assign hc_rd_en_o  = req_new & is_coef & coef_ok & ~en_q;
+  assign hc_rd_en_o  = coef_go;
   assign hc_rd_row_o = coef_row;
   assign hc_wr_en_o  = (state_q == ST_COEF) & reg_req_i.write;
   assign hc_wr_row_o = coef_row;
 
+  // Response: a register access (or a refused coefficient access) is offered to the response
+  // stage in the cycle it is first seen; an allowed coefficient access in ST_COEF, with the
+  // old coefficient sign-extended as its read value.
+  assign resp_valid  = (state_q == ST_COEF) | (reg_req_i.valid & ~coef_go);
+
   always_comb begin
-    rsp_err_d   = rsp_err_q;
-    rsp_rdata_d = rsp_rdata_q;
-    if (req_new) begin
-      if (is_coef) begin
-        rsp_err_d   = ~coef_ok | en_q;
-        rsp_rdata_d = '0;
-      end else begin
-        rsp_err_d   = ~hit | (reg_req_i.write & ~ro & wr_err);
-        rsp_rdata_d = (reg_req_i.write || !hit) ? '0 : rd_val;
-      end
-    end else if (state_q == ST_COEF) begin
-      rsp_rdata_d = reg_req_i.write ? '0 : word_t'(coef_old);
+    if (state_q == ST_COEF) begin
+      resp_mapped = 1'b1;
+      resp_value  = word_t'(coef_old);
+    end else if (is_coef) begin
+      resp_mapped = 1'b0;
+      resp_value  = '0;
+    end else begin
+      resp_mapped = hit & ~(reg_req_i.write & ~ro & wr_err);
+      resp_value  = rd_val;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q     <= ST_IDLE;
-      rsp_err_q   <= 1'b0;
-      rsp_rdata_q <= '0;
+      state_q <= ST_IDLE;
     end else begin
-      state_q     <= state_d;
-      rsp_err_q   <= rsp_err_d;
-      rsp_rdata_q <= rsp_rdata_d;
+      state_q <= state_d;
     end
   end
 
-  always_comb begin
-    reg_rsp_o       = '0;
-    reg_rsp_o.ready = (state_q == ST_RESP);
-    reg_rsp_o.rdata = rsp_rdata_q;
-    reg_rsp_o.err   = rsp_err_q;
-  end
+  acg_reg_resp #(
+      .rsp_t(rsp_t)
+  ) u_resp (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_valid_i(resp_valid),
+      .req_write_i(reg_req_i.write),
+      .reg_rsp_o  (reg_rsp_o),
+      .mapped_i   (resp_mapped),
+      .rd_value_i (resp_value),
+      .access_o   (resp_access)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Registers
@@ -419,9 +425,10 @@ module acg_fe_regs #(
     dyn_o.shift        = shift_q;
   end
 
-  // Unused request bits: the byte offset within a word.
+  // Unused: the byte offset within a word, and the response stage's access strobe (the
+  // decode above starts accesses itself).
   logic unused_addr_lsb;
-  assign unused_addr_lsb = ^reg_req_i.addr[1:0];
+  assign unused_addr_lsb = ^{reg_req_i.addr[1:0], resp_access};
 
   // Assertions
 `ifndef SYNTHESIS
@@ -436,11 +443,10 @@ module acg_fe_regs #(
       .rsp_i (reg_rsp_o)
   );
 
-  // The response state lasts one cycle, which makes ready the one-cycle pulse checked above.
-  a_ready_one_cycle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (state_q == ST_RESP) |-> (state_d == ST_IDLE))
-  else $error("acg_fe_regs: ready longer than one cycle");
+  // An allowed coefficient access is answered from ST_COEF, one cycle after its RAM read.
+  a_coef_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == ST_COEF) |-> resp_access)
+  else $error("acg_fe_regs: coefficient access not answered from ST_COEF");
 
   a_coef_only_disabled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == ST_COEF) |-> !en_q)

@@ -41,14 +41,11 @@ module acg_timebase #(
   logic [   TW-1:0] cap_q;
   logic [CNT_W-1:0] cap_cnt_q;
   // Register port
-  logic             req_new;
+  logic             access;
   logic             in_range;
   logic [OFF_W-1:0] off;
   logic             hit;
   logic [   DW-1:0] rd_val;
-  logic             rsp_ready_q;
-  logic             rsp_err_q;
-  logic [   DW-1:0] rsp_rdata_q;
 
   // ------------------------------------------------------------------------------------------
   // Count and capture
@@ -86,7 +83,6 @@ module acg_timebase #(
   // ------------------------------------------------------------------------------------------
   // Register port
   // ------------------------------------------------------------------------------------------
-  assign req_new = reg_req_i.valid & ~rsp_ready_q;
   assign in_range = (reg_req_i.addr[acg_pkg::REG_ADDR_W-1:OFF_W] ==
                      BASE[acg_pkg::REG_ADDR_W-1:OFF_W]);
   assign off = {reg_req_i.addr[OFF_W-1:2], 2'b00};
@@ -104,31 +100,25 @@ module acg_timebase #(
     endcase
   end
 
-  // Every register is read-only: a write to one is ignored and answers OKAY.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_ready_q <= 1'b0;
-      rsp_err_q   <= 1'b0;
-      rsp_rdata_q <= '0;
-    end else begin
-      rsp_ready_q <= req_new;
-      if (req_new) begin
-        rsp_err_q   <= ~hit;
-        rsp_rdata_q <= (reg_req_i.write || !hit) ? '0 : rd_val;
-      end
-    end
-  end
+  // Every register is read-only: a write to one is ignored and answers OKAY. The response
+  // stage samples TIME_LO and TIME_HI in the cycle the request is first seen.
+  acg_reg_resp #(
+      .rsp_t(rsp_t)
+  ) u_resp (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_valid_i(reg_req_i.valid),
+      .req_write_i(reg_req_i.write),
+      .reg_rsp_o  (reg_rsp_o),
+      .mapped_i   (hit),
+      .rd_value_i (rd_val),
+      .access_o   (access)
+  );
 
-  always_comb begin
-    reg_rsp_o       = '0;
-    reg_rsp_o.ready = rsp_ready_q;
-    reg_rsp_o.rdata = rsp_rdata_q;
-    reg_rsp_o.err   = rsp_err_q;
-  end
-
-  // Unused request bits: write data (all registers are read-only) and the byte offset.
+  // Unused request bits: write data (all registers are read-only), the byte offset, and the
+  // access strobe (no register is written).
   logic unused_req;
-  assign unused_req = ^{reg_req_i.wdata, reg_req_i.wstrb, reg_req_i.addr[1:0]};
+  assign unused_req = ^{reg_req_i.wdata, reg_req_i.wstrb, reg_req_i.addr[1:0], access};
 
   // Assertions
 `ifndef SYNTHESIS

@@ -2,10 +2,9 @@
 //   macros.
 // Function: the shape from acg_asap7_pkg::rf_choose is tiled as BANKS depth banks by SLICES
 //   width slices (the last slice padded, its unused mask bits low). A write enables only the
-//   bank of wr_addr_i, a read only the bank of rd_addr_i; both run in the same cycle. The
-//   read bank index is registered with the read and selects the bank outputs in the next
-//   cycle; a hold register keeps the last read word for the cycles in which the macros
-//   drive undefined data (no read).
+//   bank of wr_addr_i, a read only the bank of rd_addr_i; both run in the same cycle.
+//   acg_ram_asap7_rd selects the read bank's outputs in the next cycle and holds the last
+//   read word for the cycles in which the macros drive undefined data (no read).
 // Latency: read data one cycle after rd_en_i, held until the next read (as the behavioral
 //   model in acg_ram_1r1w). Reading the address written in the same cycle is not allowed.
 // Handshakes: none (always ready).
@@ -44,10 +43,6 @@ module acg_ram_1r1w_asap7 #(
   word_t                wdata_pad;
   word_t                wmask_pad;
   word_t                bank_rdata[BANKS];
-  logic  [  BANK_W-1:0] rd_bank_q;
-  logic                 rd_fire_q;
-  word_t                sel_rdata;
-  logic  [   WIDTH-1:0] hold_q;
 
   if (BANKS > 1) begin : g_banked
     assign wr_bank   = wr_addr_i[ADDR_W-1:M_ADDR_W];
@@ -87,33 +82,18 @@ module acg_ram_1r1w_asap7 #(
     end
   end
 
-  // Read tracking: loaded every cycle, no reset needed; rd_data_o is undefined until the
-  // first read.
-  always_ff @(posedge clk_i) begin
-    rd_fire_q <= rd_en_i;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rd_en_i) begin
-      rd_bank_q <= rd_bank;
-    end
-  end
-
-  assign sel_rdata = bank_rdata[rd_bank_q];
-
-  // The padding bits of the last slice are never read.
-  if (PAD_W > WIDTH) begin : g_pad_unused
-    logic [PAD_W-WIDTH-1:0] unused_rdata_pad;
-    assign unused_rdata_pad = sel_rdata[PAD_W-1:WIDTH];
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rd_fire_q) begin
-      hold_q <= sel_rdata[WIDTH-1:0];
-    end
-  end
-
-  assign rd_data_o = rd_fire_q ? sel_rdata[WIDTH-1:0] : hold_q;
+  // Read bank select and read hold
+  acg_ram_asap7_rd #(
+      .BANKS(BANKS),
+      .PAD_W(PAD_W),
+      .WIDTH(WIDTH)
+  ) u_rd (
+      .clk_i       (clk_i),
+      .rd_i        (rd_en_i),
+      .rd_bank_i   (rd_bank),
+      .bank_rdata_i(bank_rdata),
+      .rd_data_o   (rd_data_o)
+  );
 
   // Assertions
 `ifndef SYNTHESIS
@@ -122,9 +102,7 @@ module acg_ram_1r1w_asap7 #(
     assert property (@(posedge clk_i) wr_en_i |-> (32'(wr_bank) < BANKS))
     else $error("acg_ram_1r1w_asap7: write bank beyond BANKS");
 
-    a_rd_bank_range :
-    assert property (@(posedge clk_i) rd_en_i |-> (32'(rd_bank) < BANKS))
-    else $error("acg_ram_1r1w_asap7: read bank beyond BANKS");
+    // The read bank range is checked in acg_ram_asap7_rd.
   end
 `endif
 

@@ -1,10 +1,9 @@
 // acg_ram_sp_asap7: WORDS x WIDTH single-port RAM built from ASAP7 fakeram7 macros.
 // Function: the shape from acg_asap7_pkg::sp_choose is tiled as BANKS depth banks (upper
 //   address bits select the bank; only that bank is enabled) by SLICES width slices (the
-//   last slice padded). The read bank index is registered with the read, and selects the
-//   bank outputs in the next cycle. The macros drive undefined data in cycles after a write
-//   or an idle cycle, so a hold register keeps the last read word: rdata_o is the selected
-//   macro output in the cycle after a read and the hold register otherwise.
+//   last slice padded). acg_ram_asap7_rd selects the read bank's outputs in the cycle after
+//   a read and holds the last read word otherwise (the macros drive undefined data in cycles
+//   after a write or an idle cycle).
 // Latency: read data one cycle after the read request, held until the next read (as the
 //   behavioral model in acg_ram_sp).
 // Handshakes: none (always ready).
@@ -39,10 +38,6 @@ module acg_ram_sp_asap7 #(
   logic  [M_ADDR_W-1:0] m_addr;
   word_t                wdata_pad;
   word_t                bank_rdata[BANKS];
-  logic  [  BANK_W-1:0] rd_bank_q;
-  logic                 rd_fire_q;
-  word_t                sel_rdata;
-  logic  [   WIDTH-1:0] hold_q;
 
   if (BANKS > 1) begin : g_banked
     assign bank   = addr_i[ADDR_W-1:M_ADDR_W];
@@ -73,33 +68,18 @@ module acg_ram_sp_asap7 #(
     end
   end
 
-  // Read tracking: no reset is needed, the registers are loaded every cycle and rdata_o is
-  // undefined until the first read.
-  always_ff @(posedge clk_i) begin
-    rd_fire_q <= req_i & ~we_i;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (req_i && !we_i) begin
-      rd_bank_q <= bank;
-    end
-  end
-
-  assign sel_rdata = bank_rdata[rd_bank_q];
-
-  // The padding bits of the last slice are never read.
-  if (PAD_W > WIDTH) begin : g_pad_unused
-    logic [PAD_W-WIDTH-1:0] unused_rdata_pad;
-    assign unused_rdata_pad = sel_rdata[PAD_W-1:WIDTH];
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rd_fire_q) begin
-      hold_q <= sel_rdata[WIDTH-1:0];
-    end
-  end
-
-  assign rdata_o = rd_fire_q ? sel_rdata[WIDTH-1:0] : hold_q;
+  // Read bank select and read hold
+  acg_ram_asap7_rd #(
+      .BANKS(BANKS),
+      .PAD_W(PAD_W),
+      .WIDTH(WIDTH)
+  ) u_rd (
+      .clk_i       (clk_i),
+      .rd_i        (req_i & ~we_i),
+      .rd_bank_i   (bank),
+      .bank_rdata_i(bank_rdata),
+      .rd_data_o   (rdata_o)
+  );
 
   // Assertions
 `ifndef SYNTHESIS
