@@ -247,6 +247,56 @@ registers once each band is active, program loop profiles and handover templates
 start the DMA rings, enable interrupts, then claim and start channels or submit acquisition
 jobs. The register map chapter lists every register.
 
+Software header and driver (sw/)
+--------------------------------
+
+``sw/acg_regs.h`` is the register map as C99 macros (``stdint.h`` only), written by hand from
+the register map chapter and the register sections of the unit chapters: a base per register
+block (``ACG_<BLK>_BASE`` or ``ACG_<BLK>_BASE(i)`` for repeated blocks such as
+``ACG_RING_BASE(r)``, ``ACG_FE_BASE(p)``, ``ACG_CHAN_BASE(c)``), the offset of every register
+from its block's base with its access type in the comment after it, ``_RESET`` values
+(``_RESET_MAIN`` / ``_RESET_SMALL`` where the value depends on the shipped configuration),
+``_SHIFT`` / ``_MASK`` per field (``ACG_FIELD_GET`` and ``ACG_FIELD_PREP`` use them) and the
+enumerated field values. It also gives the record layouts of the numeric formats chapter as
+bit positions in the record (``ACG_EREC_*`` epoch record, ``ACG_AREC_*`` acquisition result,
+``ACG_MREC_*`` correlation-map dump, ``ACG_SREC_*`` snapshot records). The header includes
+the power controller (0x61000), the Q-Channel settings and counters (QCH_CTRL, QCH_TMO,
+QCH_ACC_COUNT, QCH_REQ_CYCLES, the extended QCH_STATUS) and snapshot capture (0x21000) as
+the power and sample-buffer chapters specify them.
+
+``sw/acg_drv.h`` and ``sw/acg_drv.c`` are a small driver over three caller-supplied hooks:
+32-bit register read and write (returning non-zero for SLVERR) and a system-memory read for
+ring contents. It allocates nothing and never waits; a call that needs the hardware to
+progress returns ``ACG_E_AGAIN`` and is repeated by the caller. Functions:
+
+* ``acg_init``: checks ID and VERSION, decodes CONFIG_ID, checks that the sample and core
+  domains answer (they answer SLVERR while held in reset), disables and clears interrupts.
+* Rings: ``acg_ring_setup`` (in state OFF: BASE, SIZE, both indices 0, BURST, IRQ_COUNT,
+  IRQ_TMO, then CTRL.EN), ``acg_ring_avail`` (reads WR_IDX), ``acg_ring_next`` (copies the
+  record at the software read index, in two pieces when it wraps at the ring's end, and
+  advances the index modulo the power-of-two size by masking), ``acg_ring_release`` (writes
+  RD_IDX), ``acg_ring_disable``, ``acg_ring_error`` and ``acg_ring_restart`` (the restart
+  sequence of the DMA chapter).
+* Channels: ``acg_chan_claim``, ``acg_chan_configure`` (shadow bank and state registers, in
+  IDLE or OVERRUN), ``acg_chan_start``, ``acg_chan_update`` (shadow bank, then CMD.UPDATE;
+  refused while an update is pending) with ``acg_chan_update_done`` (applied, pending or
+  rejected with CFG_ERR), ``acg_chan_stop``, ``acg_chan_release``.
+* Jobs: ``acg_job_submit`` (words 1 to 14, then CTRL with VALID; refused for a PENDING or
+  RUNNING entry), ``acg_job_cancel``, ``acg_job_abort``.
+* Records: ``acg_parse_epoch``, ``acg_parse_acq``, ``acg_parse_map`` and ``acg_map_mag``
+  check TYPE and length and return every field, signed fields sign-extended.
+* Interrupts: ``acg_irq_enable``, ``acg_irq_pending``, ``acg_irq_clear`` (W1C).
+* Quiesce: ``acg_quiesce_prepare`` (QCH_CTRL.ABORT, or JQ_CTRL.HOLD and wait for the
+  running job; refuses while a running ring lacks room for a whole record),
+  ``acg_quiesce_status``, ``acg_quiesce_resume``.
+
+Checks: ``dv/tests/test_sw.py`` compiles ``sw/*.c`` and the header alone with ``gcc -std=c99
+-Wall -Wextra -Werror -pedantic`` and runs a host-side program (``dv/tests/sw``) that drives
+the ring and record functions over a register stub and ring images built from the reference
+model's records. ``dv/tests/regs/regs_header.py`` (in ``test_regs.py``) parses the header
+and reads and writes its registers on ``acg_top`` through AXI4-Lite. The channel, job and
+quiesce functions are compiled but not yet run against the RTL (known-issues chapter).
+
 Synthesis
 ---------
 

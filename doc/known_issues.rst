@@ -12,7 +12,11 @@ Features not yet built
   built; every quiesce request is answered with QDENY, which the Q-Channel protocol allows.
 - Power: the CG_EN register exists but drives no clock gate; per-channel clock gates and the
   duty-cycled tracking idle (RESUME) are not built; the scheduler's park input is tied low.
-- Software register header and driver (sw/) are not written.
+- Software driver: the snapshot records have layout macros in ``sw/acg_regs.h`` but no parse
+  function; ``acg_ring_error``, ``acg_ring_restart``, ``acg_chan_start``, ``acg_chan_stop``
+  and ``acg_job_abort`` are compiled and not yet run against the RTL (test_sw_driver runs
+  the others); the record functions run on records of the reference model (test_sw_records),
+  not yet on records the RTL wrote into a ring.
 - make pnr, coverage, formal and mutants targets are not built.
 - Acquisition replica: no secondary-code wipe-off (formats chapter, section Acquisition
   engine); pilot jobs keep the coherent interval within one primary period or take the loss.
@@ -142,3 +146,27 @@ Missed targets and measured weaknesses
   unit list predates them), so their paths at 409.2 MHz are unchecked; make pnr has not been
   run, and the DMA and code-generator storage of the smallest configuration is not yet
   redesigned.
+
+Software header against the RTL
+-------------------------------
+
+- test_regs regs_header fails in both configurations until the branches that specify these
+  registers are merged: the Q-Channel settings and counters (QCH_CTRL, QCH_TMO,
+  QCH_ACC_COUNT, QCH_REQ_CYCLES) and the QCH_STATUS reset value 0x0000_0418 (branch pwrb),
+  the power controller at 0x61000 (pwrc) and snapshot capture at 0x21000 (snap) answer
+  SLVERR or the old reset value on this branch. test_sw_driver fails on its quiesce steps for
+  the same reason (QCH_CTRL, QCH_ACC_COUNT).
+- regs_header also reports RTL that differs from the register rules (measured in the
+  smallest configuration): the channel window's LOOP_CTRL (and the templates') stores and
+  reads back the reserved bits [31:27]; JQ_STATUS.JOB_ID reads a random value after reset
+  instead of 0; the scheduler answers SLVERR to writes of its RO registers (SCHED_INFO,
+  BUSY, WORDS, GRANTS, OVERRUNS, CHAN_ST, CHAN_PTR) and to reads of the WO register CNT_CLR,
+  and its CHAN_PTR registers read random values after reset instead of 0.
+- Unspecified: in the smallest configuration the channel bit-mask words above the channel
+  count (FREE_MASK1..3, RUN_MASK1..3; likewise OVR_MASK and CHG_MASK) answer SLVERR; the
+  chapters list four words in every configuration. regs_header visits only the words that
+  hold existing channels.
+- regs_header visits the first and last instance of repeated blocks and indexed registers
+  (ports, rings, bands, channels 0, 1 and the last, profiles, descriptors, code-RAM words),
+  not every instance.
+

@@ -637,18 +637,19 @@ int acg_irq_clear(acg_dev_t *d, uint32_t mask)
 /* ---------------------------------------------------------------------------------------
  * Quiesce
  * --------------------------------------------------------------------------------------- */
-int acg_quiesce_prepare(acg_dev_t *d)
+int acg_quiesce_prepare(acg_dev_t *d, int abort_job)
 {
-  uint32_t jq;
+  uint32_t jq = 0u;
   uint32_t r;
 
-  /* No new job starts; a running job would make the block deny the request. */
-  if (wr(d, ACG_JQ_BASE + ACG_JQ_CTRL, ACG_JQ_CTRL_HOLD_MASK) ||
-      rd(d, ACG_JQ_BASE + ACG_JQ_STATUS, &jq)) {
+  /* QCH_CTRL is read by the core through a synchronizer: it is written before QREQn falls. */
+  if (wr(d, ACG_GLB_BASE + ACG_GLB_QCH_CTRL, abort_job ? ACG_GLB_QCH_CTRL_ABORT_MASK : 0u)) {
     return ACG_E_BUS;
   }
-  /* A running ring without room for a whole record cannot drain its staged records, and
-   * the DMA would never become idle: software consumes records first. */
+  if (!abort_job && (wr(d, ACG_JQ_BASE + ACG_JQ_CTRL, ACG_JQ_CTRL_HOLD_MASK) ||
+                     rd(d, ACG_JQ_BASE + ACG_JQ_STATUS, &jq))) {
+    return ACG_E_BUS;
+  }
   for (r = 0u; r < ACG_RINGS; r++) {
     uint32_t state;
     uint32_t busy;
@@ -665,28 +666,36 @@ int acg_quiesce_prepare(acg_dev_t *d)
         rd(d, RING_REG(r, ACG_RING_RD_IDX), &rd_idx)) {
       return ACG_E_BUS;
     }
+    /* The DMA accepts a record only with MAX_REC + 1 beats free (results DMA, section 7). */
     if (acg_ring_free(wr_idx, rd_idx, d->ring[r].size_log2) <
         ACG_RING_REC_MAX_BEATS * ACG_BEAT_BYTES) {
       return ACG_E_STATE;
     }
   }
-  return (jq & ACG_JQ_STATUS_BUSY_MASK) ? ACG_E_AGAIN : ACG_OK;
+  if (!abort_job && (jq & ACG_JQ_STATUS_BUSY_MASK)) {
+    return ACG_E_AGAIN;
+  }
+  return ACG_OK;
 }
 
 int acg_quiesce_status(acg_dev_t *d, acg_qch_t *q)
 {
   uint32_t st;
-  uint32_t cnt;
+  uint32_t deny;
+  uint32_t acc;
   uint32_t dma;
   uint32_t jq;
 
   if (rd(d, ACG_GLB_BASE + ACG_GLB_QCH_STATUS, &st) ||
-      rd(d, ACG_GLB_BASE + ACG_GLB_QCH_DENY_COUNT, &cnt) ||
+      rd(d, ACG_GLB_BASE + ACG_GLB_QCH_DENY_COUNT, &deny) ||
+      rd(d, ACG_GLB_BASE + ACG_GLB_QCH_ACC_COUNT, &acc) ||
       rd(d, ACG_DMA_BASE + ACG_DMA_STATUS, &dma) || rd(d, ACG_JQ_BASE + ACG_JQ_STATUS, &jq)) {
     return ACG_E_BUS;
   }
   q->state = ACG_FIELD_GET(ACG_GLB_QCH_STATUS_STATE, st);
-  q->deny_count = ACG_FIELD_GET(ACG_GLB_QCH_DENY_COUNT_COUNT, cnt);
+  q->deny_cause = ACG_FIELD_GET(ACG_GLB_QCH_STATUS_DENY_CAUSE, st);
+  q->deny_count = ACG_FIELD_GET(ACG_GLB_QCH_DENY_COUNT_COUNT, deny);
+  q->acc_count = ACG_FIELD_GET(ACG_GLB_QCH_ACC_COUNT_COUNT, acc);
   q->dma_drained = ACG_FIELD_GET(ACG_DMA_STATUS_DRAINED, dma);
   q->jobq_busy = ACG_FIELD_GET(ACG_JQ_STATUS_BUSY, jq);
   return ACG_OK;

@@ -175,16 +175,21 @@ int acg_irq_enable(acg_dev_t *d, uint32_t mask);
 int acg_irq_pending(acg_dev_t *d, uint32_t *pending);
 int acg_irq_clear(acg_dev_t *d, uint32_t mask);
 
-/* Quiesce: the power controller's Q-Channel request is answered by the block; software
- * prepares it (no new job starts, every running ring has room for its staged records) and
- * reads the outcome. */
+/* Quiesce: the power controller's Q-Channel request is answered by the block (power
+ * chapter). Software prepares it before the request: QCH_CTRL.ABORT chooses whether a
+ * running acquisition job is aborted (status 5) or makes the block deny the request; with
+ * abort_job = 0 no new job starts (JQ_CTRL.HOLD) and ACG_E_AGAIN is returned while a job
+ * still runs. ACG_E_STATE: a running ring has no room for a whole record, so a staged record
+ * would be dropped and the request denied (RING_FULL); software consumes records first. */
 typedef struct {
   uint32_t state;      /* ACG_GLB_QCH_STATUS_STATE_* */
+  uint32_t deny_cause; /* ACG_GLB_QCH_STATUS_DENY_CAUSE_* of the last denial */
   uint32_t deny_count; /* denials since reset */
+  uint32_t acc_count;  /* accepted requests since reset */
   uint32_t dma_drained;
   uint32_t jobq_busy;
 } acg_qch_t;
-int acg_quiesce_prepare(acg_dev_t *d);
+int acg_quiesce_prepare(acg_dev_t *d, int abort_job);
 int acg_quiesce_status(acg_dev_t *d, acg_qch_t *q);
 /* After the device is back in Q_RUN: let the job queue start jobs again */
 int acg_quiesce_resume(acg_dev_t *d);

@@ -5,7 +5,8 @@
  * Written by hand from the specification: the register map chapter and the register
  * sections of the unit chapters (front end, sample buffer, channel state, scheduler,
  * acquisition engine, job queue, code generator, loop engine, lock unit, results DMA), and
- * the numeric formats chapter for the record layouts. C99; needs only <stdint.h>.
+ * the numeric formats chapter for the record layouts; power controller, Q-Channel settings
+ * and snapshot capture as their chapters specify them. C99; needs only <stdint.h>.
  *
  * Naming:
  *   ACG_<BLK>_BASE, ACG_<BLK>_BASE(i)  byte address of a register block (instance i)
@@ -102,7 +103,7 @@
 #define ACG_GLB_CG_EN_DMA_MASK    0x00000040u
 
 #define ACG_GLB_QCH_STATUS                0x014u /* RO */
-#define ACG_GLB_QCH_STATUS_RESET          0x00000018u
+#define ACG_GLB_QCH_STATUS_RESET          0x00000418u
 #define ACG_GLB_QCH_STATUS_STATE_SHIFT    0u
 #define ACG_GLB_QCH_STATUS_STATE_MASK     0x00000007u
 #define ACG_GLB_QCH_STATUS_STATE_Q_RUN      0u
@@ -121,11 +122,46 @@
 #define ACG_GLB_QCH_STATUS_QACTIVE_MASK   0x00000040u
 #define ACG_GLB_QCH_STATUS_QUIESCE_SHIFT  7u
 #define ACG_GLB_QCH_STATUS_QUIESCE_MASK   0x00000080u
+#define ACG_GLB_QCH_STATUS_DMA_QUIESCE_SHIFT 8u
+#define ACG_GLB_QCH_STATUS_DMA_QUIESCE_MASK  0x00000100u
+#define ACG_GLB_QCH_STATUS_CORE_DONE_SHIFT   9u
+#define ACG_GLB_QCH_STATUS_CORE_DONE_MASK    0x00000200u
+#define ACG_GLB_QCH_STATUS_DMA_IDLE_SHIFT    10u
+#define ACG_GLB_QCH_STATUS_DMA_IDLE_MASK     0x00000400u
+#define ACG_GLB_QCH_STATUS_JOB_RUNNING_SHIFT 11u
+#define ACG_GLB_QCH_STATUS_JOB_RUNNING_MASK  0x00000800u
+#define ACG_GLB_QCH_STATUS_DENY_CAUSE_SHIFT  12u
+#define ACG_GLB_QCH_STATUS_DENY_CAUSE_MASK   0x00003000u
+#define ACG_GLB_QCH_STATUS_DENY_CAUSE_NONE      0u
+#define ACG_GLB_QCH_STATUS_DENY_CAUSE_JOB       1u
+#define ACG_GLB_QCH_STATUS_DENY_CAUSE_RING_FULL 2u
+#define ACG_GLB_QCH_STATUS_DENY_CAUSE_TIMEOUT   3u
 
 #define ACG_GLB_QCH_DENY_COUNT             0x018u /* RO */
 #define ACG_GLB_QCH_DENY_COUNT_RESET       0x00000000u
 #define ACG_GLB_QCH_DENY_COUNT_COUNT_SHIFT 0u
 #define ACG_GLB_QCH_DENY_COUNT_COUNT_MASK  0x0000FFFFu
+
+/* Q-Channel quiesce settings and counters. Write QCH_CTRL before lowering QREQn. */
+#define ACG_GLB_QCH_CTRL             0x01Cu /* RW */
+#define ACG_GLB_QCH_CTRL_RESET       0x00000000u
+#define ACG_GLB_QCH_CTRL_ABORT_SHIFT 0u
+#define ACG_GLB_QCH_CTRL_ABORT_MASK  0x00000001u
+
+#define ACG_GLB_QCH_TMO             0x020u /* RW */
+#define ACG_GLB_QCH_TMO_RESET       0x00100000u
+#define ACG_GLB_QCH_TMO_TMO_SHIFT   0u
+#define ACG_GLB_QCH_TMO_TMO_MASK    0x00FFFFFFu
+
+#define ACG_GLB_QCH_ACC_COUNT             0x024u /* RO */
+#define ACG_GLB_QCH_ACC_COUNT_RESET       0x00000000u
+#define ACG_GLB_QCH_ACC_COUNT_COUNT_SHIFT 0u
+#define ACG_GLB_QCH_ACC_COUNT_COUNT_MASK  0x0000FFFFu
+
+#define ACG_GLB_QCH_REQ_CYCLES              0x028u /* RO */
+#define ACG_GLB_QCH_REQ_CYCLES_RESET        0x00000000u
+#define ACG_GLB_QCH_REQ_CYCLES_CYCLES_SHIFT 0u
+#define ACG_GLB_QCH_REQ_CYCLES_CYCLES_MASK  0x00FFFFFFu
 
 /* ======================================================================================
  * Bus domain: interrupt controller (0x00100)
@@ -496,6 +532,77 @@
 #define ACG_SBUF_BAND_STATUS_DISC_MASK    0x00000002u
 
 /* ======================================================================================
+ * Core domain: snapshot capture (0x21000), in the sample buffer's range
+ * ====================================================================================== */
+#define ACG_SNAP_BASE 0x21000u
+
+#define ACG_SNAP_CTRL            0x00u /* RW */
+#define ACG_SNAP_CTRL_RESET      0x00000000u
+#define ACG_SNAP_CTRL_MODE_SHIFT 0u
+#define ACG_SNAP_CTRL_MODE_MASK  0x00000003u
+#define ACG_SNAP_CTRL_MODE_NOW   0u
+#define ACG_SNAP_CTRL_MODE_SIDX  1u
+#define ACG_SNAP_CTRL_MODE_TIME  2u
+#define ACG_SNAP_CTRL_MODE_TCAP  3u
+#define ACG_SNAP_CTRL_BAND_SHIFT 4u
+#define ACG_SNAP_CTRL_BAND_MASK  0x00000030u
+
+#define ACG_SNAP_CMD             0x04u /* WO */
+#define ACG_SNAP_CMD_START_SHIFT 0u
+#define ACG_SNAP_CMD_START_MASK  0x00000001u
+#define ACG_SNAP_CMD_ABORT_SHIFT 1u
+#define ACG_SNAP_CMD_ABORT_MASK  0x00000002u
+
+#define ACG_SNAP_BLOCKS              0x08u /* RW */
+#define ACG_SNAP_BLOCKS_RESET        0x00000000u
+#define ACG_SNAP_BLOCKS_BLOCKS_SHIFT 0u
+#define ACG_SNAP_BLOCKS_BLOCKS_MASK  0x00FFFFFFu
+#define ACG_SNAP_BLOCK_SAMPLES       16u
+
+#define ACG_SNAP_SIDX_LO          0x0Cu /* RW */
+#define ACG_SNAP_SIDX_LO_RESET    0x00000000u
+#define ACG_SNAP_SIDX_HI          0x10u /* RW */
+#define ACG_SNAP_SIDX_HI_RESET    0x00000000u
+#define ACG_SNAP_SIDX_HI_SIDX_SHIFT 0u
+#define ACG_SNAP_SIDX_HI_SIDX_MASK  0x0000FFFFu
+#define ACG_SNAP_TIME_LO          0x14u /* RW */
+#define ACG_SNAP_TIME_LO_RESET    0x00000000u
+#define ACG_SNAP_TIME_HI          0x18u /* RW */
+#define ACG_SNAP_TIME_HI_RESET    0x00000000u
+
+#define ACG_SNAP_STATUS                  0x1Cu /* RO */
+#define ACG_SNAP_STATUS_RESET            0x00000000u
+#define ACG_SNAP_STATUS_STATE_SHIFT      0u
+#define ACG_SNAP_STATUS_STATE_MASK       0x00000003u
+#define ACG_SNAP_STATUS_STATE_IDLE       0u
+#define ACG_SNAP_STATUS_STATE_ARMED      1u
+#define ACG_SNAP_STATUS_STATE_RUNNING    2u
+#define ACG_SNAP_STATUS_STATE_DONE       3u
+#define ACG_SNAP_STATUS_OVERRUN_SHIFT    8u
+#define ACG_SNAP_STATUS_OVERRUN_MASK     0x00000100u
+#define ACG_SNAP_STATUS_ABORTED_SHIFT    9u
+#define ACG_SNAP_STATUS_ABORTED_MASK     0x00000200u
+#define ACG_SNAP_STATUS_DROPPED_SHIFT    10u
+#define ACG_SNAP_STATUS_DROPPED_MASK     0x00000400u
+#define ACG_SNAP_STATUS_TTAG_VALID_SHIFT 11u
+#define ACG_SNAP_STATUS_TTAG_VALID_MASK  0x00000800u
+#define ACG_SNAP_STATUS_SNAP_ID_SHIFT    16u
+#define ACG_SNAP_STATUS_SNAP_ID_MASK     0x00FF0000u
+
+#define ACG_SNAP_START_LO       0x20u /* RO */
+#define ACG_SNAP_START_LO_RESET 0x00000000u
+#define ACG_SNAP_START_HI       0x24u /* RO */
+#define ACG_SNAP_START_HI_RESET 0x00000000u
+#define ACG_SNAP_TTAG_LO        0x28u /* RO */
+#define ACG_SNAP_TTAG_LO_RESET  0x00000000u
+#define ACG_SNAP_TTAG_HI        0x2Cu /* RO */
+#define ACG_SNAP_TTAG_HI_RESET  0x00000000u
+#define ACG_SNAP_SAMPLES        0x30u /* RO */
+#define ACG_SNAP_SAMPLES_RESET  0x00000000u
+#define ACG_SNAP_DROP           0x34u /* RO */
+#define ACG_SNAP_DROP_RESET     0x00000000u
+
+/* ======================================================================================
  * Core domain: channel window c (0x40000 + 0x100 c)
  * Offsets 0x040 .. 0x0AC are the shadow bank (CTRL.RD_ACTIVE reads the active bank); they
  * are also the layout of a template (ACG_CHAN_TPL_BASE). 0x0C0 .. 0x0DC are the channel's
@@ -756,7 +863,7 @@
 
 #define ACG_SCHED_INFO                      0x000u /* RO */
 #define ACG_SCHED_INFO_RESET_MAIN           0x0009317Fu
-#define ACG_SCHED_INFO_RESET_SMALL          0x00093007u
+#define ACG_SCHED_INFO_RESET_SMALL          0x00053007u
 #define ACG_SCHED_INFO_CHAN_M1_SHIFT        0u
 #define ACG_SCHED_INFO_CHAN_M1_MASK         0x000000FFu
 #define ACG_SCHED_INFO_LANES_M1_SHIFT       8u
@@ -835,6 +942,61 @@
 #define ACG_SCHED_CHAN_PTR_BEST_LO_RESET 0x00000000u
 #define ACG_SCHED_CHAN_PTR_BEST_HI(c)  (0x40Cu + 0x10u * (uint32_t)(c)) /* RO */
 #define ACG_SCHED_CHAN_PTR_BEST_HI_RESET 0x00000000u
+
+/* ======================================================================================
+ * Core domain: power controller, core side (0x61000): duty-cycled tracking idle, quiesce
+ * ====================================================================================== */
+#define ACG_PWR_BASE 0x61000u
+
+#define ACG_PWR_CTRL          0x000u /* RW */
+#define ACG_PWR_CTRL_RESET    0x00000000u
+#define ACG_PWR_CTRL_EN_SHIFT 0u
+#define ACG_PWR_CTRL_EN_MASK  0x00000001u
+#define ACG_PWR_CTRL_R_SHIFT  8u
+#define ACG_PWR_CTRL_R_MASK   0x0000FF00u
+#define ACG_PWR_CTRL_G_SHIFT  16u
+#define ACG_PWR_CTRL_G_MASK   0x00FF0000u
+
+#define ACG_PWR_REF                0x004u /* RW */
+#define ACG_PWR_REF_RESET          0x00000000u
+#define ACG_PWR_REF_REF_CHAN_SHIFT 0u
+#define ACG_PWR_REF_REF_CHAN_MASK  0x0000007Fu
+#define ACG_PWR_REF_REF_BAND_SHIFT 8u
+#define ACG_PWR_REF_REF_BAND_MASK  0x00000300u
+
+#define ACG_PWR_REF_EPS               0x008u /* RW */
+#define ACG_PWR_REF_EPS_RESET         0x00000FFCu
+#define ACG_PWR_REF_EPS_REF_EPS_SHIFT 0u
+#define ACG_PWR_REF_EPS_REF_EPS_MASK  0x00FFFFFFu
+
+#define ACG_PWR_STATUS                    0x00Cu /* RO/W1C */
+#define ACG_PWR_STATUS_RESET              0x00000000u
+#define ACG_PWR_STATUS_PHASE_SHIFT        0u
+#define ACG_PWR_STATUS_PHASE_MASK         0x00000007u
+#define ACG_PWR_STATUS_PHASE_RUN          0u
+#define ACG_PWR_STATUS_PHASE_PARK         1u
+#define ACG_PWR_STATUS_PHASE_IDLE         2u
+#define ACG_PWR_STATUS_PHASE_PROP         3u
+#define ACG_PWR_STATUS_PHASE_RELEASE      4u
+#define ACG_PWR_STATUS_PARKED_SHIFT       3u
+#define ACG_PWR_STATUS_PARKED_MASK        0x00000008u
+#define ACG_PWR_STATUS_QUIESCE_SHIFT      4u
+#define ACG_PWR_STATUS_QUIESCE_MASK       0x00000010u
+#define ACG_PWR_STATUS_QUIESCE_DONE_SHIFT 5u
+#define ACG_PWR_STATUS_QUIESCE_DONE_MASK  0x00000020u
+#define ACG_PWR_STATUS_WORK_PENDING_SHIFT 6u
+#define ACG_PWR_STATUS_WORK_PENDING_MASK  0x00000040u
+#define ACG_PWR_STATUS_PROP_ERR_SHIFT     8u
+#define ACG_PWR_STATUS_PROP_ERR_MASK      0x00000100u
+
+#define ACG_PWR_GAP              0x010u /* RO */
+#define ACG_PWR_GAP_RESET        0x00000000u
+#define ACG_PWR_GAP_G_SHIFT      0u
+#define ACG_PWR_GAP_G_MASK       0x0000FFFFu
+#define ACG_PWR_PERIODS          0x014u /* RO */
+#define ACG_PWR_PERIODS_RESET    0x00000000u
+#define ACG_PWR_PROP_CNT         0x018u /* RO */
+#define ACG_PWR_PROP_CNT_RESET   0x00000000u
 
 /* ======================================================================================
  * Core domain: acquisition engine (0x70000)
@@ -1430,5 +1592,44 @@
   (128u * (1u + (uint32_t)(q) * (uint32_t)(bins) / 4u + (uint32_t)(b) / 4u) +          \
    32u * ((uint32_t)(b) % 4u))
 #define ACG_MREC_MAG_W 32u
+
+/* Snapshot records, ring 3: header (2 beats), data (1 + n beats, 16 samples a beat, sample j
+ * of a beat in byte j: I code [7:4], Q code [3:0]) and end (1 beat) */
+#define ACG_REC_TYPE_SNAP_HDR  0x04u
+#define ACG_REC_TYPE_SNAP_DATA 0x05u
+#define ACG_REC_TYPE_SNAP_END  0x06u
+#define ACG_SREC_SNAP_ID_LSB     16u
+#define ACG_SREC_SNAP_ID_W       8u
+#define ACG_SREC_HDR_MODE_LSB       12u
+#define ACG_SREC_HDR_MODE_W         2u
+#define ACG_SREC_HDR_BAND_LSB       14u
+#define ACG_SREC_HDR_BAND_W         2u
+#define ACG_SREC_HDR_TTAG_VALID_LSB 24u
+#define ACG_SREC_HDR_BLOCKS_LSB     32u
+#define ACG_SREC_HDR_BLOCKS_W       24u
+#define ACG_SREC_HDR_START_SIDX_LSB 64u
+#define ACG_SREC_HDR_START_SIDX_W   48u
+#define ACG_SREC_HDR_DECIM_LSB      112u
+#define ACG_SREC_HDR_DECIM_W        16u
+#define ACG_SREC_HDR_TTAG_LSB       128u
+#define ACG_SREC_HDR_TTAG_W         64u
+#define ACG_SREC_HDR_TRIG_TIME_LSB  192u
+#define ACG_SREC_HDR_TRIG_TIME_W    64u
+#define ACG_SREC_DATA_SEQ_LSB        32u
+#define ACG_SREC_DATA_SEQ_W          32u
+#define ACG_SREC_DATA_FIRST_SIDX_LSB 64u
+#define ACG_SREC_DATA_FIRST_SIDX_W   48u
+#define ACG_SREC_DATA_SAMPLES_PER_RECORD 240u
+#define ACG_SREC_END_END_LSB      12u
+#define ACG_SREC_END_END_W        2u
+#define ACG_SREC_END_END_COMPLETE 0u
+#define ACG_SREC_END_END_OVERRUN  1u
+#define ACG_SREC_END_END_ABORTED  2u
+#define ACG_SREC_END_SAMPLES_LSB  32u
+#define ACG_SREC_END_SAMPLES_W    32u
+#define ACG_SREC_END_DROPS_LSB    64u
+#define ACG_SREC_END_DROPS_W      32u
+#define ACG_SREC_END_RECORDS_LSB  96u
+#define ACG_SREC_END_RECORDS_W    32u
 
 #endif /* ACG_REGS_H */

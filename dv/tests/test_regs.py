@@ -14,6 +14,7 @@ REGS_TESTS = [
     "regs.regs_err",
     "regs.regs_order",
     "regs.regs_qch",
+    "regs.regs_header",
 ]
 
 SVA = ["dv/sva/acg_axil_chk.sv", "dv/sva/acg_axi_wr_chk.sv", "dv/sva/acg_rf_chk.sv",

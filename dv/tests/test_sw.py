@@ -9,7 +9,9 @@ acg_model.jobq.record; correlation-map dumps: acg_model.acq map_records), in sev
 phases with the producer running ahead of the consumer and records wrapping at the ring's
 end; every field the driver reads must equal the model's, in order, and the read index it
 writes back must be the end of the last record. The index arithmetic (add, used, free) is
-compared with the ring rules of the results DMA chapter (section 6) on random indices.
+compared with the ring rules of the results DMA chapter (section 6) on random indices. test_sw_driver: the
+driver, built as a shared library, runs against acg_top through AXI4-Lite (dv/tests/sw/sw_drv.py,
+on the build of the top-level register tests).
 """
 
 import shutil
@@ -20,6 +22,7 @@ import numpy as np
 import pytest
 
 from acg_model import jobq, trk
+from acg_runner import run_tb
 from acg_model.acq import AcqModel, PassOut
 from acg_model.cfg import MAIN
 
@@ -261,3 +264,20 @@ def test_sw_records():
         + (f"line {bad[0][0]}\n  model:  {bad[0][1]}\n  driver: {bad[0][2]}" if bad else ""))
     print(f"SW_RECORDS: {len(stream)} records in {phase} phases, {wraps} wrapped at the ring's "
           f"end, 600 index checks")
+
+
+# Sources of the top-level register tests (dv/tests/test_regs.py), so that the build is shared
+TOP_SRCS = ["rtl/top/acg_top.f", "dv/sva/acg_axil_chk.sv", "dv/sva/acg_axi_wr_chk.sv",
+            "dv/sva/acg_rf_chk.sv", "dv/sva/acg_qch_chk.sv", "dv/tb/acg_tb_top.sv"]
+
+
+@pytest.mark.parametrize("cfg", ["main", "small"])
+def test_sw_driver(cfg):
+    cc = gcc()
+    lib = build_dir() / f"libacg_drv_{cfg}.so"
+    r = subprocess.run([cc] + CFLAGS + ["-shared", "-fPIC", "-I", str(ROOT / "sw"),
+                                        str(ROOT / "sw" / "acg_drv.c"), "-o", str(lib)],
+                       capture_output=True, text=True)
+    assert r.returncode == 0, f"driver library does not build:\n{r.stderr}"
+    run_tb("sw.sw_drv", "acg_tb_top", TOP_SRCS, "sw.sw_drv", cfg=cfg, seed=401,
+           extra_env={"ACG_DRV_LIB": str(lib)})
