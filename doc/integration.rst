@@ -283,8 +283,9 @@ progress returns ``ACG_E_AGAIN`` and is repeated by the caller. Functions:
   rejected with CFG_ERR), ``acg_chan_stop``, ``acg_chan_release``.
 * Jobs: ``acg_job_submit`` (words 1 to 14, then CTRL with VALID; refused for a PENDING or
   RUNNING entry), ``acg_job_cancel``, ``acg_job_abort``.
-* Records: ``acg_parse_epoch``, ``acg_parse_acq``, ``acg_parse_map`` and ``acg_map_mag``
-  check TYPE and length and return every field, signed fields sign-extended.
+* Records: ``acg_parse_epoch``, ``acg_parse_acq``, ``acg_parse_map`` with ``acg_map_mag``,
+  and ``acg_parse_snap`` with ``acg_snap_sample`` check TYPE and length and return every
+  field, signed fields sign-extended.
 * Interrupts: ``acg_irq_enable``, ``acg_irq_pending``, ``acg_irq_clear`` (W1C).
 * Quiesce: ``acg_quiesce_prepare`` (QCH_CTRL.ABORT, or JQ_CTRL.HOLD and wait for the
   running job; refuses while a running ring lacks room for a whole record),

@@ -12,11 +12,11 @@ Features not yet built
   built; every quiesce request is answered with QDENY, which the Q-Channel protocol allows.
 - Power: the CG_EN register exists but drives no clock gate; per-channel clock gates and the
   duty-cycled tracking idle (RESUME) are not built; the scheduler's park input is tied low.
-- Software driver: the snapshot records have layout macros in ``sw/acg_regs.h`` but no parse
-  function; ``acg_ring_error``, ``acg_ring_restart``, ``acg_chan_start``, ``acg_chan_stop``
+- Software driver: ``acg_ring_error``, ``acg_ring_restart``, ``acg_chan_start``, ``acg_chan_stop``
   and ``acg_job_abort`` are compiled and not yet run against the RTL (test_sw_driver runs
-  the others); the record functions run on records of the reference model (test_sw_records),
-  not yet on records the RTL wrote into a ring.
+  the others); the record functions run on records of the reference model (test_sw_records;
+  snapshot records are encoded by the test from the formats chapter, the model has no
+  snapshot producer), not yet on records the RTL wrote into a ring.
 - make pnr, coverage, formal and mutants targets are not built.
 - Acquisition replica: no secondary-code wipe-off (formats chapter, section Acquisition
   engine); pilot jobs keep the coherent interval within one primary period or take the loss.

@@ -614,6 +614,55 @@ uint32_t acg_map_mag(const uint8_t *rec, uint32_t bins, uint32_t q, uint32_t b)
   return bits32(rec, ACG_MREC_MAG_LSB(q, b, bins), ACG_MREC_MAG_W);
 }
 
+int acg_parse_snap(const uint8_t *rec, uint32_t len, acg_snap_rec_t *o)
+{
+  uint32_t type = bits32(rec, ACG_REC_TYPE_LSB, ACG_REC_TYPE_W);
+  uint32_t len_m1 = bits32(rec, ACG_REC_LEN_M1_LSB, ACG_REC_LEN_M1_W);
+
+  o->type = type;
+  o->snap_id = bits32(rec, ACG_SREC_SNAP_ID_LSB, ACG_SREC_SNAP_ID_W);
+  if (type == ACG_REC_TYPE_SNAP_HDR) {
+    if (rec_check(rec, len, type, 2u)) {
+      return ACG_E_FORMAT;
+    }
+    o->mode = bits32(rec, ACG_SREC_HDR_MODE_LSB, ACG_SREC_HDR_MODE_W);
+    o->band = bits32(rec, ACG_SREC_HDR_BAND_LSB, ACG_SREC_HDR_BAND_W);
+    o->ttag_valid = bits32(rec, ACG_SREC_HDR_TTAG_VALID_LSB, 1u);
+    o->blocks = bits32(rec, ACG_SREC_HDR_BLOCKS_LSB, ACG_SREC_HDR_BLOCKS_W);
+    o->start_sidx = acg_rec_bits(rec, ACG_SREC_HDR_START_SIDX_LSB, ACG_SREC_HDR_START_SIDX_W);
+    o->decim = bits32(rec, ACG_SREC_HDR_DECIM_LSB, ACG_SREC_HDR_DECIM_W);
+    o->ttag = acg_rec_bits(rec, ACG_SREC_HDR_TTAG_LSB, ACG_SREC_HDR_TTAG_W);
+    o->trig_time = acg_rec_bits(rec, ACG_SREC_HDR_TRIG_TIME_LSB, ACG_SREC_HDR_TRIG_TIME_W);
+  } else if (type == ACG_REC_TYPE_SNAP_DATA) {
+    /* 1 + n beats, n = 1 .. 15 */
+    if (len_m1 == 0u || rec_check(rec, len, type, len_m1 + 1u)) {
+      return ACG_E_FORMAT;
+    }
+    o->nbeats = len_m1;
+    o->seq = bits32(rec, ACG_SREC_DATA_SEQ_LSB, ACG_SREC_DATA_SEQ_W);
+    o->first_sidx = acg_rec_bits(rec, ACG_SREC_DATA_FIRST_SIDX_LSB, ACG_SREC_DATA_FIRST_SIDX_W);
+  } else if (type == ACG_REC_TYPE_SNAP_END) {
+    if (rec_check(rec, len, type, 1u)) {
+      return ACG_E_FORMAT;
+    }
+    o->end = bits32(rec, ACG_SREC_END_END_LSB, ACG_SREC_END_END_W);
+    o->samples = bits32(rec, ACG_SREC_END_SAMPLES_LSB, ACG_SREC_END_SAMPLES_W);
+    o->drops = bits32(rec, ACG_SREC_END_DROPS_LSB, ACG_SREC_END_DROPS_W);
+    o->records = bits32(rec, ACG_SREC_END_RECORDS_LSB, ACG_SREC_END_RECORDS_W);
+  } else {
+    return ACG_E_FORMAT;
+  }
+  return ACG_OK;
+}
+
+void acg_snap_sample(const uint8_t *rec, uint32_t k, uint32_t *i_code, uint32_t *q_code)
+{
+  uint8_t b = rec[ACG_BEAT_BYTES + k];
+
+  *i_code = (uint32_t)(b >> 4) & 0xFu;
+  *q_code = (uint32_t)b & 0xFu;
+}
+
 /* ---------------------------------------------------------------------------------------
  * Interrupts
  * --------------------------------------------------------------------------------------- */

@@ -170,6 +170,19 @@ typedef struct {
 int acg_parse_map(const uint8_t *rec, uint32_t len, acg_map_rec_t *out);
 uint32_t acg_map_mag(const uint8_t *rec, uint32_t bins, uint32_t q, uint32_t b);
 
+/* Snapshot records (ring 3): header, data and end; fields of the record's TYPE are set */
+typedef struct {
+  uint32_t type, snap_id;
+  uint32_t mode, band, ttag_valid, blocks, decim; /* header */
+  uint64_t start_sidx, ttag, trig_time;           /* header */
+  uint32_t seq, nbeats;                           /* data: record number, data beats */
+  uint64_t first_sidx;                            /* data */
+  uint32_t end, samples, drops, records;          /* end */
+} acg_snap_rec_t;
+int acg_parse_snap(const uint8_t *rec, uint32_t len, acg_snap_rec_t *out);
+/* Sample k (0 .. 16 nbeats - 1) of a data record: I and Q codes {sign, mag[2:0]} */
+void acg_snap_sample(const uint8_t *rec, uint32_t k, uint32_t *i_code, uint32_t *q_code);
+
 /* Interrupts */
 int acg_irq_enable(acg_dev_t *d, uint32_t mask);
 int acg_irq_pending(acg_dev_t *d, uint32_t *pending);

@@ -5,13 +5,14 @@ test_sw_compile: gcc -std=c99 -Wall -Wextra -Werror -pedantic on every sw/*.c (a
 compiler fails the test). test_sw_records: a host-side check program (dv/tests/sw) runs the
 driver over a register stub and ring memory images written here from records the model
 formats (epoch records: acg_model.trk.record_beats; acquisition result records:
-acg_model.jobq.record; correlation-map dumps: acg_model.acq map_records), in several
+acg_model.jobq.record; correlation-map dumps: acg_model.acq map_records) and snapshot records
+encoded here from the formats chapter (the model has no snapshot producer), in several
 phases with the producer running ahead of the consumer and records wrapping at the ring's
 end; every field the driver reads must equal the model's, in order, and the read index it
 writes back must be the end of the last record. The index arithmetic (add, used, free) is
-compared with the ring rules of the results DMA chapter (section 6) on random indices. test_sw_driver: the
-driver, built as a shared library, runs against acg_top through AXI4-Lite (dv/tests/sw/sw_drv.py,
-on the build of the top-level register tests).
+compared with the ring rules of the results DMA chapter (section 6) on random indices.
+test_sw_driver: the driver, built as a shared library, runs against acg_top through AXI4-Lite
+(dv/tests/sw/sw_drv.py, on the build of the top-level register tests).
 """
 
 import shutil
@@ -136,6 +137,40 @@ def acq_record(rng):
     return beats, line
 
 
+def snap_records(rng):
+    """One snapshot capture (header, data records, end record) encoded here from the formats
+    chapter, section Snapshot records (the reference model has no snapshot producer)."""
+    r = lambda w: int(rng.integers(0, 1 << w))  # noqa: E731
+    sid, mode, band, tv = r(8), r(2), r(2), r(1)
+    blocks, start, decim = r(24), r(48), r(16)
+    ttag, trig = r(32) | r(32) << 32, r(32) | r(32) << 32
+    hdr = [0x04 | 1 << 8 | mode << 12 | band << 14 | sid << 16 | tv << 24 | blocks << 32
+           | start << 64 | decim << 112, ttag | trig << 64]
+    out = [(hdr, f"rec snap_hdr snap_id={sid} mode={mode} band={band} ttag_valid={tv} "
+                 f"blocks={blocks} start_sidx={start} decim={decim} ttag={ttag} "
+                 f"trig_time={trig}")]
+    nrec = int(rng.integers(1, 4))
+    for seq in range(nrec):
+        n = 15 if seq < nrec - 1 else int(rng.integers(1, 16))
+        codes = rng.integers(0, 16, size=(16 * n, 2))
+        first = (start + 240 * seq) & ((1 << 48) - 1)
+        beats = [0x05 | n << 8 | sid << 16 | seq << 32 | first << 64]
+        for p in range(n):
+            v = 0
+            for j in range(16):
+                i_c, q_c = codes[16 * p + j]
+                v |= (int(i_c) << 4 | int(q_c)) << (8 * j)
+            beats.append(v)
+        iq = ",".join(f"{int(a)}:{int(b)}" for a, b in codes)
+        out.append((beats, f"rec snap_data snap_id={sid} seq={seq} first_sidx={first} "
+                           f"beats={n} iq={iq}"))
+    end, samples, drops = r(2) % 3, r(32), r(32)
+    out.append(([0x06 | end << 12 | sid << 16 | samples << 32 | drops << 64 | nrec << 96],
+                f"rec snap_end snap_id={sid} end={end} samples={samples} drops={drops} "
+                f"records={nrec}"))
+    return out
+
+
 class _Job:
     def __init__(self, job_id):
         self.job_id = job_id
@@ -194,12 +229,14 @@ def test_sw_records():
     size = 1 << SIZE_LOG2
     model = AcqModel(MAIN)
     stream = []
-    while len(stream) < 90:
-        k = int(rng.integers(0, 3))
+    while len(stream) < 110:
+        k = int(rng.integers(0, 4))
         if k == 0:
             stream.append(epoch_record(rng))
         elif k == 1:
             stream.append(acq_record(rng))
+        elif k == 2:
+            stream += snap_records(rng)
         else:
             recs = map_records(rng, model)
             pick = rng.choice(len(recs), size=3, replace=False)

@@ -153,6 +153,34 @@ static void print_map(const uint8_t *rec, const acg_map_rec_t *m)
   printf("\n");
 }
 
+static void print_snap(const uint8_t *rec, const acg_snap_rec_t *p)
+{
+  uint32_t k;
+  uint32_t i;
+  uint32_t q;
+
+  if (p->type == ACG_REC_TYPE_SNAP_HDR) {
+    printf("rec snap_hdr snap_id=%" PRIu32 " mode=%" PRIu32 " band=%" PRIu32
+           " ttag_valid=%" PRIu32 " blocks=%" PRIu32 " start_sidx=%" PRIu64 " decim=%" PRIu32
+           " ttag=%" PRIu64 " trig_time=%" PRIu64 "\n",
+           p->snap_id, p->mode, p->band, p->ttag_valid, p->blocks, p->start_sidx, p->decim,
+           p->ttag, p->trig_time);
+  } else if (p->type == ACG_REC_TYPE_SNAP_DATA) {
+    printf("rec snap_data snap_id=%" PRIu32 " seq=%" PRIu32 " first_sidx=%" PRIu64
+           " beats=%" PRIu32 " iq=",
+           p->snap_id, p->seq, p->first_sidx, p->nbeats);
+    for (k = 0u; k < 16u * p->nbeats; k++) {
+      acg_snap_sample(rec, k, &i, &q);
+      printf("%s%" PRIu32 ":%" PRIu32, k ? "," : "", i, q);
+    }
+    printf("\n");
+  } else {
+    printf("rec snap_end snap_id=%" PRIu32 " end=%" PRIu32 " samples=%" PRIu32
+           " drops=%" PRIu32 " records=%" PRIu32 "\n",
+           p->snap_id, p->end, p->samples, p->drops, p->records);
+  }
+}
+
 static int drain(acg_dev_t *d, stub_t *s)
 {
   uint8_t rec[ACG_REC_MAX_BYTES];
@@ -195,6 +223,16 @@ static int drain(acg_dev_t *d, stub_t *s)
       rc = acg_parse_map(rec, len, &m);
       if (!rc) {
         print_map(rec, &m);
+      }
+      break;
+    }
+    case ACG_REC_TYPE_SNAP_HDR:
+    case ACG_REC_TYPE_SNAP_DATA:
+    case ACG_REC_TYPE_SNAP_END: {
+      acg_snap_rec_t p;
+      rc = acg_parse_snap(rec, len, &p);
+      if (!rc) {
+        print_snap(rec, &p);
       }
       break;
     }
