@@ -156,8 +156,8 @@ Software header against the RTL
   the power controller at 0x61000 (pwrc) and snapshot capture at 0x21000 (snap) answer
   SLVERR or the old reset value on this branch. test_sw_driver fails on its quiesce steps for
   the same reason (QCH_CTRL, QCH_ACC_COUNT).
-- regs_header also reports RTL that differs from the register rules (measured in the
-  smallest configuration): the channel window's LOOP_CTRL (and the templates') stores and
+- regs_header also reports RTL that differs from the register rules (both configurations):
+  the channel window's LOOP_CTRL (and the templates') stores and
   reads back the reserved bits [31:27]; JQ_STATUS.JOB_ID reads a random value after reset
   instead of 0; the scheduler answers SLVERR to writes of its RO registers (SCHED_INFO,
   BUSY, WORDS, GRANTS, OVERRUNS, CHAN_ST, CHAN_PTR) and to reads of the WO register CNT_CLR,
