@@ -155,7 +155,9 @@ Software header against the RTL
   QCH_ACC_COUNT, QCH_REQ_CYCLES) and the QCH_STATUS reset value 0x0000_0418 (branch pwrb),
   the power controller at 0x61000 (pwrc) and snapshot capture at 0x21000 (snap) answer
   SLVERR or the old reset value on this branch. test_sw_driver fails on its quiesce steps for
-  the same reason (QCH_CTRL, QCH_ACC_COUNT).
+  the same reason (QCH_CTRL, QCH_ACC_COUNT). In trial merges of each of these branches into
+  this one (not committed; smallest configuration only) regs_header found no mismatch in that
+  branch's registers, and test_sw_driver passed with pwrb merged.
 - regs_header also reports RTL that differs from the register rules (both configurations):
   the channel window's LOOP_CTRL (and the templates') stores and
   reads back the reserved bits [31:27]; JQ_STATUS.JOB_ID reads a random value after reset
