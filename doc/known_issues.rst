@@ -39,7 +39,11 @@ Features not yet built
   registers after re-opening, with no traffic; closing and re-opening a gate under traffic,
   and a unit's state across a stop, are not tested, and no synthesis or timing run has
   included the gate cells yet (clock-tree and enable timing unmeasured).
-- Software register header and driver (sw/) are not written.
+- Software driver: ``acg_ring_error``, ``acg_ring_restart``, ``acg_chan_start``, ``acg_chan_stop``
+  and ``acg_job_abort`` are compiled and not yet run against the RTL (test_sw_driver runs
+  the others); the record functions run on records of the reference model (test_sw_records;
+  snapshot records are encoded by the test from the formats chapter, the model has no
+  snapshot producer), not yet on records the RTL wrote into a ring.
 - make pnr, coverage, formal and mutants targets are not built.
 - Acquisition replica: no secondary-code wipe-off (formats chapter, section Acquisition
   engine); pilot jobs keep the coherent interval within one primary period or take the loss.
@@ -183,3 +187,29 @@ Missed targets and measured weaknesses
   unit list predates them), so their paths at 409.2 MHz are unchecked; make pnr has not been
   run, and the DMA and code-generator storage of the smallest configuration is not yet
   redesigned.
+
+Software header against the RTL
+-------------------------------
+
+- test_regs regs_header fails in both configurations until the branches that specify these
+  registers are merged: the Q-Channel settings and counters (QCH_CTRL, QCH_TMO,
+  QCH_ACC_COUNT, QCH_REQ_CYCLES) and the QCH_STATUS reset value 0x0000_0418 (branch pwrb),
+  the power controller at 0x61000 (pwrc) and snapshot capture at 0x21000 (snap) answer
+  SLVERR or the old reset value on this branch. test_sw_driver fails on its quiesce steps for
+  the same reason (QCH_CTRL, QCH_ACC_COUNT). In trial merges of each of these branches into
+  this one (not committed; smallest configuration only) regs_header found no mismatch in that
+  branch's registers, and test_sw_driver passed with pwrb merged.
+- regs_header also reports RTL that differs from the register rules (both configurations):
+  the channel window's LOOP_CTRL (and the templates') stores and
+  reads back the reserved bits [31:27]; JQ_STATUS.JOB_ID reads a random value after reset
+  instead of 0; the scheduler answers SLVERR to writes of its RO registers (SCHED_INFO,
+  BUSY, WORDS, GRANTS, OVERRUNS, CHAN_ST, CHAN_PTR) and to reads of the WO register CNT_CLR,
+  and its CHAN_PTR registers read random values after reset instead of 0.
+- Unspecified: in the smallest configuration the channel bit-mask words above the channel
+  count (FREE_MASK1..3, RUN_MASK1..3; likewise OVR_MASK and CHG_MASK) answer SLVERR; the
+  chapters list four words in every configuration. regs_header visits only the words that
+  hold existing channels.
+- regs_header visits the first and last instance of repeated blocks and indexed registers
+  (ports, rings, bands, channels 0, 1 and the last, profiles, descriptors, code-RAM words),
+  not every instance.
+

@@ -88,6 +88,7 @@ _FIGURE_TAGS = (
     "TOP_HO_MEAS",
     "TOP_ACQ_MEAS",
     "QCH_MEAS",
+    "SW_RECORDS",
 )
 
 

@@ -16,6 +16,7 @@ REGS_TESTS = [
     "regs.regs_qch",
     "regs.regs_cg",
     "regs.regs_qch_job",
+    "regs.regs_header",
 ]
 
 SVA = ["dv/sva/acg_axil_chk.sv", "dv/sva/acg_axi_wr_chk.sv", "dv/sva/acg_rf_chk.sv",
