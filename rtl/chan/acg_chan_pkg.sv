@@ -98,7 +98,12 @@ package acg_chan_pkg;
         f.pos   = POS_W'(384 + 28 * (int'(off) - 'h70) / 4);
         f.width = 6'd28;
       end
-      8'h90, 8'h94, 8'h9C, 8'hA0, 8'hA4, 8'hA8, 8'hAC: begin
+      // LOOP_CTRL: bits [31:27] are reserved (read 0, writes ignored)
+      8'h90: begin
+        f.pos   = POS_W'(P_LOOP);
+        f.width = 6'd27;
+      end
+      8'h94, 8'h9C, 8'hA0, 8'hA4, 8'hA8, 8'hAC: begin
         f.pos = POS_W'(P_LOOP + 32 * (int'(off[5:2]) - 4));
       end
       8'h98: begin

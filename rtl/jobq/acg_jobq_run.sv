@@ -96,6 +96,7 @@ module acg_jobq_run #(
   logic                     cap_vld_q;
   logic    [WORD_IDX_W-1:0] cap_word_q;
   job_t                     job_q;
+  logic    [           7:0] job_id_q;
   logic                     ho_en_q;
   logic    [           1:0] tpl_q;
   logic                     abort_q;
@@ -220,6 +221,16 @@ module acg_jobq_run #(
 
   assign rd_en_o   = (st_q == R_READ);
   assign rd_addr_o = {entry_q, rd_word_q};
+
+  // The running job's identifier as the host reads it (JQ_STATUS.JOB_ID): reset, unlike the
+  // datapath copy in job_q, because the register reads 0 after reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_id_q <= '0;
+    end else if (cap_vld_q && (cap_word_q == W_CTRL)) begin
+      job_id_q <= rd_data_i[CTRL_JOB_ID+:8];
+    end
+  end
 
   // Word w of the descriptor into the job fields (descriptor table of the job queue chapter).
   always_ff @(posedge clk_i) begin
@@ -412,7 +423,7 @@ module acg_jobq_run #(
 
   assign busy_o         = (st_q != R_IDLE);
   assign entry_o        = entry_q;
-  assign job_id_o       = job_q.job_id;
+  assign job_id_o       = job_id_q;
   assign abort_pend_o   = abort_q;
   assign ho_wait_o      = (st_q == R_HO) || (st_q == R_HO_RSP);
 

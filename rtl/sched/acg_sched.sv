@@ -277,12 +277,22 @@ module acg_sched #(
       end
     end
 
-    // Datapath registers: written only by an event of the channel.
-    always_ff @(posedge clk_i) begin
-      if (mod[c]) begin
+    // Pointers: written only by an event of the channel; reset because the host reads them
+    // (CHAN_PTR reads 0 after reset).
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        start_q[c] <= '0;
+        best_q[c]  <= '0;
+      end else if (mod[c]) begin
         start_q[c] <= start_d[c];
         best_q[c]  <= best_d[c];
-        eps_q[c]   <= eps_d[c];
+      end
+    end
+
+    // Datapath register: written only by an event of the channel.
+    always_ff @(posedge clk_i) begin
+      if (mod[c]) begin
+        eps_q[c] <= eps_d[c];
       end
     end
   end

@@ -147,7 +147,7 @@ module acg_sched_regs #(
     if (in_range) begin
       case (offset)
         R_INFO: begin
-          hit   = !reg_req_i.write;
+          hit   = 1'b1;
           rdata = INFO_VAL;
         end
         R_SLOT_MIN: begin
@@ -171,24 +171,24 @@ module acg_sched_regs #(
           wr_bnd_margin = reg_req_i.write;
         end
         R_CYCLE_LO: begin
-          hit         = !reg_req_i.write;
+          hit         = 1'b1;
           rdata       = cycle_q[31:0];
           rd_cycle_lo = !reg_req_i.write;
         end
         R_CYCLE_HI: begin
-          hit   = !reg_req_i.write;
+          hit   = 1'b1;
           rdata = 32'(cycle_hi_q);
         end
         R_CNT_CLR: begin
-          hit    = reg_req_i.write;
+          hit    = 1'b1;
           wr_clr = reg_req_i.write && reg_req_i.wstrb[0] && reg_req_i.wdata[0];
         end
         R_GRANTS: begin
-          hit   = !reg_req_i.write;
+          hit   = 1'b1;
           rdata = grants_q;
         end
         R_OVERRUNS: begin
-          hit   = !reg_req_i.write;
+          hit   = 1'b1;
           rdata = overruns_q;
         end
         default: ;
@@ -207,19 +207,19 @@ module acg_sched_regs #(
       end
       for (int unsigned l = 0; l < NL; l++) begin
         if (offset == AW'(16'h0048 + 16 * l)) begin
-          hit   = !reg_req_i.write;
+          hit   = 1'b1;
           rdata = busy_cp_q[l][31:0];
         end
         if (offset == AW'(16'h004C + 16 * l)) begin
-          hit   = !reg_req_i.write;
+          hit   = 1'b1;
           rdata = 32'(busy_cp_q[l][CW-1:32]);
         end
         if (offset == AW'(16'h0050 + 16 * l)) begin
-          hit   = !reg_req_i.write;
+          hit   = 1'b1;
           rdata = words_cp_q[l][31:0];
         end
         if (offset == AW'(16'h0054 + 16 * l)) begin
-          hit   = !reg_req_i.write;
+          hit   = 1'b1;
           rdata = 32'(words_cp_q[l][CW-1:32]);
         end
       end
@@ -231,13 +231,11 @@ module acg_sched_regs #(
         end
       end
       // Per-channel readback (read only)
-      if ((offset >= R_CHAN_ST) && (offset < AW'(32'(R_CHAN_ST) + 4 * NCH)) &&
-          !reg_req_i.write) begin
+      if ((offset >= R_CHAN_ST) && (offset < AW'(32'(R_CHAN_ST) + 4 * NCH))) begin
         hit = 1'b1;
         rdata = {21'd0, ovr_i[st_sel], elig_i[st_sel], band_i[st_sel], gen_i[st_sel], st_i[st_sel]};
       end
-      if ((offset >= R_CHAN_PTR) && (offset < AW'(32'(R_CHAN_PTR) + 16 * NCH)) &&
-          !reg_req_i.write) begin
+      if ((offset >= R_CHAN_PTR) && (offset < AW'(32'(R_CHAN_PTR) + 16 * NCH))) begin
         hit = 1'b1;
         case (offset[3:2])
           2'd0:    rdata = start_i[ptr_sel][31:0];
