@@ -45,6 +45,8 @@ acg_chan_ld        context loader: lane load queue, epoch-start apply (commit co
 acg_chan_wb        write-back acceptance, boundary capture, update-pending capture
 acg_chan_init      start and handover initialization sequencer (state and configuration writes)
 acg_chan_regs      channel windows, global block, templates, host RAM access
+acg_chan_prop      propagate requests of the power controller: state and configuration reads,
+                   pipelined advance of the NCO phases across an idle gap, state write-back
 ================== ==============================================================================
 
 Parameters
@@ -88,6 +90,12 @@ ho_rsp_o            out  ``acg_ho_rsp_t``             result (valid only)
 *Register port*
 reg_req_i           in   req_t                        channel windows and global block
 reg_rsp_o           out  rsp_t
+*Power control*
+prop_valid_i        in   1                            propagate request (power chapter)
+prop_ready_o        out  1
+prop_i              in   ``acg_prop_req_t``           channel, gap in reference epochs
+prop_busy_o         out  1                            a propagate request in progress
+prop_err_o          out  1                            pulse: a request found ``|d| >= CODE_LEN``
 *Status*
 run_o               out  [NCH-1:0]                    channel in RUN (to the lock unit and power
                                                       control)
@@ -126,9 +134,10 @@ beat b at ``8 NCH + 8 (NCH k + c) + b``: 192 x 128 in the smallest configuration
 arbitration below applies to that RAM's two ports; loads then read their 12 beats one per
 cycle from the one read port.
 
-Port arbitration. State RAM read port: lane loads (round robin between lanes), host reads.
-State RAM write port: lane write-backs (round robin), initialization, host writes. Config RAM
-read port: lane loads and engine reads (round robin), host reads. Config RAM write port:
+Port arbitration. State RAM read port: lane loads (round robin between lanes), propagate
+reads, host reads. State RAM write port: lane write-backs (round robin), initialization,
+propagate writes, host writes. Config RAM read port: lane loads and engine reads (round
+robin), propagate reads, host reads. Config RAM write port:
 commit copies, initialization, host shadow writes. A host request is served at least every
 fourth cycle in which it waits, so a host access is answered within 8 cycles plus its own
 access time.
@@ -415,8 +424,15 @@ Proposed shared types
    typedef enum logic [1:0] {
      CHEV_START = 2'd0,                // channel enters RUN at 'start'
      CHEV_STOP  = 2'd1,                // stop or release accepted: no new slot
-     CHEV_EPS   = 2'd2                 // a commit changed EPOCH_SAMPLES or BAND
+     CHEV_EPS   = 2'd2,                // a commit changed EPOCH_SAMPLES or BAND
+     CHEV_PROP  = 2'd3                 // propagated across an idle gap: START = 'start'
    } acg_chan_ev_e;
+
+   // Propagate request, power controller -> channel unit (valid/ready).
+   typedef struct packed {
+     logic [CHAN_ID_W-1:0] chan;
+     logic [15:0]          epochs;     // G: gap in reference epochs
+   } acg_prop_req_t;
 
    typedef struct packed {
      logic                 valid;
@@ -510,6 +526,16 @@ Status
 Built (``rtl/chan``), wired into ``acg_top`` and tested by ``test_chan`` and
 ``test_chan_traffic`` against the reference model. The handover port has no requester until
 the job queue is built.
+
+Propagation
+-----------
+
+The power controller's propagate requests (power chapter, duty-cycled tracking idle, step 4)
+advance a parked channel's state across an idle gap with the formulas given there. The
+state's RESUME flag (beat 0 bit 120) is set by a propagation of a channel with FIRST = 0 and
+cleared by INIT (START and handover) and by the lane's write-back that closes the RESUME
+epoch. Host reads see the propagated state; a host state write (IDLE or OVERRUN only) never
+meets a propagation, which writes only a channel in RUN of the generation it read.
 
 Clarifications
 --------------

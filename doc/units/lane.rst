@@ -386,6 +386,10 @@ For ``acg_pkg`` (sized for the largest configuration; the lane uses the first
      logic                    cfg_err;
    } acg_epoch_close_t;                            // 766 bits
 
+RESUME (power chapter): the lane copies the loaded state's RESUME flag into the epoch-close
+message of the epoch it closes (also for an overrun close) and writes RESUME = 0 in the
+write-back that closes that epoch; a write-back that does not close an epoch keeps it.
+
 The field order in ``acg_lane_state_t`` and ``acg_lane_cfg_t`` fixes the RAM beat layout and
 the channel window's register fields (channel chapter). The context beat and write-back beat
 types are in the channel chapter.

@@ -23,7 +23,10 @@ order of the formats chapter, writes the state back and answers with ``acg_lock_
 exactly LOCK_LAT = 96 cycles after the request. The response carries the lock flags and
 counters after this epoch, the false-lock correction, the synchronization results, C/N0 and
 the symbol. A FIRST request resets the channel's lock state before its update; an OVERRUN
-request changes nothing and returns the current state.
+request changes nothing and returns the current state. The first epoch after a duty-cycle
+idle or a quiesce (RESUME, power chapter) reaches the unit as an OVERRUN request (the loop
+engine sets ``overrun`` for it): the unit reports without updating, and the lock counters,
+C/N0 sums and synchronization state continue with the next epoch.
 
 Modules
 -------

@@ -63,8 +63,11 @@ lane_word_i         in   [NL-1:0]                       a word entered stage 1
 idle_o              out  [NCH-1:0]                      no slot open or reserved, no write-back
                                                         outstanding (to the channel unit)
 overrun_evt_o       out  1                              one-cycle pulse, IRQB_CHAN_OVERRUN
-park_i              in   1                              power control: grant no new slot
-parked_o            out  1                              no slot active or granted on any lane
+park_i              in   1                              power control: park every channel at its
+                                                        epoch boundary
+parked_o            out  1                              parked: no slot active or granted, no
+                                                        channel in the middle of an epoch, no
+                                                        write-back outstanding
 reg_req_i           in   req_t                          register port
 reg_rsp_o           out  rsp_t
 =================== ==== ============================== ==============================================
@@ -189,8 +192,20 @@ the decision and the stream. The sample buffer's own per-word check remains the 
 channel and pulses ``overrun_evt_o`` (pulses at least 8 cycles apart, merged), sets the
 channel's bit in OVR_MASK and counts it.
 
-Park. While ``park_i`` is high no grant is decided; ``parked_o`` rises when no lane has an
-active or granted slot.
+Park (power chapter). Per channel a flag OPEN is set by a slot end of its generation that
+neither closed an epoch nor overran, and cleared by a closing or overrun slot end and by a
+CHEV_START or CHEV_PROP event. While ``park_i`` is high a grant is decided only for a channel
+with OPEN set (it completes its open epoch); a channel at its boundary (or started and not
+yet granted) is not granted. ``parked_o`` is a flop, high when in the previous cycle no
+grant was pending or decided, no slot was open, no channel was in WB_WAIT or STOPPING, and
+no channel in READY or ACTIVE had OPEN set; without ``park_i`` it has the same meaning (it is
+not used then). A channel whose band writer stops in the middle of an epoch keeps
+``parked_o`` low.
+
+CHEV_PROP (power chapter, propagation across an idle gap): for a channel of the event's
+generation that is not OFF or STOPPED, START = ``start`` and BEST = ``start +
+epoch_samples``, ELIG and OVR cleared as for every event. The new START is usually ahead of
+the writer (the channel is not eligible until its samples are written).
 
 Registers
 ---------
@@ -320,7 +335,7 @@ Readings chosen where the text above leaves a choice:
   overrun close).
 * ``overrun_evt_o``: the first event pulses at once, then at least 7 quiet cycles; events in
   between are merged into the next pulse.
-* Park blocks decisions only while ``park_i`` is high. After it falls the rules above apply
+* Park blocks decisions of channels at their boundary only while ``park_i`` is high. After it falls the rules above apply
   unchanged: a channel whose next epoch is already in the buffer is granted again once its
   write-back makes it READY, so one release can be followed by several slots of one channel
   (one decision for each period in which it is READY and eligible).

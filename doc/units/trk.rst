@@ -71,6 +71,8 @@ lock_req_o          out  ``acg_lock_req_t``             request to the lock unit
 lock_rsp_i          in   ``acg_lock_rsp_t``             response, exactly LOCK_LAT cycles later
 pess_lock_i         in   [NCH-1:0]                      pessimistic lock of each channel (lock unit)
 rec_o               out  ``acg_rec_beat_t``             epoch records to DMA ring 0 (valid only)
+busy_o              out  1                              a message in a close FIFO, fetch or flight
+                                                        (power control)
 reg_req_i           in   req_t                          register port
 reg_rsp_o           out  rsp_t
 =================== ==== ============================== ==============================================
@@ -407,9 +409,13 @@ Readings chosen where this chapter or the formats chapter leaves a choice; the R
   flight at most once and 20 x 8 cycles cover the slot lifetime (issue to k = 152); the issue
   also waits for a free slot, which issues 8 cycles apart never need. Main: 20 x 2,167 =
   43,340 bits; smallest (4 fingers): 8 x 1,911 = 15,288 bits.
-* RESUME input: the lane's ``acg_epoch_close_t`` as built has no ``resume`` field, so the
-  engine takes the RESUME flag of each close message on ``close_resume_i[NL-1:0]`` (sampled
-  with ``close_i``); it is tied to 0 until the lane carries the flag.
+* RESUME input: the engine takes the RESUME flag of each close message on
+  ``close_resume_i[NL-1:0]`` (sampled with ``close_i``); the top level drives it from the
+  ``resume`` field of the lane's ``acg_epoch_close_t``.
+* ``busy_o`` (power control): TRK_STATUS[0], high while a fetch buffer is in use or a message
+  is between issue and its last record beat (its lock request and response included), so the
+  loop engine and the lock unit are drained when it is low and no close FIFO holds a message;
+  ``busy_o`` is also high while a close FIFO is not empty.
 * ``LOCK_PRESENT`` (parameter, default 1): with 0 the lock response is read as all zero and
   the join check is off, for integration before the lock unit exists.
 * Registers: LAT counts from the cycle a message enters its close FIFO to the cycle of its

@@ -70,6 +70,7 @@ class LaneState:
     init_pending: int = 1
     first: int = 1
     cfg_err: int = 0
+    resume: int = 0  # first epoch after an idle gap (power chapter)
     epoch_cnt: int = 0
     chip_win: int = 0
     lfsr1: int = 0
@@ -196,7 +197,7 @@ def run_slot(st0, cfg, code, words, start, chan, hw, lfsr_st=None):
                    tag_sec_idx=st.code.sec_idx, tag_car_phase=st.car_phase,
                    car_fw=st.car_fw & MASK32, code_step=st.code.code_step,
                    epoch_cnt=st.epoch_cnt, chan=chan, gen=st.gen, band=cfg.band,
-                   first=st.first, overrun=overrun, cfg_err=st.cfg_err)
+                   first=st.first, resume=st.resume, overrun=overrun, cfg_err=st.cfg_err)
     wb = st.copy()
     context_fields(cfg, wb, code, lfsr_st)
     if closed or overrun:
@@ -205,6 +206,7 @@ def run_slot(st0, cfg, code, words, start, chan, hw, lfsr_st=None):
         wb.epoch_cnt = (st.epoch_cnt + 1) & MASK32
         wb.ep_start = 1
         wb.first = 0
+        wb.resume = 0
     return SlotResult(words_in=words_in, lane_words=lane_words, next_sidx=st.next_sidx,
                       closed=closed, overrun=overrun, close_msg=msg, wb=wb,
                       boundary_pos=bpos)
@@ -216,7 +218,7 @@ def run_slot(st0, cfg, code, words, start, chan, hw, lfsr_st=None):
 # ------------------------------------------------------------------------------------------
 STATE_LAYOUT = [
     ("next_sidx", 48), ("car_phase", 32), ("car_fw", 32), ("gen", 4), ("ep_start", 1),
-    ("init_pending", 1), ("first", 1), ("cfg_err", 1), ("rsvd0", 8),
+    ("init_pending", 1), ("first", 1), ("cfg_err", 1), ("resume", 1), ("rsvd0", 7),
     ("cp_frac", 32), ("code_step", 32), ("cp_idx", 14), ("sec_idx", 7), ("ep_chip", 18),
     ("rsvd1", 25),
     ("epoch_cnt", 32), ("chip_win", 32), ("lfsr1", 14), ("lfsr2", 14), ("lfsr1_cnt", 14),
@@ -237,12 +239,13 @@ CFG_LAYOUT = [
 CFG_W = 640
 
 CLOSE_LAYOUT = [
-    ("cfg_err", 1), ("overrun", 1), ("first", 1), ("band", 2), ("gen", 4), ("chan", 7),
+    ("cfg_err", 1), ("overrun", 1), ("resume", 1), ("first", 1), ("band", 2), ("gen", 4),
+    ("chan", 7),
     ("epoch_cnt", 32), ("code_step", 32), ("car_fw", 32), ("tag_car_phase", 32),
     ("tag_sec_idx", 7), ("tag_cp_idx", 14), ("tag_cp_frac", 32), ("tag_sidx", 48),
     ("sat", 8), ("acc", 512),
 ]
-CLOSE_W = 765
+CLOSE_W = 766
 
 
 def _pack(layout, vals):
@@ -280,7 +283,8 @@ def unpack_acc(v):
 def state_dict(st):
     return dict(next_sidx=st.next_sidx, car_phase=st.car_phase, car_fw=st.car_fw & MASK32,
                 gen=st.gen, ep_start=st.ep_start, init_pending=st.init_pending,
-                first=st.first, cfg_err=st.cfg_err, cp_frac=st.code.cp_frac,
+                first=st.first, cfg_err=st.cfg_err, resume=st.resume,
+                cp_frac=st.code.cp_frac,
                 code_step=st.code.code_step, cp_idx=st.code.cp_idx, sec_idx=st.code.sec_idx,
                 ep_chip=st.code.ep_chip, epoch_cnt=st.epoch_cnt, chip_win=st.chip_win,
                 lfsr1=st.lfsr1, lfsr2=st.lfsr2, lfsr1_cnt=st.lfsr1_cnt,
@@ -338,12 +342,12 @@ def from_beats(bs):
 # Fields of the write-back and the close message compared by the tests; the window and LFSR
 # fields only for the dual-LFSR source (their content for a memory code is not specified).
 WB_FIELDS = ["next_sidx", "car_phase", "car_fw", "gen", "ep_start", "init_pending", "first",
-             "cfg_err", "cp_frac", "code_step", "cp_idx", "sec_idx", "ep_chip", "epoch_cnt",
+             "cfg_err", "resume", "cp_frac", "code_step", "cp_idx", "sec_idx", "ep_chip", "epoch_cnt",
              "chip_win", "acc_sat", "acc"]
 WB_LFSR_FIELDS = ["lfsr1", "lfsr2", "lfsr1_cnt", "lfsr2_cnt"]
 CLOSE_FIELDS = ["acc", "sat", "tag_sidx", "tag_cp_frac", "tag_cp_idx", "tag_sec_idx",
                 "tag_car_phase", "car_fw", "code_step", "epoch_cnt", "chan", "gen", "band",
-                "first", "overrun", "cfg_err"]
+                "first", "resume", "overrun", "cfg_err"]
 
 
 def compare(exp, got, fields, num_fingers):

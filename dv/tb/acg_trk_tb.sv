@@ -153,6 +153,7 @@ module acg_trk_tb #(
       close[l].gen           = close_gen_i[l];
       close[l].band          = close_band_i[l];
       close[l].first         = close_first_i[l];
+      close[l].resume        = close_resume_i[l];
       close[l].overrun       = close_overrun_i[l];
       close[l].cfg_err       = close_cfg_err_i[l];
     end

@@ -196,7 +196,7 @@ module acg_chan_init #(
             st_wr_word        = 3'd0;
             st_wdata          = st_cur;
             // acg_lane_state_t beat 0: gen [115:112], ep_start [116], init_pending [117],
-            // first [118], cfg_err [119], reserved [127:120].
+            // first [118], cfg_err [119], resume [120] (cleared), reserved [127:121].
             st_wdata[127:112] = {8'd0, 1'b0, 1'b1, 1'b1, 1'b0, gen_q};
           end
         end

@@ -462,7 +462,8 @@ package acg_pkg;
     logic [CODE_IDX_W-1:0]                  cp_idx;
     logic [NCO_W-1:0]                       code_step;
     logic [NCO_W-1:0]                       cp_frac;       // beat 1 [31:0]
-    logic [7:0]                             rsvd0;         // beat 0 [127:120]
+    logic [6:0]                             rsvd0;         // beat 0 [127:121]
+    logic                                   resume;        // first epoch after an idle gap
     logic                                   cfg_err;       // a reserved weight was loaded
     logic                                   first;         // first epoch after a start
     logic                                   init_pending;  // code generator must fast-forward
@@ -518,9 +519,10 @@ package acg_pkg;
     logic [GEN_W-1:0]                       gen;
     logic [PORT_ID_W-1:0]                   band;
     logic                                   first;
+    logic                                   resume;         // first epoch after an idle gap
     logic                                   overrun;
     logic                                   cfg_err;
-  } acg_epoch_close_t;  // 765 bits
+  } acg_epoch_close_t;  // 766 bits
 
   // ------------------------------------------------------------------------------------------
   // Context load and write-back (channel unit), doc/units/chan.rst.
@@ -758,7 +760,8 @@ package acg_pkg;
   typedef enum logic [1:0] {
     CHEV_START = 2'd0,  // channel enters RUN at 'start'
     CHEV_STOP  = 2'd1,  // stop or release accepted: no new slot
-    CHEV_EPS   = 2'd2   // a commit was applied: EPOCH_SAMPLES and BAND of the new epoch
+    CHEV_EPS   = 2'd2,  // a commit was applied: EPOCH_SAMPLES and BAND of the new epoch
+    CHEV_PROP  = 2'd3   // propagated across an idle gap: START = start (power control)
   } acg_chan_ev_e;
 
   typedef struct packed {
@@ -770,6 +773,15 @@ package acg_pkg;
     logic [SIDX_W-1:0]    start;
     logic [EPSMP_W-1:0]   epoch_samples;
   } acg_chan_ev_t;
+
+  // Propagate request, power controller -> channel unit (valid/ready): advance the channel's
+  // state by 'epochs' epoch periods (power chapter, duty-cycled tracking idle).
+  localparam int unsigned PROP_G_W = 16;
+
+  typedef struct packed {
+    logic [CHAN_ID_W-1:0] chan;
+    logic [PROP_G_W-1:0]  epochs;
+  } acg_prop_req_t;
 
   // Handover request, job queue -> channel unit (valid/ready).
   typedef struct packed {

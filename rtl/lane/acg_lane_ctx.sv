@@ -522,7 +522,7 @@ module acg_lane_ctx #(
   // Write-back beats, slot end, epoch close
   // ------------------------------------------------------------------------------------------
   // A closing write-back starts the next epoch: zero accumulators and SAT, EPOCH_CNT + 1,
-  // EP_START = 1, FIRST = 0. Reserved fields are written as zero.
+  // EP_START = 1, FIRST = 0, RESUME = 0. Reserved fields are written as zero.
   acg_lane_state_t               wb_state;
   logic            [STATE_W-1:0] wb_flat;
 
@@ -536,6 +536,7 @@ module acg_lane_ctx #(
       wb_state.epoch_cnt = wbr_q.epoch_cnt + 32'd1;
       wb_state.ep_start  = 1'b1;
       wb_state.first     = 1'b0;
+      wb_state.resume    = 1'b0;
     end
     wb_flat = STATE_W'(wb_state);
   end
@@ -594,6 +595,7 @@ module acg_lane_ctx #(
     close_o.gen           = wbr_grant_q.gen;
     close_o.band          = wbr_grant_q.band;
     close_o.first         = wbr_q.first;
+    close_o.resume        = wbr_q.resume;
     close_o.overrun       = wbr_overrun_q;
     close_o.cfg_err       = wbr_q.cfg_err;
   end
