@@ -199,8 +199,8 @@ idle_o
 quiesce_done        core -> bus  core flop, to ``acg_sync_2ff`` on the bus side: lanes parked,
                                  engine and lock drained, no job running
 work_pending        core -> bus  core flop, to ``acg_sync_2ff`` on the bus side: any channel in
-                                 RUN, any job pending or running, the controller not in its run
-                                 phase; the bus side ORs the DMA's records staged (QACTIVE)
+                                 RUN, any job pending or running (job queue or acquisition
+                                 ``busy_o``); the bus side ORs the DMA's records staged (QACTIVE)
 =================== ============ ===============================================================
 
 Power-controller registers

@@ -409,9 +409,7 @@ Readings chosen where this chapter or the formats chapter leaves a choice; the R
   flight at most once and 20 x 8 cycles cover the slot lifetime (issue to k = 152); the issue
   also waits for a free slot, which issues 8 cycles apart never need. Main: 20 x 2,167 =
   43,340 bits; smallest (4 fingers): 8 x 1,911 = 15,288 bits.
-* RESUME input: the engine takes the RESUME flag of each close message on
-  ``close_resume_i[NL-1:0]`` (sampled with ``close_i``); the top level drives it from the
-  ``resume`` field of the lane's ``acg_epoch_close_t``.
+* RESUME input: the ``resume`` field of the lane's ``acg_epoch_close_t``.
 * ``busy_o`` (power control): TRK_STATUS[0], high while a fetch buffer is in use or a message
   is between issue and its last record beat (its lock request and response included), so the
   loop engine and the lock unit are drained when it is low and no close FIFO holds a message;

@@ -125,6 +125,9 @@ class ChanTestBase(AcgTestBase):
                   "cfg_rd_i", "nco_wb_i", "ho_valid_i", "ho_i", "reg_valid", "reg_write",
                   "reg_addr", "reg_wdata", "reg_wstrb"):
             getattr(d, s).value = 0
+        # Propagate requests (power control) are driven only by the propagation test.
+        for s in ("prop_valid_i", "prop_chan_i", "prop_epochs_i"):
+            getattr(d, s).value = 0
         d.sched_idle_i.value = (1 << self.nch) - 1
 
     def hit(self, name):

@@ -46,6 +46,13 @@ module acg_chan_tb #(
     output logic                           ho_ready_o,
     input  logic [               HO_W-1:0] ho_i,
     output logic [            HORSP_W-1:0] ho_rsp_o,
+    // Power control: propagate requests (channel, gap in epochs)
+    input  logic                           prop_valid_i,
+    output logic                           prop_ready_o,
+    input  logic [ acg_pkg::CHAN_ID_W-1:0] prop_chan_i,
+    input  logic [  acg_pkg::PROP_G_W-1:0] prop_epochs_i,
+    output logic                           prop_busy_o,
+    output logic                           prop_err_o,
     // Register port
     input  logic                           reg_valid,
     input  logic                           reg_write,
@@ -76,6 +83,10 @@ module acg_chan_tb #(
   acg_pkg::acg_chan_ev_t             chan_ev;
   acg_pkg::acg_ho_req_t              ho;
   acg_pkg::acg_ho_rsp_t              ho_rsp;
+  acg_pkg::acg_prop_req_t            prop;
+
+  assign prop.chan   = prop_chan_i;
+  assign prop.epochs = prop_epochs_i;
 
   always_comb begin
     reg_req       = '0;
@@ -128,6 +139,11 @@ module acg_chan_tb #(
       .ho_rsp_o       (ho_rsp),
       .reg_req_i      (reg_req),
       .reg_rsp_o      (reg_rsp),
+      .prop_valid_i   (prop_valid_i),
+      .prop_ready_o   (prop_ready_o),
+      .prop_i         (prop),
+      .prop_busy_o    (prop_busy_o),
+      .prop_err_o     (prop_err_o),
       .run_o          (run_o)
   );
 

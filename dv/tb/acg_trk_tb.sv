@@ -133,6 +133,7 @@ module acg_trk_tb #(
   acg_pkg::acg_lock_req_t             lock_req;
   acg_pkg::acg_lock_rsp_t             lock_rsp;
   acg_pkg::acg_rec_beat_t             rec;
+  logic                               trk_busy;  // power-control level, not checked here
   acg_pkg::acg_reg_req_t              reg_req;
   acg_pkg::acg_reg_rsp_t              reg_rsp;
 
@@ -208,7 +209,6 @@ module acg_trk_tb #(
       .close_valid_i (close_valid_i),
       .close_ready_o (close_ready_o),
       .close_i       (close),
-      .close_resume_i(close_resume_i),
       .cfg_rd_valid_o(cfg_rd_valid_o),
       .cfg_rd_ready_i(cfg_rd_ready_i),
       .cfg_rd_o      (cfg_rd),
@@ -218,6 +218,7 @@ module acg_trk_tb #(
       .lock_rsp_i    (lock_rsp),
       .pess_lock_i   (pess_lock_i),
       .rec_o         (rec),
+      .busy_o        (trk_busy),
       .reg_req_i     (reg_req),
       .reg_rsp_o     (reg_rsp)
   );

@@ -30,6 +30,8 @@ _FIGURE_TAGS = (
     "ACQ_MEAS",
     "TOP_HO_MEAS",
     "TOP_ACQ_MEAS",
+    "CHAN_PROP",
+    "PWR_SEQ",
 )
 
 

@@ -18,6 +18,7 @@ from acg_runner import run_tb  # noqa: E402
 CHAN_TESTS = [
     "chan_shadow",
     "chan_own",
+    "chan_prop",
 ]
 
 

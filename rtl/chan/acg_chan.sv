@@ -2,17 +2,19 @@
 // Function: state RAM (dynamic context, word 8 c + b), configuration RAM (bank k = 0 active,
 //   1 shadow, word 8 (NCH k + c) + b) and NCO shadow RAM, all through acg_ram_1r1w; per-lane
 //   context loaders (acg_chan_ld), write-back acceptance (acg_chan_wb), initialization
-//   sequencer (acg_chan_init), ownership arbiter (acg_chan_own), host access (acg_chan_regs)
-//   and the loop engine's configuration reads. Arbitrates every RAM port each cycle:
-//     state read:   init, host (forced), loaders (oldest load first), host
-//     state write:  init, host (forced), write-back, host
-//     config read:  init, host (forced), loaders (oldest first) and engine (round robin), host
+//   sequencer (acg_chan_init), ownership arbiter (acg_chan_own), host access (acg_chan_regs),
+//   the power controller's propagate requests (acg_chan_prop) and the loop engine's
+//   configuration reads. Arbitrates every RAM port each cycle:
+//     state read:   init, host (forced), loaders (oldest load first), propagate, host
+//     state write:  init, host (forced), write-back, propagate, host
+//     config read:  init, host (forced), loaders (oldest first) and engine (round robin),
+//                   propagate, host
 //     config write: commit copy, init, host
 //   The host is forced once its register access has waited HOST_WAIT_MAX cycles in all.
 //   A host read of the word being written in the same cycle waits one cycle.
 // Latency: context beats two cycles after each granted read; see the submodules.
-// Handshakes: ctx_req, wb, cfg_rd, ho valid/ready; ctx_beat, cfg_rd_beat, nco_wb, chan_ev,
-//   ho_rsp valid only; register port as acg_pkg.
+// Handshakes: ctx_req, wb, cfg_rd, ho, prop valid/ready; ctx_beat, cfg_rd_beat, nco_wb,
+//   chan_ev, ho_rsp, prop_err valid only; register port as acg_pkg.
 module acg_chan #(
     parameter  acg_pkg::acg_cfg_t                           CFG       = acg_pkg::ACG_CFG_MAIN,
     parameter  type                                         req_t     = acg_pkg::acg_reg_req_t,
@@ -49,6 +51,12 @@ module acg_chan #(
     // Register port
     input  req_t                               reg_req_i,
     output rsp_t                               reg_rsp_o,
+    // Power control: propagate requests
+    input  logic                               prop_valid_i,
+    output logic                               prop_ready_o,
+    input  acg_pkg::acg_prop_req_t             prop_i,
+    output logic                               prop_busy_o,
+    output logic                               prop_err_o,
     // Status
     output logic                     [NCH-1:0] run_o
 );
@@ -223,6 +231,20 @@ module acg_chan #(
   logic                                         h_cf_rd_ok;
   logic                                         h_cf_rd_hit;
   acg_chan_ev_t                                 chan_ev_q;
+  // Propagation
+  logic                                         pr_st_rd_req;
+  logic           [        SAW-1:0]             pr_st_rd_addr;
+  logic                                         pr_st_rd_gnt;
+  logic                                         pr_cf_rd_req;
+  logic           [        CAW-1:0]             pr_cf_rd_addr;
+  logic                                         pr_cf_rd_gnt;
+  logic                                         pr_wr_req;
+  logic           [        SAW-1:0]             pr_wr_addr;
+  logic           [         BW-1:0]             pr_wr_data;
+  logic                                         pr_wr_gnt;
+  logic                                         pr_ev_valid;
+  acg_chan_ev_t                                 pr_ev;
+  logic                                         pr_ev_ready;
 
   // ------------------------------------------------------------------------------------------
   // RAMs
@@ -344,17 +366,18 @@ module acg_chan #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // State RAM write port: init, forced host, write-back, host
+  // State RAM write port: init, forced host, write-back, propagate, host
   // ------------------------------------------------------------------------------------------
   always_comb begin
     wb_wr_gnt   = 1'b0;
     h_st_wr_gnt = 1'b0;
+    pr_wr_gnt   = 1'b0;
     st_wr_en    = 1'b0;
     st_wr_addr  = in_st_wr_addr;
     st_wr_data  = in_st_wr_data;
     if (in_st_wr_req) begin
       st_wr_en = 1'b1;
-    end else if (h_st_wr_req && (h_force || !wb_wr_req)) begin
+    end else if (h_st_wr_req && (h_force || (!wb_wr_req && !pr_wr_req))) begin
       st_wr_en    = 1'b1;
       h_st_wr_gnt = 1'b1;
       st_wr_addr  = h_st_wr_addr;
@@ -364,22 +387,28 @@ module acg_chan #(
       wb_wr_gnt  = 1'b1;
       st_wr_addr = wb_wr_addr;
       st_wr_data = wb_wr_data;
+    end else if (pr_wr_req) begin
+      st_wr_en   = 1'b1;
+      pr_wr_gnt  = 1'b1;
+      st_wr_addr = pr_wr_addr;
+      st_wr_data = pr_wr_data;
     end
   end
 
   // ------------------------------------------------------------------------------------------
-  // State RAM read port: init, forced host, loaders (oldest first), host
+  // State RAM read port: init, forced host, loaders (oldest first), propagate, host
   // ------------------------------------------------------------------------------------------
   assign h_st_rd_ok = h_st_rd_req && !(st_wr_en && (st_wr_addr == h_st_rd_addr));
 
   always_comb begin
-    ld_st_gnt   = '0;
-    h_st_rd_gnt = 1'b0;
-    st_rd_en    = 1'b0;
-    st_rd_addr  = in_st_rd_addr;
+    ld_st_gnt    = '0;
+    h_st_rd_gnt  = 1'b0;
+    pr_st_rd_gnt = 1'b0;
+    st_rd_en     = 1'b0;
+    st_rd_addr   = in_st_rd_addr;
     if (in_st_rd_req) begin
       st_rd_en = 1'b1;
-    end else if (h_st_rd_ok && (h_force || (ld_st_req == '0))) begin
+    end else if (h_st_rd_ok && (h_force || ((ld_st_req == '0) && !pr_st_rd_req))) begin
       st_rd_en    = 1'b1;
       h_st_rd_gnt = 1'b1;
       st_rd_addr  = h_st_rd_addr;
@@ -391,6 +420,10 @@ module acg_chan #(
           st_rd_addr = ld_st_addr[l];
         end
       end
+    end else if (pr_st_rd_req) begin
+      st_rd_en     = 1'b1;
+      pr_st_rd_gnt = 1'b1;
+      st_rd_addr   = pr_st_rd_addr;
     end
   end
 
@@ -456,16 +489,17 @@ module acg_chan #(
   );
 
   always_comb begin
-    ld_cf_gnt   = '0;
-    er_gnt      = 1'b0;
-    h_cf_rd_gnt = 1'b0;
-    cf_rd_en    = 1'b0;
-    cf_rd_addr  = in_cf_rd_addr;
-    nco_rd_en   = 1'b0;
-    nco_rd_addr = '0;
+    ld_cf_gnt    = '0;
+    er_gnt       = 1'b0;
+    h_cf_rd_gnt  = 1'b0;
+    pr_cf_rd_gnt = 1'b0;
+    cf_rd_en     = 1'b0;
+    cf_rd_addr   = in_cf_rd_addr;
+    nco_rd_en    = 1'b0;
+    nco_rd_addr  = '0;
     if (in_cf_rd_req) begin
       cf_rd_en = 1'b1;
-    end else if (h_cf_rd_ok && (h_force || (cf_rr_req == '0))) begin
+    end else if (h_cf_rd_ok && (h_force || ((cf_rr_req == '0) && !pr_cf_rd_req))) begin
       cf_rd_en    = 1'b1;
       h_cf_rd_gnt = 1'b1;
       cf_rd_addr  = h_cf_rd_addr;
@@ -483,6 +517,10 @@ module acg_chan #(
           nco_rd_addr  = ld_cf_addr[l][3+:IDXW];
         end
       end
+    end else if (pr_cf_rd_req) begin
+      cf_rd_en     = 1'b1;
+      pr_cf_rd_gnt = 1'b1;
+      cf_rd_addr   = pr_cf_rd_addr;
     end
   end
 
@@ -566,8 +604,11 @@ module acg_chan #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Events to the scheduler: ownership first, then the loaders' commit events
+  // Events to the scheduler: ownership first, then the loaders' commit events, then the
+  // propagation events
   // ------------------------------------------------------------------------------------------
+  assign pr_ev_ready = pr_ev_valid && !own_ev_valid && (ld_ev_valid == '0);
+
   always_comb begin
     own_ev_ready = own_ev_valid;
     ld_ev_ready  = '0;
@@ -591,6 +632,9 @@ module acg_chan #(
           if (ld_ev_ready[l]) begin
             chan_ev_q <= ld_ev[l];
           end
+        end
+        if (pr_ev_ready) begin
+          chan_ev_q <= pr_ev;
         end
       end
     end
@@ -639,6 +683,35 @@ module acg_chan #(
         .cf_wr_data_o   (ld_cw_data[l])
     );
   end
+
+  acg_chan_prop #(
+      .CFG(CFG)
+  ) u_prop (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .prop_valid_i(prop_valid_i),
+      .prop_ready_o(prop_ready_o),
+      .prop_i      (prop_i),
+      .busy_o      (prop_busy_o),
+      .err_o       (prop_err_o),
+      .st_i        (st),
+      .gen_i       (gen),
+      .st_rd_req_o (pr_st_rd_req),
+      .st_rd_addr_o(pr_st_rd_addr),
+      .st_rd_gnt_i (pr_st_rd_gnt),
+      .st_rd_data_i(st_rd_data),
+      .cf_rd_req_o (pr_cf_rd_req),
+      .cf_rd_addr_o(pr_cf_rd_addr),
+      .cf_rd_gnt_i (pr_cf_rd_gnt),
+      .cf_rd_data_i(cf_rd_data),
+      .st_wr_req_o (pr_wr_req),
+      .st_wr_addr_o(pr_wr_addr),
+      .st_wr_data_o(pr_wr_data),
+      .st_wr_gnt_i (pr_wr_gnt),
+      .ev_valid_o  (pr_ev_valid),
+      .ev_o        (pr_ev),
+      .ev_ready_i  (pr_ev_ready)
+  );
 
   acg_chan_wb #(
       .CFG(CFG)
@@ -830,7 +903,9 @@ module acg_chan #(
   else $error("acg_chan: configuration read grant to two loaders");
 
   a_ev_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({own_ev_ready, ld_ev_ready}))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {own_ev_ready, ld_ev_ready, pr_ev_ready}
+  ))
   else $error("acg_chan: two events taken in one cycle");
 
   // A waiting host access is served within 8 cycles outside initialization.

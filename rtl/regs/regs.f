@@ -5,4 +5,5 @@ rtl/regs/acg_irq_sync.sv
 rtl/regs/acg_irq_ctrl.sv
 rtl/regs/acg_qch_ctrl.sv
 rtl/regs/acg_regs_global.sv
+rtl/regs/acg_pwr_core.sv
 rtl/regs/acg_regs.sv

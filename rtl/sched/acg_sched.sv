@@ -5,6 +5,8 @@
 //   next-grant registers deciding one slot ahead (acg_sched_issue), registers and counters
 //   (acg_sched_regs). A channel behind the overrun limit gets an OVERRUN slot and is stopped
 //   at its slot end, flagged in OVR_MASK and raises overrun_evt_o (IRQB_CHAN_OVERRUN).
+//   Park (power control): while park_i is high only channels in the middle of an epoch (OPEN)
+//   are granted; parked_o (a flop) says every channel is at its boundary with nothing open.
 // Latency: chan_ev_i, done_i and nco_wb_i are registered on entry and act one cycle later;
 //   idle_o follows two cycles after an event. From the eligibility registers to a grant:
 //   tree latency log2(NCH) + 1 plus one issue cycle (main 9, smallest 5 cycles); refresh
@@ -41,7 +43,7 @@ module acg_sched #(
     output logic                     [NCH-1:0] idle_o,
     // Interrupt event IRQB_CHAN_OVERRUN
     output logic                               overrun_evt_o,
-    // Power control
+    // Power control: park every channel at its epoch boundary
     input  logic                               park_i,
     output logic                               parked_o,
     // Register port
@@ -87,6 +89,7 @@ module acg_sched #(
   logic           [      NCH-1:0][  EPSMP_W-1:0] eps_q;
   logic           [      NCH-1:0]                slot_open_q;
   logic           [      NCH-1:0]                wb_pend_q;
+  logic           [      NCH-1:0]                open_q;  // in the middle of an epoch
   // Next state
   sched_st_e      [      NCH-1:0]                st_d;
   logic           [      NCH-1:0][    GEN_W-1:0] gen_d;
@@ -96,6 +99,7 @@ module acg_sched #(
   logic           [      NCH-1:0][  EPSMP_W-1:0] eps_d;
   logic           [      NCH-1:0]                slot_open_d;
   logic           [      NCH-1:0]                wb_pend_d;
+  logic           [      NCH-1:0]                open_d;
   logic           [      NCH-1:0]                mod;
   logic           [      NCH-1:0]                ovr_stop;
   // Shared next-boundary sums (one adder per source, not per channel)
@@ -123,6 +127,10 @@ module acg_sched #(
   logic           [       NP-1:0][          5:0] decim;
   logic           [       NP-1:0][         31:0] t0;
   logic           [      NCH-1:0][          2:0] st_bits;
+  // Park
+  logic           [      NCH-1:0]                park_hold;
+  logic           [      NCH-1:0]                unparked;
+  logic                                          parked_q;
 
   // ------------------------------------------------------------------------------------------
   // Entry registers: events act one cycle after they arrive.
@@ -185,12 +193,14 @@ module acg_sched #(
       eps_d[c]       = eps_q[c];
       slot_open_d[c] = slot_open_q[c];
       wb_pend_d[c]   = wb_pend_q[c];
+      open_d[c]      = open_q[c];
       ovr_stop[c]    = 1'b0;
       // Slot end
       for (int unsigned l = 0; l < NL; l++) begin
         if (hit_done[l]) begin
           slot_open_d[c] = 1'b0;
           start_d[c]     = done_q[l].next_sidx;
+          open_d[c]      = !done_q[l].overrun && !done_q[l].closed;
           if (done_q[l].overrun) begin
             ovr_stop[c]  = 1'b1;
             wb_pend_d[c] = 1'b1;
@@ -232,6 +242,7 @@ module acg_sched #(
             best_d[c]      = ev_start_best;
             slot_open_d[c] = 1'b0;
             wb_pend_d[c]   = 1'b0;
+            open_d[c]      = 1'b0;
           end
           CHEV_STOP: begin
             if ((st_d[c] == SST_ACTIVE) || (st_d[c] == SST_WB_WAIT) ||
@@ -248,6 +259,15 @@ module acg_sched #(
               best_d[c] = ev_eps_best;
             end
           end
+          CHEV_PROP: begin
+            // Propagation across an idle gap: the channel continues from the new START.
+            if ((ev_q.gen == gen_q[c]) && (st_d[c] != SST_OFF) && (st_d[c] != SST_STOPPED)) begin
+              start_d[c] = ev_q.start;
+              best_d[c]  = ev_start_best;
+              eps_d[c]   = ev_q.epoch_samples;
+              open_d[c]  = 1'b0;
+            end
+          end
           default: ;
         endcase
       end
@@ -256,10 +276,15 @@ module acg_sched #(
       end
     end
 
-    assign mod[c]     = (|hit_done) || hit_wb || hit_dec || hit_ev;
-    assign ready[c]   = (st_q[c] == SST_READY);
-    assign idle_o[c]  = (st_q[c] == SST_OFF) || (st_q[c] == SST_READY) || (st_q[c] == SST_STOPPED);
+    assign mod[c] = (|hit_done) || hit_wb || hit_dec || hit_ev;
+    assign ready[c] = (st_q[c] == SST_READY);
+    assign idle_o[c] = (st_q[c] == SST_OFF) || (st_q[c] == SST_READY) || (st_q[c] == SST_STOPPED);
     assign st_bits[c] = st_q[c];
+    // Park: a channel at its boundary is held; one in the middle of an epoch (or with a slot,
+    // a write-back or a stop outstanding) keeps the scheduler from being parked.
+    assign park_hold[c] = park_i && !open_q[c];
+    assign unparked[c]  = (st_q[c] == SST_WB_WAIT) || (st_q[c] == SST_STOPPING) ||
+        slot_open_q[c] || (open_q[c] && ((st_q[c] == SST_READY) || (st_q[c] == SST_ACTIVE)));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -268,12 +293,14 @@ module acg_sched #(
         band_q[c]      <= '0;
         slot_open_q[c] <= 1'b0;
         wb_pend_q[c]   <= 1'b0;
+        open_q[c]      <= 1'b0;
       end else begin
         st_q[c]        <= st_d[c];
         gen_q[c]       <= gen_d[c];
         band_q[c]      <= band_d[c];
         slot_open_q[c] <= slot_open_d[c];
         wb_pend_q[c]   <= wb_pend_d[c];
+        open_q[c]      <= open_d[c];
       end
     end
 
@@ -341,7 +368,7 @@ module acg_sched #(
       .start_i      (start_q),
       .lim_i        (lim),
       .slot_max_i   (slot_max),
-      .park_i       (park_i),
+      .hold_i       (park_hold),
       .dec_valid_o  (dec_valid),
       .dec_chan_o   (dec_chan),
       .dec_ovr_o    (dec_ovr),
@@ -351,7 +378,17 @@ module acg_sched #(
       .grant_o      (grant_o)
   );
 
-  assign parked_o = (grant_valid_o == '0) && (slot_open_q == '0);
+  // Registered: the OR over the channels is one cycle old, which is safe because with park_i
+  // high a parked scheduler decides nothing (every channel is held) until park_i falls.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parked_q <= 1'b0;
+    end else begin
+      parked_q <= (grant_valid_o == '0) && !dec_valid && (unparked == '0);
+    end
+  end
+
+  assign parked_o = parked_q;
 
   // ------------------------------------------------------------------------------------------
   // Registers and counters
@@ -433,7 +470,12 @@ module acg_sched #(
   else $error("acg_sched: decision for a lane that does not exist");
 
   a_parked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) park_i |-> !dec_valid)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (park_i && dec_valid) |-> open_q[dec_chan])
+  else $error("acg_sched: decision for a channel at its boundary while parked");
+
+  a_parked_no_decision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (park_i && parked_o) |-> !dec_valid)
   else $error("acg_sched: decision while parked");
 `endif
 

@@ -1,7 +1,7 @@
 // acg_sched_issue: per-lane next-grant registers of the channel scheduler.
 // Function: each lane has one next-grant register. When a lane's register is empty it takes
 //   the tree's result c if, in that cycle, ST[c] == READY and c is still a candidate (the
-//   tree output may be up to its latency old), and park_i is low. When every register is
+//   tree output may be up to its latency old), and hold_i[c] is low (park). When every register is
 //   empty the lanes take turns (round robin); one decision a cycle. The slot length is
 //   min(max(SLOT_MAX, 1), lim[c]) for a NORMAL slot; an overrun candidate gets an OVERRUN
 //   slot (no words). The decision (dec_*) tells the scheduler to move c to ACTIVE.
@@ -35,7 +35,7 @@ module acg_sched_issue #(
     input  logic                     [ NCH-1:0][LIMW-1:0] lim_i,
     // Settings
     input  logic                     [    15:0]           slot_max_i,
-    input  logic                                          park_i,
+    input  logic                     [ NCH-1:0]           hold_i,
     // Decision: channel dec_chan_o goes to ACTIVE
     output logic                                          dec_valid_o,
     output logic                     [IDXW-1:0]           dec_chan_o,
@@ -66,7 +66,7 @@ module acg_sched_issue #(
   // Decision
   // ------------------------------------------------------------------------------------------
   assign empty = ~grant_valid_q;
-  assign cand_ok = tree_valid_i && !park_i && ready_i[tree_idx_i] &&
+  assign cand_ok = tree_valid_i && !hold_i[tree_idx_i] && ready_i[tree_idx_i] &&
       (tree_ovr_i ? ovr_i[tree_idx_i] : elig_i[tree_idx_i]);
 
   if (NL > 1) begin : g_lane_sel
@@ -151,7 +151,7 @@ module acg_sched_issue #(
   else $error("acg_sched_issue: NORMAL grant of no words or above SLOT_MAX");
 
   a_park :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) park_i |-> !dec_valid_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_valid_o |-> !hold_i[dec_chan_o])
   else $error("acg_sched_issue: decision while parked");
 
   for (genvar l = 0; l < NL; l++) begin : g_hold_chk

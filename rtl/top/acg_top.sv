@@ -71,13 +71,16 @@ module acg_top #(
   localparam int unsigned CT_LOCK = 5;
   localparam int unsigned CT_ACQ = 6;
   localparam int unsigned CT_JOBQ = 7;
-  localparam int unsigned N_CORE_TGT = 8;
+  localparam int unsigned CT_PWR = 8;
+  localparam int unsigned N_CORE_TGT = 9;
   localparam logic [REG_ADDR_W-1:0] RA_SBUF_BASE = 20'h2_0000;
   localparam logic [REG_ADDR_W-1:0] RA_SBUF_LAST = 20'h3_FFFF;
   localparam logic [REG_ADDR_W-1:0] RA_CHAN_BASE = 20'h4_0000;
   localparam logic [REG_ADDR_W-1:0] RA_CHAN_LAST = 20'h4_FFFF;
   localparam logic [REG_ADDR_W-1:0] RA_SCHED_BASE = 20'h6_0000;
-  localparam logic [REG_ADDR_W-1:0] RA_SCHED_LAST = 20'h6_FFFF;
+  localparam logic [REG_ADDR_W-1:0] RA_SCHED_LAST = 20'h6_0FFF;
+  localparam logic [REG_ADDR_W-1:0] RA_PWR_BASE = 20'h6_1000;
+  localparam logic [REG_ADDR_W-1:0] RA_PWR_LAST = 20'h6_1FFF;
   localparam logic [REG_ADDR_W-1:0] RA_CODE_BASE = 20'h8_0000;
   localparam logic [REG_ADDR_W-1:0] RA_CODE_LAST = 20'h8_FFFF;
   localparam logic [REG_ADDR_W-1:0] RA_TRK_BASE = 20'h9_0000;
@@ -89,6 +92,7 @@ module acg_top #(
   localparam logic [REG_ADDR_W-1:0] RA_JOBQ_BASE = 20'h7_8000;
   localparam logic [REG_ADDR_W-1:0] RA_JOBQ_LAST = 20'h7_FFFF;
   localparam logic [N_CORE_TGT-1:0][REG_ADDR_W-1:0] CORE_BASES = {
+    RA_PWR_BASE,
     RA_JOBQ_BASE,
     RA_ACQ_BASE,
     RA_LOCK_BASE,
@@ -99,6 +103,7 @@ module acg_top #(
     RA_SBUF_BASE
   };
   localparam logic [N_CORE_TGT-1:0][REG_ADDR_W-1:0] CORE_LASTS = {
+    RA_PWR_LAST,
     RA_JOBQ_LAST,
     RA_ACQ_LAST,
     RA_LOCK_LAST,
@@ -446,6 +451,13 @@ module acg_top #(
   acg_ho_rsp_t               ho_rsp;
   logic                      chan_overrun_evt;
   logic                      sched_parked;
+  logic                      sched_park;
+  logic                      trk_busy;
+  logic                      prop_valid;
+  logic                      prop_ready;
+  acg_prop_req_t             prop_req;
+  logic                      prop_busy;
+  logic                      prop_err;
   acg_lock_req_t             lock_req;
   acg_lock_rsp_t             lock_rsp;
   logic            [NCH-1:0] pess_lock;
@@ -479,10 +491,14 @@ module acg_top #(
       .ho_rsp_o       (ho_rsp),
       .reg_req_i      (core_tgt_req[CT_CHAN]),
       .reg_rsp_o      (core_tgt_rsp[CT_CHAN]),
+      .prop_valid_i   (prop_valid),
+      .prop_ready_o   (prop_ready),
+      .prop_i         (prop_req),
+      .prop_busy_o    (prop_busy),
+      .prop_err_o     (prop_err),
       .run_o          (chan_run)
   );
 
-  // The power controller's lane park request is not built yet.
   acg_sched #(
       .CFG      (CFG),
       .req_t    (acg_reg_req_t),
@@ -502,13 +518,12 @@ module acg_top #(
       .lane_word_i  (lane_word),
       .idle_o       (sched_idle),
       .overrun_evt_o(chan_overrun_evt),
-      .park_i       (1'b0),
+      .park_i       (sched_park),
       .parked_o     (sched_parked),
       .reg_req_i    (core_tgt_req[CT_SCHED]),
       .reg_rsp_o    (core_tgt_rsp[CT_SCHED])
   );
 
-  // The duty-cycled idle (RESUME) is not built yet.
   acg_trk #(
       .CFG         (CFG),
       .req_t       (acg_reg_req_t),
@@ -521,7 +536,6 @@ module acg_top #(
       .close_valid_i (lane_close_valid),
       .close_ready_o (lane_close_ready),
       .close_i       (lane_close),
-      .close_resume_i('0),
       .cfg_rd_valid_o(trk_cfg_rd_valid),
       .cfg_rd_ready_i(trk_cfg_rd_ready),
       .cfg_rd_o      (trk_cfg_rd),
@@ -531,6 +545,7 @@ module acg_top #(
       .lock_rsp_i    (lock_rsp),
       .pess_lock_i   (pess_lock),
       .rec_o         (rec_epoch),
+      .busy_o        (trk_busy),
       .reg_req_i     (core_tgt_req[CT_TRK]),
       .reg_rsp_o     (core_tgt_rsp[CT_TRK])
   );
@@ -568,12 +583,10 @@ module acg_top #(
   acg_rec_beat_t rec_map;
   logic          job_done_evt;
   logic          job_err_evt;
-  // Work-pending status of the engine and the queue, for the power controller's quiesce
-  // sequence, which is not built yet.
-  // verilator lint_off UNUSEDSIGNAL
+  // Work-pending status of the engine and the queue (power controller)
   logic          acq_busy;
   logic          jobq_busy;
-  // verilator lint_on UNUSEDSIGNAL
+  logic          jobq_quiesce;
 
   acg_acq #(
       .CFG      (CFG),
@@ -611,8 +624,6 @@ module acg_top #(
       .reg_rsp_o      (core_tgt_rsp[CT_ACQ])
   );
 
-  // The power controller's quiesce sequence is not built yet (every quiesce request is
-  // denied), so the queue's start-hold input is tied low.
   acg_jobq #(
       .CFG      (CFG),
       .req_t    (acg_reg_req_t),
@@ -638,10 +649,51 @@ module acg_top #(
       .rec_o         (rec_acq),
       .job_done_evt_o(job_done_evt),
       .job_err_evt_o (job_err_evt),
-      .quiesce_i     (1'b0),
+      .quiesce_i     (jobq_quiesce),
       .busy_o        (jobq_busy),
       .reg_req_i     (core_tgt_req[CT_JOBQ]),
       .reg_rsp_o     (core_tgt_rsp[CT_JOBQ])
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Core domain: power controller (duty-cycled tracking idle, quiesce core sequence)
+  // ------------------------------------------------------------------------------------------
+  // The quiesce request is the register block's bus-domain level; acg_pwr_core synchronizes
+  // it. Its answers are core-domain flops for the register block's bus-side synchronizers;
+  // the register block on this build has no such inputs yet (its quiesce inputs stay tied
+  // off and every request is denied), so the two levels end here.
+  // verilator lint_off UNUSEDSIGNAL
+  logic pwr_quiesce_done_core;
+  logic pwr_work_pending_core;
+  // verilator lint_on UNUSEDSIGNAL
+
+  acg_pwr_core #(
+      .CFG      (CFG),
+      .req_t    (acg_reg_req_t),
+      .rsp_t    (acg_reg_rsp_t),
+      .BASE_ADDR(RA_PWR_BASE)
+  ) u_pwr_core (
+      .clk_i         (clk_core_i),
+      .rst_ni        (rst_core_n),
+      .reg_req_i     (core_tgt_req[CT_PWR]),
+      .reg_rsp_o     (core_tgt_rsp[CT_PWR]),
+      .quiesce_req_i (quiesce_req),
+      .quiesce_done_o(pwr_quiesce_done_core),
+      .work_pending_o(pwr_work_pending_core),
+      .park_o        (sched_park),
+      .parked_i      (sched_parked),
+      .done_i        (lane_done),
+      .wstat_i       (sbuf_wstat),
+      .trk_busy_i    (trk_busy),
+      .jobq_quiesce_o(jobq_quiesce),
+      .jobq_busy_i   (jobq_busy),
+      .acq_busy_i    (acq_busy),
+      .run_i         (chan_run),
+      .prop_valid_o  (prop_valid),
+      .prop_ready_i  (prop_ready),
+      .prop_o        (prop_req),
+      .prop_busy_i   (prop_busy),
+      .prop_err_i    (prop_err)
   );
 
   always_comb begin : p_irq_evt_core

@@ -13,7 +13,8 @@
 //   cycle to allocate, the configuration read, one cycle).
 // Handshakes: close_* valid/ready per lane; cfg_rd_* valid/ready, beats valid only;
 //   nco_wb_o, lock_req_o, rec_o valid only; lock_rsp_i valid only, exactly LOCK_LAT cycles
-//   after each request (checked when LOCK_PRESENT); acg_pkg register port.
+//   after each request (checked when LOCK_PRESENT); acg_pkg register port. busy_o (a flop):
+//   a message in a close FIFO, in fetch or in flight up to its last record beat.
 module acg_trk #(
     parameter  acg_pkg::acg_cfg_t                           CFG          = acg_pkg::ACG_CFG_MAIN,
     parameter  type                                         req_t        = acg_pkg::acg_reg_req_t,
@@ -31,8 +32,6 @@ module acg_trk #(
     input  logic                      [ NL-1:0] close_valid_i,
     output logic                      [ NL-1:0] close_ready_o,
     input  acg_pkg::acg_epoch_close_t [ NL-1:0] close_i,
-    // RESUME flag of each close message (first epoch after a duty-cycle idle)
-    input  logic                      [ NL-1:0] close_resume_i,
     // Configuration read (channel unit)
     output logic                                cfg_rd_valid_o,
     input  logic                                cfg_rd_ready_i,
@@ -46,6 +45,8 @@ module acg_trk #(
     input  logic                      [NCH-1:0] pess_lock_i,
     // Epoch records to DMA ring 0
     output acg_pkg::acg_rec_beat_t              rec_o,
+    // Power control: the engine (and so the lock unit) has work in flight
+    output logic                                busy_o,
     // Register port
     input  req_t                                reg_req_i,
     output rsp_t                                reg_rsp_o
@@ -171,7 +172,6 @@ module acg_trk #(
       .close_valid_i (close_valid_i),
       .close_ready_o (close_ready_o),
       .close_i       (close_i),
-      .close_resume_i(close_resume_i),
       .cfg_rd_valid_o(cfg_rd_valid_o),
       .cfg_rd_ready_i(cfg_rd_ready_i),
       .cfg_rd_o      (cfg_rd_o),
@@ -210,7 +210,7 @@ module acg_trk #(
   assign msg         = fetch.msg.close;
   assign tcfg        = fetch.cfg;
   assign aid         = tcfg.aid_en ? $signed(tcfg.aid_fw) : '0;
-  assign hold        = fetch.msg.resume | msg.overrun;
+  assign hold        = msg.resume | msg.overrun;
   // Reserved configuration fields.
   assign unused_rsvd = ^{tcfg.rsvd0, tcfg.rsvd1};
 
@@ -226,7 +226,7 @@ module acg_trk #(
 
   // E_F needs a valid previous prompt: not at FIRST, not for RESUME (first after an idle).
   // Without one the previous prompt is replaced by 0 (the state word may be unwritten).
-  assign prev_ok = st.prev_valid & ~fetch.msg.resume;
+  assign prev_ok = st.prev_valid & ~msg.resume;
 
   // BANK_MODE: 0 (and 1) automatic from the pessimistic lock, 2 bank 0, 3 bank 1.
   assign bank    = tcfg.bank_mode[1] ? tcfg.bank_mode[0] : pess_lock_i[CH_W'(msg.chan)];
@@ -303,7 +303,7 @@ module acg_trk #(
     slot_out_wr.car_fw         = msg.car_fw;
     slot_out_wr.code_step      = msg.code_step;
     slot_out_wr.first          = msg.first;
-    slot_out_wr.resume         = fetch.msg.resume;
+    slot_out_wr.resume         = msg.resume;
     slot_out_wr.overrun        = msg.overrun;
     slot_out_wr.cfg_err        = msg.cfg_err;
     slot_out_wr.sat            = |msg.sat[NF-1:0];
@@ -567,6 +567,18 @@ module acg_trk #(
       .lat_i        (lat),
       .rec_done_i   (rec_done)
   );
+
+  // Power control: work in flight (close FIFOs, fetch, pipeline up to the last record beat)
+  logic busy_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+    end else begin
+      busy_q <= in_busy || (|stg_q) || (|fifo_nempty);
+    end
+  end
+
+  assign busy_o = busy_q;
 
   // Assertions
 `ifndef SYNTHESIS

@@ -26,7 +26,6 @@ module acg_trk_in #(
     input  logic                        [  NL-1:0] close_valid_i,
     output logic                        [  NL-1:0] close_ready_o,
     input  acg_pkg::acg_epoch_close_t   [  NL-1:0] close_i,
-    input  logic                        [  NL-1:0] close_resume_i,
     // Configuration read (channel unit)
     output logic                                   cfg_rd_valid_o,
     input  logic                                   cfg_rd_ready_i,
@@ -101,9 +100,8 @@ module acg_trk_in #(
   // Close FIFOs, one per lane; the lanes' close credits keep them from overflowing.
   // ------------------------------------------------------------------------------------------
   for (genvar l = 0; l < NL; l++) begin : g_fifo
-    assign fifo_in[l].ts     = cycle_i;
-    assign fifo_in[l].close  = close_i[l];
-    assign fifo_in[l].resume = close_resume_i[l];
+    assign fifo_in[l].ts    = cycle_i;
+    assign fifo_in[l].close = close_i[l];
 
     acg_fifo_sync #(
         .data_t(acg_trk_msg_t),

@@ -83,11 +83,9 @@ package acg_trk_pkg;
 
   localparam int unsigned STATE_W = $bits(acg_trk_state_t);
 
-  // Epoch-close message with its acceptance time (close FIFO entry). The RESUME flag of the
-  // close message is carried beside it: the lane's acg_epoch_close_t has no field for it.
+  // Epoch-close message with its acceptance time (close FIFO entry).
   typedef struct packed {
-    logic [31:0]               ts;      // core cycle of the acceptance
-    logic                      resume;
+    logic [31:0]               ts;     // core cycle of the acceptance
     acg_pkg::acg_epoch_close_t close;
   } acg_trk_msg_t;
 
