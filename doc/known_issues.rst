@@ -8,18 +8,37 @@ Features not yet built
 ----------------------
 
 - Snapshot capture: not built; the snapshot read port is idle and ring 3 has no producer.
-- Q-Channel: the quiesce sequence (drain the DMA, complete open epochs, park the lanes) is not
-  built; every quiesce request is answered with QDENY, which the Q-Channel protocol allows.
-- Power: the CG_EN register exists but drives no clock gate; per-channel clock gates and the
-  duty-cycled tracking idle (RESUME) are not built; the scheduler's park input is tied low.
+- Q-Channel: the bus side of the quiesce sequence (device accept path, DMA drain, deny cases)
+  is not built; every quiesce request is answered with QDENY, which the Q-Channel protocol
+  allows. The core side (``acg_pwr_core``: start no new job, park, drain, ``quiesce_done``,
+  gap propagation on exit) is built, but the register block on this build has no inputs for
+  ``quiesce_done`` and ``work_pending``: both end at the wires ``pwr_quiesce_done_core`` and
+  ``pwr_work_pending_core`` in ``acg_top``, and ``quiesce_req_o`` never rises, so the core
+  sequence runs only in ``test_pwr``.
+- Power: the CG_EN register exists but drives no clock gate; per-channel clock gates are not
+  built. The lane and code-generator clocks are not gated by ``parked_o`` beyond the lane
+  idle gating.
+- Duty-cycled idle and quiesce: tested at unit level only (``test_pwr`` with the scheduler,
+  lanes, writer, loop engine and channel unit played by the test; ``chan_prop`` for the
+  propagation arithmetic); no top-level test of tracking across an idle gap
+  (cp_duty_idle_resume) or of a quiesce exists yet. ``test_sched`` covers the park only with
+  every channel at its boundary (not the grants of channels in the middle of an epoch while
+  parked, nor CHEV_PROP), and ``test_lane`` never loads a state with RESUME = 1 (the lane
+  copies it into the close message and clears it at the close untested). The scheduler model
+  of dv/acg_model models neither the boundary park nor CHEV_PROP.
 - Software register header and driver (sw/) are not written.
 - make pnr, coverage, formal and mutants targets are not built.
 - Acquisition replica: no secondary-code wipe-off (formats chapter, section Acquisition
   engine); pilot jobs keep the coherent interval within one primary period or take the loss.
-- Q-Channel and power: the job queue's ``quiesce_i`` is tied low and the busy outputs of the
-  acquisition engine and the job queue have no consumer until the quiesce sequence is built.
-- The epoch-close message has no RESUME bit (the lane chapter places one); the loop engine
-  takes RESUME on a separate port, tied low at the top level.
+- Propagation across an idle gap uses the state's CAR_FW and CODE_STEP (the words of the
+  epoch that closed at the park), not the loop engine's write-back for that epoch, which is
+  applied only at the first load after the resume: the carrier phase after a gap of N
+  samples is off by N times the last carrier correction, the code phase likewise (specified
+  so in the power chapter; the PLL pulls the phase in again).
+- A channel whose band writer stops in the middle of an epoch keeps the scheduler from
+  parking: a duty-cycle park then waits, and a quiesce can only be denied on QCH_TMO.
+- The quiesce gap is measured on the reference band of PWR_REF and PWR_REF_EPS, which must
+  be programmed (with a running writer) even when the duty cycle is off.
 
 Missed targets and measured weaknesses
 --------------------------------------

@@ -102,6 +102,20 @@ Unit tests
    dropped; host accesses against full context traffic (wait bound); RAM contents against a
    model of the state and banks
 
+``test_chan`` module ``chan_prop`` (built; configurations: main, small)
+   propagate requests of the power controller against the power chapter's formulas computed
+   in Python: gaps of 1 to 65,535 epochs, code Doppler inside and beyond CODE_LEN (error, no
+   write, no event), a request for a channel not in RUN (dropped), CHEV_PROP events, host state
+   registers and the whole loaded state (INIT_PENDING, RESUME = !FIRST); cycles per request
+   (CHAN_PROP)
+
+``test_pwr`` (built; configurations: main, small)
+   core-domain power controller with the surrounding units played by the test: registers,
+   two duty-cycle periods (park at the R-th reference close, no request before B + G *
+   REF_EPS, one request per running channel, release), a quiesce with a job running
+   (QUIESCE_DONE only without a job, gap k + 1 measured on the write index), a quiesce
+   withdrawn before the park, PROP_ERR, work pending (PWR_SEQ)
+
 ``test_sched`` (built; configurations: main, small)
    scheduler with a band-writer model and lane models: EDF order against a reference scheduler
    in Python, eligibility (SLOT_MIN, boundary in buffer), slot lengths, boundary estimate high

@@ -98,10 +98,11 @@ Clearing EN takes effect in the run phase: a park, idle or propagation in progre
 and releases first. Changing R, G, PWR_REF or PWR_REF_EPS takes effect at the next run phase. If the
 reference channel is not running, no epoch is counted and the block never parks.
 
-Budget: the propagation takes one request per running channel, accepted at most every 4
-cycles and finished 12 cycles after its reads (about 128 x 4 + 16 = 530 cycles for 128
-channels, plus the scan), plus one code fast-forward per channel at its first slot (at most
-1,283 cycles, in the lane); the resume costs less than 0.5 ms of lane time per period.
+Budget: the propagation takes one request per running channel, about 8 cycles each (the
+reads of one request overlap the computation and writes of the previous one; measured by
+``chan_prop``), about 128 x 8 = 1,024 cycles for 128 channels plus the scan of one channel a
+cycle, plus one code fast-forward per channel at its first slot (at most 1,283 cycles, in the
+lane); the resume costs less than 0.5 ms of lane time per period.
 
 The RESUME bit is part of ``acg_lane_state_t`` (beat 0, bit 120), ``acg_epoch_close_t``
 (lane chapter) and the epoch record (beat 3, bit 17).
@@ -124,8 +125,9 @@ prop_err_o          out  1                            one-cycle pulse: a request
 A request for a channel that is not in RUN is accepted and dropped. The unit reads state
 beats 0 and 1 and active configuration beat 0 of the channel (state and configuration read
 ports, below the loads and the engine's reads and above a host access that has not waited
-its limit), computes the formulas above in a pipeline of 6 register stages (16 x 16 partial
-products and adds of at most 34 bits per stage; no divide or modulo), writes beats 0 and 1
+its limit), computes the formulas above in 5 register stages (the G products, 16 x 16 partial
+products, two stages of adds of at most 34 bits, the conditional adds; no divide or modulo),
+writes beats 0 and 1
 (state write port, after the lanes' write-backs and before a host write that has not waited
 its limit) and then sends the CHEV_PROP event (after the ownership and commit events). The
 write is dropped if in the meantime the channel has left RUN or changed its generation. A new
@@ -163,7 +165,7 @@ on the write index of REF_BAND as in the idle step (k + 1 each time the write in
 quiesce arrives during a duty-cycle idle). On exit the propagation uses ``G = k + 1`` epochs
 (saturating at 65,535), so every channel resumes at most about one epoch behind the writer
 and at most one epoch ahead of it. If a quiesce arrives during a duty-cycle idle the idle ends
-at the exit (with ``G = k + 1``) or at k = G, whichever is later. A quiesce that arrives during
+at the exit or at k = G, whichever is later, and the propagation uses ``G = k + 1``. A quiesce that arrives during
 a propagation takes effect after the release. The gap counter needs the reference band's
 writer to run; PWR_REF and PWR_REF_EPS must be programmed (reset: band 0, 4,092 samples)
 even when the duty cycle is off. A channel whose band writer has stopped in the middle of an

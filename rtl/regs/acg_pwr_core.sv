@@ -357,7 +357,10 @@ module acg_pwr_core #(
             phase_q  <= PH_PARK;
             duty_q   <= 1'b1;
             q_seen_q <= 1'b0;
-          end else if (en_q && ref_close) begin
+          end else if (!en_q) begin
+            // the count starts when EN is set
+            run_cnt_q <= '0;
+          end else if (ref_close) begin
             run_cnt_q <= run_cnt_q + 8'd1;
           end
         end
