@@ -125,21 +125,21 @@ prop_err_o          out  1                            one-cycle pulse: a request
 A request for a channel that is not in RUN is accepted and dropped. The unit reads state
 beats 0 and 1 and active configuration beat 0 of the channel (state and configuration read
 ports, below the loads and the engine's reads and above a host access that has not waited
-its limit), computes the formulas above in 5 register stages (the G products, 16 x 16 partial
-products, two stages of adds of at most 34 bits, the conditional adds; no divide or modulo),
-writes beats 0 and 1
-(state write port, after the lanes' write-backs and before a host write that has not waited
-its limit) and then sends the CHEV_PROP event (after the ownership and commit events). The
-write is dropped if in the meantime the channel has left RUN or changed its generation. A new
-request is accepted once the previous one has finished its reads; at most two are in
-progress.
+its limit), computes the formulas above in 5 register stages (the G products, 16 x 16
+partial products, two stages of adds of at most 34 bits, the conditional adds; no divide or
+modulo), writes beats 0 and 1 (state write port, after the lanes' write-backs and before a
+host write that has not waited its limit) and then sends the CHEV_PROP event (after the
+ownership and commit events). The write is dropped if in the meantime the channel has left
+RUN or changed its generation. A new request is accepted once the previous one has finished
+its reads; at most two are in progress.
 
 Quiesce (Q-Channel)
 -------------------
 
-Present behaviour (built in ``rtl/regs``): every quiesce request is denied (QREQn low leads
-to QDENY high; QREQn high returns to Q_RUN) and QACTIVE follows the block's work-pending
-level.
+Present behaviour of the Q-Channel device (``rtl/regs``): every quiesce request is denied
+(QREQn low leads to QDENY high; QREQn high returns to Q_RUN) and QACTIVE follows the block's
+work-pending level. The core side below (``acg_pwr_core``) is built; the device's accept path
+and the DMA drain are not.
 
 Specified sequence, started when the Q-Channel device enters Q_REQUEST (the device raises
 its quiesce request; the core domain sees it as ``quiesce_core`` through ``acg_sync_2ff``):
@@ -161,15 +161,18 @@ its quiesce request; the core domain sees it as ``quiesce_core`` through ``acg_s
 
 Measured gap. From the cycle the scheduler is parked the controller counts reference epochs
 on the write index of REF_BAND as in the idle step (k + 1 each time the write index passes
-``B + (k + 1) * REF_EPS``, B the write index at the park; B is the reference boundary when the
-quiesce arrives during a duty-cycle idle). On exit the propagation uses ``G = k + 1`` epochs
-(saturating at 65,535), so every channel resumes at most about one epoch behind the writer
-and at most one epoch ahead of it. If a quiesce arrives during a duty-cycle idle the idle ends
-at the exit or at k = G, whichever is later, and the propagation uses ``G = k + 1``. A quiesce that arrives during
-a propagation takes effect after the release. The gap counter needs the reference band's
-writer to run; PWR_REF and PWR_REF_EPS must be programmed (reset: band 0, 4,092 samples)
-even when the duty cycle is off. A channel whose band writer has stopped in the middle of an
-epoch keeps the scheduler from parking; the device then denies the request on QCH_TMO.
+``B + (k + 1) * REF_EPS``, B the write index at the park; B is the reference boundary when
+the quiesce arrives during a duty-cycle idle). On exit the propagation uses ``G = k + 1``
+epochs (saturating at 65,535), so every channel resumes at most about one epoch behind the
+writer and at most one epoch ahead of it. If a quiesce arrives during a duty-cycle idle the
+idle ends at the exit or at k = G, whichever is later, and the propagation uses ``G = k +
+1``. A quiesce that arrives during a propagation takes effect after the release. A quiesce
+withdrawn before the scheduler is parked (a denial) releases ``park_i`` at once without a
+propagation: the channels stopped at their boundaries only briefly and catch up. The gap
+counter needs the reference band's writer to run; PWR_REF and PWR_REF_EPS must be programmed
+(reset: band 0, 4,092 samples) even when the duty cycle is off. A channel whose band writer
+has stopped in the middle of an epoch keeps the scheduler from parking; the device then
+denies the request on QCH_TMO.
 
 Deny cases: a job is running and QCH_ABORT = 0; a ring is full so that its staged records
 cannot be written (the DMA would never become idle); the sequence does not complete within
