@@ -23,9 +23,8 @@ Features not yet built
   propagation arithmetic); no top-level test of tracking across an idle gap
   (cp_duty_idle_resume) or of a quiesce exists yet. ``test_sched`` covers the park only with
   every channel at its boundary (not the grants of channels in the middle of an epoch while
-  parked, nor CHEV_PROP), and ``test_lane`` never loads a state with RESUME = 1 (the lane
-  copies it into the close message and clears it at the close untested). The scheduler model
-  of dv/acg_model models neither the boundary park nor CHEV_PROP.
+  parked, nor CHEV_PROP); the scheduler model of dv/acg_model models neither the boundary park
+  nor CHEV_PROP.
 - Software register header and driver (sw/) are not written.
 - make pnr, coverage, formal and mutants targets are not built.
 - Acquisition replica: no secondary-code wipe-off (formats chapter, section Acquisition

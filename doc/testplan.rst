@@ -90,7 +90,8 @@ Unit tests
    secondary code, L5 and E5a, every strobe shape, epoch rollover at each position
    (cp_epoch_rollover_pos[0..7], cp_boundary_next_word_start); back-to-back slots of different
    channels, idle cycles counted (design goal 0; cp_ctx_switch_back_to_back); overrun word and
-   overrun slot; saturation; close credit stall
+   overrun slot; saturation; close credit stall; RESUME copied into the close message and
+   cleared by the closing write-back (about half the channels start with RESUME set)
 
 ``test_chan`` (built; configurations: main, small)
    channel unit with lane and engine stubs driven from Python: the shadow rule with an UPDATE

@@ -583,8 +583,9 @@ Readings chosen where the text above leaves a choice:
   which never wait. Taking a port from a load only after those waiting cycles keeps a context
   load within 26 cycles with the other lane's load and the host interleaved; the engine's
   reads (4 per epoch close) come on top. Measured by ``test_chan_traffic`` (loads without a
-  commit), main: 15 cycles alone, 22 with both lanes, 22 with the host interleaved, host worst
-  access 10 cycles against 4 uncontended. Loads with a commit (14 reads) are not measured
+  commit), main: 15 cycles alone, 22 with both lanes, 23 with the host interleaved (22 with
+  the stimulus before RESUME was added to the state layout), host worst access 10 cycles
+  against 4 uncontended. Loads with a commit (14 reads) are not measured
   under contention.
 * The NCO shadow uses ``acg_ram_1r1w`` in both configurations; the wrapper keeps arrays of at
   most 4,096 bits (the smallest configuration's 8 x 66) in flops.

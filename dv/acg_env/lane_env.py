@@ -170,8 +170,12 @@ class LaneTestBase(AcgTestBase):
                         new_words=new_words)
 
     def new_state(self, gen, code_state, car_phase, car_fw, next_sidx):
+        # RESUME (power chapter) on about half the channels, from a bit of the start index so
+        # that the random streams of the tests stay as they were: the lane copies it into the
+        # close message and clears it in the closing write-back.
         st = lm.LaneState(code=code_state, next_sidx=next_sidx, car_phase=car_phase,
-                          car_fw=car_fw & MASK32, gen=gen, init_pending=1, first=1)
+                          car_fw=car_fw & MASK32, gen=gen, init_pending=1, first=1,
+                          resume=(next_sidx >> 3) & 1)
         st.chip_win = int(self.rng.integers(0, 1 << 32))  # ignored with INIT_PENDING
         return st
 

@@ -342,8 +342,8 @@ def from_beats(bs):
 # Fields of the write-back and the close message compared by the tests; the window and LFSR
 # fields only for the dual-LFSR source (their content for a memory code is not specified).
 WB_FIELDS = ["next_sidx", "car_phase", "car_fw", "gen", "ep_start", "init_pending", "first",
-             "cfg_err", "resume", "cp_frac", "code_step", "cp_idx", "sec_idx", "ep_chip", "epoch_cnt",
-             "chip_win", "acc_sat", "acc"]
+             "cfg_err", "resume", "cp_frac", "code_step", "cp_idx", "sec_idx", "ep_chip",
+             "epoch_cnt", "chip_win", "acc_sat", "acc"]
 WB_LFSR_FIELDS = ["lfsr1", "lfsr2", "lfsr1_cnt", "lfsr2_cnt"]
 CLOSE_FIELDS = ["acc", "sat", "tag_sidx", "tag_cp_frac", "tag_cp_idx", "tag_sec_idx",
                 "tag_car_phase", "car_fw", "code_step", "epoch_cnt", "chan", "gen", "band",

@@ -202,7 +202,11 @@ module acg_chan_prop #(
       c_step_q <= C_IDLE;
     end else begin
       unique case (c_step_q)
-        C_IDLE:  if (handoff) c_step_q <= C_P1;
+        C_IDLE: begin
+          if (handoff) begin
+            c_step_q <= C_P1;
+          end
+        end
         C_P1:    c_step_q <= C_P2;
         C_P2:    c_step_q <= C_P3;
         C_P3:    c_step_q <= C_P4;
@@ -215,7 +219,11 @@ module acg_chan_prop #(
             c_step_q <= C_W1;
           end
         end
-        C_W1:    if (st_wr_gnt_i) c_step_q <= C_IDLE;
+        C_W1: begin
+          if (st_wr_gnt_i) begin
+            c_step_q <= C_IDLE;
+          end
+        end
         default: c_step_q <= C_IDLE;
       endcase
     end
