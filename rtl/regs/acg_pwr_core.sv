@@ -296,7 +296,7 @@ module acg_pwr_core #(
       thr_upd_q <= 1'b0;
       k_q       <= '0;
     end else begin
-      reach_q   <= !wr_diff[SIDX_W-1];
+      reach_q   <= (phase_q == PH_IDLE) && !wr_diff[SIDX_W-1];
       thr_upd_q <= 1'b0;
       if (idle_enter) begin
         k_q       <= '0;
