@@ -7,8 +7,8 @@ acquisition engine with hardware handover, hardware tracking loops, lock and C/N
 and an AXI4 results DMA.
 
 What is built and tested today is listed under "Status and measured results"; the rest of
-the specification in doc/ (snapshot capture, power states, quiesce, the software header and
-driver) is not built yet, and doc/known_issues.rst lists every open item.
+the specification in doc/ (snapshot capture, the bus side of the quiesce, clock gating, the
+software header and driver) is not built yet, and doc/known_issues.rst lists every open item.
 
 ## Block diagram
 
@@ -96,7 +96,12 @@ tests through AXI4-Lite and the AXI4 memory model):
   single-port parity banks with two pass buffers, top-eight search and noise floor,
   verification dwell, handover start-value trackers, map dump) and the job queue
   (descriptor ring, priority and age selection by a comparator tree, result records on
-  ring 1, hardware handover through the channel unit's ownership arbiter).
+  ring 1, hardware handover through the channel unit's ownership arbiter);
+- core-side power control (`acg_pwr_core`: duty-cycled tracking idle with the scheduler
+  parking every channel at its epoch boundary, gap measurement on the reference band,
+  propagation of every running channel's NCO phases across the gap by the channel unit,
+  RESUME epochs in the loop engine and the lock unit, and the core half of the quiesce),
+  tested at unit level only (test_pwr, test_chan module chan_prop).
 
 Figures measured by `make test` (each test prints its figures; the run lists them at the
 end under "Measured figures"). Targets are the requirements'.
