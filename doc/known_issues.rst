@@ -21,10 +21,10 @@ Features not yet built
 - Duty-cycled idle and quiesce: tested at unit level only (``test_pwr`` with the scheduler,
   lanes, writer, loop engine and channel unit played by the test; ``chan_prop`` for the
   propagation arithmetic); no top-level test of tracking across an idle gap
-  (cp_duty_idle_resume) or of a quiesce exists yet. ``test_sched`` covers the park only with
-  every channel at its boundary (not the grants of channels in the middle of an epoch while
-  parked, nor CHEV_PROP); the scheduler model of dv/acg_model models neither the boundary park
-  nor CHEV_PROP.
+  (cp_duty_idle_resume) or of a quiesce exists yet. ``test_sched`` (module ``sched_park``) checks
+  the boundary park with the channels' epoch state tracked by the test itself, because the
+  scheduler model of dv/acg_model models neither the boundary park nor CHEV_PROP; CHEV_PROP
+  is not exercised in ``test_sched``.
 - Software register header and driver (sw/) are not written.
 - make pnr, coverage, formal and mutants targets are not built.
 - Acquisition replica: no secondary-code wipe-off (formats chapter, section Acquisition

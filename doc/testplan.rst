@@ -121,8 +121,10 @@ Unit tests
    scheduler with a band-writer model and lane models: EDF order against a reference scheduler
    in Python, eligibility (SLOT_MIN, boundary in buffer), slot lengths, boundary estimate high
    and low, two lanes taking the same candidate, overrun at grant with a channel lagging at the
-   buffer wrap (cp_lag_at_wrap, cp_overrun_at_grant), park; lane busy counters against the
-   models' own count
+   buffer wrap (cp_lag_at_wrap, cp_overrun_at_grant), park; park at each channel's boundary
+   with channels in the middle of an epoch granted while parked and parked_o only once every
+   epoch is complete (sched_park, SCHED_PARK; cp_park_open_epochs); lane busy counters against
+   the models' own count
 
 ``test_trk`` (built; configurations: main, small)
    loop engine with close messages from the model: E_P, E_F, D, filter states, NCO words and
@@ -265,7 +267,7 @@ The cover points of each unit are listed in its chapter. They are collected by:
 * test_sched (cp_lag_at_wrap also in test_top_trk): cp_lag_at_wrap, cp_overrun_at_grant,
   cp_two_lanes_same_candidate, cp_stale_tree_skip, cp_boundary_in_buffer_grant,
   cp_estimate_low, cp_estimate_high, cp_slot_max_grant, cp_equal_keys, cp_all_channels_ready,
-  cp_park.
+  cp_park, cp_park_open_epochs.
 * test_trk (cp_all_channels_close_together also in test_top_load):
   cp_all_channels_close_together, cp_close_fifo_full, cp_first_epoch, cp_fll_prev_invalid,
   cp_fll_fold, cp_costas_q_axis, cp_cordic_zero, cp_dll_den_zero, cp_bank_switch, cp_order2,

@@ -196,7 +196,9 @@ Park (power chapter). Per channel a flag OPEN is set by a slot end of its genera
 neither closed an epoch nor overran, and cleared by a closing or overrun slot end and by a
 CHEV_START or CHEV_PROP event. While ``park_i`` is high a grant is decided only for a channel
 with OPEN set (it completes its open epoch); a channel at its boundary (or started and not
-yet granted) is not granted. ``parked_o`` is a flop, high when in the previous cycle no
+yet granted) is not granted and takes no part in the EDF selection (its leaf is not valid),
+so that it never hides a channel that must finish its epoch; the issue stage checks the hold
+again for tree results older than the rise of ``park_i``. ``parked_o`` is a flop, high when in the previous cycle no
 grant was pending or decided, no slot was open, no channel was in WB_WAIT or STOPPING, and
 no channel in READY or ACTIVE had OPEN set; without ``park_i`` it has the same meaning (it is
 not used then). A channel whose band writer stops in the middle of an epoch keeps
@@ -301,6 +303,7 @@ cp_slot_max_grant                   grant of SLOT_MAX words
 cp_equal_keys                       equal deadline keys, lowest index chosen
 cp_all_channels_ready               every channel eligible in one refresh round
 cp_park                             park with slots active
+cp_park_open_epochs                 park with channels in the middle of an epoch
 =================================== =========================================================
 
 Status

@@ -244,6 +244,11 @@ class SchedTestBase(AcgTestBase):
             self.refresh_chan(c)
         self.last_change = self.cycle
 
+    def park_allows(self, c):
+        """Whether a grant of channel c may be decided while park_i is high (a test of the
+        boundary park overrides it: a channel in the middle of an epoch)."""
+        return False
+
     # ---------------------------------------------------------------- decision check
     def check_decision(self, lane, g):
         t = self.cycle
@@ -472,7 +477,7 @@ class SchedTestBase(AcgTestBase):
                 valid = (gv >> l) & 1
                 g = unpack(GRANT_LAYOUT, (gall >> (GRANT_W * l)) & ((1 << GRANT_W) - 1))
                 if valid and ln.offered is None:
-                    if self.park:
+                    if self.park and not self.park_allows(g["chan"]):
                         self.error(f"cycle {t}: lane {l} grant decided while parked")
                     ln.offered = self.check_decision(l, g)
                     if ln.offered is None:

@@ -32,6 +32,7 @@ _FIGURE_TAGS = (
     "TOP_ACQ_MEAS",
     "CHAN_PROP",
     "PWR_SEQ",
+    "SCHED_PARK",
 )
 
 

@@ -20,6 +20,7 @@ SCHED_TESTS = [
     "sched_edf",
     "sched_wrap",
     "sched_load",
+    "sched_park",
 ]
 
 

@@ -339,12 +339,15 @@ module acg_sched #(
       .key_o       (key)
   );
 
+  // Channels held by the park take no part in the selection, so that an earlier held
+  // channel never hides a channel that must finish its epoch; the issue stage checks the
+  // hold again for results that are older than a change of park_i.
   acg_sched_tree #(
       .NCH(NCH)
   ) u_tree (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(elig | ovr),
+      .valid_i((elig | ovr) & ~park_hold),
       .ovr_i  (ovr),
       .key_i  (key),
       .valid_o(tree_valid),
