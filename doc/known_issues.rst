@@ -21,10 +21,10 @@ Features not yet built
 - Duty-cycled idle and quiesce: tested at unit level only (``test_pwr`` with the scheduler,
   lanes, writer, loop engine and channel unit played by the test; ``chan_prop`` for the
   propagation arithmetic); no top-level test of tracking across an idle gap
-  (cp_duty_idle_resume) or of a quiesce exists yet. ``test_sched`` (module ``sched_park``) checks
-  the boundary park with the channels' epoch state tracked by the test itself, because the
-  scheduler model of dv/acg_model models neither the boundary park nor CHEV_PROP; CHEV_PROP
-  is not exercised in ``test_sched``.
+  (cp_duty_idle_resume) or of a quiesce exists yet. ``test_sched`` (module ``sched_park``)
+  checks the boundary park with the channels' epoch state tracked by the test itself, because
+  the scheduler model of dv/acg_model models neither the boundary park nor CHEV_PROP;
+  CHEV_PROP is not exercised in ``test_sched``.
 - Software register header and driver (sw/) are not written.
 - make pnr, coverage, formal and mutants targets are not built.
 - Acquisition replica: no secondary-code wipe-off (formats chapter, section Acquisition
@@ -38,6 +38,8 @@ Features not yet built
   parking: a duty-cycle park then waits, and a quiesce can only be denied on QCH_TMO.
 - The quiesce gap is measured on the reference band of PWR_REF and PWR_REF_EPS, which must
   be programmed (with a running writer) even when the duty cycle is off.
+- ``make synth`` has not been run with the power-control logic (``acg_pwr_core``,
+  ``acg_chan_prop``, the scheduler's park terms): its timing at 409.2 MHz is not measured.
 
 Missed targets and measured weaknesses
 --------------------------------------
