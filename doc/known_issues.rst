@@ -7,38 +7,30 @@ weakness found by review or by a test. Nothing here is claimed done anywhere els
 Features not yet built
 ----------------------
 
-- Snapshot capture: built and unit-tested (test_sbuf, both configurations); no top-level
-  snapshot test yet (ring 3 through the DMA and AXI, the time-capture strobe from the top-level
-  port, the error interrupt from an overrunning capture at IRQ_STATUS).
+- Snapshot capture: built and unit-tested (test_sbuf, both configurations).
 - Snapshot capture: an ABORT cannot withdraw a read command already offered to the read port;
   the capture ends once that command's samples have been read (they are written when it is
   offered, so this takes at most two 30-word streams).
 - Snapshot capture: the capture's own error interrupt is the read port's overrun event
   (IRQ_STATUS bit SBUF_OVERRUN, shared with every read port); there is no separate snapshot
   bit, and a dropped snapshot record raises only the DMA's REC_DROP.
-- Q-Channel: the bus-side sequence is built (power chapter, Quiesce), but the core-domain
-  controller (``acg_pwr_core``) is not: ``acg_top`` drives the core side with a stand-in that
-  parks the scheduler and holds new jobs on ``quiesce_core``, reports done once parked with
-  no job running, and ignores QCH_CTRL.ABORT (a running job is not aborted by the quiesce;
-  with ABORT = 1 the request waits for the job or the time limit). The stand-in does not wait
-  for the loop engine and lock unit to drain, and the scheduler parks at the end of a slot,
-  not at each channel's epoch boundary, so an open epoch is not completed and a record the
-  loop engine emits after the park may reach the DMA after QACCEPTn fell (it is held there
-  and written after the exit, not lost). Channels are not propagated across the stop (no
-  resume rule): tracking after an exit is not specified until the controller exists.
-- Q-Channel at the top level: the tests of the sequence are register-level ones in
-  test_regs (idle accept, time limit, job and ring-full denials, accept after a job abort);
-  tracking load, the errored burst (cp_quiesce_errored_burst) and acquisition during a
-  quiesce are not tested at the top level yet.
-- Power: per-channel clock gates, lane idle gating (inside the lane) and the duty-cycled
-  tracking idle (RESUME) are not built. A gated lane is not skipped by the scheduler (software
-  gates a lane only while parked or with no channel running); records presented to a gated
-  DMA are lost uncounted.
+- Quiesce: the request reaches the core controller through the register block's synchronizer
+  (``quiesce_core``); ``acg_pwr_core`` answers ``quiesce_done``, ``work_pending`` and
+  ``job_running`` from core flops, synchronized in the register block. The job queue aborts
+  its running job on ``quiesce_abort`` (QCH_CTRL.ABORT) as a host abort would.
+- Power: per-channel clock gates are not built, and the lane and code-generator clocks are
+  not gated by ``parked_o`` beyond the lane idle gating. A gated lane is not skipped by the
+  scheduler (software gates a lane only while parked or with no channel running); records
+  presented to a gated DMA are lost uncounted.
 - Clock gates: simulated with the behavioural ``acg_clock_gate`` (falling-edge enable flop
-  and AND). test_regs (regs_cg) checks the gate outputs, the SLVERR answers and the units'
-  registers after re-opening, with no traffic; closing and re-opening a gate under traffic,
-  and a unit's state across a stop, are not tested, and no synthesis or timing run has
-  included the gate cells yet (clock-tree and enable timing unmeasured).
+  and AND); no synthesis or timing run has included the gate cells yet (clock-tree and enable
+  timing unmeasured).
+- Duty-cycled idle and quiesce: unit-level tests in ``test_pwr`` (scheduler, lanes, writer,
+  loop engine and channel unit played by the test) and ``chan_prop`` (propagation
+  arithmetic); register-level quiesce tests in test_regs. ``test_sched`` (module
+  ``sched_park``) checks the boundary park with the channels' epoch state tracked by the test
+  itself, because the scheduler model of dv/acg_model models neither the boundary park nor
+  CHEV_PROP; CHEV_PROP is not exercised in ``test_sched``.
 - Software driver: ``acg_ring_error``, ``acg_ring_restart``, ``acg_chan_start``, ``acg_chan_stop``
   and ``acg_job_abort`` are compiled and not yet run against the RTL (test_sw_driver runs
   the others); the record functions run on records of the reference model (test_sw_records;
@@ -47,10 +39,18 @@ Features not yet built
 - make pnr, coverage, formal and mutants targets are not built.
 - Acquisition replica: no secondary-code wipe-off (formats chapter, section Acquisition
   engine); pilot jobs keep the coherent interval within one primary period or take the loss.
-- Q-Channel and power: the acquisition engine's busy output has no consumer until the
-  core-domain controller is built.
-- The epoch-close message has no RESUME bit (the lane chapter places one); the loop engine
-  takes RESUME on a separate port, tied low at the top level.
+- Propagation across an idle gap uses the state's CAR_FW and CODE_STEP (the words of the
+  epoch that closed at the park), not the loop engine's write-back for that epoch, which is
+  applied only at the first load after the resume: the carrier phase after a gap of N
+  samples is off by N times the last carrier correction, the code phase likewise (specified
+  so in the power chapter; the PLL pulls the phase in again).
+- A channel whose band writer stops in the middle of an epoch keeps the scheduler from
+  parking: a duty-cycle park then waits, and a quiesce can only be denied on QCH_TMO.
+- The quiesce gap is measured on the reference band of PWR_REF and PWR_REF_EPS, which must
+  be programmed (with a running writer) even when the duty cycle is off.
+- ``make synth`` has not been run with the power-control logic (``acg_pwr_core``,
+  ``acg_chan_prop``, the scheduler's park terms, the Q-Channel sequence): its timing at
+  409.2 MHz is not measured.
 
 Missed targets and measured weaknesses
 --------------------------------------

@@ -102,7 +102,8 @@ Unit tests
    secondary code, L5 and E5a, every strobe shape, epoch rollover at each position
    (cp_epoch_rollover_pos[0..7], cp_boundary_next_word_start); back-to-back slots of different
    channels, idle cycles counted (design goal 0; cp_ctx_switch_back_to_back); overrun word and
-   overrun slot; saturation; close credit stall
+   overrun slot; saturation; close credit stall; RESUME copied into the close message and
+   cleared by the closing write-back (about half the channels start with RESUME set)
 
 ``test_chan`` (built; configurations: main, small)
    channel unit with lane and engine stubs driven from Python: the shadow rule with an UPDATE
@@ -114,12 +115,28 @@ Unit tests
    dropped; host accesses against full context traffic (wait bound); RAM contents against a
    model of the state and banks
 
+``test_chan`` module ``chan_prop`` (built; configurations: main, small)
+   propagate requests of the power controller against the power chapter's formulas computed
+   in Python: gaps of 1 to 65,535 epochs, code Doppler inside and beyond CODE_LEN (error, no
+   write, no event), a request for a channel not in RUN (dropped), CHEV_PROP events, host state
+   registers and the whole loaded state (INIT_PENDING, RESUME = !FIRST); cycles per request
+   (CHAN_PROP)
+
+``test_pwr`` (built; configurations: main, small)
+   core-domain power controller with the surrounding units played by the test: registers,
+   two duty-cycle periods (park at the R-th reference close, no request before B + G *
+   REF_EPS, one request per running channel, release), a quiesce with a job running
+   (QUIESCE_DONE only without a job, gap k + 1 measured on the write index), a quiesce
+   withdrawn before the park, PROP_ERR, work pending (PWR_SEQ)
+
 ``test_sched`` (built; configurations: main, small)
    scheduler with a band-writer model and lane models: EDF order against a reference scheduler
    in Python, eligibility (SLOT_MIN, boundary in buffer), slot lengths, boundary estimate high
    and low, two lanes taking the same candidate, overrun at grant with a channel lagging at the
-   buffer wrap (cp_lag_at_wrap, cp_overrun_at_grant), park; lane busy counters against the
-   models' own count
+   buffer wrap (cp_lag_at_wrap, cp_overrun_at_grant), park; park at each channel's boundary
+   with channels in the middle of an epoch granted while parked and parked_o only once every
+   epoch is complete (sched_park, SCHED_PARK; cp_park_open_epochs); lane busy counters against
+   the models' own count
 
 ``test_trk`` (built; configurations: main, small)
    loop engine with close messages from the model: E_P, E_F, D, filter states, NCO words and
@@ -271,7 +288,7 @@ The cover points of each unit are listed in its chapter. They are collected by:
 * test_sched (cp_lag_at_wrap also in test_top_trk): cp_lag_at_wrap, cp_overrun_at_grant,
   cp_two_lanes_same_candidate, cp_stale_tree_skip, cp_boundary_in_buffer_grant,
   cp_estimate_low, cp_estimate_high, cp_slot_max_grant, cp_equal_keys, cp_all_channels_ready,
-  cp_park.
+  cp_park, cp_park_open_epochs.
 * test_trk (cp_all_channels_close_together also in test_top_load):
   cp_all_channels_close_together, cp_close_fifo_full, cp_first_epoch, cp_fll_prev_invalid,
   cp_fll_fold, cp_costas_q_axis, cp_cordic_zero, cp_dll_den_zero, cp_bank_switch, cp_order2,

@@ -86,47 +86,113 @@ activity.
 Duty-cycled tracking idle
 -------------------------
 
-Software programs a period of R epochs of tracking followed by G epochs of idle (core-domain
-registers of ``acg_pwr_core``, proposed at 0x61000 in the scheduler's range: PWR_CTRL with
-EN, R and G). Sequence:
+Software programs a period of R epochs of tracking followed by G epochs of idle in the
+core-domain registers of ``acg_pwr_core`` (*Power-controller registers* below). All channels
+share the epoch period (1 ms; every channel's EPOCH_SAMPLES is its band's number of samples in
+one epoch period); software names one running channel the reference channel and copies its
+BAND and EPOCH_SAMPLES into PWR_REF and PWR_REF_EPS. Sequence:
 
-1. Run: the scheduler grants normally for R epochs of the reference channel (software picks
-   one; all channels share the 1 ms epoch grid).
-2. Park: ``park_i`` of the scheduler is raised at the reference channel's boundary; running
-   slots finish at their boundaries (every channel is left with EP_START = 1, EP_CHIP = 0);
-   when ``parked_o`` rises the lane and code-generator clocks are gated.
-3. Idle: G epochs of the reference channel's band time pass (counted on the band's write
-   index: G x EPOCH_SAMPLES samples). The sample path keeps running.
-4. Propagate: for every channel in RUN the controller asks the channel unit to advance the
-   state by ``N = G * EPOCH_SAMPLES`` samples (one request per channel, 8 cycles each):
+1. Run: the scheduler grants normally until R epochs of the reference channel have closed
+   (counted on the lanes' slot ends with ``closed = 1`` for REF_CHAN; the first count starts
+   when EN is set or at the previous release).
+2. Park: at the slot end of the R-th close the controller raises ``park_i`` of the scheduler
+   and keeps that slot end's ``next_sidx`` (the reference boundary B). While ``park_i`` is
+   high the scheduler grants only channels in the middle of an epoch (their last slot ended
+   without a close), so every channel finishes its open epoch and stops at its own boundary
+   (EP_START = 1, EP_CHIP = 0; a channel started but not yet granted stays at its start).
+   ``parked_o`` rises when no slot is active or granted, no channel is in the middle of an
+   epoch and no loop-engine write-back is outstanding. The controller waits for ``parked_o``
+   and for the loop engine's ``busy_o`` to fall (no message, lock request or record in
+   flight). The lanes then have no slot; their datapath clocks are gated by the lane idle
+   gating (*Clock gates* above).
+3. Idle: the controller counts reference epochs on the write index of band REF_BAND: k = 0 at
+   B, k + 1 each time the write index reaches ``B + (k + 1) * REF_EPS``. The sample path keeps
+   running. The idle ends when k = G.
+4. Propagate: for every channel in RUN (``run_o`` of the channel unit, scanned one channel a
+   cycle) the controller sends one propagate request (``acg_prop_req_t``: channel, gap G in
+   epochs) to the channel unit, which advances the channel's state by ``N = G * EPS``
+   samples, EPS being the channel's own EPOCH_SAMPLES (active configuration), all arithmetic
+   modulo the field widths:
 
    ::
 
-       CAR_PHASE = (CAR_PHASE + N * CAR_FW) mod 2^32
-       A         = CP_FRAC + N * CODE_STEP                    # 56-bit
-       c         = A >> 32;  CP_FRAC = A mod 2^32
-       d         = c - G * EPOCH_CHIPS                        # small, signed
-       CP_IDX    = (CP_IDX + d) mod CODE_LEN                  # |d| < CODE_LEN: one add, one compare
-       EP_CHIP   = d >= 0 ? d : EPOCH_CHIPS + d
-       NEXT_SIDX = NEXT_SIDX + N
-       INIT_PENDING = 1 (code generator fast-forward), RESUME = 1
+       N            = G * EPS                                   # 40 bits
+       CAR_PHASE    = (CAR_PHASE + N * CAR_FW) mod 2^32
+       A            = (CP_FRAC + N * CODE_STEP) mod 2^64
+       c            = A >> 32;  CP_FRAC = A mod 2^32          # chips advanced (mod 2^32)
+       d            = (c - G * EPOCH_CHIPS) mod 2^32, signed  # chips off the epoch grid
+       error        = |d| >= CODE_LEN                          # nothing written, PROP_ERR
+       i            = CP_IDX + d                               # -CODE_LEN < i < 2 CODE_LEN
+       CP_IDX       = i < 0 ? i + CODE_LEN : i >= CODE_LEN ? i - CODE_LEN : i
+       SEC_IDX      = (SEC_IDX + (i < 0 ? -1 : i >= CODE_LEN ? 1 : 0)) mod SEC_LEN
+       e            = EP_CHIP + d
+       EP_CHIP      = e < 0 ? e + EPOCH_CHIPS : e >= EPOCH_CHIPS ? e - EPOCH_CHIPS : e
+       NEXT_SIDX    = (NEXT_SIDX + N) mod 2^48
+       INIT_PENDING = 1 (code generator fast-forward from CP_IDX at the next load)
+       RESUME       = !FIRST
 
-   This requires EPOCH_CHIPS to be a multiple of CODE_LEN and ``G * EPOCH_CHIPS / CODE_LEN`` a
-   multiple of SEC_LEN when SEC_EN is set (software chooses G accordingly; otherwise it
-   clears SEC_EN and secondary synchronization restarts). SEC_IDX is unchanged.
-5. Resume: ``park_i`` falls. Each channel's first epoch after the resume is partial; its
-   record has RESUME = 1; the loop engine makes no filter update for it (a, v, ci kept, the
-   NCO words written back unchanged, the previous prompt marked invalid) and the lock unit
-   reports without updating. Tracking then continues without reacquisition, provided the code and
-   carrier Doppler are stable over the gap (software may update AID_FW through a commit).
+   CAR_FW and CODE_STEP are the state's words (those of the epoch that closed at the park
+   boundary); the loop engine's write-back for that epoch stays in the NCO shadow and is
+   applied at the channel's first load after the resume, as at every epoch start. SEC_LEN = 0
+   means 128. The formulas require EPOCH_CHIPS to be a multiple of CODE_LEN and, when SEC_EN
+   is set, ``G * EPOCH_CHIPS / CODE_LEN`` to be a multiple of SEC_LEN (software chooses G
+   accordingly, or clears SEC_EN and secondary synchronization restarts); the channel's code
+   Doppler over the gap must stay below CODE_LEN chips (else the request reports an error, the
+   state is left unchanged and the channel continues from its park boundary, catching up or
+   stopping on an overrun). A channel that has not closed an epoch since its start (FIRST = 1)
+   is advanced the same way without RESUME: its first epoch is a FIRST epoch as usual.
 
-Budget: the propagation of 128 channels takes about 128 x 8 = 1,024 cycles plus one code
-fast-forward per channel at its first slot (at most 1,283 cycles, in the lane); the resume
-costs less than 0.5 ms of lane time per period.
+   After writing the state the channel unit sends the scheduler a CHEV_PROP event (the new
+   NEXT_SIDX as ``start``, the channel's BAND and EPOCH_SAMPLES): the scheduler takes START =
+   ``start`` and BEST = ``start + epoch_samples`` for a channel of that generation that is not
+   OFF or STOPPED. The controller waits until the channel unit reports no request in progress.
+5. Resume: ``park_i`` falls. Each channel's first epoch after the resume is partial (it starts
+   EP_CHIP chips into the epoch); its close message and record have RESUME = 1; the loop
+   engine makes no filter update for it (a, v, ci kept, the NCO words written back unchanged,
+   the previous prompt marked invalid) and sets ``overrun`` in its lock request, so the lock
+   unit reports the channel's lock state without updating it. The lane clears RESUME in the
+   write-back that closes that epoch. Tracking then continues without reacquisition, provided
+   the code and carrier Doppler are stable over the gap (software may update AID_FW through a
+   commit).
 
-The RESUME bit is part of the proposed ``acg_lane_state_t`` (beat 0, bit 120) and
-``acg_epoch_close_t`` (lane chapter) and of the epoch record (beat 3, bit 17); the propagate
-request port of the channel unit is to be added with the controller.
+Clearing EN takes effect in the run phase: a park, idle or propagation in progress completes
+and releases first. Changing R, G, PWR_REF or PWR_REF_EPS takes effect at the next run phase. If the
+reference channel is not running, no epoch is counted and the block never parks.
+
+Budget: the propagation takes one request per running channel, about 8 cycles each (the
+reads of one request overlap the computation and writes of the previous one; measured by
+``chan_prop``), about 128 x 8 = 1,024 cycles for 128 channels plus the scan of one channel a
+cycle, plus one code fast-forward per channel at its first slot (at most 1,283 cycles, in the
+lane); the resume costs less than 0.5 ms of lane time per period.
+
+The RESUME bit is part of ``acg_lane_state_t`` (beat 0, bit 120), ``acg_epoch_close_t``
+(lane chapter) and the epoch record (beat 3, bit 17).
+
+Propagate request port (channel unit)
+-------------------------------------
+
+=================== ==== ============================ ===============================================
+Port                Dir  Type                         Function
+=================== ==== ============================ ===============================================
+prop_valid_i        in   1                            propagate request (valid/ready)
+prop_ready_o        out  1
+prop_i              in   ``acg_prop_req_t``           channel, gap in reference epochs (16 bits)
+prop_busy_o         out  1                            a request accepted and not yet written and
+                                                      announced to the scheduler
+prop_err_o          out  1                            one-cycle pulse: a request found
+                                                      ``|d| >= CODE_LEN`` (nothing written)
+=================== ==== ============================ ===============================================
+
+A request for a channel that is not in RUN is accepted and dropped. The unit reads state
+beats 0 and 1 and active configuration beat 0 of the channel (state and configuration read
+ports, below the loads and the engine's reads and above a host access that has not waited
+its limit), computes the formulas above in 5 register stages (the G products, 16 x 16
+partial products, two stages of adds of at most 34 bits, the conditional adds; no divide or
+modulo), writes beats 0 and 1 (state write port, after the lanes' write-backs and before a
+host write that has not waited its limit) and then sends the CHEV_PROP event (after the
+ownership and commit events). The write is dropped if in the meantime the channel has left
+RUN or changed its generation. A new request is accepted once the previous one has finished
+its reads; at most two are in progress.
 
 Quiesce (Q-Channel)
 -------------------
@@ -158,6 +224,31 @@ Sequence, from the device's entry into Q_REQUEST (bus cycle 0 of the request):
    duty-cycle idle of the stopped length). The device stays in Q_EXIT until the synchronized
    ``quiesce_done`` is low, then enters Q_RUN (QACCEPTn high). So every request starts from a
    core that has left its quiesced state.
+
+Core phase in detail (``acg_pwr_core``): the scheduler parks each channel at its next
+boundary (``park_i``, as in step 2 of the duty-cycled idle); the loop engine and lock unit
+drain (``busy_o`` of the loop engine low: no message, lock request or record beat in flight);
+``quiesce_done`` (a core flop) rises when the scheduler is parked, the loop engine is idle,
+and neither the job queue nor the acquisition engine is busy (``busy_o`` of both low), and
+falls when ``quiesce_core`` falls or a job runs. With ``quiesce_abort`` high the job queue
+aborts its running job as a host abort would (status 5), so that ``quiesce_done`` can rise.
+On exit the controller propagates every running channel across the measured gap and then
+releases ``park_i``.
+
+Measured gap. From the cycle the scheduler is parked the controller counts reference epochs
+on the write index of REF_BAND as in the idle step (k + 1 each time the write index passes
+``B + (k + 1) * REF_EPS``, B the write index at the park; B is the reference boundary when
+the quiesce arrives during a duty-cycle idle). On exit the propagation uses ``G = k + 1``
+epochs (saturating at 65,535), so every channel resumes at most about one epoch behind the
+writer and at most one epoch ahead of it. If a quiesce arrives during a duty-cycle idle the
+idle ends at the exit or at k = G, whichever is later, and the propagation uses ``G = k +
+1``. A quiesce that arrives during a propagation takes effect after the release. A quiesce
+withdrawn before the scheduler is parked (a denial) releases ``park_i`` at once without a
+propagation: the channels stopped at their boundaries only briefly and catch up. The gap
+counter needs the reference band's writer to run; PWR_REF and PWR_REF_EPS must be programmed
+(reset: band 0, 4,092 samples) even when the duty cycle is off. A channel whose band writer
+has stopped in the middle of an epoch keeps the scheduler from parking; the device then
+denies the request on QCH_TMO.
 
 Deny cases. In every cycle of Q_REQUEST the device checks, in this order:
 
@@ -231,14 +322,34 @@ work_pending_i       core -> bus  level: any channel in RUN, any job pending or 
                                   record staged (with the DMA's idle_o: QACTIVE)
 job_running_i        core -> bus  level: the job queue's busy_o (a job started and its last
                                   record beat not yet presented; deny cause JOB)
+trk busy_o           core         loop engine: a message, lock request or record in flight
+jobq / acq busy_o    core         a job running or a record pending
+prop_*               core         propagate request port of the channel unit (above)
 ==================== ============ =============================================================
 
-Until the core-domain controller is built, ``acg_top`` drives the core side directly:
-``quiesce_core_o`` to the scheduler's ``park_i`` and the job queue's ``quiesce_i``,
-``quiesce_done_i`` from ``quiesce_core_o`` AND ``parked_o`` AND NOT ``busy_o`` of the job
-queue, ``work_pending_i`` from the job queue's ``busy_o`` OR any channel in RUN,
-``job_running_i`` from the job queue's ``busy_o``; ``quiesce_abort_o`` has no consumer. This
-stand-in does not wait for the loop engine and lock unit to drain and does not abort a job.
+Power-controller registers
+--------------------------
+
+Core domain, 0x61000 - 0x61FFF (``acg_pwr_core``; the scheduler keeps 0x60000 - 0x60FFF).
+Offsets not listed answer err = 1.
+
+====== ============== ==== =========== =============================================================
+Offset Name           Type Reset       Fields
+====== ============== ==== =========== =============================================================
+0x000  PWR_CTRL       RW   0           [0] EN: duty-cycled tracking idle; [15:8] R: run epochs
+                                       (0 acts as 1); [23:16] G: idle epochs (0 acts as 1)
+0x004  PWR_REF        RW   0           [6:0] REF_CHAN (low log2(num_chan) bits used), [9:8]
+                                       REF_BAND (below num_ports)
+0x008  PWR_REF_EPS    RW   0x0000_0FFC [23:0] REF_EPS: EPOCH_SAMPLES of the reference channel
+0x00C  PWR_STATUS     RO/  0           [2:0] PHASE (0 RUN, 1 PARK, 2 IDLE, 3 PROP, 4 RELEASE),
+                      W1C              [3] PARKED (``park_i`` and ``parked_o``), [4] QUIESCE
+                                       (``quiesce_core``), [5] QUIESCE_DONE, [6] WORK_PENDING;
+                                       W1C sticky: [8] PROP_ERR (a propagate request found
+                                       ``|d| >= CODE_LEN``)
+0x010  PWR_GAP        RO   0           [15:0] G of the last propagation (epochs)
+0x014  PWR_PERIODS    RO   0           idle periods completed (duty cycle and quiesce; wraps)
+0x018  PWR_PROP_CNT   RO   0           propagate requests sent in the last propagation
+====== ============== ==== =========== =============================================================
 
 Cover points
 ------------
@@ -260,9 +371,12 @@ cp_lane_idle_gate                   lane datapath gated while idle
 Status
 ------
 
-Built in the bus domain (``rtl/regs``, ``rtl/dma``, ``acg_top``): the unit clock gates with
+Built: in the bus domain (``rtl/regs``, ``rtl/dma``, ``acg_top``) the unit clock gates with
 their enable synchronizers, reset hold and test mode, the SLVERR answer for gated units, the
-Q-Channel device's two-phase sequence with its deny cases, the DMA's ring-full drop pulse.
-The core-domain controller (``acg_pwr_core``: duty-cycled idle, propagation, job abort, loop
-engine drain), lane idle gating and per-channel gating are not built; ``acg_top`` uses the
-stand-in above for the core side of the quiesce.
+Q-Channel device's two-phase sequence with its deny cases and the DMA's ring-full drop pulse;
+in the core domain the controller ``acg_pwr_core`` (duty-cycled idle, gap measurement,
+propagation requests, quiesce core sequence, ``quiesce_done``, ``work_pending`` and
+``job_running``), the job queue's abort on ``quiesce_abort``, the channel unit's propagate
+port, the scheduler's boundary park and CHEV_PROP, and RESUME through the lane's close
+message. Not built: the gating of the lane and code-generator clocks by ``parked_o`` beyond
+the lane idle gating, and per-channel clock gates.

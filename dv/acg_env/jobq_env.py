@@ -101,6 +101,7 @@ class JobqTestBase(AcgTestBase):
         d = self.dut
         d.job_ready_i.value = 0
         d.quiesce_i.value = 0
+        d.quiesce_abort_i.value = 0
         self.drive_res(None)
         d.ho_ready_i.value = 0
         self.drive_hrsp(None)

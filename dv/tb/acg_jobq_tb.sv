@@ -116,6 +116,7 @@ module acg_jobq_tb #(
     output logic                                 job_done_evt_o,
     output logic                                 job_err_evt_o,
     input  logic                                 quiesce_i,
+    input  logic                                 quiesce_abort_i,
     output logic                                 busy_o,
     // Register port
     input  logic                                 reg_valid,
@@ -213,25 +214,26 @@ module acg_jobq_tb #(
       .rsp_t    (acg_pkg::acg_reg_rsp_t),
       .BASE_ADDR(20'h7_8000)
   ) u_jobq (
-      .clk_i         (clk_dut),
-      .rst_ni        (rst_dut_n),
-      .job_valid_o   (job_valid_o),
-      .job_ready_i   (job_ready_i),
-      .job_o         (job),
-      .abort_o       (abort_o),
-      .res_valid_i   (res_valid_i),
-      .res_i         (res),
-      .ho_valid_o    (ho_valid_o),
-      .ho_ready_i    (ho_ready_i),
-      .ho_o          (ho),
-      .ho_rsp_i      (ho_rsp),
-      .rec_o         (rec),
-      .job_done_evt_o(job_done_evt_o),
-      .job_err_evt_o (job_err_evt_o),
-      .quiesce_i     (quiesce_i),
-      .busy_o        (busy_o),
-      .reg_req_i     (reg_req),
-      .reg_rsp_o     (reg_rsp)
+      .clk_i          (clk_dut),
+      .rst_ni         (rst_dut_n),
+      .job_valid_o    (job_valid_o),
+      .job_ready_i    (job_ready_i),
+      .job_o          (job),
+      .abort_o        (abort_o),
+      .res_valid_i    (res_valid_i),
+      .res_i          (res),
+      .ho_valid_o     (ho_valid_o),
+      .ho_ready_i     (ho_ready_i),
+      .ho_o           (ho),
+      .ho_rsp_i       (ho_rsp),
+      .rec_o          (rec),
+      .job_done_evt_o (job_done_evt_o),
+      .job_err_evt_o  (job_err_evt_o),
+      .quiesce_i      (quiesce_i),
+      .quiesce_abort_i(quiesce_abort_i),
+      .busy_o         (busy_o),
+      .reg_req_i      (reg_req),
+      .reg_rsp_o      (reg_rsp)
   );
 
   assign job_job_id_o      = job.job_id;

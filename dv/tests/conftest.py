@@ -89,6 +89,9 @@ _FIGURE_TAGS = (
     "TOP_ACQ_MEAS",
     "QCH_MEAS",
     "SW_RECORDS",
+    "CHAN_PROP",
+    "PWR_SEQ",
+    "SCHED_PARK",
 )
 
 

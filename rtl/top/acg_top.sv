@@ -75,7 +75,8 @@ module acg_top #(
   localparam int unsigned CT_ACQ = 6;
   localparam int unsigned CT_JOBQ = 7;
   localparam int unsigned CT_SNAP = 8;
-  localparam int unsigned N_CORE_TGT = 9;
+  localparam int unsigned CT_PWR = 9;
+  localparam int unsigned N_CORE_TGT = 10;
   // The sample buffer's window is 0x20000 - 0x3FFFF: its own registers in the first 4 KiB,
   // snapshot capture in the next 4 KiB, the rest unmapped.
   localparam logic [REG_ADDR_W-1:0] RA_SBUF_BASE = 20'h2_0000;
@@ -86,7 +87,9 @@ module acg_top #(
   localparam logic [REG_ADDR_W-1:0] RA_CHAN_BASE = 20'h4_0000;
   localparam logic [REG_ADDR_W-1:0] RA_CHAN_LAST = 20'h4_FFFF;
   localparam logic [REG_ADDR_W-1:0] RA_SCHED_BASE = 20'h6_0000;
-  localparam logic [REG_ADDR_W-1:0] RA_SCHED_LAST = 20'h6_FFFF;
+  localparam logic [REG_ADDR_W-1:0] RA_SCHED_LAST = 20'h6_0FFF;
+  localparam logic [REG_ADDR_W-1:0] RA_PWR_BASE = 20'h6_1000;
+  localparam logic [REG_ADDR_W-1:0] RA_PWR_LAST = 20'h6_1FFF;
   localparam logic [REG_ADDR_W-1:0] RA_CODE_BASE = 20'h8_0000;
   localparam logic [REG_ADDR_W-1:0] RA_CODE_LAST = 20'h8_FFFF;
   localparam logic [REG_ADDR_W-1:0] RA_TRK_BASE = 20'h9_0000;
@@ -98,6 +101,7 @@ module acg_top #(
   localparam logic [REG_ADDR_W-1:0] RA_JOBQ_BASE = 20'h7_8000;
   localparam logic [REG_ADDR_W-1:0] RA_JOBQ_LAST = 20'h7_FFFF;
   localparam logic [N_CORE_TGT-1:0][REG_ADDR_W-1:0] CORE_BASES = {
+    RA_PWR_BASE,
     RA_SNAP_BASE,
     RA_JOBQ_BASE,
     RA_ACQ_BASE,
@@ -109,6 +113,7 @@ module acg_top #(
     RA_SBUF_BASE
   };
   localparam logic [N_CORE_TGT-1:0][REG_ADDR_W-1:0] CORE_LASTS = {
+    RA_PWR_LAST,
     RA_SNAP_LAST,
     RA_JOBQ_LAST,
     RA_ACQ_LAST,
@@ -188,10 +193,7 @@ module acg_top #(
   logic                                  job_running;
   logic         [acg_regs_pkg::CG_W-1:0] cg_en;
   logic                                  cg_dma_core;
-  // The abort request of a quiesce goes to the core-domain power controller, not built yet.
-  // verilator lint_off UNUSEDSIGNAL
   logic                                  quiesce_abort;
-  // verilator lint_on UNUSEDSIGNAL
 
   acg_regs #(
       .CFG       (CFG),
@@ -587,6 +589,13 @@ module acg_top #(
   acg_ho_rsp_t               ho_rsp;
   logic                      chan_overrun_evt;
   logic                      sched_parked;
+  logic                      sched_park;
+  logic                      trk_busy;
+  logic                      prop_valid;
+  logic                      prop_ready;
+  acg_prop_req_t             prop_req;
+  logic                      prop_busy;
+  logic                      prop_err;
   acg_lock_req_t             lock_req;
   acg_lock_rsp_t             lock_rsp;
   logic            [NCH-1:0] pess_lock;
@@ -620,6 +629,11 @@ module acg_top #(
       .ho_rsp_o       (ho_rsp),
       .reg_req_i      (core_tgt_req[CT_CHAN]),
       .reg_rsp_o      (core_tgt_rsp[CT_CHAN]),
+      .prop_valid_i   (prop_valid),
+      .prop_ready_o   (prop_ready),
+      .prop_i         (prop_req),
+      .prop_busy_o    (prop_busy),
+      .prop_err_o     (prop_err),
       .run_o          (chan_run)
   );
 
@@ -642,13 +656,12 @@ module acg_top #(
       .lane_word_i  (lane_word),
       .idle_o       (sched_idle),
       .overrun_evt_o(chan_overrun_evt),
-      .park_i       (quiesce_core),
+      .park_i       (sched_park),
       .parked_o     (sched_parked),
       .reg_req_i    (core_tgt_req[CT_SCHED]),
       .reg_rsp_o    (core_tgt_rsp[CT_SCHED])
   );
 
-  // The duty-cycled idle (RESUME) is not built yet.
   acg_trk #(
       .CFG         (CFG),
       .req_t       (acg_reg_req_t),
@@ -661,7 +674,6 @@ module acg_top #(
       .close_valid_i (lane_close_valid),
       .close_ready_o (lane_close_ready),
       .close_i       (lane_close),
-      .close_resume_i('0),
       .cfg_rd_valid_o(trk_cfg_rd_valid),
       .cfg_rd_ready_i(trk_cfg_rd_ready),
       .cfg_rd_o      (trk_cfg_rd),
@@ -671,6 +683,7 @@ module acg_top #(
       .lock_rsp_i    (lock_rsp),
       .pess_lock_i   (pess_lock),
       .rec_o         (rec_epoch),
+      .busy_o        (trk_busy),
       .reg_req_i     (core_tgt_req[CT_TRK]),
       .reg_rsp_o     (core_tgt_rsp[CT_TRK])
   );
@@ -708,11 +721,10 @@ module acg_top #(
   acg_rec_beat_t rec_map;
   logic          job_done_evt;
   logic          job_err_evt;
-  // The engine's busy level is for the core-domain power controller, not built yet.
-  // verilator lint_off UNUSEDSIGNAL
+  // Work-pending status of the engine and the queue (power controller)
   logic          acq_busy;
-  // verilator lint_on UNUSEDSIGNAL
   logic          jobq_busy;
+  logic          jobq_quiesce;
 
   acg_acq #(
       .CFG      (CFG),
@@ -760,52 +772,64 @@ module acg_top #(
       .ho_rsp_t (acg_ho_rsp_t),
       .BASE_ADDR(RA_JOBQ_BASE)
   ) u_jobq (
-      .clk_i         (clk_jobq_g),
-      .rst_ni        (rst_core_n),
-      .job_valid_o   (acq_job_valid),
-      .job_ready_i   (acq_job_ready),
-      .job_o         (acq_job),
-      .abort_o       (acq_abort),
-      .res_valid_i   (acq_res_valid),
-      .res_i         (acq_res),
-      .ho_valid_o    (ho_valid),
-      .ho_ready_i    (ho_ready),
-      .ho_o          (ho_req),
-      .ho_rsp_i      (ho_rsp),
-      .rec_o         (rec_acq),
-      .job_done_evt_o(job_done_evt),
-      .job_err_evt_o (job_err_evt),
-      .quiesce_i     (quiesce_core),
-      .busy_o        (jobq_busy),
-      .reg_req_i     (core_tgt_req[CT_JOBQ]),
-      .reg_rsp_o     (core_tgt_rsp[CT_JOBQ])
+      .clk_i          (clk_jobq_g),
+      .rst_ni         (rst_core_n),
+      .job_valid_o    (acq_job_valid),
+      .job_ready_i    (acq_job_ready),
+      .job_o          (acq_job),
+      .abort_o        (acq_abort),
+      .res_valid_i    (acq_res_valid),
+      .res_i          (acq_res),
+      .ho_valid_o     (ho_valid),
+      .ho_ready_i     (ho_ready),
+      .ho_o           (ho_req),
+      .ho_rsp_i       (ho_rsp),
+      .rec_o          (rec_acq),
+      .job_done_evt_o (job_done_evt),
+      .job_err_evt_o  (job_err_evt),
+      .quiesce_i      (jobq_quiesce),
+      .quiesce_abort_i(quiesce_abort),
+      .busy_o         (jobq_busy),
+      .reg_req_i      (core_tgt_req[CT_JOBQ]),
+      .reg_rsp_o      (core_tgt_rsp[CT_JOBQ])
   );
 
   // ------------------------------------------------------------------------------------------
-  // Core side of the quiesce (power chapter, Interfaces). Stand-in for the core-domain power
-  // controller: the quiesce request parks the scheduler and holds new jobs; the core is done
-  // once parked with no job running. It does not wait for the loop engine and lock unit to
-  // drain and does not abort a job. Levels registered before they cross to the bus domain.
+  // Core domain: power controller (duty-cycled tracking idle, quiesce core sequence)
   // ------------------------------------------------------------------------------------------
-  logic quiesce_done_q;
-  logic work_pending_q;
-  logic job_running_q;
-
-  always_ff @(posedge clk_core_i or negedge rst_core_n) begin
-    if (!rst_core_n) begin
-      quiesce_done_q <= 1'b0;
-      work_pending_q <= 1'b0;
-      job_running_q  <= 1'b0;
-    end else begin
-      quiesce_done_q <= quiesce_core && sched_parked && !jobq_busy;
-      work_pending_q <= jobq_busy || (chan_run != '0);
-      job_running_q  <= jobq_busy;
-    end
-  end
-
-  assign quiesce_done = quiesce_done_q;
-  assign work_pending = work_pending_q;
-  assign job_running  = job_running_q;
+  // The quiesce request and its abort setting arrive synchronized into the core domain from
+  // the register block; the controller's answers are core-domain flops, synchronized there.
+  // A job running while the quiesce holds the queue ends only by its result, or by an abort
+  // when QCH_CTRL.ABORT is set (the job queue aborts it).
+  acg_pwr_core #(
+      .CFG      (CFG),
+      .req_t    (acg_reg_req_t),
+      .rsp_t    (acg_reg_rsp_t),
+      .BASE_ADDR(RA_PWR_BASE)
+  ) u_pwr_core (
+      .clk_i         (clk_core_i),
+      .rst_ni        (rst_core_n),
+      .reg_req_i     (core_tgt_req[CT_PWR]),
+      .reg_rsp_o     (core_tgt_rsp[CT_PWR]),
+      .quiesce_req_i (quiesce_core),
+      .quiesce_done_o(quiesce_done),
+      .work_pending_o(work_pending),
+      .job_running_o (job_running),
+      .park_o        (sched_park),
+      .parked_i      (sched_parked),
+      .done_i        (lane_done),
+      .wstat_i       (sbuf_wstat),
+      .trk_busy_i    (trk_busy),
+      .jobq_quiesce_o(jobq_quiesce),
+      .jobq_busy_i   (jobq_busy),
+      .acq_busy_i    (acq_busy),
+      .run_i         (chan_run),
+      .prop_valid_o  (prop_valid),
+      .prop_ready_i  (prop_ready),
+      .prop_o        (prop_req),
+      .prop_busy_i   (prop_busy),
+      .prop_err_i    (prop_err)
+  );
 
   always_comb begin : p_irq_evt_core
     irq_evt_core                    = '0;
