@@ -34,7 +34,7 @@ TOP_UNITS = [
     (r"g_lane\[\d+\]\.u_lane$", "lane"),
     (r"g_fe\[\d+\]\.u_fe$", "fe"),
     (r"u_timebase$", "timebase"),
-    (r"u_(sbuf|chan|sched|trk|dma|regs)$", None),
+    (r"u_(sbuf|chan|sched|trk|lock|acq|jobq|dma|regs)$", None),
     (r"u_(smp|core)_demux$", "regs"),
     (r"u_rst_[a-z]+$", "common"),
 ]

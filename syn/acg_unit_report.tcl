@@ -13,7 +13,8 @@
 # The flow sources this file inside a procedure: shared tables are global by their full name.
 array set ::acg_unit_name {
   acg_fe fe acg_timebase timebase acg_sbuf sbuf acg_lane lane acg_code_ram code_ram
-  acg_chan chan acg_sched sched acg_trk trk acg_dma dma acg_regs regs
+  acg_chan chan acg_sched sched acg_trk trk acg_lock lock acg_jobq jobq acg_dma dma
+  acg_regs regs
 }
 
 proc acg_unit_of {name} {
@@ -37,6 +38,9 @@ proc acg_unit_of {name} {
     {^u_chan/}                      chan
     {^u_sched/}                     sched
     {^u_trk/}                       trk
+    {^u_lock/}                      lock
+    {^u_acq/}                       acq
+    {^u_jobq/}                      jobq
     {^u_dma/}                       dma
     {^u_regs/}                      regs
     {^u_smp_demux/}                 regs
@@ -54,7 +58,8 @@ proc acg_unit_of {name} {
   return other
 }
 
-set acg_units {fe timebase sbuf codegen code_ram lane chan sched trk dma regs common top other}
+set acg_units {fe timebase sbuf codegen code_ram lane chan sched trk lock acq jobq dma regs common
+  top other}
 set acg_groups {clk_smp clk_core clk_bus cdc}
 foreach u $acg_units {
   set acg_cells($u) 0

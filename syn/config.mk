@@ -20,6 +20,8 @@ ACG_TOP_code_ram := acg_code_ram
 ACG_TOP_chan     := acg_chan
 ACG_TOP_sched    := acg_sched
 ACG_TOP_trk      := acg_trk
+ACG_TOP_lock     := acg_lock
+ACG_TOP_jobq     := acg_jobq
 ACG_TOP_dma      := acg_dma
 ACG_TOP_regs     := acg_regs
 ACG_PAR_fe       := CFG $(ACG_CFG_NAME)
@@ -29,6 +31,8 @@ ACG_PAR_code_ram := CFG $(ACG_CFG_NAME) NUM_RD $(ACG_LANES)
 ACG_PAR_chan     := CFG $(ACG_CFG_NAME)
 ACG_PAR_sched    := CFG $(ACG_CFG_NAME)
 ACG_PAR_trk      := CFG $(ACG_CFG_NAME) LOCK_PRESENT 0
+ACG_PAR_lock     := CFG $(ACG_CFG_NAME)
+ACG_PAR_jobq     := CFG $(ACG_CFG_NAME)
 ACG_PAR_dma      := CFG $(ACG_CFG_NAME)
 ACG_PAR_regs     := CFG $(ACG_CFG_NAME)
 
@@ -56,6 +60,8 @@ ACG_F_code_ram := rtl/common/common.f rtl/codegen/codegen.f
 ACG_F_chan     := rtl/common/common.f rtl/chan/chan.f
 ACG_F_sched    := rtl/common/common.f rtl/sched/sched.f
 ACG_F_trk      := rtl/common/common.f rtl/trk/trk.f
+ACG_F_lock     := rtl/common/common.f rtl/lock/lock.f
+ACG_F_jobq     := rtl/common/common.f rtl/jobq/jobq.f
 ACG_F_dma      := rtl/common/common.f rtl/dma/dma.f
 ACG_F_regs     := rtl/common/common.f rtl/regs/regs.f
 
