@@ -49,8 +49,12 @@ Block diagram (per ring in the core domain and the bus domain; shared parts on t
                                   |
    rec_i[r] -> staging r ---------+--> async FIFO r -> entry r -> buffer r --+
                (accept/drop,      |    (8 beats)      (ring-full   (32/16    |
-                count drops)      |                    check)       beats)   |
-                                  |                                          v
+                count drops)      |                    check)       beats,   |
+                                  |                                 data in  |
+                                  |                                 one RAM  |
+                                  |                                 shared   |
+                                  |                                 by the   |
+                                  |                                 rings)   v
    staging drop counts (gray) ----+--> synchronizers -> registers       W engine --> W
                                   |                                     (order FIFO)
                                   |    ring engine r: burst request ---> AW arbiter -> AW
@@ -63,11 +67,16 @@ Block diagram (per ring in the core domain and the bus domain; shared parts on t
 Item                                      main   small  rule
 ========================================= ====== ====== =====================================
 STAGE_BEATS, core staging per ring        64     16     ``CFG.dma_stage_beats``
-staging storage                           RAM    flops  ``acg_ram_1r1w`` (the wrapper keeps
-                                                        arrays of at most 4,096 bits as flops)
+staging storage                           RAM    RAM    ``acg_ram_1r1w`` per ring; the wrapper
+                                                        keeps arrays of at most 4,096 bits as
+                                                        flops, so a smaller store is padded
+                                                        in depth (small: 32 words, 16 used)
+                                                        to map onto a RAM macro
 BUF_BEATS, bus-side buffer per ring       32     16     min(32, STAGE_BEATS)
-bus-side buffer storage                   RAM    flops  ``acg_ram_1r1w`` of BUF_BEATS x 129
-                                                        bits (same wrapper rule)
+bus-side buffer data                      RAM    RAM    one ``acg_ram_1r1w`` of 4 x BUF_BEATS
+                                                        x 128 bits for the four rings
+                                                        (16,384 and 8,192 bits); last flags
+                                                        and pointers in flops per ring
 asynchronous FIFO per ring                8      8      fixed
 largest burst (BURST.LEN maximum)         16     16     fixed
 bursts outstanding per ring (OUT_MAX)     8      8      fixed
@@ -132,7 +141,9 @@ record has 1 to MAX_REC beats. There is no ready: the DMA takes or discards ever
 Staging (per ring): a FIFO of STAGE_BEATS beats (data and last flag) in front of a read
 queue of 4 beats that feeds the asynchronous FIFO. Let ``count`` be the number of beats in the
 STAGE_BEATS storage at the start of a cycle (registered; beats already moved to the read
-queue are not counted).
+queue are not counted). Each ring's storage is a RAM of its own: the four record ports are
+never back-pressured and may each present a beat in the same cycle, which one RAM write port
+could not take (the bus-side buffers, fed through FIFOs, share one RAM: section 7).
 
 * A beat that arrives while no record is open on the port is the *first beat* of a record.
   If ``STAGE_BEATS - count >= MAX_REC`` the record is *accepted*: this beat and all further
@@ -210,13 +221,15 @@ increments by one. An accepted record's beats are all pushed into the buffer (wa
 buffer room if needed; the entry then does not take beats from the FIFO) even if the ring
 state changes before its last beat.
 
-The buffer is a RAM of BUF_BEATS beats ({last, data}) with one-cycle read latency; its held
-read data is the buffer head. The head is refilled in the cycle it is taken (by W or by a
-discard), so the head can change every cycle. A beat pushed in cycle c is read in c + 1 at
-the earliest and is at the head from c + 2 (later only while older beats are ahead of it);
-since a burst is requested only after all its beats are counted, W cannot need that beat
-before c + 3, so the read latency never delays W. The buffer takes a beat while it holds
-fewer than BUF_BEATS, the head included.
+The buffer holds BUF_BEATS beats. Its data sit in the ring's part of one RAM shared by the
+four rings (``acg_dma_buf``: word address {ring, beat position}, one write port and one read
+port, one-cycle read latency); its last flags, pointers and count are the ring's own. The
+four entries' pushes share the RAM's write port through a round-robin arbiter: an entry
+takes a beat from its FIFO only in a cycle in which it is granted, so the rings together push
+at most one beat a cycle, which is the W channel's rate. A pushed beat counts as buffered
+from the next cycle. The W engine reads a beat's data from the RAM when it takes the beat
+(section 9); a discard (section 13) needs only the last flag and reads nothing. The buffer
+takes a beat while it holds fewer than BUF_BEATS.
 
 8. Burst forming and coalescing
 -------------------------------
@@ -270,8 +283,11 @@ AW fields: AWID = ring; AWADDR = BASE + ISS (40 bits, beat aligned); AWLEN = len
   across all rings, and a burst's W beats never start before its AWVALID.
 * Because a burst's AW is loaded only when all its beats are in the buffer, W has no bubble
   inside a burst nor between bursts while the order FIFO is not empty and WREADY is high.
-  The W outputs come from a registered slice (``acg_skid``).
-* The first W beat of a burst is presented at the earliest one cycle after its AWVALID rises
+  The engine takes one beat a cycle from the ring's buffer, reading its data from the shared
+  buffer RAM; the data enter a three-beat W queue (``acg_fifo_sync``) in the next cycle and
+  the W outputs come from that queue. A beat is taken only while the queue has room for it
+  and for the beat in flight, which keeps one beat a cycle while WREADY stays high.
+* The first W beat of a burst is presented at the earliest two cycles after its AWVALID rises
   and does not wait for AWREADY: W beats may be handshaken before their AW, as AXI4 allows.
   A subordinate model must accept W data ahead of the address.
 * WSTRB = all ones (full beats only); WLAST on the final beat of each burst. WVALID, once
@@ -490,10 +506,11 @@ Module                Function
 ``acg_dma_pkg``       unit-local types, fixed sizes and register offsets
 ``acg_dma_core``      core domain: four staging instances, drop-event pulse, busy level
 ``acg_dma_stage``     one ring's staging: accept/drop, storage, read pipeline, drop count
-``acg_dma_ring``      one ring's bus side: entry, buffer (RAM), burst request, commit,
-                      threshold, state, error log
+``acg_dma_ring``      one ring's bus side: entry, buffer pointers and last flags, burst
+                      request, commit, threshold, state, error log
+``acg_dma_buf``       beat data of the four bus-side buffers in one RAM, write arbiter
 ``acg_dma_aw``        AW arbiter, AW register, order FIFO write
-``acg_dma_w``         order FIFO, W sequencing, W slice, per-burst record-end capture
+``acg_dma_w``         order FIFO, W sequencing, W queue, per-burst record-end capture
 ``acg_dma_b``         B input register and routing to the rings
 ``acg_dma_regs``      register decode and configuration registers
 ===================== ============================================================
@@ -502,7 +519,7 @@ Latencies (no back-pressure, nothing else in progress; measured in simulation as
 in section 18): a record's first beat is pushed into the bus-side buffer about 4 bus cycles
 after it is presented (staging bypass, read queue, crossing). A full burst's AWVALID rises 3
 cycles after the cycle in which its last beat is pushed into the buffer (buffer count,
-registered request, AW register); its first WVALID one cycle after AWVALID; WR_IDX, COMMIT
+registered request, AW register); its first WVALID two cycles after AWVALID; WR_IDX, COMMIT
 and the count-rule threshold event change 2 cycles after the cycle of the B handshake.
 
 17. Assertions (in the RTL, checked by Verilator)
@@ -510,8 +527,9 @@ and the count-rule threshold event change 2 cycles after the cycle of the B hand
 
 AXI: AW and W held stable while valid and not ready; AWLEN within 0 .. 15 and no burst across
 4 KiB; WLAST exactly on the AWLEN + 1-th beat; W never ahead of the order FIFO. Order FIFO,
-buffers and metadata FIFOs never written full or read empty; a buffer head is empty with beats
-buffered only in the cycle after a push into an empty buffer. Outstanding counters never above
+buffers, W queue and metadata FIFOs never written full or read empty; the shared buffer RAM's
+write grant one-hot and only to a requesting ring, at most one ring read a cycle. Outstanding
+counters never above
 OUT_MAX and never decremented at zero; no B for a ring with nothing outstanding. A burst
 request only with its beats buffered. WR_IDX changes only on an OKAY response in RUN or DRAIN.
 Staging never written full; record length at most MAX_REC. One-hot grant.

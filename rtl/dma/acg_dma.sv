@@ -2,7 +2,8 @@
 // Function: core-domain staging (acg_dma_core) crosses to the bus domain through one
 //   acg_fifo_async per ring; per-ring bus engines (acg_dma_ring) form bursts that the AW
 //   arbiter (acg_dma_aw) issues, the W engine (acg_dma_w) sends in AW order and the B router
-//   (acg_dma_b) returns for the commit. Registers in acg_dma_regs. Specified in
+//   (acg_dma_b) returns for the commit; the beat data of the rings' bus-side buffers share
+//   one RAM (acg_dma_buf). Registers in acg_dma_regs. Specified in
 //   doc/units/dma.rst.
 // Latency: see the specification; records are exposed only after OKAY responses.
 // Handshakes: rec_i valid only (never back-pressured); register port (acg_pkg); AXI4 AW, W,
@@ -43,6 +44,7 @@ module acg_dma #(
   localparam int unsigned RINGS = acg_pkg::DMA_RINGS;
   localparam logic [3:0] AWCACHE_NORMAL_NONBUF = 4'b0010;
   localparam logic [2:0] AWSIZE_16B = 3'b100;
+  localparam int unsigned BUF_ADDR_W = $clog2(buf_beats(CFG.dma_stage_beats));
 
   if (!acg_pkg::cfg_ok(CFG)) begin : g_cfg_check
     $error("acg_dma: invalid configuration");
@@ -67,9 +69,15 @@ module acg_dma #(
   logic           [              RINGS-1:0][acg_pkg::AXI_ADDR_W-1:0] req_addr;
   dma_len_t       [              RINGS-1:0]                          req_len;
   logic           [              RINGS-1:0]                          req_gnt;
+  logic           [              RINGS-1:0]                          buf_wr_req;
+  logic           [              RINGS-1:0]                          buf_wr_gnt;
+  logic           [              RINGS-1:0][         BUF_ADDR_W-1:0] buf_wr_ptr;
+  logic           [              RINGS-1:0][acg_pkg::DMA_BEAT_W-1:0] buf_wr_data;
   logic           [              RINGS-1:0]                          buf_valid;
-  dma_beat_t      [              RINGS-1:0]                          buf_beat;
+  logic           [              RINGS-1:0]                          buf_last;
+  logic           [              RINGS-1:0][         BUF_ADDR_W-1:0] buf_rd_ptr;
   logic           [              RINGS-1:0]                          buf_pop;
+  logic           [acg_pkg::DMA_BEAT_W-1:0]                          buf_rdata;
   logic           [              RINGS-1:0]                          meta_push;
   dma_bmeta_t                                                        meta;
   logic           [              RINGS-1:0]                          b_valid;
@@ -191,8 +199,13 @@ module acg_dma #(
         .req_addr_o       (req_addr[r]),
         .req_len_o        (req_len[r]),
         .req_gnt_i        (req_gnt[r]),
+        .buf_wr_req_o     (buf_wr_req[r]),
+        .buf_wr_gnt_i     (buf_wr_gnt[r]),
+        .buf_wr_ptr_o     (buf_wr_ptr[r]),
+        .buf_wr_data_o    (buf_wr_data[r]),
         .buf_valid_o      (buf_valid[r]),
-        .buf_beat_o       (buf_beat[r]),
+        .buf_last_o       (buf_last[r]),
+        .buf_rd_ptr_o     (buf_rd_ptr[r]),
         .buf_pop_i        (buf_pop[r]),
         .meta_push_i      (meta_push[r]),
         .meta_i           (meta),
@@ -206,8 +219,22 @@ module acg_dma #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // AW arbiter, W engine, B router
+  // Bus-side buffer data of the four rings (one RAM), AW arbiter, W engine, B router
   // ------------------------------------------------------------------------------------------
+  acg_dma_buf #(
+      .CFG(CFG)
+  ) u_buf (
+      .clk_i    (clk_bus_i),
+      .rst_ni   (rst_bus_ni),
+      .wr_req_i (buf_wr_req),
+      .wr_gnt_o (buf_wr_gnt),
+      .wr_ptr_i (buf_wr_ptr),
+      .wr_data_i(buf_wr_data),
+      .rd_en_i  (buf_pop),
+      .rd_ptr_i (buf_rd_ptr),
+      .rd_data_o(buf_rdata)
+  );
+
   acg_dma_aw u_aw (
       .clk_i        (clk_bus_i),
       .rst_ni       (rst_bus_ni),
@@ -232,8 +259,9 @@ module acg_dma #(
       .order_ready_o(order_ready),
       .order_i      (order),
       .buf_valid_i  (buf_valid),
-      .buf_beat_i   (buf_beat),
+      .buf_last_i   (buf_last),
       .buf_pop_o    (buf_pop),
+      .buf_data_i   (buf_rdata),
       .meta_push_o  (meta_push),
       .meta_o       (meta),
       .pending_o    (w_pending),

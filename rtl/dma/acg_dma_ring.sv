@@ -6,13 +6,16 @@
 //   STOP), error log and discard of unassigned beats after an error.
 // Latency: a request is evaluated from the registers and presented one cycle later; it is
 //   withdrawn for one cycle after each grant. A B (already registered by acg_dma_b) updates
-//   the write index, counters and events at the next edge.
-// Handshakes: in_* valid/ready from the asynchronous FIFO; req_valid_o with req_gnt_i (the
-//   grant takes the request in that cycle); buf_* head of the buffer (an acg_ram_1r1w whose
-//   held read data is the head, refilled in the cycle it is popped), popped only for beats
-//   assigned to issued bursts; meta_push_i and b_valid_i are single-cycle events.
+//   the write index, counters and events at the next edge. A beat pushed in a cycle counts
+//   as buffered from the next one.
+// Handshakes: in_* valid/ready from the asynchronous FIFO; a beat is pushed only with the
+//   shared RAM's write grant (buf_wr_req_o / buf_wr_gnt_i, acg_dma_buf); req_valid_o with
+//   req_gnt_i (the grant takes the request in that cycle); buf_* head of the buffer (its
+//   data is read from the shared RAM by the pop), popped only for beats assigned to issued
+//   bursts; meta_push_i and b_valid_i are single-cycle events.
 module acg_dma_ring #(
-    parameter acg_pkg::acg_cfg_t CFG = acg_pkg::ACG_CFG_MAIN
+    parameter  acg_pkg::acg_cfg_t CFG        = acg_pkg::ACG_CFG_MAIN,
+    localparam int unsigned       BUF_ADDR_W = $clog2(acg_dma_pkg::buf_beats(CFG.dma_stage_beats))
 ) (
     // Clock and reset (bus domain)
     input  logic                                                      clk_i,
@@ -33,9 +36,15 @@ module acg_dma_ring #(
     output logic                        [    acg_pkg::AXI_ADDR_W-1:0] req_addr_o,
     output acg_dma_pkg::dma_len_t                                     req_len_o,
     input  logic                                                      req_gnt_i,
-    // Buffer head, read by the W engine
+    // Push of the beat data into the shared buffer RAM (acg_dma_buf)
+    output logic                                                      buf_wr_req_o,
+    input  logic                                                      buf_wr_gnt_i,
+    output logic                        [             BUF_ADDR_W-1:0] buf_wr_ptr_o,
+    output logic                        [    acg_pkg::DMA_BEAT_W-1:0] buf_wr_data_o,
+    // Buffer head, popped by the W engine (its data is read from the shared RAM)
     output logic                                                      buf_valid_o,
-    output acg_dma_pkg::dma_beat_t                                    buf_beat_o,
+    output logic                                                      buf_last_o,
+    output logic                        [             BUF_ADDR_W-1:0] buf_rd_ptr_o,
     input  logic                                                      buf_pop_i,
     // Burst record-end information from the W engine, at the burst's last beat
     input  logic                                                      meta_push_i,
@@ -52,8 +61,6 @@ module acg_dma_ring #(
 
   localparam int unsigned BUF_BEATS = buf_beats(CFG.dma_stage_beats);
   localparam int unsigned BUF_CNT_W = $clog2(BUF_BEATS + 1);
-  localparam int unsigned BUF_ADDR_W = $clog2(BUF_BEATS);
-  localparam int unsigned BEAT_W = $bits(dma_beat_t);
   localparam logic [BUF_CNT_W-1:0] BUF_FULL = BUF_CNT_W'(BUF_BEATS);
   localparam int unsigned META_CNT_W = $clog2(DMA_OUT_MAX + 1);
   localparam int unsigned ADDR_W = acg_pkg::AXI_ADDR_W;
@@ -113,12 +120,9 @@ module acg_dma_ring #(
   logic                               entry_drop;
   logic                               buf_in_ready;
   logic            [   BUF_CNT_W-1:0] buf_count_q;
-  logic                               head_valid_q;
   logic            [  BUF_ADDR_W-1:0] buf_wr_ptr_q;
   logic            [  BUF_ADDR_W-1:0] buf_rd_ptr_q;
-  logic                               ram_has_beat;
-  logic                               ram_rd;
-  logic            [      BEAT_W-1:0] buf_rdata;
+  logic            [   BUF_BEATS-1:0] buf_last_q;
   logic                               discard_pop;
   logic                               discard_drop;
   logic                               buf_pop;
@@ -156,16 +160,18 @@ module acg_dma_ring #(
   // ------------------------------------------------------------------------------------------
   // Entry: whole-record decision at the first beat
   // ------------------------------------------------------------------------------------------
-  assign first_beat  = (ent_q == ENT_IDLE);
+  assign first_beat   = (ent_q == ENT_IDLE);
   // room = (RD_IDX - RES) mod SIZE in beats; 0 means the ring is empty.
-  assign room        = (cfg_i.rd_idx - res_ptr_q) & cfg_i.mask;
-  assign room_ok     = (room == '0) || (room >= ROOM_MIN);
-  assign accept_new  = (state_q == RING_RUN) && room_ok;
-  assign take_accept = first_beat ? accept_new : (ent_q == ENT_ACCEPT);
-  assign in_ready_o  = take_accept ? buf_in_ready : 1'b1;
-  assign in_fire     = in_valid_i && in_ready_o;
-  assign push        = in_fire && take_accept;
-  assign entry_drop  = in_fire && first_beat && !accept_new;
+  assign room         = (cfg_i.rd_idx - res_ptr_q) & cfg_i.mask;
+  assign room_ok      = (room == '0) || (room >= ROOM_MIN);
+  assign accept_new   = (state_q == RING_RUN) && room_ok;
+  assign take_accept  = first_beat ? accept_new : (ent_q == ENT_ACCEPT);
+  // A beat for the buffer waits for room and for the shared RAM's write port.
+  assign buf_wr_req_o = in_valid_i && take_accept && buf_in_ready;
+  assign in_ready_o   = take_accept ? (buf_in_ready && buf_wr_gnt_i) : 1'b1;
+  assign in_fire      = in_valid_i && in_ready_o;
+  assign push         = in_fire && take_accept;
+  assign entry_drop   = in_fire && first_beat && !accept_new;
 
   always_comb begin
     ent_d = ent_q;
@@ -197,23 +203,17 @@ module acg_dma_ring #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Bus-side buffer: an acg_ram_1r1w of BUF_BEATS beats ({last, data}) whose held read data
-  // is the buffer head. buf_count_q counts every buffered beat, the one at the head
-  // included; the RAM holds buf_count_q - head_valid_q of them.
+  // Bus-side buffer: BUF_BEATS beats; the data sit in this ring's part of the shared RAM
+  // (acg_dma_buf, written with the push), the last flags here, so that the W engine's record
+  // ends and the discard after an error need no RAM read. buf_count_q counts every buffered
+  // beat; the head is the beat at buf_rd_ptr_q.
   // ------------------------------------------------------------------------------------------
   // After an error, beats not assigned to a burst are discarded once the assigned ones have
   // gone to W (they are older and sit at the head).
   assign discard_pop  = (state_q == RING_STOP) && (assigned_q == '0) && buf_valid_o;
-  assign discard_drop = discard_pop && buf_beat_o.last;
+  assign discard_drop = discard_pop && buf_last_o;
   assign buf_pop      = buf_pop_i || discard_pop;
   assign buf_in_ready = (buf_count_q < BUF_FULL);
-
-  // The next beat is read in the cycle the head is taken, so consecutive pops see a new head
-  // every cycle. A beat pushed in cycle c is read in c + 1 at the earliest and is the head
-  // from c + 2; W cannot take it before c + 3 (buffer count, registered request and order
-  // FIFO write lie between), so the read latency never delays W.
-  assign ram_has_beat = head_valid_q ? (buf_count_q > BUF_CNT_W'(1)) : (buf_count_q != '0);
-  assign ram_rd       = ram_has_beat && (!head_valid_q || buf_pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -222,14 +222,6 @@ module acg_dma_ring #(
       buf_count_q <= buf_count_q + BUF_CNT_W'(1);
     end else if (buf_pop && !push) begin
       buf_count_q <= buf_count_q - BUF_CNT_W'(1);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_valid_q <= 1'b0;
-    end else if (ram_rd || buf_pop) begin
-      head_valid_q <= ram_rd;
     end
   end
 
@@ -244,34 +236,30 @@ module acg_dma_ring #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       buf_rd_ptr_q <= '0;
-    end else if (ram_rd) begin
+    end else if (buf_pop) begin
       buf_rd_ptr_q <= buf_rd_ptr_q + BUF_ADDR_W'(1);
     end
   end
 
-  // A read needs a beat in the RAM and a write needs a free word, so the two pointers are
-  // equal only with the RAM empty (no read) or full (no write): never the same address.
-  acg_ram_1r1w #(
-      .WORDS(BUF_BEATS),
-      .WIDTH(BEAT_W)
-  ) u_buf (
-      .clk_i    (clk_i),
-      .wr_en_i  (push),
-      .wr_addr_i(buf_wr_ptr_q),
-      .wr_data_i(in_beat_i),
-      .rd_en_i  (ram_rd),
-      .rd_addr_i(buf_rd_ptr_q),
-      .rd_data_o(buf_rdata)
-  );
+  // Last flags (datapath, written with the push; a flag is read only after its beat is
+  // counted)
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      buf_last_q[buf_wr_ptr_q] <= in_beat_i.last;
+    end
+  end
 
-  assign buf_valid_o = head_valid_q;
-  assign buf_beat_o  = dma_beat_t'(buf_rdata);
+  assign buf_wr_ptr_o  = buf_wr_ptr_q;
+  assign buf_wr_data_o = in_beat_i.data;
+  assign buf_rd_ptr_o  = buf_rd_ptr_q;
+  assign buf_valid_o   = (buf_count_q != '0);
+  assign buf_last_o    = buf_last_q[buf_rd_ptr_q];
 
   // ------------------------------------------------------------------------------------------
   // Beat accounting: avail = buffered and unassigned, assigned = in issued bursts, not yet
   // taken by W.
   // ------------------------------------------------------------------------------------------
-  assign issuing     = req_gnt_i;
+  assign issuing       = req_gnt_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -582,23 +570,6 @@ module acg_dma_ring #(
   a_buf_count_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) buf_count_q <= BUF_FULL)
   else $error("acg_dma_ring: bus-side buffer count above BUF_BEATS");
-
-  // The head is empty with beats buffered only in the cycle after a beat was pushed into an
-  // otherwise empty buffer: every beat is at the head by the second cycle after its push.
-  logic push_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      push_q <= 1'b0;
-    end else begin
-      push_q <= push;
-    end
-  end
-
-  a_buf_head_refill :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (!head_valid_q && (buf_count_q != '0)) |-> (push_q && (buf_count_q == BUF_CNT_W'(1))))
-  else $error("acg_dma_ring: bus-side buffer head not refilled in time");
 
   a_buf_account :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

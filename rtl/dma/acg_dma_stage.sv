@@ -1,11 +1,11 @@
 // acg_dma_stage: one ring's record staging in the core domain.
 // Function: takes record beats (valid only, never back-pressured); at a record's first beat
 //   the record is accepted if at least DMA_REC_MAX_BEATS beats are free, else dropped whole
-//   and counted. Accepted beats are written into a STAGE_BEATS-deep acg_ram_1r1w and read
-//   out in order into a small queue towards the asynchronous FIFO; a beat that finds the
-//   storage empty and the queue not full bypasses the RAM. The 16th beat of a record
-//   is stored with last forced to 1 (protocol guard). The drop count is kept as a registered
-//   gray code for the crossing to the bus domain.
+//   and counted. Accepted beats are written into a STAGE_BEATS-deep store (an acg_ram_1r1w,
+//   padded in depth to a RAM macro where it is smaller than one) and read out in order into
+//   a small queue towards the asynchronous FIFO; a beat that finds the storage empty and the
+//   queue not full bypasses the RAM. The 16th beat of a record is stored with last forced to
+//   1 (protocol guard). The drop count is a registered gray code for the crossing.
 // Latency: a bypassing beat is at out_valid_o one cycle after it is presented; a beat
 //   written into the RAM at edge t is read at t + 1 and reaches out_valid_o one edge later.
 // Handshakes: rec_i valid only; out_* valid/ready (first-word fall-through queue).
@@ -36,6 +36,10 @@ module acg_dma_stage #(
   localparam int unsigned ADDR_W = $clog2(STAGE_BEATS);
   localparam int unsigned CNT_W = $clog2(STAGE_BEATS + 1);
   localparam int unsigned BEAT_W = $bits(dma_beat_t);
+  // Storage RAM depth: STAGE_BEATS words are used; a smaller store is padded so that it maps
+  // onto a RAM macro rather than flops (acg_dma_pkg::ram_words).
+  localparam int unsigned RAM_WORDS = ram_words(STAGE_BEATS, BEAT_W);
+  localparam int unsigned RAM_ADDR_W = $clog2(RAM_WORDS);
   localparam int unsigned OUTQ_CNT_W = $clog2(DMA_OUTQ_DEPTH + 1);
   localparam int unsigned REC_CNT_W = $clog2(MAX_REC);
   localparam logic [CNT_W-1:0] ACCEPT_MAX = CNT_W'(STAGE_BEATS - MAX_REC);
@@ -190,15 +194,15 @@ module acg_dma_stage #(
   // With count_q != 0 the read pointer differs from the write pointer unless the staging is
   // full, and a full staging takes no write, so a read never hits the address being written.
   acg_ram_1r1w #(
-      .WORDS(STAGE_BEATS),
+      .WORDS(RAM_WORDS),
       .WIDTH(BEAT_W)
   ) u_ram (
       .clk_i    (clk_i),
       .wr_en_i  (ram_wr),
-      .wr_addr_i(wr_ptr_q),
+      .wr_addr_i(RAM_ADDR_W'(wr_ptr_q)),
       .wr_data_i(ram_wbeat),
       .rd_en_i  (rd_en),
-      .rd_addr_i(rd_ptr_q),
+      .rd_addr_i(RAM_ADDR_W'(rd_ptr_q)),
       .rd_data_o(ram_rdata)
   );
 

@@ -1,14 +1,17 @@
 // acg_dma_w: W engine of the results DMA.
 // Function: the order FIFO holds {ring, length} of every loaded AW in AW order; the engine
 //   takes the head burst's beats one a cycle from that ring's bus-side buffer (all of them
-//   are buffered by construction), marks WLAST on the final one and passes them through a
-//   registered slice to the W channel. While a burst's beats pass it counts the record ends
-//   among them and, with the final beat, hands the ring {length, record ends, position of the
-//   last one} for the commit on the burst's response.
-// Latency: an order entry written at edge t can send its first beat at t + 1; the beat
-//   drives WVALID from t + 2. Consecutive bursts follow with no idle cycle.
-// Handshakes: order_* valid/ready; buf_pop_o takes the ring buffer's head beat; w_valid_o /
-//   w_ready_i (AXI: WVALID held with a stable payload until WREADY).
+//   are buffered by construction): each pop reads the beat's data from the shared buffer
+//   RAM (acg_dma_buf), and the data enter a three-beat W queue in the next cycle with WLAST
+//   on the final one. While a burst's beats pass it counts the record ends among them (last
+//   flags from the rings) and, with the final beat, hands the ring {length, record ends,
+//   position of the last one} for the commit on the burst's response.
+// Latency: an order entry written at edge t can pop its first beat at t + 1; the beat's
+//   data drive WVALID from t + 3. Consecutive bursts follow with no idle cycle.
+// Handshakes: order_* valid/ready; buf_pop_o takes the ring buffer's head beat (data at
+//   buf_data_i one cycle later); a pop is issued only with room in the W queue for it and
+//   for the beat in flight; w_valid_o / w_ready_i (AXI: WVALID held with a stable payload
+//   until WREADY).
 module acg_dma_w (
     // Clock and reset (bus domain)
     input  logic                                              clk_i,
@@ -17,10 +20,11 @@ module acg_dma_w (
     input  logic                                              order_valid_i,
     output logic                                              order_ready_o,
     input  acg_dma_pkg::dma_order_t                           order_i,
-    // Ring buffer heads
+    // Ring buffer heads; the popped beat's data from the shared RAM one cycle later
     input  logic                    [ acg_pkg::DMA_RINGS-1:0] buf_valid_i,
-    input  acg_dma_pkg::dma_beat_t  [ acg_pkg::DMA_RINGS-1:0] buf_beat_i,
+    input  logic                    [ acg_pkg::DMA_RINGS-1:0] buf_last_i,
     output logic                    [ acg_pkg::DMA_RINGS-1:0] buf_pop_o,
+    input  logic                    [acg_pkg::AXI_DATA_W-1:0] buf_data_i,
     // Burst record-end information to the rings
     output logic                    [ acg_pkg::DMA_RINGS-1:0] meta_push_o,
     output acg_dma_pkg::dma_bmeta_t                           meta_o,
@@ -36,6 +40,10 @@ module acg_dma_w (
   import acg_dma_pkg::*;
 
   localparam int unsigned ORDER_CNT_W = $clog2(DMA_ORDER_DEPTH + 1);
+  // W queue: the beat in flight from the RAM and one beat waiting behind the one at W keep a
+  // pop every cycle while WREADY stays high.
+  localparam int unsigned WQ_DEPTH = 3;
+  localparam int unsigned WQ_CNT_W = $clog2(WQ_DEPTH + 1);
 
   typedef struct packed {
     logic [acg_pkg::AXI_DATA_W-1:0] data;
@@ -46,9 +54,13 @@ module acg_dma_w (
   logic                         head_valid;
   logic                         head_pop;
   logic       [ORDER_CNT_W-1:0] order_count;
-  logic                         slice_ready;
   logic                         beat_go;
-  dma_beat_t                    beat;
+  logic                         beat_last;
+  logic                         rd_inflight_q;
+  logic                         wlast_q;
+  logic       [   WQ_CNT_W-1:0] wq_count;
+  logic                         wq_room;
+  logic                         wq_ready;
   logic                         burst_end;
   logic       [  DMA_POS_W-1:0] pos_q;
   dma_len_t                     ends_q;
@@ -75,8 +87,9 @@ module acg_dma_w (
   // ------------------------------------------------------------------------------------------
   // Beat sequencing
   // ------------------------------------------------------------------------------------------
-  assign beat_go   = head_valid && slice_ready;
-  assign beat      = buf_beat_i[head.ring];
+  assign wq_room   = (32'(wq_count) + 32'(rd_inflight_q)) < WQ_DEPTH;
+  assign beat_go   = head_valid && wq_room;
+  assign beat_last = buf_last_i[head.ring];
   assign burst_end = (dma_len_t'(pos_q) == (head.len - dma_len_t'(1)));
   assign head_pop  = beat_go && burst_end;
 
@@ -97,8 +110,8 @@ module acg_dma_w (
         end_pos_q <= '0;
       end else begin
         pos_q  <= pos_q + DMA_POS_W'(1);
-        ends_q <= ends_q + dma_len_t'(beat.last);
-        if (beat.last) begin
+        ends_q <= ends_q + dma_len_t'(beat_last);
+        if (beat_last) begin
           end_pos_q <= pos_q;
         end
       end
@@ -108,9 +121,9 @@ module acg_dma_w (
   // Record ends of the burst, including its final beat.
   always_comb begin
     meta_o.len     = head.len;
-    meta_o.rec_cnt = ends_q + dma_len_t'(beat.last);
-    meta_o.has_end = (ends_q != '0) || beat.last;
-    meta_o.end_pos = beat.last ? pos_q : end_pos_q;
+    meta_o.rec_cnt = ends_q + dma_len_t'(beat_last);
+    meta_o.has_end = (ends_q != '0) || beat_last;
+    meta_o.end_pos = beat_last ? pos_q : end_pos_q;
   end
 
   always_comb begin
@@ -118,25 +131,42 @@ module acg_dma_w (
     meta_push_o[head.ring] = head_pop;
   end
 
-  assign pending_o     = head_valid;
+  assign pending_o = head_valid;
 
   // ------------------------------------------------------------------------------------------
-  // W slice
+  // W queue: the popped beat's RAM data and WLAST enter it one cycle after the pop
   // ------------------------------------------------------------------------------------------
-  assign slice_in.data = beat.data;
-  assign slice_in.last = burst_end;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_inflight_q <= 1'b0;
+    end else begin
+      rd_inflight_q <= beat_go;
+    end
+  end
 
-  acg_skid #(
-      .data_t(w_beat_t)
-  ) u_slice (
+  always_ff @(posedge clk_i) begin
+    if (beat_go) begin
+      wlast_q <= burst_end;
+    end
+  end
+
+  assign slice_in.data = buf_data_i;
+  assign slice_in.last = wlast_q;
+
+  acg_fifo_sync #(
+      .data_t(w_beat_t),
+      .DEPTH (WQ_DEPTH)
+  ) u_wq (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (beat_go),
-      .in_ready_o (slice_ready),
+      .flush_i    (1'b0),
+      .in_valid_i (rd_inflight_q),
+      .in_ready_o (wq_ready),
       .in_data_i  (slice_in),
       .out_valid_o(w_valid_o),
       .out_ready_i(w_ready_i),
-      .out_data_o (slice_out)
+      .out_data_o (slice_out),
+      .count_o    (wq_count)
   );
 
   assign w_data_o = slice_out.data;
@@ -147,6 +177,10 @@ module acg_dma_w (
   a_beat_buffered :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_go |-> buf_valid_i[head.ring])
   else $error("acg_dma_w: burst beat not in the ring buffer");
+
+  a_wq_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_inflight_q |-> wq_ready)
+  else $error("acg_dma_w: W queue written while full");
 
   a_head_len :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
