@@ -129,8 +129,9 @@ State
 Array          Contents                                        main         smallest     cell
 ============== =============================================== ============ ============ ===============
 loop state     per channel: a (64), v (64), ci (64), previous  128 x 257    8 x 257      ``acg_ram_1r1w``
-               prompt I, Q (2 x 32), previous valid (1)        (32,896)     (2,056)      main; flops
-                                                                                         smallest
+               prompt I, Q (2 x 32), previous valid (1)        (32,896)     (2,056)      (smallest:
+                                                                                         32 words,
+                                                                                         8 used)
 profiles       NPROF x (2 banks x 7 x 21 bits + ORDER3 +       8 x 445 x 2  4 x 445 x 2  flops
                lock fields 150 bits), staging and active
 close FIFOs    2 entries x ``acg_epoch_close_t`` per lane      2 x 2 x 766  1 x 2 x 766  flops
@@ -407,6 +408,13 @@ Readings chosen where this chapter or the formats chapter leaves a choice; the R
   flight at most once and 20 x 8 cycles cover the slot lifetime (issue to k = 152); the issue
   also waits for a free slot, which issues 8 cycles apart never need. Main: 20 x 2,167 =
   43,340 bits; smallest (4 fingers): 8 x 1,911 = 15,288 bits.
+* RAM depth: the RAM wrapper keeps an array of at most 4,096 bits in flops, so an array
+  smaller than that (every slot RAM and the state RAM of the smallest configuration, the
+  carrier and code result slot RAMs of the main configuration) is given the smallest
+  power-of-two multiple of its depth above that size (``acg_trk_pkg::ram_words``: 32 words
+  smallest, 40 for the two result slot RAMs main) and maps onto a RAM macro; the words past
+  SLOTS (or NCH) are never addressed. This trades macro area for flops and read
+  multiplexers.
 * RESUME input: the lane's ``acg_epoch_close_t`` as built has no ``resume`` field, so the
   engine takes the RESUME flag of each close message on ``close_resume_i[NL-1:0]`` (sampled
   with ``close_i``); it is tied to 0 until the lane carries the flag.

@@ -63,6 +63,22 @@ module acg_trk #(
   localparam int unsigned SLOTS = (NCH < SLOTS_MAX) ? NCH : SLOTS_MAX;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned ACC_SLOT_W = NF * 2 * acg_pkg::ACC_W;
+  // RAM depths: SLOTS slot words and NCH state words are used; an array smaller than a RAM
+  // macro is padded in depth so that it maps onto one (acg_trk_pkg::ram_words).
+  localparam int unsigned SLOT_FILT_WORDS = ram_words(SLOTS, $bits(acg_trk_slot_filt_t));
+  localparam int unsigned SLOT_FILT_AW = $clog2(SLOT_FILT_WORDS);
+  localparam int unsigned SLOT_CODE_WORDS = ram_words(SLOTS, $bits(acg_trk_slot_code_t));
+  localparam int unsigned SLOT_CODE_AW = $clog2(SLOT_CODE_WORDS);
+  localparam int unsigned SLOT_OUT_WORDS = ram_words(SLOTS, $bits(acg_trk_slot_out_t));
+  localparam int unsigned SLOT_OUT_AW = $clog2(SLOT_OUT_WORDS);
+  localparam int unsigned SLOT_ACC_WORDS = ram_words(SLOTS, ACC_SLOT_W);
+  localparam int unsigned SLOT_ACC_AW = $clog2(SLOT_ACC_WORDS);
+  localparam int unsigned SLOT_CF_WORDS = ram_words(SLOTS, $bits(acg_trk_slot_cf_t));
+  localparam int unsigned SLOT_CF_AW = $clog2(SLOT_CF_WORDS);
+  localparam int unsigned SLOT_CD_WORDS = ram_words(SLOTS, $bits(acg_trk_slot_cd_t));
+  localparam int unsigned SLOT_CD_AW = $clog2(SLOT_CD_WORDS);
+  localparam int unsigned STATE_WORDS = ram_words(NCH, STATE_W);
+  localparam int unsigned STATE_AW = $clog2(STATE_WORDS);
 
   if (!acg_pkg::cfg_ok(CFG)) begin : g_cfg_check
     $error("acg_trk: invalid configuration");
@@ -365,41 +381,41 @@ module acg_trk #(
   assign slot_free = (slots_held_q < HELD_W'(SLOTS));
 
   acg_ram_1r1w #(
-      .WORDS(SLOTS),
+      .WORDS(SLOT_FILT_WORDS),
       .WIDTH($bits(acg_trk_slot_filt_t))
   ) u_slot_filt (
       .clk_i    (clk_i),
       .wr_en_i  (issue),
-      .wr_addr_i(issue_slot_q),
+      .wr_addr_i(SLOT_FILT_AW'(issue_slot_q)),
       .wr_data_i(slot_filt_wr),
       .rd_en_i  (stg_q[K_FILT_RD]),
-      .rd_addr_i(filt_slot_q),
+      .rd_addr_i(SLOT_FILT_AW'(filt_slot_q)),
       .rd_data_o(slot_filt_rd)
   );
 
   acg_ram_1r1w #(
-      .WORDS(SLOTS),
+      .WORDS(SLOT_CODE_WORDS),
       .WIDTH($bits(acg_trk_slot_code_t))
   ) u_slot_code (
       .clk_i    (clk_i),
       .wr_en_i  (issue),
-      .wr_addr_i(issue_slot_q),
+      .wr_addr_i(SLOT_CODE_AW'(issue_slot_q)),
       .wr_data_i(slot_code_wr),
       .rd_en_i  (stg_q[K_CODE_RD]),
-      .rd_addr_i(code_slot_q),
+      .rd_addr_i(SLOT_CODE_AW'(code_slot_q)),
       .rd_data_o(slot_code_rd)
   );
 
   acg_ram_1r1w #(
-      .WORDS(SLOTS),
+      .WORDS(SLOT_OUT_WORDS),
       .WIDTH($bits(acg_trk_slot_out_t))
   ) u_slot_out (
       .clk_i    (clk_i),
       .wr_en_i  (issue),
-      .wr_addr_i(issue_slot_q),
+      .wr_addr_i(SLOT_OUT_AW'(issue_slot_q)),
       .wr_data_i(slot_out_wr),
       .rd_en_i  (stg_q[K_OUT_RD]),
-      .rd_addr_i(out_slot_q),
+      .rd_addr_i(SLOT_OUT_AW'(out_slot_q)),
       .rd_data_o(slot_out_rd)
   );
 
@@ -412,41 +428,41 @@ module acg_trk #(
   end
 
   acg_ram_1r1w #(
-      .WORDS(SLOTS),
+      .WORDS(SLOT_ACC_WORDS),
       .WIDTH(ACC_SLOT_W)
   ) u_slot_acc (
       .clk_i    (clk_i),
       .wr_en_i  (issue),
-      .wr_addr_i(issue_slot_q),
+      .wr_addr_i(SLOT_ACC_AW'(issue_slot_q)),
       .wr_data_i(slot_acc_wr_nf),
       .rd_en_i  (stg_q[K_ACC_RD]),
-      .rd_addr_i(acc_slot_q),
+      .rd_addr_i(SLOT_ACC_AW'(acc_slot_q)),
       .rd_data_o(slot_acc_rd_nf)
   );
 
   acg_ram_1r1w #(
-      .WORDS(SLOTS),
+      .WORDS(SLOT_CF_WORDS),
       .WIDTH($bits(acg_trk_slot_cf_t))
   ) u_slot_cf (
       .clk_i    (clk_i),
       .wr_en_i  (cf_wr),
-      .wr_addr_i(cf_slot_q),
+      .wr_addr_i(SLOT_CF_AW'(cf_slot_q)),
       .wr_data_i(cf_wr_data),
       .rd_en_i  (stg_q[K_OUT_RD]),
-      .rd_addr_i(out_slot_q),
+      .rd_addr_i(SLOT_CF_AW'(out_slot_q)),
       .rd_data_o(slot_cf_rd)
   );
 
   acg_ram_1r1w #(
-      .WORDS(SLOTS),
+      .WORDS(SLOT_CD_WORDS),
       .WIDTH($bits(acg_trk_slot_cd_t))
   ) u_slot_cd (
       .clk_i    (clk_i),
       .wr_en_i  (cd_wr),
-      .wr_addr_i(cd_slot_q),
+      .wr_addr_i(SLOT_CD_AW'(cd_slot_q)),
       .wr_data_i(cd_wr_data),
       .rd_en_i  (stg_q[K_OUT_RD]),
-      .rd_addr_i(out_slot_q),
+      .rd_addr_i(SLOT_CD_AW'(out_slot_q)),
       .rd_data_o(slot_cd_rd)
   );
 
@@ -458,15 +474,15 @@ module acg_trk #(
   assign st_rd_addr = st_rd_en_fetch ? st_rd_addr_fetch : st_rd_addr_reg;
 
   acg_ram_1r1w #(
-      .WORDS(NCH),
+      .WORDS(STATE_WORDS),
       .WIDTH(STATE_W)
   ) u_state (
       .clk_i    (clk_i),
       .wr_en_i  (st_wr_en),
-      .wr_addr_i(st_wr_addr),
+      .wr_addr_i(STATE_AW'(st_wr_addr)),
       .wr_data_i(st_wr_data),
       .rd_en_i  (st_rd_en),
-      .rd_addr_i(st_rd_addr),
+      .rd_addr_i(STATE_AW'(st_rd_addr)),
       .rd_data_o(st_rd_data)
   );
 

@@ -41,6 +41,21 @@ package acg_trk_pkg;
   localparam int unsigned K_LAST = 157;  // record beat 7
   localparam int unsigned REC_BEATS = 8;
 
+  // RAM depth of an array of `words` words: the RAM wrapper keeps arrays of at most
+  // RAM_FLOP_MAX_BITS bits in flops (acg_ram_1r1w), so a smaller array gets the smallest
+  // power-of-two multiple of its depth above that size and is mapped onto a RAM macro; the
+  // words past its own depth are never addressed.
+  localparam int unsigned RAM_FLOP_MAX_BITS = 4096;
+
+  function automatic int unsigned ram_words(int unsigned words, int unsigned width);
+    int unsigned n;
+    n = words;
+    while ((n * width) <= RAM_FLOP_MAX_BITS) begin
+      n = 2 * n;
+    end
+    return n;
+  endfunction
+
   // ------------------------------------------------------------------------------------------
   // Coefficients and loop profiles
   // ------------------------------------------------------------------------------------------
