@@ -256,8 +256,8 @@ Synthesis
 
 * ``make synth`` (``SYN_CFG=main``): each unit on its own, with the parameters ``acg_top``
   gives it and a repeated unit once (``SYN_UNITS``, default ``fe timebase sbuf lane code_ram
-  chan sched trk dma regs``; the lane includes its code generator, reported as its own
-  unit), through synthesis and floorplan-stage timing (before placement: ideal clocks, no
+  chan sched trk lock jobq dma regs``; the lane includes its code generator, reported as its
+  own unit), through synthesis and floorplan-stage timing (before placement: ideal clocks, no
   wire parasitics, no buffering of high-fanout nets yet). It prints per unit the cells,
   flops and RAM macros and, per unit and clock, the worst and total negative setup slack at
   the slow corner (WC). Only data endpoints count: resets are not buffered before placement,

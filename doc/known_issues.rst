@@ -125,7 +125,8 @@ Missed targets and measured weaknesses
   per clock: fe sample +8,641.8 ps, core +1,625.8 ps, crossings +1,747.6 ps; timebase
   sample +9,387.1 ps; sbuf core +909.0 ps; lane core +589.6 ps, its code generator
   +554.7 ps; code_ram core +1,322.9 ps; chan core +285.4 ps; sched core +372.7 ps; trk core
-  +233.5 ps; dma core +1,469.2 ps, bus +1,331.4 ps, crossings +2,074.9 ps; regs sample
+  +233.5 ps; lock core +707.8 ps; jobq core +1,139.5 ps; dma core +1,469.2 ps, bus
+  +1,331.4 ps, crossings +2,074.9 ps; regs sample
   +9,544.1 ps, core +1,723.3 ps, bus +1,690.1 ps, crossings +2,264.5 ps. Before the
   channel unit's host RAM requests were registered its worst slack was -1,109.1 ps (total
   -168,818.2 ps over 300 endpoints: the host decode ran into the configuration RAM read
@@ -138,7 +139,5 @@ Missed targets and measured weaknesses
   the smallest configuration, far above the 40,000-cell limit of a whole-design layout; the
   loop engine alone has 184,704 cells (31,563 flops: its state arrays are at most 4,096 bits
   each and stay in flops).
-- Not synthesized: the lock unit, the acquisition engine and the job queue (make synth's
-  unit list predates them), so their paths at 409.2 MHz are unchecked; make pnr has not been
-  run, and the DMA and code-generator storage of the smallest configuration is not yet
-  redesigned.
+- Not synthesized by ``make synth``'s main unit list: the acquisition engine, so its paths at
+  409.2 MHz are unchecked there; make pnr has not been run.

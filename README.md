@@ -148,12 +148,14 @@ configuration, worst setup slack (total negative slack 0 everywhere):
 | channel unit | 107,251 | 10,282 | 50 | core +285 |
 | scheduler | 298,091 | 36,255 | 0 | core +373 |
 | loop engine | 202,435 | 32,214 | 47 | core +234 |
+| lock unit | 98,710 | 12,904 | 13 | core +708 |
+| job queue | 11,225 | 2,064 | 2 | core +1,140 |
 | DMA | 62,126 | 10,615 | 24 | core +1,469, bus +1,331, crossings +2,075 |
 | register block | 3,741 | 926 | 0 | sample +9,544, core +1,723, bus +1,690, crossings +2,265 |
 
 The smallest configuration has 444,442 cells after synthesis (`make synth SYN_CFG=small`),
-far above the layout flow's whole-design limit. Not yet synthesized: the lock unit, the
-acquisition engine and the job queue; `acg_top` is not timed whole (doc/known_issues.rst).
+far above the layout flow's whole-design limit. Not yet synthesized by the main unit list:
+the acquisition engine; `acg_top` is not timed whole (doc/known_issues.rst).
 
 Packages: the testbench uses cocotb 2.1, pyuvm 5.0 and cocotbext-axi 0.1.28 from PyPI, as
 named in the requirements.
