@@ -105,9 +105,13 @@ Missed targets and measured weaknesses
 - Channel unit: the 26-cycle load bound under host traffic is measured for loads without a
   commit (test_chan_traffic); loads with a commit were checked only by a random search of a
   cycle model, and engine configuration reads can still delay a load past the bound.
-- Results DMA, smallest configuration: every per-ring beat store is at most 4,096 bits and
-  stays in flops; a generic Yosys synthesis of the DMA alone gave about 80,000 cells (27,000
-  flops), above the 40,000-cell whole-design limit of the layout flow.
+- Results DMA, smallest configuration: the beat stores are RAM macros now (generic Yosys
+  synthesis of the DMA alone with the ASAP7 mapping: 33,445 cells, 10,345 flops, 14 macros,
+  against 79,586 cells and 27,043 flops before). The core staging stays one RAM per ring,
+  padded from 16 to 32 words to reach a macro (three 32 x 46 macros a ring, half unused): the
+  four record ports are never back-pressured and can present four beats in one cycle, which
+  one shared RAM write port cannot take. The read queues and crossings (common FIFOs, 6,192
+  flops) stay in flops.
 - Code generator, smallest configuration: a generic Yosys synthesis gave about 52,000 cells;
   the smallest configuration as a whole will need the unit-by-unit layout flow.
 - Results DMA, smallest configuration: ring 0 alone with 16-beat bursts reaches 84.3%

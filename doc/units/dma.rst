@@ -551,23 +551,34 @@ design-side figures only; the committed tests measure the targets.
 
 Size of ``acg_dma`` alone (Yosys ``read_slang`` and ``synth -flatten``, generic cells, no
 technology mapping; "with macros": ``ACG_ASAP7`` defined, so that RAM wrappers over 4,096 bits
-map onto register-file macros, counted as one cell each):
+map onto register-file macros, counted as one cell each). Before the shared bus-side buffer
+RAM and the padded staging stores:
 
 ============================= ============ ============ =================
 Configuration                 cells        flops        macros
 ============================= ============ ============ =================
 small                         79,685       27,043       0
+small, with macros            79,586       27,043       0
 main                          181,761      60,111       0
 main, with macros             34,156       10,583       24
 ============================= ============ ============ =================
 
-In the main configuration the staging (64 x 129 bits) and the bus-side buffer (32 x 129
-bits) of each ring are RAM macros. In the small configuration every per-ring beat store is
-at most 4,096 bits (staging and bus-side buffer 16 beats, read queue 4, crossing 8, of 129
-bits each), so the wrapper keeps them all as flops and most of the flops are beat storage;
-without technology mapping Yosys also turns the RAM wrappers into flops. After the bus-side
-buffers moved into the RAM wrapper, the committed unit tests gave the same W utilization
-figures and event times as before in both configurations, and a lockstep simulation outside
-the committed suite (previous and current RTL side by side on the same random traffic with
-AXI errors, restarts, drains and quiesce; 200,000 bus cycles on three seeds per
-configuration) showed the same AXI, register-port and event outputs in every cycle.
+With them (current RTL):
+
+============================= ============ ============ =================
+Configuration                 cells        flops        macros
+============================= ============ ============ =================
+small, with macros            33,445       10,345       14
+============================= ============ ============ =================
+
+Before, every per-ring beat store of the small configuration was at most 4,096 bits (staging
+and bus-side buffer 16 beats, read queue 4, crossing 8, of 129 bits each), so the wrapper kept
+them all as flops and most of the flops were beat storage. Now the four bus-side buffers'
+data are one 64 x 128-bit RAM (two 64 x 64 register-file macros) and each ring's staging a
+32-word RAM of which 16 words are used (three 32 x 46 macros each); the remaining flops are
+mostly the read queues and the crossings (common FIFOs, 12 beats of 129 bits a ring). Without
+technology mapping Yosys turns the RAM wrappers into flops. After the bus-side buffers' data
+moved into the shared RAM, the committed unit tests (test_dma, both configurations) gave the
+same W utilization figures as before (ring 0 alone, 16-beat bursts: 100.0% main, 84.3%
+small; four rings: 99.7% and 99.6%); the first W beat of a burst now comes one cycle later
+after its AW (section 16).
