@@ -569,6 +569,7 @@ With them (current RTL):
 Configuration                 cells        flops        macros
 ============================= ============ ============ =================
 small, with macros            33,445       10,345       14
+main, with macros             34,064       10,453       14
 ============================= ============ ============ =================
 
 Before, every per-ring beat store of the small configuration was at most 4,096 bits (staging
@@ -576,7 +577,9 @@ and bus-side buffer 16 beats, read queue 4, crossing 8, of 129 bits each), so th
 them all as flops and most of the flops were beat storage. Now the four bus-side buffers'
 data are one 64 x 128-bit RAM (two 64 x 64 register-file macros) and each ring's staging a
 32-word RAM of which 16 words are used (three 32 x 46 macros each); the remaining flops are
-mostly the read queues and the crossings (common FIFOs, 12 beats of 129 bits a ring). Without
+mostly the read queues and the crossings (common FIFOs, 12 beats of 129 bits a ring). In the
+main configuration the shared buffer RAM (128 x 128 bits, two 128 x 64 macros) replaces four
+per-ring buffer RAMs, so the DMA has 14 macros instead of 24. Without
 technology mapping Yosys turns the RAM wrappers into flops. After the bus-side buffers' data
 moved into the shared RAM, the committed unit tests (test_dma, both configurations) gave the
 same W utilization figures as before (ring 0 alone, 16-beat bursts: 100.0% main, 84.3%
