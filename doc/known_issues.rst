@@ -113,7 +113,10 @@ Missed targets and measured weaknesses
   one shared RAM write port cannot take. The read queues and crossings (common FIFOs, 6,192
   flops) stay in flops.
 - Code generator, smallest configuration: a generic Yosys synthesis gave about 52,000 cells;
-  the smallest configuration as a whole will need the unit-by-unit layout flow.
+  the smallest configuration as a whole will need the unit-by-unit layout flow. Its storage
+  was not redesigned: it holds two context banks only (active and next), has no RAM array,
+  and its cells are the LFSR fast-forward, NCO and window logic of both banks, so holding
+  less per bank is a logic change that has not been made.
 - Results DMA, smallest configuration: ring 0 alone with 16-beat bursts reaches 84.3%
   write-data utilization (test_dma), close to the 80% target, because a 16-beat staging
   accepts a record only when empty.
@@ -139,9 +142,23 @@ Missed targets and measured weaknesses
   boundaries inside ``acg_top`` are timed only in pieces, each side against a 20% port
   delay. Floorplan-stage timing has no wire parasitics and no buffering of high-fanout nets
   (a 32-tile macro address net is driven by one gate), so placement will change the figures.
-- Size (``make synth SYN_CFG=small``, ``acg_top`` whole after synthesis): 444,442 cells for
-  the smallest configuration, far above the 40,000-cell limit of a whole-design layout; the
-  loop engine alone has 184,704 cells (31,563 flops: its state arrays are at most 4,096 bits
-  each and stay in flops).
+- Size (``make synth SYN_CFG=small``, ``acg_top`` whole after synthesis, before the lock
+  unit, the acquisition engine and the job queue joined ``acg_top`` and before the storage
+  changes below): 444,442 cells for the smallest configuration, far above the 40,000-cell
+  limit of a whole-design layout; the loop engine alone had 184,704 cells (31,563 flops: its
+  state arrays were at most 4,096 bits each and stayed in flops).
+- Loop engine, smallest configuration: the six slot RAMs and the loop-state RAM are now
+  padded in depth to a RAM macro (32 words, 8 used), which takes about 17,000 bits out of
+  flops at the cost of macro words never addressed (seven RAMs of 32 x 46 macro tiles, 51
+  tiles). Still in flops: the four fetch buffers and the close FIFO (about 7,400 bits, read
+  combinationally at the issue and written in parts as configuration beats arrive) and the
+  CORDIC and filter pipelines. A denser layout (one shared slot RAM) needs a different
+  issue schedule, since the slot words are written and read at cycles that differ by
+  amounts other than multiples of the initiation interval, and the acceptance-to-issue
+  bound of 13 cycles leaves no room for aligning issues; not done.
+- Main-configuration timing not re-run after the storage changes: the DMA (shared bus-side
+  buffer RAM, W queue) and the loop engine (carrier and code result slot RAMs padded to 40
+  words, now macros) were last timed by ``make synth`` before them; their README rows are
+  the earlier figures.
 - Not synthesized by ``make synth``'s main unit list: the acquisition engine, so its paths at
   409.2 MHz are unchecked there; make pnr has not been run.

@@ -147,15 +147,24 @@ configuration, worst setup slack (total negative slack 0 everywhere):
 | code RAM | 930 | 170 | 4 | core +1,323 |
 | channel unit | 107,251 | 10,282 | 50 | core +285 |
 | scheduler | 298,091 | 36,255 | 0 | core +373 |
-| loop engine | 202,435 | 32,214 | 47 | core +234 |
+| loop engine (before the RAM padding below) | 202,435 | 32,214 | 47 | core +234 |
 | lock unit | 98,710 | 12,904 | 13 | core +708 |
 | job queue | 11,225 | 2,064 | 2 | core +1,140 |
-| DMA | 62,126 | 10,615 | 24 | core +1,469, bus +1,331, crossings +2,075 |
+| DMA (before the shared buffer RAM below) | 62,126 | 10,615 | 24 | core +1,469, bus +1,331, crossings +2,075 |
 | register block | 3,741 | 926 | 0 | sample +9,544, core +1,723, bus +1,690, crossings +2,265 |
 
-The smallest configuration has 444,442 cells after synthesis (`make synth SYN_CFG=small`),
-far above the layout flow's whole-design limit. Not yet synthesized by the main unit list:
-the acquisition engine; `acg_top` is not timed whole (doc/known_issues.rst).
+Storage of the smallest configuration: the RAM wrapper keeps arrays of at most 4,096 bits in
+flops, which made most of that configuration's cells. The DMA's bus-side buffers now share one
+RAM (the four rings' beat data, partitioned by ring) and its per-ring staging stores, the loop
+engine's six slot RAMs and its loop-state RAM are padded in depth to the smallest size that
+maps onto a RAM macro (the extra words are never addressed). Generic Yosys synthesis of the DMA
+alone with the ASAP7 mapping (doc/units/dma.rst): 33,445 cells, 10,345 flops, 14 macros,
+against 79,586 cells and 27,043 flops before. The code generator is unchanged (its cells are
+logic, not storage). Before these changes the smallest configuration had 444,442 cells after
+synthesis (`make synth SYN_CFG=small`, `acg_top` whole before the lock unit, the acquisition
+engine and the job queue joined it; loop engine 184,704 cells, 31,563 flops). Not yet
+synthesized by the main unit list: the acquisition engine; `acg_top` is not timed whole
+(doc/known_issues.rst).
 
 Packages: the testbench uses cocotb 2.1, pyuvm 5.0 and cocotbext-axi 0.1.28 from PyPI, as
 named in the requirements.
