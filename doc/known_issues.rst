@@ -147,6 +147,14 @@ Missed targets and measured weaknesses
   changes below): 444,442 cells for the smallest configuration, far above the 40,000-cell
   limit of a whole-design layout; the loop engine alone had 184,704 cells (31,563 flops: its
   state arrays were at most 4,096 bits each and stayed in flops).
+- Size after the storage changes (``make synth SYN_CFG=small``, ``acg_top`` whole after
+  synthesis, with the lock unit, acquisition engine and job queue): 741,449 cells; per unit
+  acquisition engine 207,666, lock unit 122,733, loop engine 120,329 (19,320 flops, 51
+  macros), DMA 56,400 (10,287 flops, 14 macros), front end 47,395, code generator 43,160,
+  channel unit 41,997, scheduler 33,797, lane 33,406, job queue 17,780. Only the register
+  block, time base, code RAM and sample buffer are under the layout flow's 40,000 cells;
+  the lock unit (19,060 flops) and the acquisition engine (23,466 flops) were not part of
+  this storage work.
 - Loop engine, smallest configuration: the six slot RAMs and the loop-state RAM are now
   padded in depth to a RAM macro (32 words, 8 used), which takes about 17,000 bits out of
   flops at the cost of macro words never addressed (seven RAMs of 32 x 46 macro tiles, 51

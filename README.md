@@ -157,13 +157,35 @@ Storage of the smallest configuration: the RAM wrapper keeps arrays of at most 4
 flops, which made most of that configuration's cells. The DMA's bus-side buffers now share one
 RAM (the four rings' beat data, partitioned by ring) and its per-ring staging stores, the loop
 engine's six slot RAMs and its loop-state RAM are padded in depth to the smallest size that
-maps onto a RAM macro (the extra words are never addressed). Generic Yosys synthesis of the DMA
-alone with the ASAP7 mapping (doc/units/dma.rst): 33,445 cells, 10,345 flops, 14 macros,
-against 79,586 cells and 27,043 flops before. The code generator is unchanged (its cells are
-logic, not storage). Before these changes the smallest configuration had 444,442 cells after
-synthesis (`make synth SYN_CFG=small`, `acg_top` whole before the lock unit, the acquisition
-engine and the job queue joined it; loop engine 184,704 cells, 31,563 flops). Not yet
-synthesized by the main unit list: the acquisition engine; `acg_top` is not timed whole
+maps onto a RAM macro (the extra words are never addressed). The code generator is unchanged
+(its cells are logic, not storage). Measured by `make synth SYN_CFG=small` (`acg_top` whole,
+after synthesis, per-unit cells from the Yosys statistics), after these changes:
+
+| unit | cells | flops | RAM macros |
+|---|---|---|---|
+| acquisition engine | 207,666 | 23,466 | 40 |
+| lock unit | 122,733 | 19,060 | 0 |
+| loop engine | 120,329 | 19,320 | 51 |
+| DMA | 56,400 | 10,287 | 14 |
+| front end | 47,395 | 5,697 | 3 |
+| code generator | 43,160 | 2,925 | 0 |
+| channel unit | 41,997 | 5,352 | 4 |
+| scheduler | 33,797 | 4,598 | 0 |
+| lane | 33,406 | 4,380 | 0 |
+| job queue | 17,780 | 3,809 | 0 |
+| sample buffer | 10,386 | 1,669 | 1 |
+| register block | 4,585 | 994 | 0 |
+| time base | 909 | 197 | 0 |
+| code RAM | 843 | 170 | 2 |
+| acg_top and reset synchronizers | 63 | 6 | 0 |
+| whole | 741,449 | | |
+
+Before them the same target gave 444,442 cells, but that run predates the lock unit, the
+acquisition engine and the job queue in `acg_top`; its loop engine had 184,704 cells and
+31,563 flops. The DMA alone in generic Yosys synthesis with the ASAP7 mapping went from 79,586
+cells and 27,043 flops to 33,445 and 10,345 (doc/units/dma.rst). No unit but the register
+block, time base, code RAM and sample buffer is under the layout flow's 40,000 cells yet. Not
+yet synthesized by the main unit list: the acquisition engine; `acg_top` is not timed whole
 (doc/known_issues.rst).
 
 Packages: the testbench uses cocotb 2.1, pyuvm 5.0 and cocotbext-axi 0.1.28 from PyPI, as
