@@ -156,9 +156,9 @@ Missed targets and measured weaknesses
   the lock unit (19,060 flops) and the acquisition engine (23,466 flops) were not part of
   this storage work.
 - Loop engine, smallest configuration: the six slot RAMs and the loop-state RAM are now
-  padded in depth to a RAM macro (32 words, 8 used), which takes about 17,000 bits out of
-  flops at the cost of macro words never addressed (seven RAMs of 32 x 46 macro tiles, 51
-  tiles). Still in flops: the four fetch buffers and the close FIFO (about 7,400 bits, read
+  padded in depth to a RAM macro (32 words, 8 used), which takes their 17,344 bits out of
+  flops (the unit has 19,320 flops now, 31,563 in the earlier run) at the cost of macro
+  words never addressed (seven RAMs of 32 x 46 macro tiles, 51 tiles). Still in flops: the four fetch buffers and the close FIFO (about 7,400 bits, read
   combinationally at the issue and written in parts as configuration beats arrive) and the
   CORDIC and filter pipelines. A denser layout (one shared slot RAM) needs a different
   issue schedule, since the slot words are written and read at cycles that differ by
