@@ -150,11 +150,18 @@ Missed targets and measured weaknesses
 - Channel unit: the 26-cycle load bound under host traffic is measured for loads without a
   commit (test_chan_traffic); loads with a commit were checked only by a random search of a
   cycle model, and engine configuration reads can still delay a load past the bound.
-- Results DMA, smallest configuration: every per-ring beat store is at most 4,096 bits and
-  stays in flops; a generic Yosys synthesis of the DMA alone gave about 80,000 cells (27,000
-  flops), above the 40,000-cell whole-design limit of the layout flow.
+- Results DMA, smallest configuration: the beat stores are RAM macros now (generic Yosys
+  synthesis of the DMA alone with the ASAP7 mapping: 33,445 cells, 10,345 flops, 14 macros,
+  against 79,586 cells and 27,043 flops before). The core staging stays one RAM per ring,
+  padded from 16 to 32 words to reach a macro (three 32 x 46 macros a ring, half unused): the
+  four record ports are never back-pressured and can present four beats in one cycle, which
+  one shared RAM write port cannot take. The read queues and crossings (common FIFOs, 6,192
+  flops) stay in flops.
 - Code generator, smallest configuration: a generic Yosys synthesis gave about 52,000 cells;
-  the smallest configuration as a whole will need the unit-by-unit layout flow.
+  the smallest configuration as a whole will need the unit-by-unit layout flow. Its storage
+  was not redesigned: it holds two context banks only (active and next), has no RAM array,
+  and its cells are the LFSR fast-forward, NCO and window logic of both banks, so holding
+  less per bank is a logic change that has not been made.
 - Results DMA, smallest configuration: ring 0 alone with 16-beat bursts reaches 84.3%
   write-data utilization (test_dma), close to the 80% target, because a 16-beat staging
   accepts a record only when empty.
@@ -170,7 +177,8 @@ Missed targets and measured weaknesses
   per clock: fe sample +8,641.8 ps, core +1,625.8 ps, crossings +1,747.6 ps; timebase
   sample +9,387.1 ps; sbuf core +909.0 ps; lane core +589.6 ps, its code generator
   +554.7 ps; code_ram core +1,322.9 ps; chan core +285.4 ps; sched core +372.7 ps; trk core
-  +233.5 ps; dma core +1,469.2 ps, bus +1,331.4 ps, crossings +2,074.9 ps; regs sample
+  +233.5 ps; lock core +707.8 ps; jobq core +1,139.5 ps; dma core +1,469.2 ps, bus
+  +1,331.4 ps, crossings +2,074.9 ps; regs sample
   +9,544.1 ps, core +1,723.3 ps, bus +1,690.1 ps, crossings +2,264.5 ps. Before the
   channel unit's host RAM requests were registered its worst slack was -1,109.1 ps (total
   -168,818.2 ps over 300 endpoints: the host decode ran into the configuration RAM read
@@ -179,32 +187,38 @@ Missed targets and measured weaknesses
   boundaries inside ``acg_top`` are timed only in pieces, each side against a 20% port
   delay. Floorplan-stage timing has no wire parasitics and no buffering of high-fanout nets
   (a 32-tile macro address net is driven by one gate), so placement will change the figures.
-- Size (``make synth SYN_CFG=small``, ``acg_top`` whole after synthesis): 444,442 cells for
-  the smallest configuration, far above the 40,000-cell limit of a whole-design layout; the
-  loop engine alone has 184,704 cells (31,563 flops: its state arrays are at most 4,096 bits
-  each and stay in flops).
-- Not synthesized: the lock unit, the acquisition engine and the job queue (make synth's
-  unit list predates them), so their paths at 409.2 MHz are unchecked; make pnr has not been
-  run, and the DMA and code-generator storage of the smallest configuration is not yet
-  redesigned.
+- Size (``make synth SYN_CFG=small``, ``acg_top`` whole after synthesis, before the lock
+  unit, the acquisition engine and the job queue joined ``acg_top`` and before the storage
+  changes below): 444,442 cells for the smallest configuration, far above the 40,000-cell
+  limit of a whole-design layout; the loop engine alone had 184,704 cells (31,563 flops: its
+  state arrays were at most 4,096 bits each and stayed in flops).
+- Size after the storage changes (``make synth SYN_CFG=small``, ``acg_top`` whole after
+  synthesis, with the lock unit, acquisition engine and job queue): 741,449 cells; per unit
+  acquisition engine 207,666, lock unit 122,733, loop engine 120,329 (19,320 flops, 51
+  macros), DMA 56,400 (10,287 flops, 14 macros), front end 47,395, code generator 43,160,
+  channel unit 41,997, scheduler 33,797, lane 33,406, job queue 17,780. Only the register
+  block, time base, code RAM and sample buffer are under the layout flow's 40,000 cells;
+  the lock unit (19,060 flops) and the acquisition engine (23,466 flops) were not part of
+  this storage work.
+- Loop engine, smallest configuration: the six slot RAMs and the loop-state RAM are now
+  padded in depth to a RAM macro (32 words, 8 used), which takes their 17,344 bits out of
+  flops (the unit has 19,320 flops now, 31,563 in the earlier run) at the cost of macro
+  words never addressed (seven RAMs of 32 x 46 macro tiles, 51 tiles). Still in flops: the four fetch buffers and the close FIFO (about 7,400 bits, read
+  combinationally at the issue and written in parts as configuration beats arrive) and the
+  CORDIC and filter pipelines. A denser layout (one shared slot RAM) needs a different
+  issue schedule, since the slot words are written and read at cycles that differ by
+  amounts other than multiples of the initiation interval, and the acceptance-to-issue
+  bound of 13 cycles leaves no room for aligning issues; not done.
+- Main-configuration timing not re-run after the storage changes: the DMA (shared bus-side
+  buffer RAM, W queue) and the loop engine (carrier and code result slot RAMs padded to 40
+  words, now macros) were last timed by ``make synth`` before them; their README rows are
+  the earlier figures.
+- Not synthesized by ``make synth``'s main unit list: the acquisition engine, so its paths at
+  409.2 MHz are unchecked there; make pnr has not been run.
 
 Software header against the RTL
 -------------------------------
 
-- test_regs regs_header fails in both configurations until the branches that specify these
-  registers are merged: the Q-Channel settings and counters (QCH_CTRL, QCH_TMO,
-  QCH_ACC_COUNT, QCH_REQ_CYCLES) and the QCH_STATUS reset value 0x0000_0418 (branch pwrb),
-  the power controller at 0x61000 (pwrc) and snapshot capture at 0x21000 (snap) answer
-  SLVERR or the old reset value on this branch. test_sw_driver fails on its quiesce steps for
-  the same reason (QCH_CTRL, QCH_ACC_COUNT). In trial merges of each of these branches into
-  this one (not committed; smallest configuration only) regs_header found no mismatch in that
-  branch's registers, and test_sw_driver passed with pwrb merged.
-- regs_header also reports RTL that differs from the register rules (both configurations):
-  the channel window's LOOP_CTRL (and the templates') stores and
-  reads back the reserved bits [31:27]; JQ_STATUS.JOB_ID reads a random value after reset
-  instead of 0; the scheduler answers SLVERR to writes of its RO registers (SCHED_INFO,
-  BUSY, WORDS, GRANTS, OVERRUNS, CHAN_ST, CHAN_PTR) and to reads of the WO register CNT_CLR,
-  and its CHAN_PTR registers read random values after reset instead of 0.
 - Unspecified: in the smallest configuration the channel bit-mask words above the channel
   count (FREE_MASK1..3, RUN_MASK1..3; likewise OVR_MASK and CHG_MASK) answer SLVERR; the
   chapters list four words in every configuration. regs_header visits only the words that

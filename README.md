@@ -158,13 +158,46 @@ configuration, worst setup slack (total negative slack 0 everywhere):
 | code RAM | 930 | 170 | 4 | core +1,323 |
 | channel unit | 107,251 | 10,282 | 50 | core +285 |
 | scheduler | 298,091 | 36,255 | 0 | core +373 |
-| loop engine | 202,435 | 32,214 | 47 | core +234 |
-| DMA | 62,126 | 10,615 | 24 | core +1,469, bus +1,331, crossings +2,075 |
+| loop engine (before the RAM padding below) | 202,435 | 32,214 | 47 | core +234 |
+| lock unit | 98,710 | 12,904 | 13 | core +708 |
+| job queue | 11,225 | 2,064 | 2 | core +1,140 |
+| DMA (before the shared buffer RAM below) | 62,126 | 10,615 | 24 | core +1,469, bus +1,331, crossings +2,075 |
 | register block | 3,741 | 926 | 0 | sample +9,544, core +1,723, bus +1,690, crossings +2,265 |
 
-The smallest configuration has 444,442 cells after synthesis (`make synth SYN_CFG=small`),
-far above the layout flow's whole-design limit. Not yet synthesized: the lock unit, the
-acquisition engine and the job queue; `acg_top` is not timed whole (doc/known_issues.rst).
+Storage of the smallest configuration: the RAM wrapper keeps arrays of at most 4,096 bits in
+flops, which made most of that configuration's cells. The DMA's bus-side buffers now share one
+RAM (the four rings' beat data, partitioned by ring) and its per-ring staging stores, the loop
+engine's six slot RAMs and its loop-state RAM are padded in depth to the smallest size that
+maps onto a RAM macro (the extra words are never addressed). The code generator is unchanged
+(its cells are logic, not storage). Measured by `make synth SYN_CFG=small` (`acg_top` whole,
+after synthesis, per-unit cells from the Yosys statistics), after these changes:
+
+| unit | cells | flops | RAM macros |
+|---|---|---|---|
+| acquisition engine | 207,666 | 23,466 | 40 |
+| lock unit | 122,733 | 19,060 | 0 |
+| loop engine | 120,329 | 19,320 | 51 |
+| DMA | 56,400 | 10,287 | 14 |
+| front end | 47,395 | 5,697 | 3 |
+| code generator | 43,160 | 2,925 | 0 |
+| channel unit | 41,997 | 5,352 | 4 |
+| scheduler | 33,797 | 4,598 | 0 |
+| lane | 33,406 | 4,380 | 0 |
+| job queue | 17,780 | 3,809 | 0 |
+| sample buffer | 10,386 | 1,669 | 1 |
+| register block | 4,585 | 994 | 0 |
+| time base | 909 | 197 | 0 |
+| code RAM | 843 | 170 | 2 |
+| acg_top and reset synchronizers | 63 | 6 | 0 |
+| whole | 741,449 | | |
+
+Before them the same target gave 444,442 cells, but that run predates the lock unit, the
+acquisition engine and the job queue in `acg_top`; its loop engine had 184,704 cells and
+31,563 flops. The DMA alone in generic Yosys synthesis with the ASAP7 mapping went from 79,586
+cells and 27,043 flops to 33,445 and 10,345 (doc/units/dma.rst). No unit but the register
+block, time base, code RAM and sample buffer is under the layout flow's 40,000 cells yet. Not
+yet synthesized by the main unit list: the acquisition engine; `acg_top` is not timed whole
+(doc/known_issues.rst).
 
 Packages: the testbench uses cocotb 2.1, pyuvm 5.0 and cocotbext-axi 0.1.28 from PyPI, as
 named in the requirements.
