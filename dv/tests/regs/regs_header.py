@@ -15,9 +15,7 @@ reason.
 
 Instances visited: every port, ring, band, profile 0 and the last, descriptors 0 and the
 last, channels 0, 1 and the last, and the first and last index of each indexed register; a
-register of the header without an index range here fails the test. Registers named in
-AFTER_MERGE are specified on another branch and exist in the RTL only after that merge;
-until then they answer SLVERR and this test reports them as failures.
+register of the header without an index range here fails the test.
 """
 
 import os
@@ -41,24 +39,6 @@ CFG_COUNTS = {
                   nprof=4, jq_depth=4, code_words=4 * 128, fe_taps=8, fe_max_decim=32,
                   small=True),
 }
-
-# Registers (or name prefixes) specified on a branch that is not merged yet: they exist in
-# the RTL, or take the reset value of the header, only after that branch's merge, and fail
-# here until then
-AFTER_MERGE = {
-    "ACG_PWR_": "pwrc (power controller, core side)",
-    "ACG_SNAP_": "snap (snapshot capture)",
-    "ACG_GLB_QCH_CTRL": "pwrb (Q-Channel quiesce settings)",
-    "ACG_GLB_QCH_TMO": "pwrb (Q-Channel quiesce settings)",
-    "ACG_GLB_QCH_ACC_COUNT": "pwrb (Q-Channel counters)",
-    "ACG_GLB_QCH_REQ_CYCLES": "pwrb (Q-Channel counters)",
-    "ACG_GLB_QCH_STATUS": "pwrb (QCH_STATUS gains DMA_IDLE and more; reset 0x418)",
-}
-
-
-def merge_note(what):
-    b = next((b for n, b in AFTER_MERGE.items() if what.startswith(n)), None)
-    return f" [specified on branch {b}; exists after its merge]" if b else ""
 
 # Registers the test reads but does not write, and why
 NOT_WRITTEN = {
@@ -276,14 +256,14 @@ class RegsHeader(RegsTestBase):
         self.visits += 1
         data, r = await self.axil.read32(addr)
         if r != OKAY:
-            self.error(f"{what} (0x{addr:05x}) read answered {r}{merge_note(what)}")
+            self.error(f"{what} (0x{addr:05x}) read answered {r}")
         return data
 
     async def write(self, addr, value, what, resp=OKAY):
         r = await self.axil.write32(addr, value)
         if r != resp:
             self.error(f"{what} (0x{addr:05x}) write of 0x{value:08x} answered {r}, "
-                       f"expected {resp}{merge_note(what)}")
+                       f"expected {resp}")
 
     async def check_resets(self):
         for name in sorted(self.h.regs):
@@ -302,7 +282,7 @@ class RegsHeader(RegsTestBase):
                     exp = 0 if acc in ("WO", "W1S") else self.expected_reset(name, idx)
                     if exp is not None and data != exp:
                         self.error(f"{what} (0x{addr:05x}) reads 0x{data:08x}, header reset "
-                                   f"0x{exp:08x}{merge_note(what)}")
+                                   f"0x{exp:08x}")
 
     def readback(self, name, v, size_log2):
         """The value a register reads after a write of v (register rules of the chapters)."""
@@ -358,7 +338,7 @@ class RegsHeader(RegsTestBase):
                 if got != exp:
                     self.error(f"{what} (0x{addr:05x}): wrote 0x{v:08x}, read 0x{got:08x}, "
                                f"expected 0x{exp:08x} (writable 0x{self.h.mask(name):08x})"
-                               f"{merge_note(what)}")
+                               f"")
             if rst is not None:
                 await self.write(addr, rst, f"{what} restore")
         elif acc == "RO" and rst is not None:

@@ -11,8 +11,7 @@ refused (SLVERR), the configured shadow and state registers read back, an update
 RUN is applied at once, an update with CODE_LEN below 32 is refused, a release frees the
 channel; a submitted job is PENDING (HOLD keeps it from starting), a second submit to the
 entry is refused, a cancel empties it; interrupt enable, pending and W1C clear; the quiesce
-preparation writes QCH_CTRL and JQ_CTRL.HOLD (QCH_CTRL and QCH_ACC_COUNT exist after the
-merge of the Q-Channel settings, branch pwrb; until then those steps fail).
+preparation writes QCH_CTRL and JQ_CTRL.HOLD.
 """
 
 import ctypes
@@ -243,13 +242,13 @@ class SwDriver(RegsTestBase):
         self.expect("IRQ_STATUS after acg_irq_clear", rd(IRQ), 0)
         lib.acg_irq_enable(ref(d), 0)
 
-        # Quiesce preparation (QCH_CTRL and QCH_ACC_COUNT: after the merge of branch pwrb)
+        # Quiesce preparation (QCH_CTRL, then QCH_ACC_COUNT)
         wr(JQ_GLB + 0x04, 0)
-        self.expect("acg_quiesce_prepare (needs QCH_CTRL, branch pwrb)",
+        self.expect("acg_quiesce_prepare",
                     lib.acg_quiesce_prepare(ref(d), 0), ACG_OK)
         self.expect("JQ_CTRL.HOLD after acg_quiesce_prepare", rd(JQ_GLB + 0x04), 1)
         q = Qch()
-        self.expect("acg_quiesce_status (needs QCH_ACC_COUNT, branch pwrb)",
+        self.expect("acg_quiesce_status",
                     (lib.acg_quiesce_status(ref(d), ref(q)), q.state, q.deny_count),
                     (ACG_OK, 0, 0))
         self.expect("acg_quiesce_resume", lib.acg_quiesce_resume(ref(d)), ACG_OK)
