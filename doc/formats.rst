@@ -779,7 +779,7 @@ replica samples per code period.
 
 Job checks. A job is refused with STATUS 7 (descriptor error, no sample read) when
 LOG2_SPC = 3, GROUP > log2 S, COH = 0, NONCOH = 0, DOP_PASSES = 0, PHASE_COUNT = 0,
-``PHASE_START >= LC``, ``PHASE_COUNT > LC``, CODE_LEN < 32, ``CODE_STEP * SPC >= 2^32``, BAND
+``PHASE_START >= LC``, ``PHASE_COUNT > LC``, SEC_EN with ``SEC_START >= SL``, CODE_LEN < 32, ``CODE_STEP * SPC >= 2^32``, BAND
 >= ``CFG.num_ports``, ``NW * DOP_PASSES > 255`` (NW below: every pass number, the verification
 pass's included, fits the 8-bit PASS field), or, for a memory code, CODE_LEN >
 ``CFG.code_chips`` or a slot of any code group at or above ``CFG.code_slots``.
@@ -818,7 +818,32 @@ of COH data blocks of N samples). The pass reads input samples only until its la
 
 Code replica. ``c[u]`` for ``u = 0 .. LC - 1``: chip ``i = u >> LOG2_SPC``, sub-sample ``h = u
 mod SPC``; ``c[u] = p[i] XOR (BOC_EN and SPC >= 2 and h >= SPC / 2)`` (1 stands for -1),
-with p the group's primary code (section *Primary code chips*). No secondary code is applied.
+with p the group's primary code (section *Primary code chips*).
+
+Secondary code (SEC_EN, descriptor word ACQ_CFG). Without SEC_EN the replica is periodic in LC
+and ``C[U] = c[U mod LC]`` for every integer U. With SEC_EN the replica is the primary code
+wiped by one secondary chip per primary period: SEC_LEN (7 bits, code 0 means 128; ``SL`` below,
+``SL = 1`` without SEC_EN), SEC_START (7 bits, ``SEC_START < SL``, else STATUS 7) and the
+secondary code SEC_CODE (128 bits, chip k is bit k, k = 0 .. SL - 1) from the engine registers
+ACQ_SEC_CODE 0 .. 3 (acquisition chapter; one secondary code for every code group of the job):
+
+::
+
+    C[U] = c[U mod LC] XOR (SEC_EN and SEC_CODE[(SEC_START + floor(U / LC)) mod SL])
+
+U is the *unreduced* replica index ``PHASE_START + ph + m`` of data sample m at cell phase ph
+(below), so SEC_START is the secondary chip of the primary period that holds replica samples
+0 .. LC - 1 at data sample 0, that is the job's hypothesis of the secondary phase; a cell phase
+with ``PHASE_START + ph >= LC`` starts in the period after it. A job searches one secondary
+phase; software runs one job per hypothesis it wants (or SEC_EN = 0 with a coherent interval
+within one primary period). In hardware each section's code feeder starts at its first
+replica sample ``u0 = U0 mod LC`` with the secondary index ``(SEC_START + floor(U0 / LC)) mod
+SL`` and steps the index (modulo SL) at every wrap of its replica sample from LC - 1 to 0; the
+sign is applied to the feeder's sample before it enters the code holding register. The control
+forms the secondary indices without a divide: ``(N div LC) mod SL`` and ``(G N div LC) mod SL``
+come from the quotient bits of the restoring subtractions that give N mod LC and G N mod LC
+(reduced modulo SL one bit at a time), and every addition of a remainder that wraps past LC
+adds one more (one conditional subtraction of SL each).
 
 Phases. Let W be the pass's phase window offset (below). Section s tap position t
 (0 .. N - 1) in cycle j (0 .. N - 1) of block k (data samples ``kN .. kN + N - 1``) correlates
@@ -831,7 +856,9 @@ with the replica advanced by the *cell phase*
     P[s][j][k] = sum over t < N of z[kN + t] * (c[u(s, j, k, t)] ? -1 : +1)   # |P| <= 7 N
 
 so that a cell phase ph means: data sample m lines up with replica sample
-``(PHASE_START + ph + m) mod LC``. In hardware each section's code holding register holds
+``(PHASE_START + ph + m) mod LC``. With SEC_EN, ``c[u(s, j, k, t)]`` above stands for ``C[U]``
+with the unreduced index ``U = PHASE_START + ph[s][j] + kN + t`` (section *Secondary code*
+above). In hardware each section's code holding register holds
 ``c[(PHASE_START + W + r N + kN + j + t) mod LC]`` at tap t in cycle j of block k: it shifts by
 one replica sample a cycle and runs on unbroken from block to block (the delay hypothesis
 ``-ph`` falls by one every cycle, the sweep of section 4.4.1 of the thesis), fed by one code
@@ -885,7 +912,10 @@ word ``FW_v = FW(best pass) + BIN * DOP_STEP`` and the data that follow the sear
 starts at the input sample and residue RES at which the search passes' MP-th decimated sample
 ended, and its replica index is advanced by MP (so ``u = (PHASE_START + ph - 1 + r N + j +
 MP + kN + t) mod LC``; the engine counts MP mod LC while the first pass runs, no modulo
-operator). Its cells with ``r N + j`` in 0 .. 2 and beta in -1 .. 1 are the candidates; the
+operator). With SEC_EN its replica is ``C[U]`` with the unreduced ``U = PHASE_START + ph - 1 +
+r N + j + MP + kN + t`` (``floor`` of a negative U / LC is -1: PHASE_START = ph = 0), so the
+secondary chips continue from the search data; the engine counts ``floor(MP / LC) mod SL``
+beside MP mod LC. Its cells with ``r N + j`` in 0 .. 2 and beta in -1 .. 1 are the candidates; the
 largest MAG wins (ties: lower phase, then lower beta). Confirmed when ``MAG_v * 256 >= CONF *
 NOISE`` (THRESH [31:16]): STATUS 2 and the best peak fields report the verification cell:
 PHASE = ``(ph - 1 + r N + j) mod 2^16``, BIN = ``BIN + beta_v``, PASS = the verification pass,
@@ -917,6 +947,10 @@ trackers have processed every sample below the writer's index taken at the confi
 start values are valid only if EPOCH_SIDX is still in the buffer (``wr_sidx - EPOCH_SIDX <=
 CFG.sbuf_words * 8`` with the writer's index at the result) and a period start has been seen;
 otherwise the result is STATUS 2 without handover values.
+The handover start values are those of the primary code: HO_SIDX is the start of a primary
+period and no secondary index is handed over, also with SEC_EN (the tracking channel starts
+with SEC_EN = 0 and finds the secondary phase by its secondary-code synchronization, section
+*Secondary-code synchronization*).
 
 Overrun and waiting. A reader word that reports overrun (its samples were overwritten before
 they were read, or a discontinuity) ends the job with STATUS 6; nothing of the pass is

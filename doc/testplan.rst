@@ -125,7 +125,10 @@ Unit tests
 ``test_acq`` (built; configurations: main, small)
    acquisition engine with a sample-buffer model: partial correlations, mixer bank, coherent and
    non-coherent memories and peak list bit-exact against the model; grouping; multi-pass;
-   verification dwell; busy fraction from CYC_BUSY / CYC_JOB (target at least 90%, main)
+   verification dwell; secondary-code wipe-off of a pilot code over coherent intervals of
+   several primary periods (acq_sec); map dump with the DMA's ring-2 staging full, records
+   dropped and counted (acq_map_full); busy fraction from CYC_BUSY / CYC_JOB on a 64-block
+   and on the longest prebuffered dwell (acq_meas, acq_meas_long; target at least 90%, main)
 
 ``test_jobq`` (built; configurations: main, small)
    job queue with an engine model: priority and age order, refused writes, result records,
@@ -266,7 +269,7 @@ The cover points of each unit are listed in its chapter. They are collected by:
   the pull-in flip are reached in test_trk.
 * test_acq (and test_top_acq): cp_acq_group_1, cp_acq_group_16, cp_acq_multi_pass,
   cp_acq_wait_writer, cp_acq_overwritten, cp_acq_detect_no_confirm, cp_acq_confirm,
-  cp_acq_abort, cp_acq_map_dump.
+  cp_acq_abort, cp_acq_map_dump (with ring 2 staging full: acq_map_full).
 * test_jobq (and test_top_acq): cp_jobq_priority_order, cp_jobq_age_order,
   cp_jobq_write_running, cp_handover_ok, cp_handover_no_free, cp_jobq_quiesce,
   cp_jobq_rec_drop; test_top_acq: cp_handover_latency.

@@ -22,6 +22,16 @@ ACG_TOP_sched    := acg_sched
 ACG_TOP_trk      := acg_trk
 ACG_TOP_dma      := acg_dma
 ACG_TOP_regs     := acg_regs
+ACG_TOP_acq      := acg_acq
+ACG_TOP_acq_sec  := acg_acq_sec
+ACG_TOP_acq_bin  := acg_acq_bin
+ACG_TOP_acq_pi   := acg_acq_pi
+ACG_TOP_acq_peak := acg_acq_peak
+ACG_TOP_acq_rd   := acg_acq_rd
+ACG_TOP_acq_code := acg_acq_code
+ACG_TOP_acq_ctl  := acg_acq_ctl
+ACG_TOP_acq_ho   := acg_acq_ho
+ACG_TOP_acq_blk  := acg_acq_blk
 ACG_PAR_fe       := CFG $(ACG_CFG_NAME)
 ACG_PAR_sbuf     := CFG $(ACG_CFG_NAME)
 ACG_PAR_lane     := CFG $(ACG_CFG_NAME) LANE 0
@@ -31,6 +41,16 @@ ACG_PAR_sched    := CFG $(ACG_CFG_NAME)
 ACG_PAR_trk      := CFG $(ACG_CFG_NAME) LOCK_PRESENT 0
 ACG_PAR_dma      := CFG $(ACG_CFG_NAME)
 ACG_PAR_regs     := CFG $(ACG_CFG_NAME)
+ACG_PAR_acq      := CFG $(ACG_CFG_NAME)
+ACG_PAR_acq_sec  := CFG $(ACG_CFG_NAME)
+ACG_PAR_acq_bin  := CFG $(ACG_CFG_NAME)
+ACG_PAR_acq_pi   := CFG $(ACG_CFG_NAME)
+ACG_PAR_acq_peak := CFG $(ACG_CFG_NAME)
+ACG_PAR_acq_rd   := CFG $(ACG_CFG_NAME)
+ACG_PAR_acq_code := CFG $(ACG_CFG_NAME)
+ACG_PAR_acq_ctl  := CFG $(ACG_CFG_NAME)
+ACG_PAR_acq_ho   := CFG $(ACG_CFG_NAME)
+ACG_PAR_acq_blk  := CFG $(ACG_CFG_NAME)
 
 ifeq ($(ACG_TOP_$(SYN_UNIT)),)
   $(error SYN_UNIT=$(SYN_UNIT) is not a unit of syn/config.mk)
@@ -58,6 +78,18 @@ ACG_F_sched    := rtl/common/common.f rtl/sched/sched.f
 ACG_F_trk      := rtl/common/common.f rtl/trk/trk.f
 ACG_F_dma      := rtl/common/common.f rtl/dma/dma.f
 ACG_F_regs     := rtl/common/common.f rtl/regs/regs.f
+# The acquisition engine and its submodules (the main configuration's engine is synthesized
+# also submodule by submodule, a repeated one once: one section, the bin mixer...).
+ACG_F_acq      := rtl/common/common.f rtl/codegen/codegen.f rtl/acq/acq.f
+ACG_F_acq_sec  := $(ACG_F_acq)
+ACG_F_acq_bin  := $(ACG_F_acq)
+ACG_F_acq_pi   := $(ACG_F_acq)
+ACG_F_acq_peak := $(ACG_F_acq)
+ACG_F_acq_rd   := $(ACG_F_acq)
+ACG_F_acq_code := $(ACG_F_acq)
+ACG_F_acq_ctl  := $(ACG_F_acq)
+ACG_F_acq_ho   := $(ACG_F_acq)
+ACG_F_acq_blk  := $(ACG_F_acq)
 
 # (The flow expands every variable once, also this function without an argument.)
 acg_flist = $(if $(1),$(foreach w,$(filter-out -f,$(shell sed -e '/^[[:space:]]*\/\//d' \

@@ -26,7 +26,10 @@ Function
 * Code chain: one code holding register per section, fed by a code feeder
   (``acg_code_feed``, code generator chapter) per section group; the replica shifts one
   sample a cycle; phases are swept in descending order so the chain runs continuously from
-  one block to the next (same thesis, section 4.4.1).
+  one block to the next (same thesis, section 4.4.1). With SEC_EN each section wipes its
+  feeder's samples by the secondary chip of their primary period (formats chapter, section
+  *Acquisition engine*, secondary code), so a coherent interval may span several primary
+  periods of a pilot code.
 * Sections: ``acq_sections`` x ``acq_taps`` taps; each section produces one partial
   correlation (the sum of ``acq_taps`` sample-by-chip products) a cycle. Grouping: one code
   over all phases of all sections, or up to ``acq_sections`` codes over ``acq_taps`` phases
@@ -36,7 +39,8 @@ Function
 * Post-integrator: coherent accumulation per phase and bin over the coherent interval, then
   amplitude detection and non-coherent accumulation; two pass buffers, so one pass computes
   while the previous one is searched and dumped.
-* Peak search: top-eight list (section lists merged after the pass), noise floor sum,
+* Peak search: top-eight list (bin lists merged into section lists, section lists into the
+  job list through four group lists after the pass), noise floor sum,
   detection by a ratio to the floor, confirmation by an automatic verification dwell around
   the peak.
 * For a confirmed peak with handover: the most recent code epoch start of the peak that is
@@ -58,14 +62,17 @@ acg_acq_rd           input reader: read commands (64-word streams, tail drained)
 acg_acq_blk          double-buffered data block (N complex 4-bit samples) with the block's
                      ``theta1``; swaps when the computing block ends and the next one is full
 acg_acq_code         S code feeders (``acg_code_feed``), the code holding registers (N replica
-                     samples each, one shift a cycle) and the feeders' code-RAM arbiter
+                     samples each, one shift a cycle), the secondary-code wipe-off (a copy
+                     of each feeder's position and its secondary index) and the feeders'
+                     code-RAM arbiter
 acg_acq_sec          one section: N products of a 4-bit sample by a replica sign, pipelined
                      adder trees for I and Q (one partial correlation a cycle)
 acg_acq_bin          bin phases ``beta * theta1`` and the S x B rotations with the 64-entry table
 acg_acq_pi           post-integrator: per section two parity banks per pass buffer (main), the
                      read-modify-write pipeline, the search read port
 acg_acq_peak         pass search: per-section top-eight and noise sums over valid cells, merge
-                     into the job's list; map-dump record beats
+                     into the job's list in two levels (four group lists, main); map-dump
+                     record beats
 acg_acq_ho           three handover trackers (epoch start of the candidate phases)
 acg_acq_ctl          job checks, pass sequencing, verification dwell, result, cycle counters,
                      abort and overrun
@@ -82,8 +89,10 @@ Internal interfaces (``rtl/acq/acg_acq_pkg.sv``):
 
 * Pass command, control to datapath (``acg_acq_pass_t``, valid/ready; ready only while the
   datapath is idle): band, first input sample, decimation residue and step, carrier word,
-  bin step, RQ_SHIFT, COH, NONCOH, pass buffer and one ``acg_feed_init_t`` per section (code
-  fields with the group's overrides, SPC and the section's first replica sample).
+  bin step, RQ_SHIFT, COH, NONCOH, pass buffer, one ``acg_feed_init_t`` per section (code
+  fields with the group's overrides, SPC and the section's first replica sample) and the
+  secondary code (``acg_acq_sec_t``: SEC_EN, SL, the 128 code bits and each section's
+  secondary index of its first replica sample).
 * Datapath result: ``pass_done`` (one cycle, after the pass's last partial correlation) with
   the reader's end state (next input sample and residue after the last dump), ``overrun``
   (one cycle: a word with overrun was read; the job ends with STATUS 6), ``wait`` (level:
@@ -95,9 +104,9 @@ Internal interfaces (``rtl/acq/acg_acq_pkg.sv``):
   read on one parity and write on the other (write latency odd). Flags per block: first and
   last block of a coherent interval, first and last interval of the pass, pass buffer.
 * Post-integrator to search: ``pi_done`` (the pass buffer's last write is done); the search
-  reads a pass buffer cell by cell (one cell a cycle per section, a RAM word every B cycles)
-  while the other pass buffer computes (main), or after the pass (smallest, both buffers in
-  one bank).
+  reads a pass buffer word by word (one word of B cells a cycle per section, all sections at
+  once; with the map dump one section's words, four every 1 + B cycles) while the other pass
+  buffer computes (main), or after the pass (smallest, both buffers in one bank).
 
 Control
 -------
@@ -107,13 +116,20 @@ the writer's ``wr_sidx`` of the job's band in the accepting cycle). The job chec
 cycles (``acg_acq_jset``); a refused job gives its STATUS 7 result in the next cycle without
 any read command. Then ``N mod LC`` and ``G N mod LC`` are formed by restoring subtraction (7
 cycles main, 3 smallest), and MP mod LC is counted (``N mod LC`` added once per block of a pass, one block a
-cycle, with a conditional subtraction) while the first pass runs.
+cycle, with a conditional subtraction) while the first pass runs. Beside them the quotients
+``N div LC`` and ``G N div LC`` modulo SL (SEC_LEN, 1 without SEC_EN) come from the restoring
+steps' quotient bits, and ``floor(MP / LC) mod SL`` from the MP count's wraps.
 
 Passes. Pass p (``p = d NW + w``) uses pass buffer ``p mod 2``. The pass-command builder
 (``acg_acq_pcmd``) forms each section's first replica sample ``(PHASE_START + W + r N) mod LC``
 one section a cycle (``u = u_prev + (N mod LC)``, one conditional subtraction) while the
 previous pass computes, and holds the command; the window start advances by ``G N mod LC`` and
-the carrier word by ``B DOP_STEP`` (no multiply, no modulo operator). A pass is issued as soon
+the carrier word by ``B DOP_STEP`` (no multiply, no modulo operator). The secondary index of
+each first replica sample follows the same recurrences: the window's index advances by ``(G N
+div LC) mod SL`` plus one if the window start wraps past LC, a section's by ``(N div LC) mod
+SL`` plus one if its start wraps (one conditional subtraction of SL each); the verification
+pass's index is that of ``PHASE_START + ph - 1`` (SEC_START - 1, SEC_START or SEC_START + 1
+modulo SL) plus ``floor(MP / LC) mod SL`` plus the wrap of U0. A pass is issued as soon
 as the datapath is ready and its buffer is free: with ``split_pbuf`` the search of pass p - 2
 is done (the search of pass p - 1 may run), otherwise every earlier search is done, so a search
 never overlaps a computation. The search of a pass is issued when its ``pi_done`` has come and
@@ -152,8 +168,9 @@ Cycle counters. CYC_BUSY counts the job's cycles with ``pi.valid`` (BLOCKS x N f
 job, asserted); CYC_WAIT the cycles with the reader's ``wait``; CYC_JOB the cycles after the
 accepting cycle up to the cycle before the result, less CYC_WAIT.
 
-Settings read during a job. ACQ_GRP_L2 and ACQ_CAR_AID are read while the job runs (pass
-commands, the result, HO_STEP); software writes them only while ACQ_STATUS.BUSY is 0.
+Settings read during a job. ACQ_GRP_L2, ACQ_SEC_CODE and ACQ_CAR_AID are read while the job
+runs (pass commands, the result, HO_STEP); software writes them only while ACQ_STATUS.BUSY is
+0. One secondary code serves every code group of a job.
 
 Ports
 -----
@@ -214,12 +231,24 @@ Throughput and busy budget
 * Overheads that are not overlapped: the code feeders' start (fast-forward to the sweep's
   first phase: at most 1,283 cycles for a 10,230-chip code, 132 for C/A), the first chain
   preload (``acq_taps`` = 128 cycles), the pipeline fill (about 40 cycles) and the last pass's
-  peak merge (16 lists of 8: about 128 cycles). Block loads, later chain preloads, pass
-  buffer clears and the searches of earlier passes overlap computation.
+  search: its scan of the pass buffer (N = 128 cycles, one word of B cells a cycle per
+  section) and its peak merge (bin lists into section lists, 8 B = 64 cycles; section lists
+  into four group lists, 8 S / 4 = 32 cycles; group lists into the job list, 32 cycles; 128
+  cycles in all), 265 cycles with the pipeline stages (main). Block loads, later chain
+  preloads, pass buffer clears and the searches of earlier passes overlap computation. The
+  scan of the last pass was not counted in an earlier version of this budget; with it the
+  overlap argument is unchanged (one search per job is exposed, not one per pass) and the
+  examples below still meet the target.
 * Example, GPS C/A, SPC = 2 (2,046 phases in one pass of 2,048), 8 bins, 20 ms of data:
-  40,920 compute cycles and about 430 overhead cycles: 99.0% busy. Example, GPS L5, SPC = 2,
+  40,920 compute cycles and about 570 overhead cycles: 98.6% busy. Example, GPS L5, SPC = 2,
   a 2,048-phase window per pass, 2 ms of data per pass, 10 passes: 409,200 compute cycles
-  and about 10 x (1,283 + 128) + 170 = 14,280 overhead cycles: 96.6% busy.
+  and about 10 x (1,283 + 128) + 310 = 14,420 overhead cycles: 96.6% busy.
+* Map dump: a search pass with MAP_DUMP reads one section's words, four (one record) every
+  1 + B cycles, the rate at which a record's 1 + B beats leave on ring 2: S (N / 4) (1 + B)
+  = 4,608 cycles a pass (main; 160 smallest) instead of N. It overlaps the next pass's
+  computation when that pass computes for at least that long (36 blocks of 128, main); the
+  last pass's dump is exposed once per job. Records that find ring 2's staging full are
+  dropped whole and counted by the DMA; the engine never waits.
 * Data of all passes of a job must stay in the buffer (the sample buffer holds 3.2 ms at
   20.46 Msps and 16 ms at 4.092 Msps in the main configuration); a job whose samples are
   overwritten ends with status 6.
@@ -246,6 +275,9 @@ Offset Name           Type Reset       Fields
 0x014  ACQ_CYC_BUSY   RO   0           CYC_BUSY of the last job
 0x018  ACQ_CYC_JOB    RO   0           CYC_JOB of the last job
 0x01C  ACQ_CYC_WAIT   RO   0           CYC_WAIT of the last job
+0x040  ACQ_SEC_CODE w RW   0           at 0x040 + 4 w, w = 0 .. 3: secondary-code chips 32 w ..
+                                       32 w + 31 (chip k is bit k; formats chapter, secondary
+                                       code)
 0x100  ACQ_GRP_L2 g   RW   0           at 0x100 + 4 g, 1 <= g < S: [13:0] LFSR 2 INIT, [29:16]
                                        LFSR 2 OUT of code group g (dual-LFSR jobs)
 ====== ============== ==== =========== ==========================================================

@@ -51,7 +51,9 @@ Word   Name         Fields
 10, 11 START        start sample index [31:0], [47:32]; all ones: the writer's index at start
 12     THRESH       [15:0] detection ratio (2^-8), [31:16] confirmation ratio (2^-8)
 13     CODE_STEP    the reader's code-rate NCO step (code NCO units, includes code Doppler)
-14     ACQ_CFG      [3:0] RQ_SHIFT (requantization shift, formats chapter); [31:4] reserved
+14     ACQ_CFG      [3:0] RQ_SHIFT (requantization shift, formats chapter); [4] SEC_EN,
+                    [11:5] SEC_LEN (0 means 128), [18:12] SEC_START (secondary code of the
+                    acquisition replica, formats chapter); [31:19] reserved
 15     STATUS       RO: [1:0] state (0 empty, 1 pending, 2 running, 3 done), [7:4] last STATUS
 ====== ============ ======================================================================
 

@@ -41,7 +41,8 @@ JOB_FIELDS = [("job_id", 8), ("band", 2), ("log2_spc", 2), ("group", 3), ("verif
               ("l2_short", 14), ("phase_start", 16), ("phase_count", 16), ("dop_centre", 32),
               ("dop_step", 32), ("coh", 8), ("noncoh", 16), ("dop_passes", 8),
               ("start_now", 1), ("start_sidx", 48), ("det_thr", 16), ("conf_thr", 16),
-              ("code_step", 32), ("rq_shift", 4)]
+              ("code_step", 32), ("rq_shift", 4), ("sec_en", 1), ("sec_len", 7),
+              ("sec_start", 7)]
 RES_SCALARS = ["status", "sat", "nc_sat", "start_sidx", "noise", "best_phase", "best_bin",
                "best_section", "best_pass", "best_mag", "best_fw", "best_ratio", "ho_valid",
                "ho_sidx", "ho_cp_frac", "ho_step", "ho_fw", "ho_mem_slot", "ho_l2_init",
@@ -104,6 +105,7 @@ class AcqTestBase(AcgTestBase):
         self.mem = {}  # memory-code slots loaded
         self.grp_l2 = {}
         self.car_aid = am.CAR_AID_RESET
+        self.sec_code = 0
         self.cycle = -1
         self.cur = None  # JobRun in flight
         self.offer = None
@@ -112,6 +114,12 @@ class AcqTestBase(AcgTestBase):
         self.stray_res = 0
         self.cover = {}
         self.meas = []
+        # Ring-2 staging drain: ready except for st_stall cycles from the first map beat seen
+        # while st_stall_armed (a test that wants the staging full sets both).
+        self.st_stall = 0
+        self.st_stall_armed = False
+        self.st_stall_end = None
+        self.st_beats = []  # (data, last) taken from the staging
 
     def cov(self, name):
         self.cover[name] = self.cover.get(name, 0) + 1
@@ -125,6 +133,7 @@ class AcqTestBase(AcgTestBase):
         for name, _ in JOB_FIELDS:
             getattr(d, f"job_{name}_i").value = 0
         d.abort_i.value = 0
+        d.st_ready_i.value = 1
         self.reg.idle()
         self.cram.idle()
 
@@ -183,7 +192,14 @@ class AcqTestBase(AcgTestBase):
                 elif cyc > self.abort_at:
                     d.abort_i.value = 0
                     self.abort_at = None
+            # ring-2 staging drain
+            stalled = self.st_stall_end is not None and cyc < self.st_stall_end
+            d.st_ready_i.value = 0 if stalled else 1
             await ReadOnly()
+            if self.st_stall_armed and self.st_stall_end is None and int(d.map_valid_o.value):
+                self.st_stall_end = cyc + 1 + self.st_stall
+            if not stalled and int(d.st_valid_o.value):
+                self.st_beats.append((int(d.st_data_o.value), int(d.st_last_o.value)))
             if self.offer is not None and self.offer.offer_cycle is not None and \
                     int(d.job_ready_o.value):
                 self.offer.accept_cycle = cyc
@@ -293,6 +309,12 @@ class AcqTestBase(AcgTestBase):
         await self.wr(am.ACQ_BASE + am.ACQ_CAR_AID, v)
         self.car_aid = v & 0xFFFFFF
 
+    async def set_sec_code(self, v):
+        """Write the 128-bit secondary code into ACQ_SEC_CODE 0 .. 3 (chip k is bit k)."""
+        for w in range(4):
+            await self.wr(am.ACQ_BASE + am.ACQ_SEC_CODE + 4 * w, (v >> (32 * w)) & MASK32)
+        self.sec_code = v
+
     async def load_mem(self, slot, chips):
         """Write a memory code (logic chips, at most code_chips) into a slot through the code
         RAM's host window: the 32-chip registers that hold its chips (the rest of the slot is
@@ -311,7 +333,8 @@ class AcqTestBase(AcgTestBase):
         self.mem[slot] = full
 
     def model(self):
-        return am.AcqModel(self.hw, mem=self.mem, grp_l2=self.grp_l2, car_aid=self.car_aid)
+        return am.AcqModel(self.hw, mem=self.mem, grp_l2=self.grp_l2, car_aid=self.car_aid,
+                           sec_code=self.sec_code)
 
     # ------------------------------------------------------------------ plans
     async def load_plan(self, plan):
@@ -323,6 +346,8 @@ class AcqTestBase(AcgTestBase):
             await self.set_grp_l2(g, init, out)
         if plan.car_aid is not None:
             await self.set_car_aid(plan.car_aid)
+        if plan.sec_code:
+            await self.set_sec_code(plan.sec_code)
         for b, (i, q) in plan.samples.items():
             self.queue_samples(b, i, q)
         await self.wait_written()

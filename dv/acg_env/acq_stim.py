@@ -111,6 +111,19 @@ def place(sat, fs, sidx, job, ph):
     return sat
 
 
+def sec_start_of(sat, fs, sidx, job, sl):
+    """SEC_START that matches a satellite's secondary phase for a job starting at band sample
+    sidx (PHASE_START set): the signal's primary period, counted from its epoch 0, at the
+    unreduced replica index U0 = PHASE_START + ph of data sample 0 is K + floor(U0 / LC), so
+    SEC_START = K mod SL."""
+    spc = job.spc()
+    d = 2 ** 32 / job.ds()
+    t = (sidx + (d - 1) / 2) / fs
+    x = sat.code_phase_at(t) * spc - 0.5
+    u0 = job.phase_start + cell_phase(sat, fs, sidx, job)
+    return int(round((x - u0) / job.lc())) % sl
+
+
 def bin_of(hz, fs, job, nbins, d=0):
     """Signed bin number (fractional) of a carrier frequency in Doppler pass d."""
     fw = hz / fs * 2 ** 32
@@ -147,13 +160,15 @@ class JobCase:
 @dataclass
 class Plan:
     """Stimulus of a test: port codes per band, memory-code slots, ACQ_GRP_L2 values
-    (g -> (INIT, OUT)), ACQ_CAR_AID (None: reset value) and the jobs."""
+    (g -> (INIT, OUT)), ACQ_CAR_AID (None: reset value), the secondary code of ACQ_SEC_CODE
+    and the jobs."""
 
     samples: dict
     cases: list
     mem: dict = field(default_factory=dict)
     grp_l2: dict = field(default_factory=dict)
     car_aid: int = None
+    sec_code: int = 0  # ACQ_SEC_CODE 0 .. 3 (chip k is bit k)
 
     def grp_regs(self):
         return {g: (i & 0x3FFF) | ((o & 0x3FFF) << 16) for g, (i, o) in self.grp_l2.items()}
@@ -194,7 +209,8 @@ def run_offline(hw, plan):
         full[:len(chips)] = chips
         mem[s] = full
     m = am.AcqModel(hw, mem=mem, grp_l2=plan.grp_regs(),
-                    car_aid=am.CAR_AID_RESET if plan.car_aid is None else plan.car_aid)
+                    car_aid=am.CAR_AID_RESET if plan.car_aid is None else plan.car_aid,
+                    sec_code=plan.sec_code)
     for c in plan.cases:
         r = m.run_job(c.job, bands.get(c.job.band))
         out.append((c, r, physics(r, c)))

@@ -32,7 +32,8 @@ JOB_FIELDS = ["job_id", "band", "log2_spc", "group", "verify_en", "map_dump", "c
               "boc_en", "mem_slot", "code_len", "l1_fb", "l1_out", "l1_init", "l1_short",
               "l2_fb", "l2_out", "l2_init", "l2_short", "phase_start", "phase_count",
               "dop_centre", "dop_step", "coh", "noncoh", "dop_passes", "start_now",
-              "start_sidx", "det_thr", "conf_thr", "code_step", "rq_shift"]
+              "start_sidx", "det_thr", "conf_thr", "code_step", "rq_shift", "sec_en", "sec_len",
+              "sec_start"]
 HO_FIELDS = ["job_id", "tpl", "band", "start", "cp_frac", "car_fw", "code_step", "code_src",
              "boc_en", "mem_slot", "code_len", "l1_fb", "l1_out", "l1_init", "l1_short",
              "l2_fb", "l2_out", "l2_init", "l2_short"]

@@ -48,7 +48,7 @@ def desc_words(job, prio=0, ho_en=0, tpl=0):
     w[11] = start >> 32
     w[12] = job.det_thr | job.conf_thr << 16
     w[13] = job.code_step & MASK32
-    w[14] = job.rq_shift
+    w[14] = job.rq_shift | job.sec_en << 4 | job.sec_len << 5 | job.sec_start << 12
     # the descriptor decodes back into the job (a wrong packing here fails the test)
     dec = jm.decode_job(w)
     for k, v in dec.items():

@@ -68,6 +68,7 @@ ACQ_CYC_BUSY = 0x014
 ACQ_CYC_JOB = 0x018
 ACQ_CYC_WAIT = 0x01C
 ACQ_GRP_L2 = 0x100  # + 4 g, 1 <= g < S
+ACQ_SEC_CODE = 0x040  # + 4 w, w = 0 .. 3: secondary-code bits 32 w .. 32 w + 31
 
 
 def s32(x):
@@ -126,13 +127,16 @@ class AcqJob:
     conf_thr: int = 0
     code_step: int = 0x4000_0000
     rq_shift: int = 0
+    sec_en: int = 0
+    sec_len: int = 0  # 0 means 128
+    sec_start: int = 0
 
     WIDTHS = dict(job_id=8, band=2, log2_spc=2, group=3, verify_en=1, map_dump=1, code_src=1,
                   boc_en=1, mem_slot=6, code_len=14, l1_fb=14, l1_out=14, l1_init=14,
                   l1_short=14, l2_fb=14, l2_out=14, l2_init=14, l2_short=14, phase_start=16,
                   phase_count=16, dop_centre=32, dop_step=32, coh=8, noncoh=16,
                   dop_passes=8, start_now=1, start_sidx=48, det_thr=16, conf_thr=16,
-                  code_step=32, rq_shift=4)
+                  code_step=32, rq_shift=4, sec_en=1, sec_len=7, sec_start=7)
 
     def check_fields(self):
         """Every field within its width of acg_acq_job_t (a test that builds a job outside
@@ -150,6 +154,12 @@ class AcqJob:
 
     def ds(self):
         return self.code_step * self.spc()
+
+    def sl(self):
+        """SL: secondary code length (SEC_LEN, code 0 means 128; 1 without SEC_EN)."""
+        if not self.sec_en:
+            return 1
+        return self.sec_len if self.sec_len else 128
 
     @classmethod
     def from_code(cls, code, **kw):
@@ -307,6 +317,8 @@ def check_job(job, hw):
         return True
     if job.phase_start >= lc or job.phase_count > lc:
         return True
+    if job.sec_en and job.sec_start >= job.sl():
+        return True
     if job.code_len < 32:
         return True
     if job.code_step * (1 << job.log2_spc) >= (1 << 32):
@@ -327,9 +339,10 @@ class AcqModel:
     """The engine's job model for one configuration (hw: acg_model.cfg dict).
 
     mem: memory-code slots (dict or list: slot -> array of code_chips logic chips);
-    grp_l2: dict g -> ACQ_GRP_L2 g register value (1 <= g < S); car_aid: ACQ_CAR_AID."""
+    grp_l2: dict g -> ACQ_GRP_L2 g register value (1 <= g < S); car_aid: ACQ_CAR_AID;
+    sec_code: the secondary code of ACQ_SEC_CODE 0 .. 3 (chip k is bit k)."""
 
-    def __init__(self, hw, mem=None, grp_l2=None, car_aid=CAR_AID_RESET):
+    def __init__(self, hw, mem=None, grp_l2=None, car_aid=CAR_AID_RESET, sec_code=0):
         self.hw = hw
         self.S = hw["acq_sections"]
         self.N = hw["acq_taps"]
@@ -337,6 +350,7 @@ class AcqModel:
         self.mem = mem if mem is not None else {}
         self.grp_l2 = dict(grp_l2 or {})
         self.car_aid = car_aid
+        self.sec_code = sec_code  # ACQ_SEC_CODE 0 .. 3 as one 128-bit number
         self._code_cache = {}
 
     # ------------------------------------------------------------------ codes
@@ -419,9 +433,17 @@ class AcqModel:
     def correlate(self, job, rep, zi, zq, ph0, nph, adv):
         """Partial correlations P[ph][k] for the cell phases ph0 .. ph0 + nph - 1 (offsets
         from PHASE_START) and every block k, replica index advanced by adv:
-        u = (PHASE_START + adv + ph + kN + t) mod LC. Returns (PI, PQ), int64 [nph][K]."""
+        u = (PHASE_START + adv + ph + kN + t) mod LC. With SEC_EN the replica sample of the
+        unreduced index U = PHASE_START + adv + ph + kN + t is c[U mod LC] times the sign of
+        SEC_CODE[(SEC_START + floor(U / LC)) mod SL]. Returns (PI, PQ), int64 [nph][K]."""
         N = self.N
         lc = len(rep)
+        sl = job.sl()
+        if job.sec_en:
+            sec = np.array([1 - 2 * ((self.sec_code >> k) & 1) for k in range(sl)],
+                           dtype=np.float64)
+        else:
+            sec = np.ones(1, dtype=np.float64)
         K = len(zi) // N
         pi = np.zeros((nph, K), dtype=np.int64)
         pq = np.zeros((nph, K), dtype=np.int64)
@@ -429,7 +451,8 @@ class AcqModel:
         repf = rep.astype(np.float64)
         for k in range(K):
             base = job.phase_start + adv + ph0 + k * N
-            seg = repf[(base + off) % lc]
+            uf = base + off
+            seg = repf[uf % lc] * sec[(job.sec_start * job.sec_en + uf // lc) % sl]
             win = np.lib.stride_tricks.sliding_window_view(seg, N)  # [nph][N]
             zb = np.stack((zi[k * N:(k + 1) * N], zq[k * N:(k + 1) * N]), axis=1)
             prod = win @ zb.astype(np.float64)  # exact: |P| <= 7 N

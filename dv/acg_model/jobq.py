@@ -45,7 +45,7 @@ WORD_MASK = [
     MASK32, MASK32, MASK32, MASK32,  # PHASE, DOP_CENTRE, DOP_STEP, DWELL
     MASK32, 0x0000_FFFF,  # START [31:0], [47:32]
     MASK32, MASK32,  # THRESH, CODE_STEP
-    0x0000_000F,  # ACQ_CFG [3:0]
+    0x0007_FFFF,  # ACQ_CFG [18:0]: RQ_SHIFT, SEC_EN, SEC_LEN, SEC_START
 ]
 
 
@@ -86,7 +86,8 @@ def decode_job(words):
         coh=bits(w[9], 0, 8), noncoh=bits(w[9], 8, 16), dop_passes=bits(w[9], 24, 8),
         start_now=int(start == MASK48), start_sidx=start,
         det_thr=bits(w[12], 0, 16), conf_thr=bits(w[12], 16, 16),
-        code_step=w[13], rq_shift=bits(w[14], 0, 4),
+        code_step=w[13], rq_shift=bits(w[14], 0, 4), sec_en=bits(w[14], 4, 1),
+        sec_len=bits(w[14], 5, 7), sec_start=bits(w[14], 12, 7),
     )
 
 

@@ -77,6 +77,9 @@ module acg_acq_tb #(
     input  logic [                   15:0] job_conf_thr_i,
     input  logic [                   31:0] job_code_step_i,
     input  logic [                    3:0] job_rq_shift_i,
+    input  logic                           job_sec_en_i,
+    input  logic [                    6:0] job_sec_len_i,
+    input  logic [                    6:0] job_sec_start_i,
     input  logic                           abort_i,
     // Result
     output logic                           res_valid_o,
@@ -112,6 +115,12 @@ module acg_acq_tb #(
     output logic                           map_valid_o,
     output logic                           map_last_o,
     output logic [                  127:0] map_data_o,
+    // Ring-2 record staging of the DMA (acg_dma_stage) on map_o, drained by the test
+    output logic                           st_valid_o,
+    input  logic                           st_ready_i,
+    output logic                           st_last_o,
+    output logic [                  127:0] st_data_o,
+    output logic [                   15:0] st_drops_o,
     output logic                           busy_o,
     // Engine register port (0x70000 .. 0x77FFF)
     input  logic                           reg_valid,
@@ -308,6 +317,9 @@ module acg_acq_tb #(
     job.conf_thr    = job_conf_thr_i;
     job.code_step   = job_code_step_i;
     job.rq_shift    = job_rq_shift_i;
+    job.sec_en      = job_sec_en_i;
+    job.sec_len     = job_sec_len_i;
+    job.sec_start   = job_sec_start_i;
   end
 
   always_comb begin
@@ -389,9 +401,37 @@ module acg_acq_tb #(
   assign res_cyc_busy_o    = res.cyc_busy;
   assign res_cyc_job_o     = res.cyc_job;
   assign res_blocks_o      = res.blocks;
-  assign map_valid_o       = map.valid;
-  assign map_last_o        = map.last;
-  assign map_data_o        = map.data;
+  // Ring-2 staging as in the DMA: a record that finds it full is dropped whole and counted.
+  acg_dma_pkg::dma_beat_t                               st_beat;
+  logic                   [acg_dma_pkg::DMA_DROP_W-1:0] st_drop_gray;
+  logic                                                 st_drop_evt;
+  logic                                                 st_busy;
+
+  acg_dma_stage #(
+      .CFG(CFG)
+  ) u_stage2 (
+      .clk_i      (clk_dut),
+      .rst_ni     (rst_dut_n),
+      .rec_i      (map),
+      .out_valid_o(st_valid_o),
+      .out_ready_i(st_ready_i),
+      .out_beat_o (st_beat),
+      .drop_evt_o (st_drop_evt),
+      .drop_gray_o(st_drop_gray),
+      .busy_o     (st_busy)
+  );
+
+  assign st_last_o  = st_beat.last;
+  assign st_data_o  = st_beat.data;
+  assign st_drops_o = acg_dma_pkg::gray2bin(st_drop_gray);
+
+  // Drop events and the staging's busy level are not observed by the tests.
+  logic unused_stage;
+  assign unused_stage = st_drop_evt ^ st_busy;
+
+  assign map_valid_o  = map.valid;
+  assign map_last_o   = map.last;
+  assign map_data_o   = map.data;
 
   // The result's valid bit and the valid output are one signal; the buffer never
   // back-pressures a writer.

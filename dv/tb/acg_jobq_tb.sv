@@ -51,6 +51,9 @@ module acg_jobq_tb #(
     output logic [                   15:0]       job_conf_thr_o,
     output logic [                   31:0]       job_code_step_o,
     output logic [                    3:0]       job_rq_shift_o,
+    output logic                                 job_sec_en_o,
+    output logic [                    6:0]       job_sec_len_o,
+    output logic [                    6:0]       job_sec_start_o,
     // Abort and result from the engine
     output logic                                 abort_o,
     input  logic                                 res_valid_i,
@@ -265,6 +268,9 @@ module acg_jobq_tb #(
   assign job_conf_thr_o    = job.conf_thr;
   assign job_code_step_o   = job.code_step;
   assign job_rq_shift_o    = job.rq_shift;
+  assign job_sec_en_o      = job.sec_en;
+  assign job_sec_len_o     = job.sec_len;
+  assign job_sec_start_o   = job.sec_start;
   assign ho_job_id_o       = ho.job_id;
   assign ho_tpl_o          = ho.tpl;
   assign ho_band_o         = ho.band;

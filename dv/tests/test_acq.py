@@ -42,11 +42,15 @@ ACQ_TESTS = [
     "acq.acq_overrun",
     "acq.acq_abort",
     "acq.acq_meas",
+    "acq.acq_sec",
+    "acq.acq_meas_long",
+    "acq.acq_map_full",
 ]
 
 
 def acq_sources():
-    return ["rtl/codegen/codegen.f", "rtl/sbuf/sbuf.f", "rtl/acq/acq.f", "dv/tb/acg_acq_tb.sv"]
+    return ["rtl/codegen/codegen.f", "rtl/sbuf/sbuf.f", "rtl/acq/acq.f", "rtl/dma/dma.f",
+            "dv/tb/acg_acq_tb.sv"]
 
 
 # The model's NumPy runs inside the simulation: one BLAS thread, so that idle BLAS threads do not
@@ -119,10 +123,16 @@ def _slow_pass_cell(model, job, band, start, res0, fw, g, ph, b, adv):
         res = t % 2 ** 32
         n += 1
 
-    def rep(u):
+    sl = (job.sec_len or 128) if job.sec_en else 1
+
+    def rep(uf):
+        # uf: the unreduced replica index; the secondary chip of its primary period
+        u = uf % lc
         i = u >> job.log2_spc
         h = u % spc
         bit = int(code[i]) ^ int(bool(job.boc_en and spc >= 2 and h >= spc // 2))
+        if job.sec_en:
+            bit ^= (model.sec_code >> ((job.sec_start + uf // lc) % sl)) & 1
         return -1 if bit else 1
 
     beta = b - B // 2
@@ -133,7 +143,7 @@ def _slow_pass_cell(model, job, band, start, res0, fw, g, ph, b, adv):
             k = iv * job.coh + kk
             pi = pq = 0
             for t in range(N):
-                u = (job.phase_start + adv + ph + k * N + t) % lc
+                u = job.phase_start + adv + ph + k * N + t
                 pi += z[k * N + t][0] * rep(u)
                 pq += z[k * N + t][1] * rep(u)
             th1 = (nfirst[k * N] * job.dop_step) % 2 ** 32
@@ -216,6 +226,18 @@ def test_acq_model_slow_cells(hwname):
     """Vectorized passes against the per-cell loops for a memory code with BOC at SPC 4, COH 2,
     NONCOH 2, a non-zero Doppler centre and step, a window offset, code groups, and the
     verification pass (replica advanced by MP, data after the search data)."""
+    _slow_cells(hwname, sec=False)
+
+
+@pytest.mark.parametrize("hwname", ["main", "small"])
+def test_acq_model_slow_cells_sec(hwname):
+    """As test_acq_model_slow_cells with the secondary-code wipe-off: SEC_EN, a 7-chip code
+    from ACQ_SEC_CODE, SEC_START 5 (the per-cell loops apply the formats chapter's C[U] with
+    the unreduced index U, also in the verification pass)."""
+    _slow_cells(hwname, sec=True)
+
+
+def _slow_cells(hwname, sec):
     hw = acg_cfg.CONFIGS[hwname]
     rng = np.random.default_rng(3)
     S, N, B = hw["acq_sections"], hw["acq_taps"], hw["acq_bins"]
@@ -235,9 +257,13 @@ def test_acq_model_slow_cells(hwname):
                     dop_passes=2, code_step=int(round(sg.CHIP_L1 / fs * 2 ** 32)),
                     det_thr=256, conf_thr=0, verify_en=1, rq_shift=9 if hw["smp_bits"] == 4
                     else 8)
-    m = am.AcqModel(hw, mem=mem)
+    sec_code = 0
+    if sec:
+        job.sec_en, job.sec_len, job.sec_start = 1, 7, 5
+        sec_code = 0b0110100 | (int(rng.integers(0, 1 << 60)) << 7)
+    m = am.AcqModel(hw, mem=mem, sec_code=sec_code)
     r = m.run_job(job, band, 40)
-    assert r.status == am.ST_CONFIRMED
+    assert sec or r.status == am.ST_CONFIRMED
     picks = [(0, 0, 0, 0), (1, S - 1, N - 1, B - 1), (len(r.passes) - 2, S // 2, 7, 1)]
     picks += [(len(r.passes) - 1, s, j, b) for s, j, b in ((0, 0, B // 2), (0, 2, B // 2 - 1),
                                                             (S - 1, N - 3, 0))]

@@ -111,6 +111,7 @@ module acg_acq #(
   logic            [       23:0]                       car_aid;
   logic            [      S-1:0][  13:0]               grp_l2_init;
   logic            [      S-1:0][  13:0]               grp_l2_out;
+  logic            [      127:0]                       sec_code;
   logic                                                st_search;
   logic                                                st_verify;
   logic            [        7:0]                       st_pass;
@@ -233,6 +234,7 @@ module acg_acq #(
       .car_aid_i     (car_aid),
       .grp_l2_init_i (grp_l2_init),
       .grp_l2_out_i  (grp_l2_out),
+      .sec_code_i    (sec_code),
       .st_search_o   (st_search),
       .st_verify_o   (st_verify),
       .st_pass_o     (st_pass),
@@ -281,6 +283,7 @@ module acg_acq #(
       .car_aid_o    (car_aid),
       .grp_l2_init_o(grp_l2_init),
       .grp_l2_out_o (grp_l2_out),
+      .sec_code_o   (sec_code),
       .busy_i       (busy_o),
       .wait_i       (rd_wait),
       .search_i     (st_search),

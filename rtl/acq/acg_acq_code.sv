@@ -7,6 +7,10 @@
 //   preload the registers and one shift per computing cycle sweeps the phase. The feeders'
 //   memory-code clients share one code-RAM client through a round-robin arbiter; a request
 //   that waits for the RAM keeps its selection, so the address stays stable until granted.
+//   Secondary code (sec_i, taken with init_valid_i): per section a copy of the feeder's
+//   position (code index, sample in chip) and the secondary index; the feeder's sample is
+//   wiped by SEC_CODE[index] before it enters the register, and the index steps (modulo SL)
+//   with the shift that moves the position from the period's last sample to code index 0.
 // Latency: ready_o when every feeder is ready (acg_code_feed latency); code_o registered.
 //   Code RAM: the grant is combinational through the arbiter, read data return in the cycle
 //   after the grant and go to the feeder that was granted.
@@ -22,22 +26,23 @@ module acg_acq_code
     localparam int unsigned       ADDR_W = $clog2(CFG.code_slots * CFG.code_chips / MEM_WORD_W)
 ) (
     // Clock and reset
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
     // Feeder start, per section
-    input  logic                                   init_valid_i,
-    input  acg_feed_init_t [         S-1:0]        init_i,
-    output logic                                   ready_o,
+    input  logic                                              init_valid_i,
+    input  acg_feed_init_t            [         S-1:0]        init_i,
+    input  acg_acq_pkg::acg_acq_sec_t                         sec_i,
+    output logic                                              ready_o,
     // Code holding registers (1 = -1)
-    input  logic                                   shift_i,
-    output logic           [         S-1:0][N-1:0] code_o,
+    input  logic                                              shift_i,
+    output logic                      [         S-1:0][N-1:0] code_o,
     // Code RAM client
-    output logic                                   mem_busy_o,
-    output logic                                   mem_req_o,
-    output logic           [    ADDR_W-1:0]        mem_addr_o,
-    input  logic                                   mem_gnt_i,
-    input  logic                                   mem_rvalid_i,
-    input  logic           [MEM_WORD_W-1:0]        mem_rdata_i
+    output logic                                              mem_busy_o,
+    output logic                                              mem_req_o,
+    output logic                      [    ADDR_W-1:0]        mem_addr_o,
+    input  logic                                              mem_gnt_i,
+    input  logic                                              mem_rvalid_i,
+    input  logic                      [MEM_WORD_W-1:0]        mem_rdata_i
 );
 
   if (!acg_pkg::cfg_ok(CFG) || (S > acg_acq_pkg::MAX_SEC)) begin : g_cfg_check
@@ -53,6 +58,28 @@ module acg_acq_code
   logic [S-1:0]             feed_gnt;
   logic [S-1:0]             feed_rvalid;
   logic [S-1:0][     N-1:0] code_q;
+  logic [S-1:0]             sec_chip;
+
+  // Secondary code of the pass
+  localparam int unsigned SIW = acg_pkg::SEC_IDX_W;
+  logic                               sec_en_q;
+  logic [      acg_acq_pkg::SL_W-1:0] sec_len_q;
+  logic [acg_acq_pkg::SEC_CODE_W-1:0] sec_code_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sec_en_q <= 1'b0;
+    end else if (init_valid_i) begin
+      sec_en_q <= sec_i.en;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (init_valid_i) begin
+      sec_len_q  <= sec_i.len;
+      sec_code_q <= sec_i.code;
+    end
+  end
 
   // ------------------------------------------------------------------------------------------
   // Feeders and code holding registers
@@ -75,11 +102,62 @@ module acg_acq_code
         .mem_rdata_i (mem_rdata_i)
     );
 
+    // Position of the feeder's present sample and its secondary index. The feeder holds the
+    // same position (it starts at start_idx, start_sub and moves with every shift), so the
+    // copy needs no handshake with it.
+    logic [acg_pkg::CODE_IDX_W-1:0] cidx_q;
+    logic [              SUB_W-1:0] sub_q;
+    logic [              SPC_W-1:0] spc_q;
+    logic [acg_pkg::CODE_IDX_W-1:0] clen_q;
+    logic [                SIW-1:0] sidx_q;
+    logic                           chip_end;
+    logic                           per_end;
+
+    assign chip_end = (3'(sub_q) + 3'd1 >= spc_q);
+    assign per_end  = chip_end && (cidx_q + 1'b1 == clen_q);
+
     always_ff @(posedge clk_i) begin
-      if (shift_i) begin
-        code_q[s] <= {feed_chip[s], code_q[s][N-1:1]};
+      if (init_valid_i) begin
+        cidx_q <= init_i[s].start_idx;
+        sub_q  <= init_i[s].start_sub;
+        spc_q  <= init_i[s].spc;
+        clen_q <= init_i[s].code_len;
+        sidx_q <= sec_i.idx[s];
+      end else if (shift_i) begin
+        sub_q <= chip_end ? '0 : sub_q + 1'b1;
+        if (chip_end) begin
+          cidx_q <= per_end ? '0 : cidx_q + 1'b1;
+        end
+        if (per_end) begin
+          sidx_q <= (8'(sidx_q) + 8'd1 == sec_len_q) ? '0 : sidx_q + 1'b1;
+        end
       end
     end
+
+    assign sec_chip[s] = sec_en_q && sec_code_q[sidx_q];
+
+    always_ff @(posedge clk_i) begin
+      if (shift_i) begin
+        code_q[s] <= {feed_chip[s] ^ sec_chip[s], code_q[s][N-1:1]};
+      end
+    end
+
+`ifndef SYNTHESIS
+    a_sidx_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (sec_en_q && shift_i) |-> (8'(sidx_q) < sec_len_q))
+    else $error("acg_acq_code: secondary index not below SL");
+
+    a_pos_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (sec_en_q && shift_i) |-> (cidx_q < clen_q))
+    else $error("acg_acq_code: replica position past the code length");
+`endif
+  end
+
+  if (S < acg_acq_pkg::MAX_SEC) begin : g_unused_idx
+    logic unused_idx;
+    assign unused_idx = ^sec_i.idx[acg_acq_pkg::MAX_SEC-1:S];
   end
 
   assign ready_o    = &feed_ready;

@@ -78,6 +78,7 @@ module acg_acq_ctl #(
     input  logic                         [   23:0]         car_aid_i,
     input  logic                         [  S-1:0][  13:0] grp_l2_init_i,
     input  logic                         [  S-1:0][  13:0] grp_l2_out_i,
+    input  logic                         [  127:0]         sec_code_i,
     output logic                                           st_search_o,
     output logic                                           st_verify_o,
     output logic                         [    7:0]         st_pass_o,
@@ -208,6 +209,11 @@ module acg_acq_ctl #(
   logic [LC_W-1:0] gnmod;
   logic [LC_W-1:0] mp;
   logic            mp_busy;
+  logic [     7:0] sl;
+  logic [     6:0] sstart;
+  logic [     6:0] nq;
+  logic [     6:0] gnq;
+  logic [     6:0] mpq;
 
   acg_acq_jset #(
       .CFG  (CFG),
@@ -231,7 +237,12 @@ module acg_acq_ctl #(
       .nmod_o    (nmod),
       .gnmod_o   (gnmod),
       .mp_o      (mp),
-      .mp_busy_o (mp_busy)
+      .mp_busy_o (mp_busy),
+      .sl_o      (sl),
+      .sstart_o  (sstart),
+      .nq_o      (nq),
+      .gnq_o     (gnq),
+      .mpq_o     (mpq)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -333,6 +344,7 @@ module acg_acq_ctl #(
   logic                      pb_start;
   logic                      pb_verify;
   ph_t                       pb_ws;
+  logic          [      6:0] pb_wss;
   logic          [   SW-1:0] pb_sidx;
   logic          [NCO_W-1:0] pb_res0;
   logic          [NCO_W-1:0] pb_fw;
@@ -342,6 +354,9 @@ module acg_acq_ctl #(
   pcnt_t                     b_cnt_q;  // search passes built
   logic          [ NW_W-1:0] b_w_q;  // window of the next search pass
   ph_t                       b_ws_q;  // its first replica sample, (PHASE_START + W) mod LC
+  logic          [      6:0] b_wss_q;  // its secondary index
+  logic          [      7:0] b_wss_sum;
+  logic          [      6:0] u0_sec;
   logic          [NCO_W-1:0] b_fw_q;  // its carrier word
   logic          [   LC_W:0] b_ws_sum;
   logic                      vp_start;
@@ -349,12 +364,15 @@ module acg_acq_ctl #(
   logic          [NCO_W-1:0] fwv_q;
   acg_acq_peak_t             lst0_q;
 
-  assign b_ws_sum = (LC_W + 1)'(b_ws_q) + (LC_W + 1)'(gnmod);
+  assign b_ws_sum  = (LC_W + 1)'(b_ws_q) + (LC_W + 1)'(gnmod);
+  // Every term below SL: one conditional subtraction.
+  assign b_wss_sum = 8'(b_wss_q) + 8'(gnq) + 8'(b_ws_sum >= (LC_W + 1)'(lc));
 
   always_comb begin
     pb_start  = 1'b0;
     pb_verify = 1'b0;
     pb_ws     = b_ws_q;
+    pb_wss    = b_wss_q;
     pb_sidx   = start_sidx_q;
     pb_res0   = '0;
     pb_fw     = b_fw_q;
@@ -364,6 +382,7 @@ module acg_acq_ctl #(
       pb_start  = 1'b1;
       pb_verify = 1'b1;
       pb_ws     = u0_q;
+      pb_wss    = u0_sec;
       pb_sidx   = sv_q;
       pb_res0   = resv_q;
       pb_fw     = fwv_q;
@@ -387,9 +406,13 @@ module acg_acq_ctl #(
       .rmask_i      (rmask),
       .grp_l2_init_i(grp_l2_init_i),
       .grp_l2_out_i (grp_l2_out_i),
+      .sec_code_i   (sec_code_i),
+      .sl_i         (sl),
+      .nq_i         (nq),
       .start_i      (pb_start),
       .verify_i     (pb_verify),
       .ws_i         (pb_ws),
+      .wss_i        (pb_wss),
       .start_sidx_i (pb_sidx),
       .res0_i       (pb_res0),
       .fw_i         (pb_fw),
@@ -409,17 +432,20 @@ module acg_acq_ctl #(
       b_cnt_q <= '0;
       b_w_q   <= '0;
       b_ws_q  <= job_q.phase_start;
+      b_wss_q <= sstart;
       b_fw_q  <= job_q.dop_centre;
     end else if (pb_start && !pb_verify) begin
       b_cnt_q <= b_cnt_q + 1'b1;
       if (b_w_q + 1'b1 == nw) begin
-        b_w_q  <= '0;
-        b_ws_q <= job_q.phase_start;
-        b_fw_q <= b_fw_q + bstep;
+        b_w_q   <= '0;
+        b_ws_q  <= job_q.phase_start;
+        b_wss_q <= sstart;
+        b_fw_q  <= b_fw_q + bstep;
       end else begin
         b_w_q <= b_w_q + 1'b1;
         b_ws_q <= (b_ws_sum >= (LC_W + 1)'(lc)) ? LC_W'(b_ws_sum - (LC_W + 1)'(lc)) :
             LC_W'(b_ws_sum);
+        b_wss_q <= (b_wss_sum >= sl) ? 7'(b_wss_sum - sl) : 7'(b_wss_sum);
       end
     end
   end
@@ -535,6 +561,9 @@ module acg_acq_ctl #(
       .mp_i       (mp),
       .resv_i     (resv_q),
       .car_aid_i  (car_aid_i),
+      .sl_i       (sl),
+      .sstart_i   (sstart),
+      .mpq_i      (mpq),
       .noise_go_i (fin_noise_go),
       .sum_i      (sum_i),
       .cnt_i      (cnt_i),
@@ -551,6 +580,7 @@ module acg_acq_ctl #(
       .ratio_o    (ratio),
       .fw_best_o  (fwv_q),
       .u0_o       (u0_q),
+      .u0_sec_o   (u0_sec),
       .ho_ci_o    (ho_ci_o),
       .ho_cf_o    (ho_cf_o),
       .ratio_v_o  (ratio_v),

@@ -269,6 +269,7 @@ module acg_acq_dp #(
       .rst_ni      (rst_ni),
       .init_valid_i(accept),
       .init_i      (pass_i.feed[S-1:0]),
+      .sec_i       (pass_i.sec),
       .ready_o     (code_ready),
       .shift_i     (code_shift),
       .code_o      (code),

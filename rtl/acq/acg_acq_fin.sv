@@ -9,7 +9,9 @@
 //   vprep:  verification start phase U0 = (PHASE_START + ph - 1 + MP) mod LC and the three
 //           candidate phases U_i = (U0 + i) mod LC at the verification's first sample:
 //           V = (U_i << (32 - LOG2_SPC)) + ((RES_v + DS) >> LOG2_SPC), CF = V mod 2^32 and
-//           CI = V >> 32 (at most CODE_LEN; the trackers reduce it).
+//           CI = V >> 32 (at most CODE_LEN; the trackers reduce it). Beside U0 its
+//           secondary index (SSTART + floor((PHASE_START + ph - 1 + MP) / LC)) mod SL from
+//           floor(MP / LC) mod SL and the two wraps (one conditional correction each).
 //   vratio: RATIO of the verification winner; its carrier word FW_v + beta_v DOP_STEP.
 //   step:   HO_STEP = CODE_STEP + (((CAR_FW - DOP_CENTRE) * CAR_AID) >>> 28), the product by
 //           shift and add, one CAR_AID bit a cycle.
@@ -35,6 +37,9 @@ module acg_acq_fin #(
     input  logic                   [LC_W-1:0]       mp_i,
     input  logic                   [    31:0]       resv_i,
     input  logic                   [    23:0]       car_aid_i,
+    input  logic                   [     7:0]       sl_i,
+    input  logic                   [     6:0]       sstart_i,
+    input  logic                   [     6:0]       mpq_i,
     // Steps
     input  logic                                    noise_go_i,
     input  logic                   [    63:0]       sum_i,
@@ -53,6 +58,7 @@ module acg_acq_fin #(
     output logic                   [    31:0]       ratio_o,
     output logic                   [    31:0]       fw_best_o,
     output logic                   [LC_W-1:0]       u0_o,
+    output logic                   [     6:0]       u0_sec_o,
     output logic                   [     2:0][13:0] ho_ci_o,
     output logic                   [     2:0][31:0] ho_cf_o,
     output logic                   [    31:0]       ratio_v_o,
@@ -258,19 +264,33 @@ module acg_acq_fin #(
     return (x >= (LC_W + 1)'(lc)) ? LC_W'(x - (LC_W + 1)'(lc)) : LC_W'(x);
   endfunction
 
+  // Secondary index of U0: SSTART - 1, SSTART or SSTART + 1 (the period of PHASE_START + ph - 1),
+  // then plus floor(MP / LC) mod SL and the wrap of the sum U0: every term below SL.
+  logic [6:0] vss_q;
+  logic [6:0] u0_sec_q;
+  logic [7:0] vss_up;
+  logic [7:0] u0_sec_sum;
+
+  assign vss_up     = 8'(sstart_i) + 8'd1;
+  assign u0_sec_sum = 8'(vss_q) + 8'(mpq_i) + 8'(u0_sum >= (LC_W + 1)'(lc_i));
+
   always_ff @(posedge clk_i) begin
     if (vprep_go_i) begin
       // PHASE_START + ph - 1 lies in -1 .. 2 LC - 2.
       if (vs_t < 0) begin
-        vs_q <= LC_W'(vs_t + 18'(lc_i));
+        vs_q  <= LC_W'(vs_t + 18'(lc_i));
+        vss_q <= (sstart_i == '0) ? 7'(sl_i - 8'd1) : sstart_i - 7'd1;
       end else if (vs_t >= 18'(lc_i)) begin
-        vs_q <= LC_W'(vs_t - 18'(lc_i));
+        vs_q  <= LC_W'(vs_t - 18'(lc_i));
+        vss_q <= (vss_up == sl_i) ? '0 : 7'(vss_up);
       end else begin
-        vs_q <= LC_W'(vs_t);
+        vs_q  <= LC_W'(vs_t);
+        vss_q <= sstart_i;
       end
     end
     if (vp_q[0]) begin
-      u0_q <= mod_lc(u0_sum, lc_i);
+      u0_q     <= mod_lc(u0_sum, lc_i);
+      u0_sec_q <= (u0_sec_sum >= sl_i) ? 7'(u0_sec_sum - sl_i) : 7'(u0_sec_sum);
     end
     if (vp_q[1]) begin
       uc_q[0] <= u0_q;
@@ -304,7 +324,8 @@ module acg_acq_fin #(
 `endif
   end
 
-  assign u0_o = u0_q;
+  assign u0_o     = u0_q;
+  assign u0_sec_o = u0_sec_q;
 
   // ------------------------------------------------------------------------------------------
   // Carrier word of the verification winner

@@ -8,6 +8,9 @@
 //   and G N mod LC by restoring subtraction of LC 2^k (LC >= 32, one k a cycle); then
 //   MP mod LC, N mod LC added once per data block of a pass (COH x NONCOH blocks) with a
 //   conditional subtraction, one block a cycle. stop_i (no job) ends the MP count.
+//   Secondary code: SL (SEC_LEN, 1 without SEC_EN), the quotients N div LC and G N div LC
+//   modulo SL from the restoring steps' quotient bits (Horner: q = 2 q + bit, one conditional
+//   subtraction of SL a step), and floor(MP / LC) mod SL beside MP mod LC.
 // Latency: err_o in the cycle after check_i; mod_last_o MOD_STEPS cycles into mod_i (7 main,
 //   3 smallest); mp_busy_o falls COH x NONCOH cycles after that.
 // Handshakes: none; the control raises check_i, check2_i and mod_i in consecutive states.
@@ -45,7 +48,13 @@ module acg_acq_jset #(
     output logic [  LC_W-1:0] nmod_o,
     output logic [  LC_W-1:0] gnmod_o,
     output logic [  LC_W-1:0] mp_o,
-    output logic              mp_busy_o
+    output logic              mp_busy_o,
+    // Secondary code: SL and the quotients modulo SL
+    output logic [       7:0] sl_o,
+    output logic [       6:0] sstart_o,
+    output logic [       6:0] nq_o,
+    output logic [       6:0] gnq_o,
+    output logic [       6:0] mpq_o
 );
 
   import acg_pkg::*;
@@ -70,6 +79,9 @@ module acg_acq_jset #(
   logic  [     3:0] rmask_q;
   logic             err0_q;
   pcnt_t            npass_q;
+  logic  [     7:0] sl_q;
+  logic  [     7:0] sl;
+  logic  [     6:0] sstart_q;
 
   // ------------------------------------------------------------------------------------------
   // Job checks (formats chapter) and derived sizes. check_i registers the single-field checks,
@@ -92,24 +104,29 @@ module acg_acq_jset #(
       ((job_i.log2_spc == 2'd2) && (job_i.code_step[31:30] != 2'b00));
   assign last_slot = 7'(job_i.mem_slot) + 7'(S >> job_i.group) - 7'd1;
   assign nw_sum = 18'(job_i.phase_count) + 18'(gn) - 18'd1;
+  // SEC_LEN code 0 means 128.
+  assign sl = !job_i.sec_en ? 8'd1 : ((job_i.sec_len == '0) ? 8'd128 : 8'(job_i.sec_len));
 
   always_comb begin
     err0 = (job_i.log2_spc == 2'd3) || (32'(job_i.group) > LOG2S) || (job_i.coh == '0) ||
         (job_i.noncoh == '0) || (job_i.dop_passes == '0) || (job_i.phase_count == '0);
     err0 |= (job_i.phase_start >= lc) || (job_i.phase_count > lc) || (job_i.code_len < 14'd32);
     err0 |= step_ovf || (32'(job_i.band) >= NP);
+    err0 |= job_i.sec_en && (8'(job_i.sec_start) >= sl);
     err0 |= job_i.code_src &&
         ((32'(job_i.code_len) > CFG.code_chips) || (32'(last_slot) >= CFG.code_slots));
   end
 
   always_ff @(posedge clk_i) begin
     if (check_i) begin
-      err0_q  <= err0;
-      lc_q    <= lc;
-      ds_q    <= job_i.code_step << job_i.log2_spc[0] << (2 * job_i.log2_spc[1]);
-      nw_q    <= NW_W'(nw_sum >> log2gn);
-      gn_q    <= gn;
-      rmask_q <= 4'((5'd1 << job_i.group) - 5'd1);
+      err0_q   <= err0;
+      lc_q     <= lc;
+      ds_q     <= job_i.code_step << job_i.log2_spc[0] << (2 * job_i.log2_spc[1]);
+      nw_q     <= NW_W'(nw_sum >> log2gn);
+      gn_q     <= gn;
+      rmask_q  <= 4'((5'd1 << job_i.group) - 5'd1);
+      sl_q     <= sl;
+      sstart_q <= job_i.sec_en ? job_i.sec_start : '0;
     end
   end
 
@@ -133,19 +150,37 @@ module acg_acq_jset #(
   assign mod_lcs  = MOD_W'(lc_q) << mod_k_q;
   assign mod_last = (mod_k_q == '0);
 
+  // Quotient bits of this step, and the quotients so far modulo SL (below SL, so 2 q + bit
+  // stays below 2 SL).
+  logic       nbit;
+  logic       gnbit;
+  logic [6:0] nq_q;
+  logic [6:0] gnq_q;
+  logic [7:0] nq_2;
+  logic [7:0] gnq_2;
+
+  assign nbit  = (mod_n_q >= mod_lcs);
+  assign gnbit = (mod_gn_q >= mod_lcs);
+  assign nq_2  = {nq_q, nbit};
+  assign gnq_2 = {gnq_q, gnbit};
+
   always_ff @(posedge clk_i) begin
     if (check2_i) begin
       mod_n_q  <= MOD_W'(N);
       mod_gn_q <= MOD_W'(gn_q);
       mod_k_q  <= MOD_CNT_W'(MOD_STEPS - 1);
+      nq_q     <= '0;
+      gnq_q    <= '0;
     end else if (mod_i) begin
-      if (mod_n_q >= mod_lcs) begin
+      if (nbit) begin
         mod_n_q <= mod_n_q - mod_lcs;
       end
-      if (mod_gn_q >= mod_lcs) begin
+      if (gnbit) begin
         mod_gn_q <= mod_gn_q - mod_lcs;
       end
       mod_k_q <= mod_k_q - 1'b1;
+      nq_q    <= (nq_2 >= sl_q) ? 7'(nq_2 - sl_q) : 7'(nq_2);
+      gnq_q   <= (gnq_2 >= sl_q) ? 7'(gnq_2 - sl_q) : 7'(gnq_2);
     end
   end
 
@@ -163,8 +198,13 @@ module acg_acq_jset #(
   logic [     7:0] mp_coh_q;
   logic [    15:0] mp_nc_q;
   logic [  LC_W:0] mp_sum;
+  logic            mp_wrap;
+  logic [     6:0] mpq_q;
+  logic [     7:0] mpq_sum;
 
-  assign mp_sum = (LC_W + 1)'(mp_q) + (LC_W + 1)'(nmod_o);
+  assign mp_sum  = (LC_W + 1)'(mp_q) + (LC_W + 1)'(nmod_o);
+  assign mp_wrap = (mp_sum >= (LC_W + 1)'(lc_q));
+  assign mpq_sum = 8'(mpq_q) + 8'(nq_q) + 8'(mp_wrap);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -179,10 +219,12 @@ module acg_acq_jset #(
   always_ff @(posedge clk_i) begin
     if (mod_i && mod_last) begin
       mp_q     <= '0;
+      mpq_q    <= '0;
       mp_coh_q <= job_i.coh;
       mp_nc_q  <= job_i.noncoh;
     end else if (mp_busy_q) begin
-      mp_q <= (mp_sum >= (LC_W + 1)'(lc_q)) ? LC_W'(mp_sum - (LC_W + 1)'(lc_q)) : LC_W'(mp_sum);
+      mp_q  <= mp_wrap ? LC_W'(mp_sum - (LC_W + 1)'(lc_q)) : LC_W'(mp_sum);
+      mpq_q <= (mpq_sum >= sl_q) ? 7'(mpq_sum - sl_q) : 7'(mpq_sum);
       if (mp_coh_q == 8'd1) begin
         mp_coh_q <= job_i.coh;
         mp_nc_q  <= mp_nc_q - 16'd1;
@@ -201,6 +243,11 @@ module acg_acq_jset #(
   assign npass_o   = npass_q;
   assign mp_o      = mp_q;
   assign mp_busy_o = mp_busy_q;
+  assign sl_o      = sl_q;
+  assign sstart_o  = sstart_q;
+  assign nq_o      = nq_q;
+  assign gnq_o     = gnq_q;
+  assign mpq_o     = mpq_q;
 
   // The set-up reads only the size and code fields of the descriptor.
   logic unused_job;
@@ -212,6 +259,15 @@ module acg_acq_jset #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (mod_i && mod_last) |=> ((nmod_o < lc_q) && (gnmod_o < lc_q)))
   else $error("acg_acq_jset: modulo set-up result not below LC");
+
+  a_q_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (mod_i && mod_last) |=> ((8'(nq_q) < sl_q) && (8'(gnq_q) < sl_q)))
+  else $error("acg_acq_jset: quotient modulo SL not below SL");
+
+  a_mpq_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mp_busy_q |-> (8'(mpq_q) < sl_q))
+  else $error("acg_acq_jset: MP quotient count not below SL");
 
   a_mp_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mp_busy_q |-> (mp_q < lc_q))

@@ -6,11 +6,17 @@
 //   run the code of group gbest_i. The command is then held: cmd_valid_o = issue_ok_i, until
 //   accepted. The feeder inits carry the job's code with the group's overrides (memory code:
 //   slot MEM_SLOT + g; dual LFSR, g >= 1: LFSR 2 INIT and OUT from ACQ_GRP_L2 g) and split
-//   u[s] into code index u >> LOG2_SPC and sample in chip u mod SPC.
+//   u[s] into code index u >> LOG2_SPC and sample in chip u mod SPC. Secondary code: the
+//   index of u[s] is wss_i for r = 0 and otherwise that of u[s - 1] plus (N div LC) mod SL,
+//   plus one when u[s - 1] + (N mod LC) wraps past LC (one conditional subtraction of SL).
 // Latency: S cycles from start_i to a held command.
 // Handshakes: start_i only while idle_o; cmd_valid_o / cmd_ready_i, payload held until
 //   accepted; flush_i drops a command being built or held.
-module acg_acq_pcmd #(
+module acg_acq_pcmd
+  import acg_acq_pkg::SEC_CODE_W;
+  import acg_pkg::SEC_IDX_W;
+  import acg_acq_pkg::SL_W;
+#(
     parameter  acg_pkg::acg_cfg_t CFG   = acg_pkg::ACG_CFG_MAIN,
     parameter  type               job_t = acg_pkg::acg_acq_job_t,
     localparam int unsigned       S     = CFG.acq_sections,
@@ -18,32 +24,36 @@ module acg_acq_pcmd #(
     localparam int unsigned       LC_W  = 16
 ) (
     // Clock and reset
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
     // Job and its derived sizes (stable during the job)
-    input  job_t                                        job_i,
-    input  logic                       [    31:0]       ds_i,
-    input  logic                       [LC_W-1:0]       lc_i,
-    input  logic                       [LC_W-1:0]       nmod_i,
-    input  logic                       [     3:0]       rmask_i,
-    input  logic                       [   S-1:0][13:0] grp_l2_init_i,
-    input  logic                       [   S-1:0][13:0] grp_l2_out_i,
+    input  job_t                                              job_i,
+    input  logic                       [          31:0]       ds_i,
+    input  logic                       [      LC_W-1:0]       lc_i,
+    input  logic                       [      LC_W-1:0]       nmod_i,
+    input  logic                       [           3:0]       rmask_i,
+    input  logic                       [         S-1:0][13:0] grp_l2_init_i,
+    input  logic                       [         S-1:0][13:0] grp_l2_out_i,
+    input  logic                       [SEC_CODE_W-1:0]       sec_code_i,
+    input  logic                       [      SL_W-1:0]       sl_i,
+    input  logic                       [ SEC_IDX_W-1:0]       nq_i,
     // Build request
-    input  logic                                        start_i,
-    input  logic                                        verify_i,
-    input  logic                       [LC_W-1:0]       ws_i,
-    input  logic                       [  SW-1:0]       start_sidx_i,
-    input  logic                       [    31:0]       res0_i,
-    input  logic                       [    31:0]       fw_i,
-    input  logic                                        pbuf_i,
-    input  logic                       [     3:0]       gbest_i,
-    input  logic                                        flush_i,
-    output logic                                        idle_o,
+    input  logic                                              start_i,
+    input  logic                                              verify_i,
+    input  logic                       [      LC_W-1:0]       ws_i,
+    input  logic                       [ SEC_IDX_W-1:0]       wss_i,
+    input  logic                       [        SW-1:0]       start_sidx_i,
+    input  logic                       [          31:0]       res0_i,
+    input  logic                       [          31:0]       fw_i,
+    input  logic                                              pbuf_i,
+    input  logic                       [           3:0]       gbest_i,
+    input  logic                                              flush_i,
+    output logic                                              idle_o,
     // Pass command to the datapath
-    output logic                                        cmd_valid_o,
-    input  logic                                        issue_ok_i,
-    input  logic                                        cmd_ready_i,
-    output acg_acq_pkg::acg_acq_pass_t                  cmd_o
+    output logic                                              cmd_valid_o,
+    input  logic                                              issue_ok_i,
+    input  logic                                              cmd_ready_i,
+    output acg_acq_pkg::acg_acq_pass_t                        cmd_o
 );
 
   import acg_pkg::*;
@@ -67,22 +77,28 @@ module acg_acq_pcmd #(
     PC_HOLD  = 2'd2   // command complete, waiting for its issue
   } pcmd_e;
 
-  pcmd_e             state_q;
-  logic              verify_q;
-  logic  [   SW-1:0] sidx_q;
-  logic  [     31:0] res0_q;
-  logic  [     31:0] fw_q;
-  logic              pbuf_q;
-  logic  [      3:0] gbest_q;
-  ph_t               ws_q;
-  ph_t   [    S-1:0] u_q;
-  ph_t               u_prev_q;
-  logic  [SEC_W-1:0] sec_q;
-  logic  [      3:0] mask;
-  logic              rank0;
-  logic  [   LC_W:0] u_sum;
-  ph_t               u_sec;
-  logic              last_sec;
+  pcmd_e                                state_q;
+  logic                                 verify_q;
+  logic  [       SW-1:0]                sidx_q;
+  logic  [         31:0]                res0_q;
+  logic  [         31:0]                fw_q;
+  logic                                 pbuf_q;
+  logic  [          3:0]                gbest_q;
+  ph_t                                  ws_q;
+  logic  [SEC_IDX_W-1:0]                wss_q;
+  logic  [        S-1:0][SEC_IDX_W-1:0] ss_q;
+  logic  [SEC_IDX_W-1:0]                ss_prev_q;
+  logic  [  SEC_IDX_W:0]                ss_sum;
+  logic  [SEC_IDX_W-1:0]                ss_sec;
+  logic                                 u_wrap;
+  ph_t   [        S-1:0]                u_q;
+  ph_t                                  u_prev_q;
+  logic  [    SEC_W-1:0]                sec_q;
+  logic  [          3:0]                mask;
+  logic                                 rank0;
+  logic  [       LC_W:0]                u_sum;
+  ph_t                                  u_sec;
+  logic                                 last_sec;
 
   // ------------------------------------------------------------------------------------------
   // Sequence
@@ -131,6 +147,7 @@ module acg_acq_pcmd #(
       pbuf_q   <= pbuf_i;
       gbest_q  <= gbest_i;
       ws_q     <= ws_i;
+      wss_q    <= wss_i;
     end
   end
 
@@ -143,10 +160,18 @@ module acg_acq_pcmd #(
   assign u_sec = rank0 ? ws_q :
       ((u_sum >= (LC_W + 1)'(lc_i)) ? LC_W'(u_sum - (LC_W + 1)'(lc_i)) : LC_W'(u_sum));
 
+  // Secondary index of u[s]: below SL, so the sum stays below 2 SL.
+  assign u_wrap = (u_sum >= (LC_W + 1)'(lc_i));
+  assign ss_sum = (SEC_IDX_W + 1)'(ss_prev_q) + (SEC_IDX_W + 1)'(nq_i) + (SEC_IDX_W + 1)'(u_wrap);
+  assign ss_sec = rank0 ? wss_q :
+      ((9'(ss_sum) >= 9'(sl_i)) ? SEC_IDX_W'(9'(ss_sum) - 9'(sl_i)) : SEC_IDX_W'(ss_sum));
+
   always_ff @(posedge clk_i) begin
     if (state_q == PC_BUILD) begin
-      u_q[sec_q] <= u_sec;
-      u_prev_q   <= u_sec;
+      u_q[sec_q]  <= u_sec;
+      u_prev_q    <= u_sec;
+      ss_q[sec_q] <= ss_sec;
+      ss_prev_q   <= ss_sec;
     end
   end
 
@@ -171,6 +196,12 @@ module acg_acq_pcmd #(
     cmd_o.coh        = job_i.coh;
     cmd_o.noncoh     = job_i.noncoh;
     cmd_o.pbuf       = pbuf_q;
+    cmd_o.sec.en     = job_i.sec_en;
+    cmd_o.sec.len    = sl_i;
+    cmd_o.sec.code   = sec_code_i;
+    for (int unsigned s = 0; s < S; s++) begin
+      cmd_o.sec.idx[s] = ss_q[s];
+    end
     for (int unsigned s = 0; s < S; s++) begin
       cmd_o.feed[s].code_len = job_i.code_len;
       cmd_o.feed[s].code_src = job_i.code_src;
@@ -221,6 +252,11 @@ module acg_acq_pcmd #(
       res0_q
   )))
   else $error("acg_acq_pcmd: pass command changed before it was accepted");
+
+  a_ss_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == PC_BUILD) |-> (8'(ss_sec) < sl_i))
+  else $error("acg_acq_pcmd: secondary index not below SL");
 
   a_u_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == PC_BUILD) |-> (u_sec < lc_i))

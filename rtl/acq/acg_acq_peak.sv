@@ -3,16 +3,17 @@
 //   phase j) a cycle per section, all sections in parallel, alternating the parity banks.
 //   Search passes: a cell of section s is valid when ph = win + r N + j (r = s mod 2^group) is
 //   below phase_count. A top-eight list per section and bin takes that bin's valid cells (one
-//   a cycle); then each section merges its B bin lists into its section list and the job's
-//   list takes the S section lists, one entry a cycle each, with the full key (MAG, then lower
-//   pass, g = s >> group, ph, b), so the result does not depend on the order. SUM and CNT add
+//   a cycle); then each section merges its B bin lists into its section list, and the section
+//   lists go into the job's list through GL group lists (two levels, one entry a cycle per
+//   list), with the full key (MAG, then lower pass, g = s >> group, ph, b). SUM and CNT add
 //   the MAG values and the number of the valid cells. Verification (verify = 1): section 0,
 //   j 0 .. 2, beta = b - B/2 in -1 .. 1; the largest MAG (ties: lower j, then lower beta) is
-//   vbest_o; list and sums stay. Map dump (search passes): one cell a cycle, section after
-//   section, so that the records (acg_acq_map) keep their rate on ring 2. first = 1 clears the
-//   list, the sums and the SAT flags; the flags collect the pass buffer's flags per search.
-// Latency: srch_done_o N + 8 B + 8 S + 7 cycles after the cycle that accepts the command
-//   (S N B + 8 B + 8 S + 7 with the map dump; verification 8).
+//   vbest_o; list and sums stay. Map dump (search passes): one word a cycle of one section,
+//   section after section, four words (one record, acg_acq_map) every 1 + B cycles, the rate
+//   of its 1 + B beats on ring 2. first = 1 clears the list, sums and SAT flags (per search).
+// Latency: srch_done_o N + 8 B + 8 S / GL + 8 GL + 9 cycles after the accepting cycle (GL = 4
+//   above four sections, main 265; else N + 8 B + 8 S + 7); S (N / 4) (1 + B) in place of N
+//   with the map dump; verification 8.
 // Handshakes: srch_valid_i / srch_ready_o, ready only while idle; srch_done_o one cycle, with
 //   the results final. abort_i returns to idle at once (a record already leaving ring 2
 //   completes). rd_* to acg_acq_pi: read data one cycle after rd_o, held until the bank's next
@@ -70,7 +71,12 @@ module acg_acq_peak #(
   localparam int unsigned SSUM_W = NC_W + J_W + LOG2B;  // sum of a section
   localparam int unsigned SCNT_W = J_W + LOG2B + 1;  // valid cells of a section
   localparam int unsigned E_W = $clog2(TOP * B);  // bin merge index {b, entry}
-  localparam int unsigned M_W = $clog2(TOP * S);  // job merge index {s, entry}
+  localparam int unsigned GL = (S > 4) ? 4 : S;  // group lists of the job merge
+  localparam int unsigned SPG = S / GL;  // sections per group list
+  localparam int unsigned GL_W = $clog2(GL);
+  localparam int unsigned GSUM_W = SSUM_W + $clog2(SPG);  // sum of a group (SPG = 1: SSUM_W)
+  localparam int unsigned GCNT_W = SCNT_W + $clog2(SPG);
+  localparam int unsigned M_W = $clog2(TOP * GL);  // job merge index {group, entry}
   localparam int unsigned VJ_MAX = 2;  // verification: j 0 .. 2
   localparam logic [B-1:0] VBIN_MASK = B'(7) << (B / 2 - 1);  // verification: beta -1 .. 1
 
@@ -91,11 +97,13 @@ module acg_acq_peak #(
   typedef enum logic [3:0] {
     ST_IDLE,    // ready for a command
     ST_PREP,    // section phase offsets
-    ST_SCAN,    // one word a cycle per section (one cell a cycle with the map dump)
+    ST_SCAN,    // one word a cycle per section (one section's words with the map dump)
     ST_DRAIN,   // last cells through the list stage
     ST_BMERGE,  // bin lists into the section lists, one entry a cycle per section
     ST_BTAIL,   // last bin merge entry
-    ST_MERGE,   // section lists into the job list, one entry a cycle
+    ST_GMERGE,  // section lists into the group lists, one entry a cycle per group list
+    ST_GTAIL,   // last group merge entry
+    ST_MERGE,   // group lists into the job list, one entry a cycle
     ST_MTAIL,   // last job merge entry
     ST_DONE     // results final
   } state_e;
@@ -104,9 +112,10 @@ module acg_acq_peak #(
   state_e        st_d;
   acg_acq_srch_t cmd_q;  // command, kept for the whole search
   logic          accept;
-  logic          map_mode;  // one cell a cycle, sections one after the other
+  logic          map_mode;  // one section's words, sections one after the other
   logic          scan_last;  // last word or cell of the scan issued
   logic          bmerge_last;  // last bin merge entry issued
+  logic          gmerge_last;  // last group merge entry issued
   logic          merge_last;  // last job merge entry issued
   logic          pipe_empty;
 
@@ -124,7 +133,9 @@ module acg_acq_peak #(
       ST_SCAN:   if (scan_last) st_d = ST_DRAIN;
       ST_DRAIN:  if (pipe_empty) st_d = cmd_q.verify ? ST_DONE : ST_BMERGE;
       ST_BMERGE: if (bmerge_last) st_d = ST_BTAIL;
-      ST_BTAIL:  st_d = ST_MERGE;
+      ST_BTAIL:  st_d = (SPG == 1) ? ST_MERGE : ST_GMERGE;
+      ST_GMERGE: if (gmerge_last) st_d = ST_GTAIL;
+      ST_GTAIL:  st_d = ST_MERGE;
       ST_MERGE:  if (merge_last) st_d = ST_MTAIL;
       ST_MTAIL:  st_d = ST_DONE;
       ST_DONE:   st_d = ST_IDLE;
@@ -179,37 +190,38 @@ module acg_acq_peak #(
   // ------------------------------------------------------------------------------------------
   // Scan. Search passes and the verification: word j (all bins) of every section a cycle,
   // j = 0 .. N - 1 (0 .. 2 to verify); consecutive words sit in the two parity banks, so a
-  // bank is read every other cycle. Map dump: cell (sc_sec, j, b) a cycle, the word read
-  // with its bin 0.
+  // bank is read every other cycle. Map dump: word (sc_sec, j) in cycles 0 .. 3 of every
+  // 1 + B cycles (one record's four words, then the gap its beats need on ring 2).
   // ------------------------------------------------------------------------------------------
+  localparam int unsigned REC_CYC = 1 + B;  // cycles a record takes on ring 2
+  localparam int unsigned PC_W = $clog2(REC_CYC);
+
   logic [SEC_W-1:0] sc_sec_q;
   logic [  J_W-1:0] sc_j_q;
-  logic [LOG2B-1:0] sc_b_q;
+  logic [ PC_W-1:0] pc_q;  // cycle within a record's time (map dump)
   logic [  J_W-1:0] j_max;
   logic             scan_iss;
-  logic             b_end;  // last bin of the word (always, one word a cycle)
   logic             j_end;
 
   assign j_max     = cmd_q.verify ? J_W'(VJ_MAX) : J_W'(N - 1);
-  assign scan_iss  = (st_q == ST_SCAN);
-  assign b_end     = !map_mode || (sc_b_q == LOG2B'(B - 1));
-  assign j_end     = b_end && (sc_j_q == j_max);
+  assign scan_iss  = (st_q == ST_SCAN) && (!map_mode || (pc_q < PC_W'(4)));
+  assign j_end     = (sc_j_q == j_max);
   assign scan_last = scan_iss && j_end && (!map_mode || (sc_sec_q == SEC_W'(S - 1)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sc_sec_q <= '0;
       sc_j_q   <= '0;
-      sc_b_q   <= '0;
+      pc_q     <= '0;
     end else if (st_q == ST_PREP) begin
       sc_sec_q <= '0;
       sc_j_q   <= '0;
-      sc_b_q   <= '0;
-    end else if (scan_iss) begin
+      pc_q     <= '0;
+    end else if (st_q == ST_SCAN) begin
       if (map_mode) begin
-        sc_b_q <= sc_b_q + 1'b1;
+        pc_q <= (pc_q == PC_W'(REC_CYC - 1)) ? '0 : (pc_q + 1'b1);
       end
-      if (b_end) begin
+      if (scan_iss) begin
         sc_j_q <= j_end ? '0 : (sc_j_q + 1'b1);
         if (j_end) begin
           sc_sec_q <= sc_sec_q + 1'b1;
@@ -218,7 +230,7 @@ module acg_acq_peak #(
     end
   end
 
-  assign rd_o      = scan_iss && (!map_mode || (sc_b_q == '0));
+  assign rd_o      = scan_iss;
   assign rd_j_o    = sc_j_q;
   assign rd_pbuf_o = cmd_q.pbuf;
   assign rd_act_o  = (st_q == ST_PREP) || (st_q == ST_SCAN) || (st_q == ST_DRAIN);
@@ -230,11 +242,9 @@ module acg_acq_peak #(
   logic             p1_v_q;
   logic [SEC_W-1:0] p1_sec_q;
   logic [  J_W-1:0] p1_j_q;
-  logic [LOG2B-1:0] p1_b_q;
   logic             p2_v_q;
   logic [SEC_W-1:0] p2_sec_q;
   logic [  J_W-1:0] p2_j_q;
-  logic [LOG2B-1:0] p2_b_q;
   logic             p2_vv_q;  // verification candidates in this word (section 0)
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -251,12 +261,10 @@ module acg_acq_peak #(
     if (scan_iss) begin
       p1_sec_q <= sc_sec_q;
       p1_j_q   <= sc_j_q;
-      p1_b_q   <= sc_b_q;
     end
     if (p1_v_q) begin
       p2_sec_q <= p1_sec_q;
       p2_j_q   <= p1_j_q;
-      p2_b_q   <= p1_b_q;
       p2_vv_q  <= cmd_q.verify && (32'(p1_j_q) <= VJ_MAX);
     end
   end
@@ -322,7 +330,7 @@ module acg_acq_peak #(
       end else begin
         for (int b = 0; b < B; b++) begin
           c_lv_q[s][b] <= p1_v_q && !abort_i && en && !cmd_q.verify &&
-              (!map_mode || (p1_b_q == LOG2B'(b))) && (ph < PHX_W'(cmd_q.phase_count));
+              (ph < PHX_W'(cmd_q.phase_count));
         end
       end
     end
@@ -454,23 +462,119 @@ module acg_acq_peak #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Job merge: entry (s, i) = m into the job list, one a cycle; section s's sum and count join
-  // SUM and CNT with its entry 0.
+  // Job merge in two levels (main): GL group lists of SPG sections each take their sections'
+  // entries (s, i), one a cycle per group list, all group lists at once (8 SPG cycles) and
+  // form the group sums; then the job list takes the group lists' entries (g, i), one a cycle
+  // (8 GL cycles), and the group sums and counts join SUM and CNT with entry 0 of each group.
+  // The keys carry the whole tie order, so the lists do not depend on the order of insertion.
+  // With SPG = 1 (four sections or fewer) the section lists are the group lists.
   // ------------------------------------------------------------------------------------------
+  logic [GL-1:0][   TOP-1:0]           gl_valid;
+  logic [GL-1:0][   TOP-1:0][JK_W-1:0] gl_key;
+  logic [GL-1:0][GSUM_W-1:0]           gsum;
+  logic [GL-1:0][GCNT_W-1:0]           gcnt;
+
+  // Job key of entry i of section s's list: the pass and the code group join the key.
+  function automatic logic [JK_W-1:0] job_key(logic [SK_W-1:0] sk, logic [7:0] pass,
+                                              logic [G_W-1:0] g);
+    return {sk[SK_W-1-:NC_W], ~pass, ~g, sk[PH_W+LOG2B-1:0]};
+  endfunction
+
+  if (SPG == 1) begin : g_gl_direct
+    for (genvar l = 0; l < GL; l++) begin : g_gl
+      assign gl_valid[l] = sl_valid[l];
+      assign gsum[l]     = GSUM_W'(ssum_q[l]);
+      assign gcnt[l]     = GCNT_W'(scnt_q[l]);
+      for (genvar i = 0; i < TOP; i++) begin : g_ent
+        assign gl_key[l][i] = job_key(sl_key[l][i], cmd_q.pass, grp_q[l]);
+      end
+    end
+    assign gmerge_last = 1'b1;
+  end else begin : g_gl_tree
+    localparam int unsigned G1_W = $clog2(TOP * SPG);  // level-1 index {section in group, i}
+    localparam int unsigned SPG_W = $clog2(SPG);
+
+    logic            g1_iss;
+    logic [G1_W-1:0] g1_q;
+    logic            g1_v_q;  // level-1 stage: an entry and sums to add
+
+    assign g1_iss      = (st_q == ST_GMERGE);
+    assign gmerge_last = g1_iss && (32'(g1_q) == (TOP * SPG - 1));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        g1_q   <= '0;
+        g1_v_q <= 1'b0;
+      end else begin
+        g1_q   <= (g1_iss && !gmerge_last) ? (g1_q + 1'b1) : '0;
+        g1_v_q <= g1_iss && !abort_i;
+      end
+    end
+
+    for (genvar l = 0; l < GL; l++) begin : g_gl
+      logic [ SEC_W-1:0] sec;
+      logic [       2:0] ent;
+      logic              g1_kv_q;
+      logic [  JK_W-1:0] g1_key_q;
+      logic [SSUM_W-1:0] g1_sum_q;
+      logic [SCNT_W-1:0] g1_cnt_q;
+      logic [GSUM_W-1:0] gsum_q;
+      logic [GCNT_W-1:0] gcnt_q;
+
+      assign sec = SEC_W'(l * SPG) + SEC_W'(SPG_W'(g1_q >> 3));
+      assign ent = g1_q[2:0];
+
+      always_ff @(posedge clk_i) begin
+        if (g1_iss) begin
+          g1_kv_q  <= sl_valid[sec][ent];
+          g1_key_q <= job_key(sl_key[sec][ent], cmd_q.pass, grp_q[sec]);
+          g1_sum_q <= (ent == '0) ? ssum_q[sec] : '0;
+          g1_cnt_q <= (ent == '0) ? scnt_q[sec] : '0;
+        end
+      end
+
+      acg_acq_top8 #(
+          .KEY_W(JK_W)
+      ) u_grp_list (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .clr_i  (accept),
+          .ins_i  (g1_v_q && g1_kv_q),
+          .key_i  (g1_key_q),
+          .valid_o(gl_valid[l]),
+          .key_o  (gl_key[l])
+      );
+
+      // Group sum and count of the search (datapath: cleared by the command).
+      always_ff @(posedge clk_i) begin
+        if (accept) begin
+          gsum_q <= '0;
+          gcnt_q <= '0;
+        end else if (g1_v_q) begin
+          gsum_q <= gsum_q + GSUM_W'(g1_sum_q);
+          gcnt_q <= gcnt_q + GCNT_W'(g1_cnt_q);
+        end
+      end
+
+      assign gsum[l] = gsum_q;
+      assign gcnt[l] = gcnt_q;
+    end
+  end
+
   logic              m_iss;
   logic [   M_W-1:0] m_q;
-  logic [ SEC_W-1:0] m_sec;
+  logic [  GL_W-1:0] m_grp;
   logic [       2:0] m_ent;
   logic              mk_v_q;  // job merge stage: an entry and sums to add
   logic              mk_kv_q;  // the entry is valid
   logic [  JK_W-1:0] mk_key_q;
-  logic [SSUM_W-1:0] mk_sum_q;
-  logic [SCNT_W-1:0] mk_cnt_q;
+  logic [GSUM_W-1:0] mk_sum_q;
+  logic [GCNT_W-1:0] mk_cnt_q;
 
   assign m_iss      = (st_q == ST_MERGE);
-  assign m_sec      = SEC_W'(m_q >> 3);
+  assign m_grp      = GL_W'(m_q >> 3);
   assign m_ent      = m_q[2:0];
-  assign merge_last = m_iss && (32'(m_q) == (TOP * S - 1));
+  assign merge_last = m_iss && (32'(m_q) == (TOP * GL - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -484,12 +588,10 @@ module acg_acq_peak #(
 
   always_ff @(posedge clk_i) begin
     if (m_iss) begin
-      logic [SK_W-1:0] sk;
-      sk = sl_key[m_sec][m_ent];
-      mk_kv_q  <= sl_valid[m_sec][m_ent];
-      mk_key_q <= {sk[SK_W-1-:NC_W], ~cmd_q.pass, ~grp_q[m_sec], sk[PH_W+LOG2B-1:0]};
-      mk_sum_q <= (m_ent == '0) ? ssum_q[m_sec] : '0;
-      mk_cnt_q <= (m_ent == '0) ? scnt_q[m_sec] : '0;
+      mk_kv_q  <= gl_valid[m_grp][m_ent];
+      mk_key_q <= gl_key[m_grp][m_ent];
+      mk_sum_q <= (m_ent == '0) ? gsum[m_grp] : '0;
+      mk_cnt_q <= (m_ent == '0) ? gcnt[m_grp] : '0;
     end
   end
 
@@ -551,7 +653,7 @@ module acg_acq_peak #(
       lo = {1'b0, sum_lo_q} + 33'(mk_sum_q[31:0]);
       sum_lo_q <= lo[31:0];
       sum_cy_q <= lo[32];
-      sum_hi_q <= sum_hi_q + 32'(mk_sum_q[SSUM_W-1:32]) + 32'(sum_cy_q);
+      sum_hi_q <= sum_hi_q + 32'(mk_sum_q[GSUM_W-1:32]) + 32'(sum_cy_q);
       cnt_q    <= cnt_q + 32'(mk_cnt_q);
     end
   end
@@ -586,12 +688,11 @@ module acg_acq_peak #(
   ) u_map (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .cell_v_i  (p2_v_q && map_mode),
-      .cell_sec_i(4'(p2_sec_q)),
-      .cell_j_i  (p2_j_q),
-      .cell_b_i  (p2_b_q),
-      .cell_mag_i(c_mag_q[p2_sec_q][p2_b_q]),
-      .cell_ph_i (c_ph_q[p2_sec_q]),
+      .word_v_i  (p2_v_q && map_mode),
+      .word_sec_i(4'(p2_sec_q)),
+      .word_j_i  (p2_j_q),
+      .word_mag_i(c_mag_q[p2_sec_q]),
+      .word_ph_i (c_ph_q[p2_sec_q]),
       .job_id_i  (cmd_q.job_id),
       .pass_i    (cmd_q.pass),
       .map_o     (map_o)

@@ -20,6 +20,17 @@ package acg_acq_pkg;
   localparam int unsigned AMP_W = 17;  // amplitude of a coherent sum
   localparam int unsigned NC_W = 32;  // non-coherent sum
   localparam int unsigned CELL_W = 2 * COH_W + NC_W;  // one cell of the integration memory
+  localparam int unsigned SEC_CODE_W = 128;  // secondary code bits (ACQ_SEC_CODE 0 .. 3)
+  localparam int unsigned SL_W = 8;  // secondary code length SL, 1 .. 128
+
+  // Secondary code of a pass: the sign of chip SEC_CODE[idx] is applied to every replica
+  // sample of a primary period; idx steps (modulo len) when the replica sample wraps past LC.
+  typedef struct packed {
+    logic                              en;
+    logic [SL_W-1:0]                   len;   // SL (1 without SEC_EN)
+    logic [SEC_CODE_W-1:0]             code;
+    logic [MAX_SEC-1:0][SEC_IDX_W-1:0] idx;   // per section: index of the first sample
+  } acg_acq_sec_t;
 
   // Pass command, control -> datapath.
   typedef struct packed {
@@ -34,6 +45,7 @@ package acg_acq_pkg;
     logic [15:0]                                   noncoh;      // intervals per pass
     logic                                          pbuf;        // pass buffer
     acg_codegen_pkg::acg_feed_init_t [MAX_SEC-1:0] feed;        // per section
+    acg_acq_sec_t                                  sec;         // secondary code
   } acg_acq_pass_t;
 
   // Reader end state after a pass's last dump, datapath -> control (with pass_done).

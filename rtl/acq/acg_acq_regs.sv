@@ -1,7 +1,8 @@
 // acg_acq_regs: registers of the acquisition engine (core domain, acquisition chapter).
 // Function: decodes BASE_ADDR .. BASE_ADDR + 0x7FFF: ACQ_INFO, ACQ_STATUS, ACQ_CAR_AID (RW,
 //   reset 174309), ACQ_JOBS, ACQ_CYC_BUSY, ACQ_CYC_JOB, ACQ_CYC_WAIT and ACQ_GRP_L2 g at
-//   0x100 + 4 g for 1 <= g < S (RW). Any other offset answers err = 1 and changes nothing; a
+//   0x100 + 4 g for 1 <= g < S (RW), ACQ_SEC_CODE w at 0x040 + 4 w for w = 0 .. 3 (RW,
+//   secondary-code bits 32 w .. 32 w + 31). Any other offset answers err = 1 and changes nothing; a
 //   write to an RO register is ignored and answers OKAY; wstrb acts per byte. Keeps the job
 //   counter and the cycle counters of the last job (loaded when a result is issued).
 // Latency: response registered (acg_reg_resp), one cycle after valid; a write acts at the
@@ -24,6 +25,7 @@ module acg_acq_regs #(
     output logic [ 23:0]       car_aid_o,
     output logic [S-1:0][13:0] grp_l2_init_o,  // [0] unused (0): group 0 uses the descriptor
     output logic [S-1:0][13:0] grp_l2_out_o,
+    output logic [127:0]       sec_code_o,
     // Status
     input  logic               busy_i,
     input  logic               wait_i,
@@ -49,6 +51,8 @@ module acg_acq_regs #(
   localparam logic [SPAN_W-1:0] R_CYC_JOB = 15'h018;
   localparam logic [SPAN_W-1:0] R_CYC_WAIT = 15'h01C;
   localparam logic [SPAN_W-1:0] R_GRP_L2 = 15'h100;
+  localparam logic [SPAN_W-1:0] R_SEC_CODE = 15'h040;
+  localparam int unsigned SEC_WORDS = 4;
   localparam logic [23:0] CAR_AID_RESET = 24'd174309;
   localparam logic [31:0] INFO_VAL = {
     12'd0, 4'(CFG.acq_bins - 1), 8'($clog2(CFG.acq_taps)), 3'd0, 5'(S - 1)
@@ -64,22 +68,24 @@ module acg_acq_regs #(
     $error("acg_acq_regs: 1 .. 16 sections");
   end
 
-  logic                    access;
-  logic                    in_range;
-  logic [SPAN_W-1:0]       offset;
-  logic                    mapped;
-  logic [      31:0]       rd_value;
-  logic                    wr_car_aid;
-  logic [     S-1:0]       wr_grp;
-  logic [      31:0]       status_val;
-  logic [      23:0]       car_aid_q;
-  logic [     S-1:0][13:0] l2_init_q;
-  logic [     S-1:0][13:0] l2_out_q;
-  logic [      31:0]       jobs_q;
-  logic [      31:0]       cyc_busy_q;
-  logic [      31:0]       cyc_job_q;
-  logic [      31:0]       cyc_wait_q;
-  logic                    unused_wdata;
+  logic                       access;
+  logic                       in_range;
+  logic [   SPAN_W-1:0]       offset;
+  logic                       mapped;
+  logic [         31:0]       rd_value;
+  logic                       wr_car_aid;
+  logic [        S-1:0]       wr_grp;
+  logic [SEC_WORDS-1:0]       wr_sec;
+  logic [SEC_WORDS-1:0][31:0] sec_code_q;
+  logic [         31:0]       status_val;
+  logic [         23:0]       car_aid_q;
+  logic [        S-1:0][13:0] l2_init_q;
+  logic [        S-1:0][13:0] l2_out_q;
+  logic [         31:0]       jobs_q;
+  logic [         31:0]       cyc_busy_q;
+  logic [         31:0]       cyc_job_q;
+  logic [         31:0]       cyc_wait_q;
+  logic                       unused_wdata;
 
   // ------------------------------------------------------------------------------------------
   // Decode
@@ -93,6 +99,7 @@ module acg_acq_regs #(
     rd_value   = '0;
     wr_car_aid = 1'b0;
     wr_grp     = '0;
+    wr_sec     = '0;
     if (in_range) begin
       unique case (offset)
         R_INFO: begin
@@ -131,6 +138,13 @@ module acg_acq_regs #(
           mapped    = 1'b1;
           rd_value  = {2'd0, l2_out_q[g], 2'd0, l2_init_q[g]};
           wr_grp[g] = reg_req_i.write;
+        end
+      end
+      for (int unsigned w = 0; w < SEC_WORDS; w++) begin
+        if (offset == SPAN_W'(R_SEC_CODE + 4 * w)) begin
+          mapped    = 1'b1;
+          rd_value  = sec_code_q[w];
+          wr_sec[w] = reg_req_i.write;
         end
       end
     end
@@ -189,6 +203,22 @@ module acg_acq_regs #(
     end
   end
 
+  for (genvar w = 0; w < SEC_WORDS; w++) begin : g_sec
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sec_code_q[w] <= '0;
+      end else if (access && wr_sec[w]) begin
+        for (int i = 0; i < 4; i++) begin
+          if (reg_req_i.wstrb[i]) begin
+            sec_code_q[w][8*i+:8] <= reg_req_i.wdata[8*i+:8];
+          end
+        end
+      end
+    end
+  end
+
+  assign sec_code_o    = sec_code_q;
+
   // Reserved fields: ACQ_GRP_L2 [15:14] and [31:30], ACQ_CAR_AID [31:24].
   assign unused_wdata  = ^{reg_req_i.wdata[31:30], reg_req_i.wdata[15:14]};
   assign car_aid_o     = car_aid_q;
@@ -228,6 +258,10 @@ module acg_acq_regs #(
   a_grp_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wr_grp))
   else $error("acg_acq_regs: more than one group register selected");
+
+  a_sec_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wr_sec))
+  else $error("acg_acq_regs: more than one secondary-code register selected");
 `endif
 
 endmodule

@@ -715,6 +715,9 @@ package acg_pkg;
     logic [15:0]           conf_thr;     // 2^-8
     logic [NCO_W-1:0]      code_step;    // chips per input sample, 2^-32
     logic [3:0]            rq_shift;
+    logic                  sec_en;       // secondary-code wipe-off of the replica
+    logic [6:0]            sec_len;      // secondary code length, 0 means 128
+    logic [6:0]            sec_start;    // secondary chip of replica samples 0 .. LC - 1
   } acg_acq_job_t;
 
   typedef struct packed {

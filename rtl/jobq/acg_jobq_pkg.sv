@@ -64,7 +64,7 @@ package acg_jobq_pkg;
       W_CODE_CFG:                                 m = 32'h003F_FFFF;
       W_L1_TAPS, W_L1_INIT, W_L2_TAPS, W_L2_INIT: m = 32'h3FFF_3FFF;
       W_START_HI:                                 m = 32'h0000_FFFF;
-      W_ACQ_CFG:                                  m = 32'h0000_000F;
+      W_ACQ_CFG:                                  m = 32'h0007_FFFF;
       W_STATUS:                                   m = 32'h0000_0000;
       default:                                    m = 32'hFFFF_FFFF;
     endcase

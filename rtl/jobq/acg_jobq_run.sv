@@ -279,7 +279,12 @@ module acg_jobq_run #(
           job_q.conf_thr <= rd_data_i[31:16];
         end
         W_CODE_STEP:  job_q.code_step <= rd_data_i;
-        W_ACQ_CFG:    job_q.rq_shift <= rd_data_i[3:0];
+        W_ACQ_CFG: begin
+          job_q.rq_shift  <= rd_data_i[3:0];
+          job_q.sec_en    <= rd_data_i[4];
+          job_q.sec_len   <= rd_data_i[11:5];
+          job_q.sec_start <= rd_data_i[18:12];
+        end
         default:      ;
       endcase
     end

@@ -3,10 +3,12 @@ GROUP > log2 S, COH = 0, NONCOH = 0, DOP_PASSES = 0, PHASE_COUNT = 0, PHASE_STAR
 PHASE_COUNT = LC + 1, CODE_LEN = 31, CODE_STEP x SPC = 2^32, BAND = num_ports (smallest
 configuration only: the main configuration's 2-bit band field cannot exceed its ports), a
 memory code longer than code_chips, a memory code whose last code group's slot
-MEM_SLOT + S / G - 1 reaches code_slots (two groups), NW x DOP_PASSES above 255) ends with
+MEM_SLOT + S / G - 1 reaches code_slots (two groups), NW x DOP_PASSES above 255, SEC_EN with
+SEC_START = SEC_LEN) ends with
 STATUS 7, no sample-buffer read command, the START_SIDX and zeros in every other field. The
 jobs at the limits (PHASE_START = LC - 1 with PHASE_COUNT = LC, CODE_LEN = 32, the last two
-slots in range) are accepted and checked bit-exact against the model."""
+slots in range, SEC_START = SEC_LEN - 1, SEC_START 127 with SEC_LEN code 0, SEC_START above
+SEC_LEN without SEC_EN; a random 128-chip ACQ_SEC_CODE) are accepted and checked bit-exact against the model."""
 
 import pyuvm
 
@@ -53,6 +55,7 @@ class AcqDescErr(AcqTestBase):
             ("last group's slot out of range", dict(code_src=1, code_len=255,
                                                     group=log2s - 1, mem_slot=slots - 1)),
             ("NW x DOP_PASSES = 256", dict(phase_count=2 * self.N, dop_passes=128)),
+            ("SEC_START = SEC_LEN", dict(sec_en=1, sec_len=13, sec_start=13)),
         ]
         if hw["num_ports"] < 4:
             bad.append(("BAND = num_ports", dict(band=hw["num_ports"])))
@@ -71,10 +74,15 @@ class AcqDescErr(AcqTestBase):
                                  group=log2s)),
             ("last slot in range", dict(code_src=1, code_len=255, group=log2s - 1,
                                         mem_slot=slots - 2, phase_count=64)),
+            ("SEC_START = SEC_LEN - 1", dict(sec_en=1, sec_len=13, sec_start=12, coh=2)),
+            ("SEC_START 127, SEC_LEN 128", dict(sec_en=1, sec_len=0, sec_start=127, coh=2)),
+            ("SEC_START above SEC_LEN, no SEC_EN", dict(sec_len=3, sec_start=90)),
         ]
         for s in range(slots - 2, slots):  # two code groups: the last two slots
             await self.load_mem(s, rng_codes(300 + s, 255))
         await self.load_mem(0, rng_codes(299, 255))
+        await self.set_sec_code(int(self.rng.integers(0, 1 << 62)) << 66
+                                | int(self.rng.integers(0, 1 << 62)) << 2 | 0x2)
         for name, kw in ok:
             job = self.base(jid, **kw)
             if kw.get("phase_count", 0) > 128 and S == 2:

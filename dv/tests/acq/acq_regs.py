@@ -1,6 +1,6 @@
 """Engine registers: ACQ_INFO of the configuration, the reset value of every register, write
 and read back of ACQ_CAR_AID [23:0] and of every ACQ_GRP_L2 g (1 <= g < S: [13:0] INIT,
-[29:16] OUT), err = 1 for offsets that map to nothing (including ACQ_GRP_L2 0 and S), and
+[29:16] OUT) and of ACQ_SEC_CODE 0 .. 3 (all 32 bits), err = 1 for offsets that map to nothing (including ACQ_GRP_L2 0 and S), and
 ACQ_STATUS idle."""
 
 import pyuvm
@@ -33,6 +33,10 @@ class AcqRegs(AcqTestBase):
             v = await self.rd(BASE + am.ACQ_GRP_L2 + 4 * g)
             if v & 0x3FFF3FFF != 0:
                 self.error(f"ACQ_GRP_L2 {g} after reset 0x{v:x}, expected 0")
+        for w in range(4):
+            v = await self.rd(BASE + am.ACQ_SEC_CODE + 4 * w)
+            if v != 0:
+                self.error(f"ACQ_SEC_CODE {w} after reset 0x{v:x}, expected 0")
         # write and read back
         aid = int(rng.integers(0, 1 << 32))
         await self.wr(BASE + am.ACQ_CAR_AID, aid)
@@ -47,8 +51,15 @@ class AcqRegs(AcqTestBase):
             v = await self.rd(BASE + am.ACQ_GRP_L2 + 4 * g)
             if v & 0x3FFF3FFF != vals[g] & 0x3FFF3FFF:
                 self.error(f"ACQ_GRP_L2 {g} reads 0x{v:x}, wrote 0x{vals[g]:x}")
+        secv = [int(rng.integers(0, 1 << 32)) for _ in range(4)]
+        for w in range(4):
+            await self.wr(BASE + am.ACQ_SEC_CODE + 4 * w, secv[w])
+        for w in range(4):
+            v = await self.rd(BASE + am.ACQ_SEC_CODE + 4 * w)
+            if v != secv[w]:
+                self.error(f"ACQ_SEC_CODE {w} reads 0x{v:x}, wrote 0x{secv[w]:x}")
         # unmapped offsets
-        for off in (0x00C, 0x020, 0x0FC, am.ACQ_GRP_L2, am.ACQ_GRP_L2 + 4 * self.S, 0x400,
+        for off in (0x00C, 0x020, 0x03C, 0x050, 0x0FC, am.ACQ_GRP_L2, am.ACQ_GRP_L2 + 4 * self.S, 0x400,
                     0x7FFC):
             for write in (False, True):
                 _, err = await self.reg.access(BASE + off, write, 0x1234)
