@@ -364,9 +364,15 @@ module acg_acq_ctl #(
   logic          [NCO_W-1:0] fwv_q;
   acg_acq_peak_t             lst0_q;
 
-  assign b_ws_sum  = (LC_W + 1)'(b_ws_q) + (LC_W + 1)'(gnmod);
-  // Every term below SL: one conditional subtraction.
-  assign b_wss_sum = 8'(b_wss_q) + 8'(gnq) + 8'(b_ws_sum >= (LC_W + 1)'(lc));
+  assign b_ws_sum = (LC_W + 1)'(b_ws_q) + (LC_W + 1)'(gnmod);
+  // Every term below SL: one conditional subtraction. The sum with the window start's wrap
+  // added is formed beside the one without, and the wrap selects.
+  logic [6:0] b_wss_nowrap;
+  logic [6:0] b_wss_wrap;
+
+  assign b_wss_sum    = 8'(b_wss_q) + 8'(gnq);
+  assign b_wss_nowrap = (b_wss_sum >= sl) ? 7'(b_wss_sum - sl) : 7'(b_wss_sum);
+  assign b_wss_wrap   = (b_wss_sum + 8'd1 >= sl) ? 7'(b_wss_sum + 8'd1 - sl) : 7'(b_wss_sum + 8'd1);
 
   always_comb begin
     pb_start  = 1'b0;
@@ -445,7 +451,7 @@ module acg_acq_ctl #(
         b_w_q <= b_w_q + 1'b1;
         b_ws_q <= (b_ws_sum >= (LC_W + 1)'(lc)) ? LC_W'(b_ws_sum - (LC_W + 1)'(lc)) :
             LC_W'(b_ws_sum);
-        b_wss_q <= (b_wss_sum >= sl) ? 7'(b_wss_sum - sl) : 7'(b_wss_sum);
+        b_wss_q <= (b_ws_sum >= (LC_W + 1)'(lc)) ? b_wss_wrap : b_wss_nowrap;
       end
     end
   end

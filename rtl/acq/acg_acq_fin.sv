@@ -271,8 +271,15 @@ module acg_acq_fin #(
   logic [7:0] vss_up;
   logic [7:0] u0_sec_sum;
 
-  assign vss_up     = 8'(sstart_i) + 8'd1;
-  assign u0_sec_sum = 8'(vss_q) + 8'(mpq_i) + 8'(u0_sum >= (LC_W + 1)'(lc_i));
+  logic [6:0] u0_sec_nowrap;
+  logic [6:0] u0_sec_wrap;
+
+  assign vss_up = 8'(sstart_i) + 8'd1;
+  // Both sums reduced beside the U0 addition; its wrap selects.
+  assign u0_sec_sum = 8'(vss_q) + 8'(mpq_i);
+  assign u0_sec_nowrap = (u0_sec_sum >= sl_i) ? 7'(u0_sec_sum - sl_i) : 7'(u0_sec_sum);
+  assign u0_sec_wrap   = (u0_sec_sum + 8'd1 >= sl_i) ? 7'(u0_sec_sum + 8'd1 - sl_i) :
+      7'(u0_sec_sum + 8'd1);
 
   always_ff @(posedge clk_i) begin
     if (vprep_go_i) begin
@@ -290,7 +297,7 @@ module acg_acq_fin #(
     end
     if (vp_q[0]) begin
       u0_q     <= mod_lc(u0_sum, lc_i);
-      u0_sec_q <= (u0_sec_sum >= sl_i) ? 7'(u0_sec_sum - sl_i) : 7'(u0_sec_sum);
+      u0_sec_q <= (u0_sum >= (LC_W + 1)'(lc_i)) ? u0_sec_wrap : u0_sec_nowrap;
     end
     if (vp_q[1]) begin
       uc_q[0] <= u0_q;

@@ -160,11 +160,21 @@ module acg_acq_pcmd
   assign u_sec = rank0 ? ws_q :
       ((u_sum >= (LC_W + 1)'(lc_i)) ? LC_W'(u_sum - (LC_W + 1)'(lc_i)) : LC_W'(u_sum));
 
-  // Secondary index of u[s]: below SL, so the sum stays below 2 SL.
-  assign u_wrap = (u_sum >= (LC_W + 1)'(lc_i));
-  assign ss_sum = (SEC_IDX_W + 1)'(ss_prev_q) + (SEC_IDX_W + 1)'(nq_i) + (SEC_IDX_W + 1)'(u_wrap);
-  assign ss_sec = rank0 ? wss_q :
-      ((9'(ss_sum) >= 9'(sl_i)) ? SEC_IDX_W'(9'(ss_sum) - 9'(sl_i)) : SEC_IDX_W'(ss_sum));
+  // Secondary index of u[s]: both terms below SL, so a sum stays below 2 SL. Both sums (without
+  // and with the wrap of u) are reduced beside the u addition and the wrap selects one, so the
+  // index adds no delay after the wrap compare.
+  function automatic logic [SEC_IDX_W-1:0] mod_sl(logic [SEC_IDX_W:0] x, logic [SL_W-1:0] sl);
+    return (9'(x) >= 9'(sl)) ? SEC_IDX_W'(9'(x) - 9'(sl)) : SEC_IDX_W'(x);
+  endfunction
+
+  logic [SEC_IDX_W-1:0] ss_nowrap;
+  logic [SEC_IDX_W-1:0] ss_wrap;
+
+  assign u_wrap    = (u_sum >= (LC_W + 1)'(lc_i));
+  assign ss_sum    = (SEC_IDX_W + 1)'(ss_prev_q) + (SEC_IDX_W + 1)'(nq_i);
+  assign ss_nowrap = mod_sl(ss_sum, sl_i);
+  assign ss_wrap   = mod_sl(ss_sum + 1'b1, sl_i);
+  assign ss_sec    = rank0 ? wss_q : (u_wrap ? ss_wrap : ss_nowrap);
 
   always_ff @(posedge clk_i) begin
     if (state_q == PC_BUILD) begin
