@@ -4,7 +4,8 @@
 //   e = th >> 26 and the COS[e], SIN[e] values of the shared 64-entry table. Per cycle, every
 //   section's partial correlation P is rotated for every bin (formats chapter, section
 //   Acquisition engine): RI = rhu(PI COS + PQ SIN, 7), RQ = rhu(PQ COS - PI SIN, 7), four
-//   multiplies of a P_W-bit by an 8-bit value per rotation, S x B rotations a cycle.
+//   multiplies of a P_W-bit by an 8-bit value per rotation, S x B rotations a cycle (one
+//   acg_acq_rot per section).
 // Latency: th_load_i in cycle T loads theta1: e registered at the end of T, the table values
 //   at the end of T + 1, used by the partial correlations from T + 2 on (the sections'
 //   latency, so th_load_i is the block's first computing cycle). p_valid_i in cycle C: the
@@ -38,9 +39,6 @@ module acg_acq_bin #(
 
   localparam int unsigned K_W = 6;  // table index
   localparam int unsigned TAB_W = 8;  // table value
-  localparam int unsigned M_W = P_W + TAB_W;  // one product
-  localparam int unsigned SUM_W = M_W + 1;  // sum of two products
-  localparam logic signed [SUM_W-1:0] RHU7 = SUM_W'(64);  // rounding constant of rhu(., 7)
 
   // beta * x mod 2^32 for a constant beta (|beta| <= 4, B <= 8): one adder, subtractor or
   // negation, so the bin phase takes one carry chain.
@@ -100,35 +98,19 @@ module acg_acq_bin #(
     end
   end
 
-  // The arithmetic sits in the register blocks, so the simulator evaluates it once per clock
-  // edge; the logic is the same.
   for (genvar s = 0; s < S; s++) begin : g_sec
-    for (genvar b = 0; b < B; b++) begin : g_bin
-      logic signed [3:0][M_W-1:0] prod_q;  // [0] PI COS, [1] PQ SIN, [2] PQ COS, [3] PI SIN
-      logic signed [1:0][R_W-1:0] r_q;
-
-      always_ff @(posedge clk_i) begin
-        if (p_valid_i) begin
-          prod_q[0] <= M_W'($signed(p_i[s][0])) * M_W'($signed(cos_q[b]));
-          prod_q[1] <= M_W'($signed(p_i[s][1])) * M_W'($signed(sin_q[b]));
-          prod_q[2] <= M_W'($signed(p_i[s][1])) * M_W'($signed(cos_q[b]));
-          prod_q[3] <= M_W'($signed(p_i[s][0])) * M_W'($signed(sin_q[b]));
-        end
-      end
-
-      always_ff @(posedge clk_i) begin
-        logic signed [SUM_W-1:0] mi;
-        logic signed [SUM_W-1:0] mq;
-        if (prod_valid_q) begin
-          mi = SUM_W'($signed(prod_q[0])) + SUM_W'($signed(prod_q[1])) + RHU7;
-          mq = SUM_W'($signed(prod_q[2])) - SUM_W'($signed(prod_q[3])) + RHU7;
-          r_q[0] <= R_W'(mi >>> 7);
-          r_q[1] <= R_W'(mq >>> 7);
-        end
-      end
-
-      assign r_o[s][b] = r_q;
-    end
+    acg_acq_rot #(
+        .CFG(CFG)
+    ) u_rot (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .cos_i       (cos_q),
+        .sin_i       (sin_q),
+        .p_valid_i   (p_valid_i),
+        .prod_valid_i(prod_valid_q),
+        .p_i         (p_i[s]),
+        .r_o         (r_o[s])
+    );
   end
 
   // Assertions

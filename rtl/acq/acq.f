@@ -5,6 +5,7 @@ rtl/acq/acg_acq_rd.sv
 rtl/acq/acg_acq_blk.sv
 rtl/acq/acg_acq_code.sv
 rtl/acq/acg_acq_sec.sv
+rtl/acq/acg_acq_rot.sv
 rtl/acq/acg_acq_bin.sv
 rtl/acq/acg_acq_dp.sv
 rtl/acq/acg_acq_pi.sv
