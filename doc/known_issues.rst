@@ -14,8 +14,12 @@ Features not yet built
   duty-cycled tracking idle (RESUME) are not built; the scheduler's park input is tied low.
 - Software register header and driver (sw/) are not written.
 - make pnr, coverage, formal and mutants targets are not built.
-- Acquisition replica: no secondary-code wipe-off (formats chapter, section Acquisition
-  engine); pilot jobs keep the coherent interval within one primary period or take the loss.
+- Acquisition secondary code: one job searches one secondary phase (SEC_START) and one
+  secondary code (ACQ_SEC_CODE) serves every code group of the job, so groups of satellites
+  with different secondary codes (E5a-Q) need one job per code; the handover start values
+  carry no secondary index (the channel starts with SEC_EN = 0 and synchronizes). The
+  wipe-off is tested with a 150-chip memory code and a 13-chip secondary code (acq_sec), not
+  with E1-C or L5-Q signals over several 4 ms or 1 ms periods (too long a simulation).
 - Q-Channel and power: the job queue's ``quiesce_i`` is tied low and the busy outputs of the
   acquisition engine and the job queue have no consumer until the quiesce sequence is built.
 - The epoch-close message has no RESUME bit (the lane chapter places one); the loop engine
@@ -54,13 +58,18 @@ Missed targets and measured weaknesses
   synchronization scale from LI/LQ after the epoch's update, detectors held while disabled,
   the false-lock window running whatever FL_EN, symbol and block alignment epochs); the
   formats chapter does not state them yet.
-- Acquisition engine, last pass: the search after the last pass takes N + 8 B + 8 S + 7 cycles
-  (327 main) against the chapter's budget of about 128 cycles for the merge; the busy target
-  is met (92.2% on a 64-block C/A pass, test_acq) but only measured on that shortened dwell,
-  not on a 20 ms one. A job with MAP_DUMP reads the pass buffers one cell a cycle
-  (S x N x B cycles a pass, 16,384 main) and takes about 21,000 cycles instead of 6,000 for
-  that pass; no test checks its busy fraction, and ring-2 staging drops with a full staging
-  are not tested at the top level.
+- Acquisition engine, last pass: the search after the last pass takes N + 8 B + 8 S / 4 + 32
+  + 9 = 265 cycles (main; was 327): the scan of the pass buffer (N) is not overlapped, and the
+  merge (8 B + 8 S / 4 + 32 = 128 cycles) meets the chapter's merge budget only with the
+  scan counted apart (the chapter now lists both). Busy measured on prebuffered dwells only:
+  92.9% on 64 blocks and 98.0% on 240 blocks (15 ms of 4.092 Msps data: the sample buffer
+  holds 16 ms, so a 20 ms dwell runs only real-time bound, with waits), test_acq.
+- Acquisition map dump: a dump pass reads S (N / 4) (1 + B) = 4,608 cycles (main) at the
+  ring-2 record rate, one beat a cycle, so any ring-2 stall drops records; the last search
+  pass's dump is exposed once per job: a 2-pass, 48-block C/A job with MAP_DUMP measured
+  76.3% busy (main, 89.6% smallest; acq_map_full), below the 90% target. Ring-2 staging full
+  is tested at the unit with the DMA's acg_dma_stage in the bench (1,024 records, 328
+  dropped and counted, main), not at the top level.
 - Acquisition engine: the sample-buffer port has no stream cancel; after a pass ends or is
   aborted its open stream is drained, and with a decimation step that is not a power of two
   the last stream can reach up to about 6% past the last needed word: if the writer stops
@@ -79,7 +88,9 @@ Missed targets and measured weaknesses
   handed to the engine first and aborted there); busy_o timing, register access times,
   JQ_HO_LAT and a handover answer with a wrong JOB_ID are not tested; resets under traffic
   never fell with a handover outstanding.
-- Test time: test_acq's main configuration simulates about 7.5 minutes; test_top_acq's main
+- Test time: test_acq's main configuration took 30 minutes with two workers on a loaded
+  machine (19 cases: the long-dwell measurement, the map dump with a full staging and the
+  secondary-code test added about 5 minutes of simulation); test_top_acq's main
   configuration took 17 minutes and test_top_ho's two cases about 15 minutes (smallest
   configuration) on a loaded machine, so the full make test is well over the 10-minute aim.
 - Top-level acquisition tests: test_top_acq checks search jobs through the register window

@@ -310,13 +310,22 @@ code-generator package's parameters that this top does not use. ``acg_acq_ho`` h
 beyond the internal interface list, ``pos_o`` (the first sample the trackers have not
 processed), which the control needs to wait for the trackers.
 
-Tested (``test_acq``, 14 modules: registers, descriptor errors, C/A, E1, L5, code groups,
+Tested (``test_acq``, 17 modules: registers, descriptor errors, C/A, E1, L5, code groups,
 straddled peaks, bin edge, verification and handover, saturation, waiting for the writer,
-overrun, abort, measurement; the engine with ``acg_sbuf`` and ``acg_code_ram``, compared bit
-for bit with the model; the model self-checks of ``test_acq`` pass): all 14 pass on both
-configurations. Measured (compute-bound 64-block C/A pass, SPC 2, one window): main 2,048
-partial correlations per busy cycle, CYC_BUSY 8,192 of CYC_JOB 8,885, busy 92.2% (target at
-least 90%); smallest 128 per busy cycle, busy 93.5%.
+overrun, abort, measurement, secondary code, long-dwell measurement, map dump with ring-2
+staging full; the engine with ``acg_sbuf``, ``acg_code_ram`` and the DMA's ring-2 staging
+``acg_dma_stage``, compared bit for bit with the model; the model self-checks of
+``test_acq``, including a per-cell evaluation with the secondary code, pass): all 17 pass on
+both configurations. The secondary-code test fails with the wipe-off removed from the RTL
+(checked once by hand). Measured (compute-bound C/A pass, SPC 2, one window): main 2,048
+partial correlations per busy cycle; 64 blocks: CYC_BUSY 8,192 of CYC_JOB 8,822, busy 92.9%;
+240 blocks (15 ms of 4.092 Msps data): 30,720 of 31,350, busy 98.0% (target at least 90%);
+smallest 128 per busy cycle, busy 93.5% and 96.4% (120 blocks). With MAP_DUMP (two 48-block
+passes and the verification): main 76.3% busy, 328 of 1,024 records dropped at a staging whose
+drain stopped for 3,000 cycles; smallest 89.6%, 24 of 64 dropped.
 
-Secondary-code wipe-off is not part of the acquisition replica (pilot jobs keep the coherent
-interval within one primary period or accept the loss).
+Synthesis (``make synth SYN_CFG=main``, floorplan-stage timing): the engine is synthesized
+submodule by submodule, a repeated one once (one section ``acg_acq_sec``, one section's bin
+rotations ``acg_acq_rot``, the post-integrator, the search, the reader, the code chain, the
+control, the trackers, the data block); the figures are in the README's Synthesis table and
+the known issues.

@@ -119,13 +119,15 @@ end under "Measured figures"). Targets are the requirements'.
 | epoch records in memory bit-exact against the model, closed-loop tracking | all | all (L1 C/A, L5, E1-C) / all (L1 C/A) | test_top_trk |
 | lock unit response latency, one request per 8 cycles | fixed 96 cycles | 96 at every response / 96 | test_lock |
 | acquisition partial correlations per busy cycle | 2,048 (main) | 2,048 / 128 | test_acq |
-| acquisition engine busy, C/A, SPC 2, samples buffered, 64-block pass (a shortened dwell) | at least 90% (main) | 92.2% / 93.5% | test_acq |
+| acquisition engine busy, C/A, SPC 2, samples buffered, 64-block pass (a shortened dwell) | at least 90% (main) | 92.9% / 93.5% | test_acq |
+| acquisition engine busy, as above, 240 blocks (15 ms) / 120 blocks | at least 90% (main) | 98.0% / 96.4% | test_acq (acq_meas_long) |
+| acquisition engine busy with the map dump, two 48-block passes and the verification | at least 90% (main) | 76.3% / 89.6% | test_acq (acq_map_full) |
 | job queue: engine result to handover request | at most 4 cycles | 1 / 1 | test_jobq |
 | confirmation to the handed-over channel's first prompt accumulation | one epoch plus 200 cycles | - / 183 cycles (epoch 13,200) | test_top_ho |
 
 Not yet measured: the all-channels-at-once epoch close at the top level (measured at the loop
 engine in test_trk; the top-level load spreads the deadlines), the acquisition busy fraction on
-a full 20 ms dwell, the handover latency in the main configuration, and timing of the units not
+a full 20 ms dwell (the sample buffer holds 16 ms at 4.092 Msps; 15 ms measured), the handover latency in the main configuration, and timing of the units not
 listed under "Synthesis". The top-level load runs 32 us epochs, not 1 ms, to keep the run
 within minutes.
 
