@@ -149,7 +149,17 @@ Missed targets and measured weaknesses
   the smallest configuration, far above the 40,000-cell limit of a whole-design layout; the
   loop engine alone has 184,704 cells (31,563 flops: its state arrays are at most 4,096 bits
   each and stay in flops).
-- Not synthesized: the lock unit, the acquisition engine and the job queue (make synth's
-  unit list predates them), so their paths at 409.2 MHz are unchecked; make pnr has not been
-  run, and the DMA and code-generator storage of the smallest configuration is not yet
-  redesigned.
+- Acquisition engine timing (``make synth SYN_CFG=main SYN_UNITS=<unit> SYN_CORES=2``, one
+  submodule at a time, floorplan stage, slow corner): one section (acq_sec) 9,103 cells, 247
+  flops, core +1,178.4 ps; one section's bin rotations (acq_rot) 22,816 cells, 800 flops,
+  core +932.2 ps; the code chain (acq_code: 16 feeders, holding registers, secondary
+  wipe-off) 168,747 cells, 14,120 flops, core +812.9 ps; no failing path in what was run.
+  The whole engine was not run (about 16 x 32,000 cells for the sections and rotations
+  alone; the bin mixer as one unit spent over an hour in technology mapping on the shared
+  machine and was stopped, hence acq_rot). Not run for lack of time: the post-integrator (stopped in technology mapping after 5 minutes
+  to let smaller units through), the search, the reader, the control (with the pass-command
+  builder and the secondary-index additions), the trackers and the data block, so their
+  paths at 409.2 MHz are unchecked.
+- Not synthesized: the lock unit and the job queue (make synth's unit list predates them), so
+  their paths at 409.2 MHz are unchecked; make pnr has not been run, and the DMA and
+  code-generator storage of the smallest configuration is not yet redesigned.

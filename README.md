@@ -152,10 +152,16 @@ configuration, worst setup slack (total negative slack 0 everywhere):
 | loop engine | 202,435 | 32,214 | 47 | core +234 |
 | DMA | 62,126 | 10,615 | 24 | core +1,469, bus +1,331, crossings +2,075 |
 | register block | 3,741 | 926 | 0 | sample +9,544, core +1,723, bus +1,690, crossings +2,265 |
+| acquisition: one section (of 16) | 9,103 | 247 | 0 | core +1,178 |
+| acquisition: one section's bin rotations (of 16) | 22,816 | 800 | 0 | core +932 |
+| acquisition: code chain (16 feeders, holding registers, secondary wipe-off) | 168,747 | 14,120 | 0 | core +813 |
 
 The smallest configuration has 444,442 cells after synthesis (`make synth SYN_CFG=small`),
-far above the layout flow's whole-design limit. Not yet synthesized: the lock unit, the
-acquisition engine and the job queue; `acg_top` is not timed whole (doc/known_issues.rst).
+far above the layout flow's whole-design limit. The acquisition engine is synthesized
+submodule by submodule (`make synth SYN_CFG=main SYN_UNITS=acq_sec`, ...; a repeated one
+once); its post-integrator, search, reader, control, trackers and data block are not yet
+synthesized. Not yet synthesized: the lock unit and the job queue; `acg_top` is not
+timed whole (doc/known_issues.rst).
 
 Packages: the testbench uses cocotb 2.1, pyuvm 5.0 and cocotbext-axi 0.1.28 from PyPI, as
 named in the requirements.
