@@ -327,6 +327,6 @@ drain stopped for 3,000 cycles; smallest 89.6%, 24 of 64 dropped.
 Synthesis (``make synth SYN_CFG=main``, floorplan-stage timing): the engine's submodules are
 make synth units, a repeated one once (one section ``acg_acq_sec``, one section's bin
 rotations ``acg_acq_rot``, the post-integrator, the search, the reader, the code chain, the
-control, the trackers, the data block). Run so far: the section, the rotations and the code
-chain, with positive slack at 409.2 MHz; the others are not yet run (figures in the README's
+control, the trackers, the data block). Run so far: the section, the rotations, the code
+chain and the control, with positive slack at 409.2 MHz; the others are not yet run (figures in the README's
 Synthesis table and the known issues).

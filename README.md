@@ -155,11 +155,12 @@ configuration, worst setup slack (total negative slack 0 everywhere):
 | acquisition: one section (of 16) | 9,103 | 247 | 0 | core +1,178 |
 | acquisition: one section's bin rotations (of 16) | 22,816 | 800 | 0 | core +932 |
 | acquisition: code chain (16 feeders, holding registers, secondary wipe-off) | 168,747 | 14,120 | 0 | core +813 |
+| acquisition: control (job checks, pass commands, final steps) | 48,480 | 5,816 | 0 | core +806 |
 
 The smallest configuration has 444,442 cells after synthesis (`make synth SYN_CFG=small`),
 far above the layout flow's whole-design limit. The acquisition engine is synthesized
 submodule by submodule (`make synth SYN_CFG=main SYN_UNITS=acq_sec`, ...; a repeated one
-once); its post-integrator, search, reader, control, trackers and data block are not yet
+once); its post-integrator, search, reader, trackers and data block are not yet
 synthesized. Not yet synthesized: the lock unit and the job queue; `acg_top` is not
 timed whole (doc/known_issues.rst).
 
