@@ -155,13 +155,14 @@ Missed targets and measured weaknesses
   core +932.2 ps; the code chain (acq_code: 16 feeders, holding registers, secondary
   wipe-off) 168,747 cells, 14,120 flops, core +812.9 ps; the control (acq_ctl, with the
   pass-command builder and the secondary-index additions) 48,480 cells, 5,816 flops, core
-  +805.6 ps; the data block (acq_blk) 10,783 cells, 2,293 flops, core +1,161.6 ps; no
-  failing path in what was run.
+  +805.6 ps; the data block (acq_blk) 10,783 cells, 2,293 flops, core +1,161.6 ps; the
+  handover trackers (acq_ho) 13,379 cells, 730 flops, core +831.9 ps; no failing path in
+  what was run.
   The whole engine was not run (about 16 x 32,000 cells for the sections and rotations
   alone; the bin mixer as one unit spent over an hour in technology mapping on the shared
   machine and was stopped, hence acq_rot). Not run for lack of time: the post-integrator
   (stopped in technology mapping after 5 minutes to let smaller units through), the search,
-  the reader and the trackers, so their paths at 409.2 MHz are unchecked.
+  and the reader, so their paths at 409.2 MHz are unchecked.
 - Not synthesized: the lock unit and the job queue (make synth's unit list predates them), so
   their paths at 409.2 MHz are unchecked; make pnr has not been run, and the DMA and
   code-generator storage of the smallest configuration is not yet redesigned.

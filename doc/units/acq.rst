@@ -328,5 +328,5 @@ Synthesis (``make synth SYN_CFG=main``, floorplan-stage timing): the engine's su
 make synth units, a repeated one once (one section ``acg_acq_sec``, one section's bin
 rotations ``acg_acq_rot``, the post-integrator, the search, the reader, the code chain, the
 control, the trackers, the data block). Run so far: the section, the rotations, the code
-chain, the control and the data block, with positive slack at 409.2 MHz; the others are not
+chain, the control, the data block and the trackers, with positive slack at 409.2 MHz; the others are not
 yet run (figures in the README's Synthesis table and the known issues).

@@ -157,11 +157,12 @@ configuration, worst setup slack (total negative slack 0 everywhere):
 | acquisition: code chain (16 feeders, holding registers, secondary wipe-off) | 168,747 | 14,120 | 0 | core +813 |
 | acquisition: control (job checks, pass commands, final steps) | 48,480 | 5,816 | 0 | core +806 |
 | acquisition: data block | 10,783 | 2,293 | 0 | core +1,162 |
+| acquisition: handover trackers | 13,379 | 730 | 0 | core +832 |
 
 The smallest configuration has 444,442 cells after synthesis (`make synth SYN_CFG=small`),
 far above the layout flow's whole-design limit. The acquisition engine is synthesized
 submodule by submodule (`make synth SYN_CFG=main SYN_UNITS=acq_sec`, ...; a repeated one
-once); its post-integrator, search, reader and trackers are not yet synthesized. Not yet synthesized: the lock unit and the job queue; `acg_top` is not
+once); its post-integrator, search and reader are not yet synthesized. Not yet synthesized: the lock unit and the job queue; `acg_top` is not
 timed whole (doc/known_issues.rst).
 
 Packages: the testbench uses cocotb 2.1, pyuvm 5.0 and cocotbext-axi 0.1.28 from PyPI, as
