@@ -161,7 +161,7 @@ Missed targets and measured weaknesses
   The whole engine was not run (about 16 x 32,000 cells for the sections and rotations
   alone; the bin mixer as one unit spent over an hour in technology mapping on the shared
   machine and was stopped, hence acq_rot). Not run for lack of time: the post-integrator
-  (stopped in technology mapping after 5 minutes to let smaller units through), the search,
+  (stopped in technology mapping after 5 minutes to let smaller units through), the search
   and the reader, so their paths at 409.2 MHz are unchecked.
 - Not synthesized: the lock unit and the job queue (make synth's unit list predates them), so
   their paths at 409.2 MHz are unchecked; make pnr has not been run, and the DMA and
