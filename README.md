@@ -129,14 +129,16 @@ end under "Measured figures"). Targets are the requirements'.
 | epoch records in memory bit-exact against the model, closed-loop tracking | all | all (L1 C/A, L5, E1-C) / all (L1 C/A) | test_top_trk |
 | lock unit response latency, one request per 8 cycles | fixed 96 cycles | 96 at every response / 96 | test_lock |
 | acquisition partial correlations per busy cycle | 2,048 (main) | 2,048 / 128 | test_acq |
-| acquisition engine busy, C/A, SPC 2, samples buffered, 64-block pass (a shortened dwell) | at least 90% (main) | 92.2% / 93.5% | test_acq |
+| acquisition engine busy, C/A, SPC 2, samples buffered, 64-block pass (a shortened dwell) | at least 90% (main) | 92.9% / 93.5% | test_acq |
+| acquisition engine busy, as above, 240 blocks (15 ms) / 120 blocks | at least 90% (main) | 98.0% / 96.4% | test_acq (acq_meas_long) |
+| acquisition engine busy with the map dump, two 48-block passes and the verification | at least 90% (main) | 76.3% / 89.6% | test_acq (acq_map_full) |
 | job queue: engine result to handover request | at most 4 cycles | 1 / 1 | test_jobq |
 | confirmation to the handed-over channel's first prompt accumulation | one epoch plus 200 cycles | - / 183 cycles (epoch 13,200) | test_top_ho |
 | Q-Channel accept of an idle block, QREQn low to QACCEPTn low (bus cycles) | none stated (about 30 in the power chapter) | 26 / 26 | test_regs |
 
 Not yet measured: the all-channels-at-once epoch close at the top level (measured at the loop
 engine in test_trk; the top-level load spreads the deadlines), the acquisition busy fraction on
-a full 20 ms dwell, the handover latency in the main configuration, and timing of the units not
+a full 20 ms dwell (the sample buffer holds 16 ms at 4.092 Msps; 15 ms measured), the handover latency in the main configuration, and timing of the units not
 listed under "Synthesis". The top-level load runs 32 us epochs, not 1 ms, to keep the run
 within minutes.
 
@@ -163,6 +165,12 @@ configuration, worst setup slack (total negative slack 0 everywhere):
 | job queue | 11,225 | 2,064 | 2 | core +1,140 |
 | DMA (before the shared buffer RAM below) | 62,126 | 10,615 | 24 | core +1,469, bus +1,331, crossings +2,075 |
 | register block | 3,741 | 926 | 0 | sample +9,544, core +1,723, bus +1,690, crossings +2,265 |
+| acquisition: one section (of 16) | 9,103 | 247 | 0 | core +1,178 |
+| acquisition: one section's bin rotations (of 16) | 22,816 | 800 | 0 | core +932 |
+| acquisition: code chain (16 feeders, holding registers, secondary wipe-off) | 168,747 | 14,120 | 0 | core +813 |
+| acquisition: control (job checks, pass commands, final steps) | 48,480 | 5,816 | 0 | core +806 |
+| acquisition: data block | 10,783 | 2,293 | 0 | core +1,162 |
+| acquisition: handover trackers | 13,379 | 730 | 0 | core +832 |
 
 Storage of the smallest configuration: the RAM wrapper keeps arrays of at most 4,096 bits in
 flops, which made most of that configuration's cells. The DMA's bus-side buffers now share one
@@ -195,9 +203,10 @@ Before them the same target gave 444,442 cells, but that run predates the lock u
 acquisition engine and the job queue in `acg_top`; its loop engine had 184,704 cells and
 31,563 flops. The DMA alone in generic Yosys synthesis with the ASAP7 mapping went from 79,586
 cells and 27,043 flops to 33,445 and 10,345 (doc/units/dma.rst). No unit but the register
-block, time base, code RAM and sample buffer is under the layout flow's 40,000 cells yet. Not
-yet synthesized by the main unit list: the acquisition engine; `acg_top` is not timed whole
-(doc/known_issues.rst).
+block, time base, code RAM and sample buffer is under the layout flow's 40,000 cells yet. The
+acquisition engine is synthesized submodule by submodule in the main configuration (`make
+synth SYN_CFG=main SYN_UNITS=acq_sec`, ...; a repeated one once); its post-integrator, search
+and reader are not yet synthesized, and `acg_top` is not timed whole (doc/known_issues.rst).
 
 Packages: the testbench uses cocotb 2.1, pyuvm 5.0 and cocotbext-axi 0.1.28 from PyPI, as
 named in the requirements.
