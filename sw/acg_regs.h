@@ -1043,6 +1043,10 @@
 #define ACG_ACQ_CYC_WAIT_RESET   0x00000000u
 
 /* Code group g (1 <= g < sections): LFSR 2 INIT and OUT of dual-LFSR jobs */
+#define ACG_ACQ_SEC_CODE(w)            (0x040u + 4u * (uint32_t)(w)) /* RW (w = 0 .. 3) */
+#define ACG_ACQ_SEC_CODE_RESET         0x00000000u
+#define ACG_ACQ_SEC_CODE_WORDS         4u
+
 #define ACG_ACQ_GRP_L2(g)              (0x100u + 4u * (uint32_t)(g)) /* RW */
 #define ACG_ACQ_GRP_L2_RESET           0x00000000u
 #define ACG_ACQ_GRP_L2_INIT_SHIFT      0u
@@ -1144,6 +1148,12 @@
 #define ACG_JQ_DESC_ACQ_CFG_RESET           0x00000000u
 #define ACG_JQ_DESC_ACQ_CFG_RQ_SHIFT_SHIFT  0u
 #define ACG_JQ_DESC_ACQ_CFG_RQ_SHIFT_MASK   0x0000000Fu
+#define ACG_JQ_DESC_ACQ_CFG_SEC_EN_SHIFT    4u
+#define ACG_JQ_DESC_ACQ_CFG_SEC_EN_MASK     0x00000010u
+#define ACG_JQ_DESC_ACQ_CFG_SEC_LEN_SHIFT   5u
+#define ACG_JQ_DESC_ACQ_CFG_SEC_LEN_MASK    0x00000FE0u
+#define ACG_JQ_DESC_ACQ_CFG_SEC_START_SHIFT 12u
+#define ACG_JQ_DESC_ACQ_CFG_SEC_START_MASK  0x0007F000u
 
 #define ACG_JQ_DESC_STATUS              0x3Cu /* RO */
 #define ACG_JQ_DESC_STATUS_RESET        0x00000000u
