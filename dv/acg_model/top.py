@@ -35,6 +35,7 @@ from . import codegen as cg
 from . import fe as fem
 from . import lane as lanem
 from . import lock as lockm
+from . import pwr as pwrm
 from . import signal as sg
 from . import trk as trkm
 
@@ -426,10 +427,13 @@ class ChannelModel:
         return lanem.run_slot(st, cfg, code, [None], st.next_sidx, self.s.chan, self.hw, lst)
 
     def run(self, smp_i, smp_q, max_epochs=10 ** 6, updates=(), overrun_epoch=None,
-            split=None):
+            split=None, gaps=None, prop_nco=pwrm.PROP_NCO_STATE):
         """Epochs of the channel. updates: HostUpdate list (epoch = first epoch with the new
         configuration). overrun_epoch: the epoch that the scheduler closes as OVERRUN with no
-        sample processed (a stalled channel). split(epoch) -> slot sizes (self-check)."""
+        sample processed (a stalled channel). split(epoch) -> slot sizes (self-check).
+        gaps: {epoch: (N, G)}, an idle gap (duty cycle or quiesce) before that epoch: the
+        parked state is propagated by N samples (acg_model.pwr) and the epoch is a RESUME
+        epoch; prop_nco: which NCO words the gap uses (acg_model.pwr readings)."""
         lane_cfg = replace(self.s.lane, code=replace(self.s.lane.code))
         trk_cfg = self.s.trk.copy()
         st = self.initial_state()
@@ -437,6 +441,13 @@ class ChannelModel:
         pend = {u.epoch: u for u in updates}
         wb = None
         for k in range(max_epochs):
+            gap = (gaps or {}).get(k) if k > 0 else None
+            if gap is not None:
+                # Power chapter: propagation while parked, before the resume's epoch start.
+                fw = cs = None
+                if prop_nco == pwrm.PROP_NCO_WB:
+                    fw, cs = wb["car_fw"], wb["code_step"]
+                st = pwrm.propagate(st, lane_cfg, gap[0], gap[1], car_fw=fw, code_step=cs)
             if k > 0:
                 # Epoch start (channel chapter): host commit, then the NCO write-back.
                 u = pend.get(k)
@@ -461,6 +472,8 @@ class ChannelModel:
                 if r is None:
                     break
                 res, words_in = r
+            if gap is not None:
+                res.close_msg["resume"] = 1
             trk_cfg.sec_len = lane_cfg.code.sec_len
             trk_cfg.sec_code = lane_cfg.code.sec_code
             if self.lockm is not None:

@@ -30,6 +30,7 @@ _FIGURE_TAGS = (
     "ACQ_MEAS",
     "TOP_HO_MEAS",
     "TOP_ACQ_MEAS",
+    "TOP_PWR_MEAS",
 )
 
 

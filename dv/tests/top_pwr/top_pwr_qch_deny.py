@@ -1,0 +1,88 @@
+"""Top level, Q-Channel quiesce denied: by the time-out and by a full ring, with tracking going
+on as before each denial.
+
+One channel tracks a short-code satellite (one code period of 64 band samples per epoch,
+about 1,300 bus cycles). Checked against the power chapter (deny cases) and the register map:
+1. Time-out: QCH_TMO = 8 bus cycles, shorter than the park can take (the open epoch must
+   complete); QREQn low: the device denies (QDENY high, QACCEPTn never low),
+   QCH_DENY_COUNT = 1; QREQn high returns to Q_RUN (QCH_STATUS 0x0000_0018 or 0x58 with
+   QACTIVE);
+2. Full ring: ring 0 of 4 KiB (32 records), RD_IDX left at 0 so that the ring fills and the
+   DMA drops the channel's later records (DROP.RING); QCH_TMO back to 0xFFFF; QREQn low:
+   the device denies (a ring is full), QCH_DENY_COUNT = 2; QREQn high returns to Q_RUN;
+- a denied request leaves every unit running as before: the channel's EPOCH_CNT keeps
+  growing through both requests, no record carries RESUME, and every record in ring 0 (the
+  first 31, up to the ring-full drop) is bit-exact against dv/acg_model/top.py with no gap;
+  after RD_IDX is moved up the ring accepts records again.
+Prints TOP_PWR_MEAS: deny latencies in bus cycles."""
+
+import pyuvm
+from cocotb.triggers import RisingEdge
+
+from acg_env import top_pwr_stim as ps
+from acg_env.top_pwr_env import QCH_DENY_COUNT, QCH_STATUS, QCH_TMO, TopPwrTestBase
+from acg_env.top_trk_env import R_DROP, RING0
+from acg_model import top as tm
+
+CHAN = 6
+TMO_SHORT = 8
+TMO_LONG = 0xFFFF
+R_RD_IDX = 0x18
+N_EPOCHS = 60
+
+
+@pyuvm.test()
+class TopPwrQchDeny(TopPwrTestBase):
+    SEED = 7601
+    RING = tm.RingSetup(base=0x0_7000_0000, size_log2=12, burst_len=8, burst_tmo=0,
+                        irq_count=1, irq_tmo=0)
+
+    async def deny_once(self, what, n_expected):
+        cnt0 = await self.rd(tm.chan_addr(CHAN, tm.CH_EPOCH_CNT))
+        ans, n = await self.quiesce(limit=200000)
+        if ans != "deny":
+            self.error(f"{what}: answer {ans} after {n} bus cycles, deny expected")
+        await self.exit_quiesce()
+        st = await self.rd(QCH_STATUS)
+        if st & 0xBF != 0x18:
+            self.error(f"{what}: QCH_STATUS 0x{st:08x} after the exit, Q_RUN expected")
+        cnt = await self.rd(QCH_DENY_COUNT)
+        if cnt != n_expected:
+            self.error(f"{what}: QCH_DENY_COUNT {cnt}, {n_expected} expected")
+        if any(v == 0 for _, v in self.qmon.events["qacceptn"]):
+            self.error(f"{what}: QACCEPTn fell")
+        await self.wait_epoch_cnt(CHAN, cnt0 + 2)
+        return n
+
+    async def body(self):
+        self.require_tracking()
+        run = ps.ShortCodeRun(self.cfg_name, self.cfg, [CHAN], N_EPOCHS, seed=71, cn0=66.0)
+        await self.start_short_run(run)
+        await self.wait_epoch_cnt(CHAN, 6)
+        await self.wr(QCH_TMO, TMO_SHORT)
+        n_tmo = await self.deny_once("time-out", 1)
+        await self.wr(QCH_TMO, TMO_LONG)
+        # fill the ring: 31 records fit with RD_IDX at 0 (one record's room kept free)
+        cap = (1 << self.RING.size_log2) // 128 - 1
+        await self.wait_epoch_cnt(CHAN, cap + 3, limit=400000)
+        drop = await self.rd(RING0 + R_DROP)
+        if not drop >> 16:
+            self.error(f"ring 0 DROP 0x{drop:08x}: the ring did not fill")
+        n_full = await self.deny_once("ring full", 2)
+        got, wr = await self.read_ring0()
+        exp = run.expected(self.hw)
+        self.check_records(exp, got[:cap], {CHAN: cap})
+        self.check_resume_flags(got, {})
+        # free the ring: later records are accepted again
+        await self.wr(RING0 + R_RD_IDX, wr)
+        for _ in range(4 * 1300):
+            await RisingEdge(self.dut.clk_bus)
+        await self.drain_driver(40)
+        await self.settle()
+        wr2 = await self.ring0_wr_idx()
+        if wr2 == wr:
+            self.error("no record accepted after RD_IDX was moved up")
+        self.logger.info(f"TOP_PWR_MEAS qch_deny {self.cfg_name}: time-out deny {n_tmo}, ring "
+                         f"full deny {n_full} bus cycles after QREQn low; {cap} records "
+                         f"bit-exact, DROP 0x{drop:08x}")
+

@@ -1,0 +1,177 @@
+"""Top level, quiesce arriving during an errored burst with records pending
+(cp_quiesce_errored_burst), then QREQn high and work resumes.
+
+RF port 0 (decimation 4, 20.46 Msps) carries a short-code satellite tracked by one channel
+(ring 0: one 8-beat burst per record) and a GPS L1 C/A satellite searched by one acquisition
+job (ring 1: BURST.LEN 16 and the longest coalescing wait, so that the job's record stays
+staged). Ring 0 has an SLVERR region on its record ERR_REC. Once the job has finished (its
+record pending in ring 1) the memory holds back every B response; when the AW of the failing
+burst has been seen and ring-0 records are staged behind it, QREQn falls, and 200 bus cycles
+later the responses are released. Checked against the power and results DMA chapters:
+- ring 0 stops (STATUS STOP with ERR), logs ERR_LO / ERR_HI = the failing burst's address
+  with RESP = SLVERR, raises RING_ERR; WR_IDX = ERR_REC x 128 and records 0 .. ERR_REC - 1
+  bit-exact against the model;
+- ring 1 drains: its staged record is written and committed (WR_IDX 128) before QACCEPTn
+  falls, bit-exact against the acquisition models;
+- every record the loop engine presented (REC_CNT) is committed (COMMIT), counted as dropped
+  (DROP.STAGE + DROP.RING) or lost in the failed or a later burst of ring 0, and the lost
+  ones are exactly the records of the ring-0 bursts issued from the failing one on;
+- QACCEPTn falls (no denial) once the errored ring has collected its responses;
+- QREQn high: the device returns to Q_RUN, ring 0 is restarted (CTRL.RESTART) and the
+  channel's records after the restart are later epochs of the same channel, bit-exact against
+  the model with the quiesce gap (RESUME on the first epoch after it).
+Prints TOP_PWR_MEAS: accept latency after QREQn low."""
+
+import cocotb
+import pyuvm
+from cocotb.triggers import RisingEdge
+
+from acg_agents.axi_mem import RESP_SLVERR
+from acg_env import top_pwr_stim as ps
+from acg_env.top_acq_env import RING1, desc_words
+from acg_env.top_pwr_env import TopPwrAcqTestBase
+from acg_env.top_trk_env import R_COMMIT, R_CTRL, R_DROP, R_ERR_HI, R_ERR_LO, R_WR_IDX, RING0
+from acg_model import acq as am
+from acg_model import jobq as jm
+from acg_model import signal as sg
+from acg_model import top as tm
+from acg_model import trk as trkm
+
+CHAN = 4
+ERR_REC = 48
+START = 64
+PRN = 7
+COH = {"main": 1, "small": 1}  # 1,280 (small) or 2,560 (main) band samples: before ERR_REC
+N_EPOCHS = 84
+
+
+@pyuvm.test()
+class TopPwrQchErr(TopPwrAcqTestBase):
+    SEED = 7501
+    RING1 = tm.RingSetup(base=0x1_6000_0000, size_log2=14, burst_len=16, burst_tmo=0xFFFF,
+                         irq_count=1, irq_tmo=0)
+
+    async def body(self):
+        self.require_tracking()
+        cfg = self.cfg
+        N = cfg["acq_taps"]
+        ca = sg.gps_l1ca(PRN, code_phase=412.7, doppler_hz=-1000.0, cn0_dbhz=58.0)
+        run = ps.ShortCodeRun(self.cfg_name, cfg, [CHAN], N_EPOCHS, seed=61, cn0=66.0,
+                              extra_sats=[ca])
+        job = self.make_job(0x61, run.port, ca, run.si, run.sq, PRN, START, COH[self.cfg_name],
+                            1, 2000.0)
+        band = am.BandSamples(run.si, run.sq, cfg["smp_bits"])
+        if band.end() < START + 2 * COH[self.cfg_name] * N * 20:
+            self.error("model: too few band samples for the job")
+        jres = am.AcqModel(cfg).run_job(job, band)
+        words = desc_words(job)
+        base = self.RING.base
+        err_addr = base + ERR_REC * 128
+        self.mem.add_error_region(err_addr, err_addr + 128, RESP_SLVERR)
+        await self.start_ring1()
+        await self.start_short_run(run)
+        await self.submit(0, words)
+        await self.wait_finished(1, 200000)
+        wr1 = await self.rd(RING1 + R_WR_IDX)
+        if wr1:
+            self.error(f"ring 1 WR_IDX 0x{wr1:x} before the quiesce: its record was not kept "
+                       f"staged, the case is not reached")
+        # hold every B response; wait for the failing burst's AW and records staged behind it
+        self.mem.block(aw=False, w=False, b=True)
+        seen = None
+        for _ in range(100000):
+            await RisingEdge(self.dut.clk_bus)
+            if any(a == err_addr for _, _, a, _ in self.axi_mon.aw):
+                seen = self.axi_mon.cycle
+                break
+        if seen is None:
+            self.error("no AW of the failing ring-0 burst")
+            self.mem.unblock()
+            return
+        # more records than the outstanding bursts (OUT_MAX 8) can take stay behind it
+        cnt = await self.rd(tm.chan_addr(CHAN, tm.CH_EPOCH_CNT))
+        await self.wait_epoch_cnt(CHAN, cnt + 12)
+        release = cocotb.start_soon(self.release_b(200))
+        ans, n_acc = await self.quiesce(limit=100000)
+        await release
+        if ans != "accept":
+            self.error(f"quiesce during the errored burst: answer {ans} after {n_acc} bus "
+                       f"cycles (accept expected)")
+        # in Q_STOPPED
+        st = await self.ring_status()
+        if st & 3 != 3 or not st & 8:
+            self.error(f"ring 0 STATUS 0x{st:08x}, STOP with ERR expected")
+        lo = await self.rd(RING0 + R_ERR_LO)
+        hi = await self.rd(RING0 + R_ERR_HI)
+        if lo != err_addr & 0xFFFF_FFFF or hi != ((err_addr >> 32) & 0xFF | RESP_SLVERR << 16
+                                                  | 1 << 31):
+            self.error(f"ERR_LO 0x{lo:08x} ERR_HI 0x{hi:08x}, address 0x{err_addr:x} SLVERR "
+                       f"expected")
+        irq = await self.rd(tm.IRQ_STATUS)
+        if not irq & (1 << tm.IRQB_RING_ERR):
+            self.error(f"IRQ_STATUS 0x{irq:08x} without RING_ERR of ring 0")
+        wr0 = await self.rd(RING0 + R_WR_IDX)
+        if wr0 != ERR_REC * 128:
+            self.error(f"ring 0 WR_IDX 0x{wr0:x}, 0x{ERR_REC * 128:x} expected")
+        wr1 = await self.rd(RING1 + R_WR_IDX)
+        if wr1 != 128:
+            self.error(f"ring 1 WR_IDX 0x{wr1:x} in Q_STOPPED: its staged record was not "
+                       f"written")
+        rec_cnt = await self.rd(tm.TRK_GLB + trkm.GLB_REC_CNT)
+        commit = await self.rd(RING0 + R_COMMIT)
+        drop = await self.rd(RING0 + R_DROP)
+        lost_bursts = sum(1 for _, _, a, _ in self.axi_mon.aw
+                          if base + ERR_REC * 128 <= a < base + (1 << self.RING.size_log2))
+        lost = rec_cnt - commit - (drop & 0xFFFF) - (drop >> 16)
+        if commit != ERR_REC or lost != lost_bursts:
+            self.error(f"ring 0 accounting: REC_CNT {rec_cnt}, COMMIT {commit}, DROP "
+                       f"0x{drop:08x}: {lost} records neither committed nor counted, "
+                       f"{lost_bursts} in the failed and later bursts")
+        if not drop:
+            self.error("no ring-0 record counted as dropped: no record was pending behind "
+                       "the failing burst")
+        got0, _ = await self.read_ring0()
+        pre = run.expected(self.hw)
+        self.check_records(pre, got0, {CHAN: ERR_REC})
+        recs1, _ = await self.read_ring1()
+        if len(recs1) == 1:
+            self.check_normal("job 0x61", recs1[0], words, jres)
+        # exit, restart ring 0, tracking goes on
+        await self.exit_quiesce()
+        self.mem.clear_error_regions()
+        await self.wr(RING0 + R_CTRL, 3)
+        await self.drain_driver(40)
+        await self.settle()
+        got, wr = await self.read_ring0()
+        after = got[ERR_REC:]
+        if not after:
+            self.error("no ring-0 record after the restart")
+            return
+        res = [trkm.unpack_record(b) for b in after]
+        k_gap = next((f["epoch_cnt"] for f in res if f["resume"]), None)
+        gaps = {}
+        if k_gap is None:
+            self.error("no RESUME record after the quiesce exit")
+        else:
+            before = next((f for f in reversed(res) if f["epoch_cnt"] == k_gap - 1), None)
+            parked = before["tag_sidx"] if before else trkm.unpack_record(
+                pre[CHAN][k_gap - 1].beats)["tag_sidx"]
+            rec = after[[f["epoch_cnt"] for f in res].index(k_gap)]
+            found = ps.find_quiesce_gap(run, 0, self.hw, k_gap, rec, parked)
+            if len(found) != 1:
+                self.error(f"gap lengths matching the RESUME record of epoch {k_gap}: {found}")
+            else:
+                gaps = {CHAN: {k_gap: (found[0], None)}}
+        exp = run.expected(self.hw, gaps=gaps)
+        self.check_records(exp, got, {CHAN: ERR_REC + 1}, gaps={CHAN: [ERR_REC]})
+        self.check_resume_flags(got, gaps)
+        self.logger.info(f"TOP_PWR_MEAS qch_err {self.cfg_name}: accept {n_acc} bus cycles "
+                         f"after QREQn low (B responses released 200 cycles after it); ring 0 "
+                         f"COMMIT {commit} DROP 0x{drop:08x}, {lost} lost in failed bursts; "
+                         f"{len(after)} records after the restart (gap {gaps})")
+
+    async def release_b(self, cycles):
+        for _ in range(cycles):
+            await RisingEdge(self.dut.clk_bus)
+        self.mem.unblock()
+
