@@ -185,14 +185,39 @@ protocol checkers bound).
    synchronization on L1 C/A, secondary sync on E1-C (main: L5Q, E5a-Q), symbols against the
    data bits
 
-``test_top_power`` (not yet built; configurations: main, small)
-   clock-gate enables, duty-cycled idle with resume without reacquisition (cp_duty_idle_resume),
-   lane idle gating
-
-``test_top_qch`` (not yet built; configurations: main, small)
-   quiesce sequence: accept after draining; a quiesce arriving during an errored burst with
-   records pending completes with the errored ring's records counted as dropped and the others
-   committed (cp_quiesce_errored_burst); deny cases
+``test_top_pwr`` (built; configurations: main, small; one case per module and configuration)
+   power control and quiesce end to end, the Q-Channel checker on in every case; epoch
+   records bit-exact against ``dv/acg_model/top.py`` with the idle gaps of
+   ``dv/acg_model/pwr.py`` (the propagation formulas of the power chapter, RESUME epochs with
+   no filter update and a lock report without update). The tracked signals are short memory
+   codes (32 chips at 10.23 Mchip/s, one code period per epoch) so that EPOCH_CHIPS is a
+   multiple of CODE_LEN, as the propagation requires:
+   ``top_pwr_qch_idle``: quiesce with no work accepted, QCH_STATUS in Q_STOPPED, exit, a second
+   request, then a channel tracks bit-exact;
+   ``top_pwr_qch_track``: quiesce under tracking load: open epochs complete, every record
+   written before QACCEPTn, lanes parked while stopped, exit, RESUME record and later records
+   bit-exact with the measured gap (the gap length is found among the lengths that leave a
+   partial epoch before the record's tag);
+   ``top_pwr_qch_job``: a running acquisition job: denied with QCH_ABORT = 0 (the job then
+   completes bit-exact), accepted with the job aborted (STATUS 5) with QCH_ABORT = 1, a normal
+   job after the exit (cp_quiesce_job_running);
+   ``top_pwr_qch_err``: SLVERR on ring 0 with its responses held back and records staged behind
+   it when QREQn falls, ring 1's staged record drained and committed, the record accounting
+   (committed, dropped, lost in the failed and later bursts), QACCEPTn, then restart and
+   tracking across the gap (cp_quiesce_errored_burst);
+   ``top_pwr_qch_deny``: denial by QCH_TMO and by a full ring, the channel running as before
+   each denial (no RESUME, bit-exact with no gap);
+   ``top_pwr_duty``: duty-cycled idle R = 6, G = 3 on two channels, several periods, RESUME
+   spacing and every record bit-exact (cp_duty_idle_resume);
+   ``top_pwr_cg``: CG_EN under traffic: the gated unit's register answer, tracking unaffected,
+   ungating resumes work (a job after ungating the acquisition path, tracking after ungating
+   the tracking units in a stream pause);
+   ``top_pwr_reset_qch``, ``top_pwr_reset_duty``: reset under traffic with a quiesce in
+   progress and with the lanes parked in a duty-cycle gap; reset values, then a new run
+   bit-exact (with a quiesce or the duty cycle again).
+   Each prints TOP_PWR_MEAS. Not covered: lane idle gating (cp_lane_idle_gate, no probe of the
+   lane's gate), test mode forcing the gates open, snapshot capture (its specification is not
+   yet written).
 
 Corner cases of the requirements
 --------------------------------
@@ -209,7 +234,7 @@ lagging channel at buffer wraparound              cp_lag_at_wrap                
 data-bit flip during PLL pull-in, no Costas slip  cp_bit_flip_pull_in                 test_trk (closed loop, RTL
                                                                                       bit-exact); not yet at top
                                                                                       level
-quiesce during an errored burst with records      cp_quiesce_errored_burst            test_top_qch
+quiesce during an errored burst with records      cp_quiesce_errored_burst            test_top_pwr
 pending
 ================================================= =================================== ===============================
 
@@ -272,8 +297,9 @@ The cover points of each unit are listed in its chapter. They are collected by:
   cp_jobq_rec_drop; test_top_acq: cp_handover_latency.
 * test_dma (cp_axi_slverr also in test_top_trk): cp_axi_slverr,
   cp_axi_decerr, cp_dma_ring_full, cp_dma_stage_full, cp_dma_restart, cp_dma_4k_split.
-* test_regs: cp_qch_deny. test_top_qch: cp_quiesce_errored_burst, cp_quiesce_job_running.
-  test_top_power: cp_duty_idle_resume, cp_lane_idle_gate.
+* test_regs: cp_qch_deny. test_top_pwr: cp_quiesce_errored_burst (top_pwr_qch_err),
+  cp_quiesce_job_running (top_pwr_qch_job), cp_duty_idle_resume (top_pwr_duty);
+  cp_lane_idle_gate is not collected.
 
 The DMA cover points (cp_axi_slverr: a SLVERR response stops its ring; cp_axi_decerr: the
 same for DECERR; cp_dma_ring_full: a record dropped for want of ring space;
@@ -295,7 +321,7 @@ Status
 Built (files exist): test_cc, test_fe, test_sbuf, test_dma, test_codegen, test_lane (with
 test_lane_short_slots), test_chan (with test_chan_traffic), test_sched (with
 test_sched_regs), test_trk, test_lock, test_acq, test_jobq, test_regs, test_top_smp,
-test_top_trk, test_top_load. Not yet built: test_top_power, test_top_qch, and the coverage,
-formal and mutant targets; the top-level acquisition and handover tests are listed in the
+test_top_trk, test_top_load, test_top_pwr. Not yet built: the coverage, formal and mutant
+targets; the top-level acquisition and handover tests are listed in the
 known-issues list with their state. The pass or fail state of each
 built test is in the CI log and the known issues list.

@@ -18,6 +18,7 @@ from acg_env.acq_stim import ca_job, fw_of
 from acg_env.top_acq_env import TopAcqTestBase, cell_phase, res_dict, rq_for_band
 from acg_env.top_trk_env import DMA_BASE, R_DROP, R_WR_IDX, RING0, TopTrkTestBase
 from acg_model import jobq as jm
+from acg_model import sbuf as sbm
 from acg_model import pwr as pwrm
 from acg_model import top as tm
 from acg_model import trk as trkm
@@ -42,6 +43,21 @@ QCH_QACCEPTN = 1 << 4
 QCH_QDENY = 1 << 5
 QCH_QACTIVE = 1 << 6
 QCH_QUIESCE = 1 << 7
+QCH_DMA_QUIESCE = 1 << 8
+QCH_CORE_DONE = 1 << 9
+QCH_DMA_IDLE = 1 << 10
+QCH_JOB_RUNNING = 1 << 11
+QCH_ACC_COUNT = 0x00024
+QCH_REQ_CYCLES = 0x00028
+# QCH_STATUS values of the register map: Q_RUN with the block idle; Q_STOPPED with the block
+# idle (QACTIVE adds 0x40)
+QCH_STATUS_RUN_IDLE = 0x0000_0418
+QCH_STATUS_STOPPED_IDLE = 0x0000_0782
+DENY_NONE, DENY_JOB, DENY_RING_FULL, DENY_TIMEOUT = range(4)
+
+
+def deny_cause(st):
+    return (st >> 12) & 3
 
 DMA_STATUS = DMA_BASE + 0x004
 
@@ -162,8 +178,9 @@ class TopPwrTestBase(TopTrkTestBase):
         """Reset values of the power and Q-Channel registers, the channels FREE, ring 0 OFF,
         no interrupt status."""
         st = await self.rd(QCH_STATUS)
-        if st != 0x18:
-            self.error(f"after reset: QCH_STATUS 0x{st:08x}, 0x00000018 expected")
+        if st != QCH_STATUS_RUN_IDLE:
+            self.error(f"after reset: QCH_STATUS 0x{st:08x}, 0x{QCH_STATUS_RUN_IDLE:08x} "
+                       f"expected")
         if int(self.dut.qacceptn.value) != 1 or int(self.dut.qdeny.value) != 0:
             self.error("after reset: QACCEPTn low or QDENY high")
         v = await self.rd(pwrm.PWR_BASE + pwrm.PWR_CTRL)
@@ -181,6 +198,27 @@ class TopPwrTestBase(TopTrkTestBase):
             self.error(f"after reset: IRQ_STATUS 0x{irq:08x}")
 
     # ---- power controller --------------------------------------------------------------------
+    async def widx(self, band=0):
+        """Write sample index W of a band (sample-buffer band registers)."""
+        base = tm.SBUF_BASE + sbm.BAND + sbm.BAND_STRIDE * band
+        lo = await self.rd(base + sbm.WIDX_LO)
+        hi = await self.rd(base + sbm.WIDX_HI)
+        return hi << 32 | lo
+
+    async def quiesce_gap(self, w_accept, w_before_exit, w_after_exit, eps):
+        """G of the last propagation (PWR_GAP) checked against the gap the test saw: the
+        write index after the accept (w_accept, at or after the park point B) and before and
+        after the QREQn rise. G = k + 1 with k the reference epochs passed since B, so
+        (w_before_exit - w_accept) / EPS <= G and (G - 2) EPS <= w_after_exit - B, where B
+        lies at most one epoch before w_accept (the drain after the park is shorter)."""
+        g = (await self.rd(pwrm.PWR_BASE + pwrm.PWR_GAP)) & 0xFFFF
+        lo = (w_before_exit - w_accept) // eps
+        hi = (w_after_exit - w_accept) // eps + 3
+        if not lo <= g <= hi:
+            self.error(f"PWR_GAP {g} outside [{lo}, {hi}] for write indices {w_accept} at "
+                       f"the accept, {w_before_exit} .. {w_after_exit} at the exit (EPS {eps})")
+        return g
+
     async def duty_cycle(self, en, r=1, g=1):
         await self.wr(pwrm.PWR_BASE + pwrm.PWR_CTRL, pwrm.pwr_ctrl(en, r, g) if en else 0)
 
@@ -191,6 +229,9 @@ class TopPwrTestBase(TopTrkTestBase):
         ShortCodeRun, enable the port and (send) send the stream (returns at once)."""
         self.run_plan = run
         await self.wr(tm.IRQ_ENABLE, irq_enable)
+        # reference channel and its epoch length: the duty cycle and the quiesce gap count
+        await self.wr(pwrm.PWR_BASE + pwrm.PWR_REF, pwrm.pwr_ref(run.setups[0].chan, 0))
+        await self.wr(pwrm.PWR_BASE + pwrm.PWR_REF_EPS, run.eps)
         await self.start_ring0(ring)
         await self.wr_list(tm.profile_writes(0, run.prof))
         for slot, chips in run.code_slots():
@@ -259,13 +300,10 @@ class TopPwrTestBase(TopTrkTestBase):
         return await self.rd(RING0 + R_WR_IDX)
 
 
-def gaps_from_resume(got, eps, g):
-    """{chan: {epoch: (G * EPOCH_SAMPLES, G)}} from the RESUME records of ring 0 (duty cycle:
-    N is fixed by the chapter; the epochs are where the scheduler parked)."""
-    out = {}
-    for c, lst in ps.resume_epochs(got).items():
-        out[c] = {k: (g * eps, g) for k in lst}
-    return out
+def gaps_from_resume(got, g):
+    """{chan: {epoch: G}} from the RESUME records of ring 0 (duty cycle: G is fixed by
+    PWR_CTRL; the epochs are where each channel parked)."""
+    return {c: {k: g for k in lst} for c, lst in ps.resume_epochs(got).items()}
 
 
 class TopPwrAcqTestBase(TopPwrTestBase, TopAcqTestBase):

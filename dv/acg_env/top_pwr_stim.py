@@ -73,7 +73,8 @@ class ShortCodeRun:
         return m.run(self.si, self.sq, **kw)
 
     def expected(self, hw, gaps=None, **kw):
-        """{chan: [EpochResult]} with gaps[chan] = {epoch: (N, G)} (G None: a quiesce gap)."""
+        """{chan: [EpochResult]} with gaps[chan] = {epoch: G} (idle gaps of G reference
+        epochs)."""
         return {s.chan: self.model(k, hw, gaps=(gaps or {}).get(s.chan), **kw)
                 for k, s in enumerate(self.setups)}
 
@@ -109,25 +110,3 @@ def lock_held(eps, from_epoch, limit=4096):
 def model_band_hw(cfg):
     return dict(lane_smp=cfg["lane_smp"], num_fingers=cfg["num_fingers"],
                 smp_bits=cfg["smp_bits"])
-
-
-def find_quiesce_gap(run, k, hw, k_res, rec, parked_sidx, prop_nco=None):
-    """The gap length N (band samples) of a quiesce exit: the N for which the model's RESUME
-    epoch k_res of channel setup k equals the ring record 'rec' (beats), or None. A quiesce
-    exit propagates by the measured length of the gap, which depends on bus and sample
-    timing; the candidates are those that leave a partial epoch of at most one epoch before
-    the record's TAG_SIDX (parked_sidx: TAG_SIDX of the epoch before the gap)."""
-    tag = trkm.unpack_record(rec)["tag_sidx"]
-    span = tag - parked_sidx
-    found = []
-    for n in range(max(0, span - run.eps - 4), span + 1):
-        kw = dict(gaps={k_res: (n, None)}, max_epochs=k_res + 1)
-        if prop_nco:
-            kw["prop_nco"] = prop_nco
-        try:
-            eps = run.model(k, hw, **kw)
-        except ValueError:
-            continue
-        if len(eps) > k_res and eps[k_res].beats == rec:
-            found.append(n)
-    return found

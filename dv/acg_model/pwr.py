@@ -8,16 +8,14 @@ record). The closed-loop channel of acg_model.top applies it through ChannelMode
 gaps=...): before the first epoch after a gap the parked state (EP_START = 1, EP_CHIP = 0, the
 epoch that closed at the park boundary written back) is advanced by N samples, and that epoch's
 close message carries RESUME = 1, so that the loop engine model makes no filter update for it
-and the lock unit model takes it as a request without update.
+and the lock unit model takes it as a request without update (an OVERRUN request).
 
-Readings taken where the text leaves a choice (reported with the tests):
-- The propagation uses the CAR_FW and CODE_STEP held in the channel state during the gap (the
-  words of the epoch that closed at the park boundary); the loop write-back of that epoch is
-  applied afterwards, at the first context load after the resume, by the NCO write-back rule
-  (channel chapter), like every epoch start. PROP_NCO_WB selects the other reading (the
-  written-back words used for the gap) for a comparison run.
-- N = G * EPOCH_SAMPLES of the reference channel is the same N for every running channel.
-- The R epochs of a period count the partial RESUME epoch as the first of them.
+The chapter fixes the points a model needs: the gap uses the CAR_FW and CODE_STEP held in
+the state (the loop write-back of the park epoch is applied at the first load after the
+resume, as at every epoch start); N = G x EPS with each channel's own EPOCH_SAMPLES; the R
+closes of a period are counted from the release, so the RESUME epoch is the first of them; a
+quiesce exit propagates by G = k + 1 reference epochs of the measured gap (PWR_GAP); RESUME is
+set only for a channel that had closed an epoch (RESUME = !FIRST).
 """
 
 from dataclasses import replace
@@ -30,59 +28,81 @@ SIDX_MASK = (1 << 48) - 1
 # Core-domain power controller (power chapter: proposed at 0x61000, in the scheduler range).
 PWR_BASE = 0x61000
 PWR_CTRL = 0x000
+PWR_REF = 0x004
+PWR_REF_EPS = 0x008
+PWR_STATUS = 0x00C
+PWR_GAP = 0x010
+PWR_PERIODS = 0x014
+PWR_PROP_CNT = 0x018
 PWR_CTRL_EN = 1 << 0
 PWR_R_SHIFT = 8
-PWR_G_SHIFT = 20
-PWR_R_W = 12
-PWR_G_W = 12
-
-PROP_NCO_STATE = "state"
-PROP_NCO_WB = "wb"
+PWR_G_SHIFT = 16
+PWR_R_W = 8
+PWR_G_W = 8
+PWR_REF_EPS_RESET = 0xFFC
+PWR_STATUS_PROP_ERR = 1 << 8
+PH_RUN, PH_PARK, PH_IDLE, PH_PROP, PH_RELEASE = range(5)
 
 
 def pwr_ctrl(en, r, g):
-    """PWR_CTRL image: EN, R (run epochs) and G (idle epochs). The field positions follow the
-    power chapter when it fixes them (pwr_fields() overrides)."""
+    """PWR_CTRL image: [0] EN, [15:8] R (run epochs), [23:16] G (idle epochs)."""
     assert 0 < r < (1 << PWR_R_W) and 0 < g < (1 << PWR_G_W)
     return (PWR_CTRL_EN if en else 0) | r << PWR_R_SHIFT | g << PWR_G_SHIFT
 
 
-def propagate(st, cfg, n, g, car_fw=None, code_step=None):
-    """State of a parked channel after an idle gap of n band samples standing for g epochs
-    (power chapter, step 4; g None for a quiesce gap of measured length). st: lanem.LaneState
-    at the park boundary (EP_START = 1, EP_CHIP = 0); cfg: its lanem.LaneCfg. car_fw /
-    code_step: the NCO words used for the gap (default: those of the state). Returns a new
-    LaneState; raises ValueError when the chapter's precondition (EPOCH_CHIPS a multiple of
-    CODE_LEN) or |d| < EPOCH_CHIPS fails."""
+def pwr_ref(chan, band):
+    """PWR_REF image: [6:0] REF_CHAN, [9:8] REF_BAND."""
+    return (chan & 0x7F) | (band & 3) << 8
+
+
+class PropError(ValueError):
+    """A propagate request that finds |d| >= CODE_LEN: nothing is written (PROP_ERR)."""
+
+
+def signed32(x):
+    x &= MASK32
+    return x - (1 << 32) if x >> 31 else x
+
+
+def propagate(st, cfg, g, eps=None, car_fw=None, code_step=None):
+    """State of a parked channel after an idle gap of g reference epochs (power chapter,
+    Duty-cycled tracking idle, step 4): N = g x EPS samples, EPS the channel's own
+    EPOCH_SAMPLES (cfg.epoch_samples unless eps is given). st: lanem.LaneState as parked
+    (normally at its boundary, EP_START = 1, EP_CHIP = 0; a channel not yet granted at its
+    start); cfg: its lanem.LaneCfg. car_fw / code_step: the NCO words used for the gap
+    (default, as the chapter fixes: those of the state). Returns a new LaneState; raises
+    PropError when |d| >= CODE_LEN (the state is then left as it is)."""
     c = cfg.code
-    if c.epoch_chips % c.code_len:
-        raise ValueError(f"EPOCH_CHIPS {c.epoch_chips} is not a multiple of CODE_LEN "
-                         f"{c.code_len}: the gap cannot be propagated")
-    if st.code.ep_chip != 0 or not st.ep_start:
-        raise ValueError("the channel is not parked at a boundary (EP_START = 1, EP_CHIP = 0)")
+    n = (g * (cfg.epoch_samples if eps is None else eps)) & ((1 << 40) - 1)
     fw = (st.car_fw if car_fw is None else car_fw) & MASK32
     step = (st.code.code_step if code_step is None else code_step) & MASK32
     out = st.copy()
     out.car_phase = (st.car_phase + n * fw) & MASK32
-    a = st.code.cp_frac + n * step  # 56-bit for n below 2^24
-    chips = a >> 32
-    if g is None:
-        # A quiesce gap of measured length: any G gives the same state while |d| is below
-        # one epoch (G x EPOCH_CHIPS is a multiple of CODE_LEN); take d in [0, EPOCH_CHIPS).
-        g = chips // c.epoch_chips
-    d = chips - g * c.epoch_chips
-    if abs(d) >= c.epoch_chips:
-        raise ValueError(f"gap of {n} samples advances {chips} chips, {d} from {g} epochs: "
-                         f"beyond one epoch")
-    cp_idx = st.code.cp_idx + d
-    if cp_idx >= c.code_len:
-        cp_idx -= c.code_len
-    elif cp_idx < 0:
-        cp_idx += c.code_len
-    out.code = replace(st.code, cp_frac=a & MASK32, cp_idx=cp_idx,
-                       ep_chip=d if d >= 0 else c.epoch_chips + d)
+    a = (st.code.cp_frac + n * step) & ((1 << 64) - 1)
+    chips = (a >> 32) & MASK32
+    d = signed32(chips - g * c.epoch_chips)
+    if abs(d) >= c.code_len:
+        raise PropError(f"gap of {g} epochs ({n} samples) advances {chips} chips, {d} off the "
+                        f"epoch grid (CODE_LEN {c.code_len})")
+    i = st.code.cp_idx + d
+    sec_len = c.sec_len if c.sec_len else 128
+    sec = st.code.sec_idx
+    if i < 0:
+        i += c.code_len
+        sec = (sec - 1) % sec_len
+    elif i >= c.code_len:
+        i -= c.code_len
+        sec = (sec + 1) % sec_len
+    e = st.code.ep_chip + d
+    if e < 0:
+        e += c.epoch_chips
+    elif e >= c.epoch_chips:
+        e -= c.epoch_chips
+    out.code = replace(st.code, cp_frac=a & MASK32, cp_idx=i, sec_idx=sec, ep_chip=e)
     out.next_sidx = (st.next_sidx + n) & SIDX_MASK
     out.init_pending = 1
+    if hasattr(out, "resume"):
+        out.resume = int(not st.first)
     return out
 
 
@@ -106,15 +126,11 @@ def propagate_by_steps(st, cfg, n, car_fw=None, code_step=None):
                 next_sidx=(st.next_sidx + n) & SIDX_MASK)
 
 
-def duty_gaps(first_resume, r, g, epoch_samples, n_epochs):
-    """{epoch: (N, G)} of a duty cycle whose first RESUME epoch is first_resume, one every R
-    epochs after it (the RESUME epoch counted as the first of the R), up to n_epochs."""
-    out = {}
-    k = first_resume
-    while k < n_epochs:
-        out[k] = (g * epoch_samples, g)
-        k += r
-    return out
+def duty_gaps(first_resume, r, g, n_epochs):
+    """{epoch: G} of a duty cycle whose first RESUME epoch is first_resume, one every R epochs
+    after it (the chapter counts the R closes from the release, so the RESUME epoch is the
+    first of them), up to n_epochs."""
+    return {k: g for k in range(first_resume, n_epochs, r)}
 
 
 def resume_positions(records_fields):
@@ -138,24 +154,32 @@ def self_check():
         st.car_fw = 0x0102_0304
         st.next_sidx = 1000
         st.ep_start = 1
+        st.first = 0
         n = g * cfg.epoch_samples
-        p = propagate(st, cfg, n, g)
+        p = propagate(st, cfg, g)
         ref = propagate_by_steps(st, cfg, n)
         for k, v in ref.items():
             got = p.next_sidx if k == "next_sidx" else (
                 p.car_phase if k == "car_phase" else getattr(p.code, k))
             assert got == v, f"propagate {k}: {got} != {v} (step 0x{step:x}, g {g})"
-        assert p.code.sec_idx == 3 and p.init_pending == 1 and p.ep_start == 1
-    code_bad = cg.CodeCfg(code_len=33, epoch_chips=64, code_src=1)
+        assert p.init_pending == 1 and p.ep_start == 1
+    # a channel not yet granted (EP_CHIP not 0) and the secondary index on a code wrap
+    st.code = cg.CodeState(cp_frac=0, cp_idx=30, sec_idx=4, ep_chip=40,
+                           code_step=(1 << 31) + 5 * (1 << 24))
+    p = propagate(st, cfg, 2)
+    ref = propagate_by_steps(st, cfg, 2 * cfg.epoch_samples)
+    assert (p.code.cp_idx, p.code.ep_chip) == (ref["cp_idx"], ref["ep_chip"]) == (3, 45)
+    assert p.code.sec_idx == 5, "SEC_IDX on a forward code wrap"
+    st.code = cg.CodeState(cp_frac=0, cp_idx=1, sec_idx=0, ep_chip=0,
+                           code_step=(1 << 31) - 3 * (1 << 24))
+    p = propagate(st, cfg, 2)
+    assert p.code.cp_idx == propagate_by_steps(st, cfg, 256)["cp_idx"] == 30
+    assert p.code.sec_idx == 127, "SEC_IDX on a backward wrap, SEC_LEN 0 counting as 128"
     try:
-        propagate(st, lanem.LaneCfg(code=code_bad, epoch_samples=128), 128, 1)
-    except ValueError:
+        propagate(st, cfg, 40)
+    except PropError:
         pass
     else:
-        raise AssertionError("propagate accepted EPOCH_CHIPS not a multiple of CODE_LEN")
-        q = propagate(st, cfg, n + 5, None)
-        ref = propagate_by_steps(st, cfg, n + 5)
-        assert (q.code.cp_idx, q.code.ep_chip, q.code.cp_frac) == (
-            ref["cp_idx"], ref["ep_chip"], ref["cp_frac"]), "propagate with G from the gap"
-    assert duty_gaps(3, 4, 2, 64, 12) == {3: (128, 2), 7: (128, 2), 11: (128, 2)}
+        raise AssertionError("propagate accepted |d| >= CODE_LEN")
+    assert duty_gaps(3, 4, 2, 12) == {3: 2, 7: 2, 11: 2}
     return True

@@ -427,13 +427,13 @@ class ChannelModel:
         return lanem.run_slot(st, cfg, code, [None], st.next_sidx, self.s.chan, self.hw, lst)
 
     def run(self, smp_i, smp_q, max_epochs=10 ** 6, updates=(), overrun_epoch=None,
-            split=None, gaps=None, prop_nco=pwrm.PROP_NCO_STATE):
+            split=None, gaps=None):
         """Epochs of the channel. updates: HostUpdate list (epoch = first epoch with the new
         configuration). overrun_epoch: the epoch that the scheduler closes as OVERRUN with no
         sample processed (a stalled channel). split(epoch) -> slot sizes (self-check).
-        gaps: {epoch: (N, G)}, an idle gap (duty cycle or quiesce) before that epoch: the
-        parked state is propagated by N samples (acg_model.pwr) and the epoch is a RESUME
-        epoch; prop_nco: which NCO words the gap uses (acg_model.pwr readings)."""
+        gaps: {epoch: G}, an idle gap of G reference epochs (duty cycle or quiesce) before
+        that epoch: the parked state is propagated by G x EPOCH_SAMPLES samples
+        (acg_model.pwr) and the epoch is a RESUME epoch."""
         lane_cfg = replace(self.s.lane, code=replace(self.s.lane.code))
         trk_cfg = self.s.trk.copy()
         st = self.initial_state()
@@ -443,11 +443,10 @@ class ChannelModel:
         for k in range(max_epochs):
             gap = (gaps or {}).get(k) if k > 0 else None
             if gap is not None:
-                # Power chapter: propagation while parked, before the resume's epoch start.
-                fw = cs = None
-                if prop_nco == pwrm.PROP_NCO_WB:
-                    fw, cs = wb["car_fw"], wb["code_step"]
-                st = pwrm.propagate(st, lane_cfg, gap[0], gap[1], car_fw=fw, code_step=cs)
+                # Power chapter: propagation while parked, before the resume's epoch start
+                # (the state's NCO words; the write-back applies at the load after it).
+                resume = int(not st.first)
+                st = pwrm.propagate(st, lane_cfg, gap)
             if k > 0:
                 # Epoch start (channel chapter): host commit, then the NCO write-back.
                 u = pend.get(k)
@@ -473,7 +472,7 @@ class ChannelModel:
                     break
                 res, words_in = r
             if gap is not None:
-                res.close_msg["resume"] = 1
+                res.close_msg["resume"] = resume
             trk_cfg.sec_len = lane_cfg.code.sec_len
             trk_cfg.sec_code = lane_cfg.code.sec_code
             if self.lockm is not None:

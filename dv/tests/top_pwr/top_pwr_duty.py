@@ -61,7 +61,7 @@ class TopPwrDuty(TopPwrTestBase):
         other = res.get(CHANS[1], [])
         if len(other) != len(ref) or any(abs(a - b) > 1 for a, b in zip(ref, other)):
             self.error(f"channel {CHANS[1]}: RESUME epochs {other}, the reference's {ref}")
-        gaps = gaps_from_resume(got, run.eps, G)
+        gaps = gaps_from_resume(got, G)
         exp = run.expected(self.hw, gaps=gaps)
         nxt = self.check_records(exp, got, {c: max(1, len(v) - 3) for c, v in exp.items()})
         self.check_resume_flags(got, gaps)

@@ -5,11 +5,11 @@ One channel tracks a short-code satellite (one code period of 64 band samples pe
 about 1,300 bus cycles). Checked against the power chapter (deny cases) and the register map:
 1. Time-out: QCH_TMO = 8 bus cycles, shorter than the park can take (the open epoch must
    complete); QREQn low: the device denies (QDENY high, QACCEPTn never low),
-   QCH_DENY_COUNT = 1; QREQn high returns to Q_RUN (QCH_STATUS 0x0000_0018 or 0x58 with
-   QACTIVE);
+   QCH_DENY_COUNT = 1; QREQn high returns to Q_RUN; QCH_STATUS.DENY_CAUSE = 3 (TIMEOUT);
 2. Full ring: ring 0 of 4 KiB (32 records), RD_IDX left at 0 so that the ring fills and the
    DMA drops the channel's later records (DROP.RING); QCH_TMO back to 0xFFFF; QREQn low:
-   the device denies (a ring is full), QCH_DENY_COUNT = 2; QREQn high returns to Q_RUN;
+   the open epoch's record is dropped at the full ring during the request, so the device
+   denies with DENY_CAUSE = 2 (RING_FULL), QCH_DENY_COUNT = 2; QREQn high returns to Q_RUN;
 - a denied request leaves every unit running as before: the channel's EPOCH_CNT keeps
   growing through both requests, no record carries RESUME, and every record in ring 0 (the
   first 31, up to the ring-full drop) is bit-exact against dv/acg_model/top.py with no gap;
@@ -20,7 +20,8 @@ import pyuvm
 from cocotb.triggers import RisingEdge
 
 from acg_env import top_pwr_stim as ps
-from acg_env.top_pwr_env import QCH_DENY_COUNT, QCH_STATUS, QCH_TMO, TopPwrTestBase
+from acg_env.top_pwr_env import (DENY_RING_FULL, DENY_TIMEOUT, QCH_DENY_COUNT, QCH_STATUS, QCH_TMO,
+                                 TopPwrTestBase, deny_cause)
 from acg_env.top_trk_env import R_DROP, RING0
 from acg_model import top as tm
 
@@ -37,15 +38,16 @@ class TopPwrQchDeny(TopPwrTestBase):
     RING = tm.RingSetup(base=0x0_7000_0000, size_log2=12, burst_len=8, burst_tmo=0,
                         irq_count=1, irq_tmo=0)
 
-    async def deny_once(self, what, n_expected):
+    async def deny_once(self, what, n_expected, cause):
         cnt0 = await self.rd(tm.chan_addr(CHAN, tm.CH_EPOCH_CNT))
         ans, n = await self.quiesce(limit=200000)
         if ans != "deny":
             self.error(f"{what}: answer {ans} after {n} bus cycles, deny expected")
         await self.exit_quiesce()
         st = await self.rd(QCH_STATUS)
-        if st & 0xBF != 0x18:
-            self.error(f"{what}: QCH_STATUS 0x{st:08x} after the exit, Q_RUN expected")
+        if st & 0x3F != 0x18 or deny_cause(st) != cause:
+            self.error(f"{what}: QCH_STATUS 0x{st:08x} after the exit, Q_RUN with DENY_CAUSE "
+                       f"{cause} expected")
         cnt = await self.rd(QCH_DENY_COUNT)
         if cnt != n_expected:
             self.error(f"{what}: QCH_DENY_COUNT {cnt}, {n_expected} expected")
@@ -60,7 +62,7 @@ class TopPwrQchDeny(TopPwrTestBase):
         await self.start_short_run(run)
         await self.wait_epoch_cnt(CHAN, 6)
         await self.wr(QCH_TMO, TMO_SHORT)
-        n_tmo = await self.deny_once("time-out", 1)
+        n_tmo = await self.deny_once("time-out", 1, DENY_TIMEOUT)
         await self.wr(QCH_TMO, TMO_LONG)
         # fill the ring: 31 records fit with RD_IDX at 0 (one record's room kept free)
         cap = (1 << self.RING.size_log2) // 128 - 1
@@ -68,7 +70,7 @@ class TopPwrQchDeny(TopPwrTestBase):
         drop = await self.rd(RING0 + R_DROP)
         if not drop >> 16:
             self.error(f"ring 0 DROP 0x{drop:08x}: the ring did not fill")
-        n_full = await self.deny_once("ring full", 2)
+        n_full = await self.deny_once("ring full", 2, DENY_RING_FULL)
         got, wr = await self.read_ring0()
         exp = run.expected(self.hw)
         self.check_records(exp, got[:cap], {CHAN: cap})

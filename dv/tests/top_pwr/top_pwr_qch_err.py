@@ -17,9 +17,9 @@ later the responses are released. Checked against the power and results DMA chap
   (DROP.STAGE + DROP.RING) or lost in the failed or a later burst of ring 0, and the lost
   ones are exactly the records of the ring-0 bursts issued from the failing one on;
 - QACCEPTn falls (no denial) once the errored ring has collected its responses;
-- QREQn high: the device returns to Q_RUN, ring 0 is restarted (CTRL.RESTART) and the
-  channel's records after the restart are later epochs of the same channel, bit-exact against
-  the model with the quiesce gap (RESUME on the first epoch after it).
+- ring 0 is restarted (CTRL.RESTART) while stopped; QREQn high: the device returns to Q_RUN
+  and the channel's records after the restart are its epochs from the first one after the
+  gap (RESUME), bit-exact against the model with the quiesce gap of G = PWR_GAP epochs.
 Prints TOP_PWR_MEAS: accept latency after QREQn low."""
 
 import cocotb
@@ -136,10 +136,16 @@ class TopPwrQchErr(TopPwrAcqTestBase):
         recs1, _ = await self.read_ring1()
         if len(recs1) == 1:
             self.check_normal("job 0x61", recs1[0], words, jres)
-        # exit, restart ring 0, tracking goes on
-        await self.exit_quiesce()
+        # restart ring 0 while stopped (the drained DMA writes nothing until the exit), exit,
+        # tracking goes on across the measured gap
+        k_gap = await self.rd(tm.chan_addr(CHAN, tm.CH_EPOCH_CNT))
         self.mem.clear_error_regions()
         await self.wr(RING0 + R_CTRL, 3)
+        w_acc = await self.widx()
+        w_bx = await self.widx()
+        await self.exit_quiesce()
+        w_ax = await self.widx()
+        g = await self.quiesce_gap(w_acc, w_bx, w_ax, run.eps)
         await self.drain_driver(40)
         await self.settle()
         got, wr = await self.read_ring0()
@@ -147,28 +153,19 @@ class TopPwrQchErr(TopPwrAcqTestBase):
         if not after:
             self.error("no ring-0 record after the restart")
             return
-        res = [trkm.unpack_record(b) for b in after]
-        k_gap = next((f["epoch_cnt"] for f in res if f["resume"]), None)
-        gaps = {}
-        if k_gap is None:
-            self.error("no RESUME record after the quiesce exit")
-        else:
-            before = next((f for f in reversed(res) if f["epoch_cnt"] == k_gap - 1), None)
-            parked = before["tag_sidx"] if before else trkm.unpack_record(
-                pre[CHAN][k_gap - 1].beats)["tag_sidx"]
-            rec = after[[f["epoch_cnt"] for f in res].index(k_gap)]
-            found = ps.find_quiesce_gap(run, 0, self.hw, k_gap, rec, parked)
-            if len(found) != 1:
-                self.error(f"gap lengths matching the RESUME record of epoch {k_gap}: {found}")
-            else:
-                gaps = {CHAN: {k_gap: (found[0], None)}}
+        first = trkm.unpack_record(after[0])
+        if first["epoch_cnt"] != k_gap or not first["resume"]:
+            self.error(f"first record after the restart: epoch {first['epoch_cnt']} RESUME "
+                       f"{first['resume']}, epoch {k_gap} with RESUME expected")
+        gaps = {CHAN: {k_gap: g}}
         exp = run.expected(self.hw, gaps=gaps)
         self.check_records(exp, got, {CHAN: ERR_REC + 1}, gaps={CHAN: [ERR_REC]})
         self.check_resume_flags(got, gaps)
         self.logger.info(f"TOP_PWR_MEAS qch_err {self.cfg_name}: accept {n_acc} bus cycles "
                          f"after QREQn low (B responses released 200 cycles after it); ring 0 "
                          f"COMMIT {commit} DROP 0x{drop:08x}, {lost} lost in failed bursts; "
-                         f"{len(after)} records after the restart (gap {gaps})")
+                         f"{len(after)} records after the restart (gap G {g} from epoch "
+                         f"{k_gap})")
 
     async def release_b(self, cycles):
         for _ in range(cycles):

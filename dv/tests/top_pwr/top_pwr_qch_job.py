@@ -7,7 +7,8 @@ around the satellite, one Doppler pass, two non-coherent sums so that a job last
 to be caught running) go through the descriptor ring; their records go to ring 1.
 Checked against the power chapter, the job queue and acquisition chapters and the models:
 1. QCH_CTRL.ABORT = 0, job 0x51 RUNNING (descriptor STATUS state 2), QREQn low: the device
-   denies (QDENY high, QACCEPTn never low), QCH_DENY_COUNT = 1; QREQn high returns to Q_RUN;
+   denies (QDENY high, QACCEPTn never low), QCH_DENY_COUNT = 1, DENY_CAUSE = 1 (JOB); QREQn
+   high returns to Q_RUN;
    the job runs to its end as if no request had come: its ring-1 record bit-exact against the
    engine and job-queue models (CYC_JOB taken from the record and bounded, as in the
    top-level acquisition test);
@@ -23,8 +24,8 @@ from cocotb.triggers import RisingEdge
 
 from acg_env import top_trk_stim as stim
 from acg_env.top_acq_env import RING1, desc_words
-from acg_env.top_pwr_env import (QCH_CTRL, QCH_CTRL_ABORT, QCH_DENY_COUNT,
-                                 TopPwrAcqTestBase)
+from acg_env.top_pwr_env import (DENY_JOB, QCH_CTRL, QCH_CTRL_ABORT, QCH_DENY_COUNT,
+                                 QCH_STATUS, TopPwrAcqTestBase, deny_cause)
 from acg_env.top_trk_env import R_WR_IDX
 from acg_model import acq as am
 from acg_model import jobq as jm
@@ -86,8 +87,10 @@ class TopPwrQchJob(TopPwrAcqTestBase):
             if any(v == 0 for _, v in self.qmon.events["qacceptn"]):
                 self.error("QACCEPTn fell during a denied request")
             cnt = await self.rd(QCH_DENY_COUNT)
-            if cnt != 1:
-                self.error(f"QCH_DENY_COUNT {cnt} after one denial")
+            st = await self.rd(QCH_STATUS)
+            if cnt != 1 or deny_cause(st) != DENY_JOB:
+                self.error(f"QCH_DENY_COUNT {cnt}, QCH_STATUS 0x{st:08x} after one denial "
+                           f"(DENY_CAUSE {DENY_JOB} expected)")
         await self.wait_finished(1, limit)
         await self.wait_dma_idle(20000)
         # 2. abort

@@ -4,25 +4,27 @@ Two channels track short-code satellites (32-chip memory codes, one code period 
 Once both have closed a few epochs the controller drives QREQn low. Checked against the power
 chapter (quiesce sequence) and the results DMA chapter:
 - the device accepts (QACCEPTn low, QDENY never high); in Q_STOPPED: QCH_STATUS reads
-  Q_STOPPED with QUIESCE = 1 and QACTIVE = 1 (channels in RUN are work pending); DMA_STATUS
+  0x0000_07C2 (Q_STOPPED, the quiesce bits and QACTIVE: channels in RUN); DMA_STATUS
   is idle; every open epoch completed and every record is written: each channel's EPOCH_CNT
   equals its records in ring 0 and the engine's REC_CNT equals all of them; no epoch closes
   while stopped (EPOCH_CNT unchanged over several epoch lengths: the lanes are parked); the
   records so far are bit-exact against dv/acg_model/top.py;
 - QREQn high: Q_EXIT then Q_RUN, and tracking continues without a restart: the first record
   of each channel after the gap has RESUME = 1 and equals the model's RESUME epoch for a gap
-  of N band samples, N found among the lengths that leave a partial epoch before its
-  TAG_SIDX (the measured gap length depends on bus and sample timing); both channels have the
-  same N, and every later record is bit-exact against the model with that gap;
+  of G = PWR_GAP reference epochs (G x 64 band samples), G checked against the write index
+  seen at the accept and around the exit (the measured gap depends on bus and sample
+  timing); PWR_PROP_CNT counts both channels; every later record is bit-exact against the
+  model with that gap;
 - the model keeps the carrier locked across the gap.
-Prints TOP_PWR_MEAS: bus cycles from QREQn low to QACCEPTn low, the gap N."""
+Prints TOP_PWR_MEAS: bus cycles from QREQn low to QACCEPTn low, the gap G."""
 
 import pyuvm
 from cocotb.triggers import RisingEdge
 
 from acg_env import top_pwr_stim as ps
-from acg_env.top_pwr_env import (DMA_STATUS, QCH_QACTIVE, QCH_QUIESCE, QCH_STATUS, Q_STOPPED,
+from acg_env.top_pwr_env import (DMA_STATUS, QCH_QACTIVE, QCH_STATUS, QCH_STATUS_STOPPED_IDLE,
                                  TopPwrTestBase)
+from acg_model import pwr as pwrm
 from acg_model import top as tm
 from acg_model import trk as trkm
 
@@ -49,9 +51,10 @@ class TopPwrQchTrack(TopPwrTestBase):
             await self.exit_quiesce()
             return
         st = await self.rd(QCH_STATUS)
-        if st & 7 != Q_STOPPED or not st & QCH_QUIESCE or not st & QCH_QACTIVE:
-            self.error(f"stopped: QCH_STATUS 0x{st:08x}: Q_STOPPED, QUIESCE and QACTIVE "
-                       f"expected")
+        want = QCH_STATUS_STOPPED_IDLE | QCH_QACTIVE
+        if st != want:
+            self.error(f"stopped: QCH_STATUS 0x{st:08x}, 0x{want:08x} expected (QACTIVE: "
+                       f"channels in RUN)")
         if not (await self.rd(DMA_STATUS)) & 1:
             self.error("stopped: DMA_STATUS not idle")
         cnt0 = await self.epoch_cnts()
@@ -62,40 +65,32 @@ class TopPwrQchTrack(TopPwrTestBase):
                 self.error(f"stopped: channel {c} EPOCH_CNT {cnt0[c]}, {len(by.get(c, []))} "
                            f"records in ring 0")
         await self.check_commit_counts(len(got0))
+        w_acc = await self.widx()
         # hold: HOLD_EPOCHS epochs of band time (64 band samples = 1,280 bus cycles each)
         for _ in range(HOLD_EPOCHS * 1300):
             await RisingEdge(self.dut.clk_bus)
         cnt1 = await self.epoch_cnts()
         if cnt1 != cnt0:
             self.error(f"epochs closed while stopped: EPOCH_CNT {cnt0} then {cnt1}")
+        w_bx = await self.widx()
         await self.exit_quiesce()
+        w_ax = await self.widx()
+        g = await self.quiesce_gap(w_acc, w_bx, w_ax, run.eps)
+        props = await self.rd(pwrm.PWR_BASE + pwrm.PWR_PROP_CNT)
+        if props != len(CHANS):
+            self.error(f"PWR_PROP_CNT {props}, {len(CHANS)} running channels")
         await self.drain_driver(40)
         await self.settle()
         got, wr = await self.read_ring0()
         by = self.split_by_chan(got)
         gaps = {}
-        ns = {}
-        for k, s in enumerate(run.setups):
+        for s in run.setups:
             c = s.chan
             recs = by.get(c, [])
             k_res = cnt0[c]
             if len(recs) <= k_res:
                 self.error(f"channel {c}: no record after the exit ({len(recs)} records)")
-                continue
-            f = trkm.unpack_record(recs[k_res])
-            if not f["resume"] or f["epoch_cnt"] != k_res:
-                self.error(f"channel {c}: first record after the exit is epoch "
-                           f"{f['epoch_cnt']} with RESUME {f['resume']} (epoch {k_res} with "
-                           f"RESUME expected)")
-            parked = trkm.unpack_record(recs[k_res - 1])["tag_sidx"]
-            found = ps.find_quiesce_gap(run, k, self.hw, k_res, recs[k_res], parked)
-            if len(found) != 1:
-                self.error(f"channel {c}: gap lengths matching the RESUME record: {found}")
-                continue
-            ns[c] = found[0]
-            gaps[c] = {k_res: (found[0], None)}
-        if len(set(ns.values())) > 1:
-            self.error(f"the channels resumed with different gaps {ns}")
+            gaps[c] = {k_res: g}
         exp = run.expected(self.hw, gaps=gaps)
         nxt = self.check_records(exp, got, {c: max(1, len(v) - 3) for c, v in exp.items()})
         self.check_resume_flags(got, gaps)
@@ -106,8 +101,8 @@ class TopPwrQchTrack(TopPwrTestBase):
             await self.check_chan_counts(s.chan, nxt[s.chan], exp[s.chan])
         await self.check_commit_counts(len(got))
         self.logger.info(f"TOP_PWR_MEAS qch_track {self.cfg_name}: accept {n_acc} bus cycles "
-                         f"after QREQn low with {len(CHANS)} channels tracking; gap N {ns} band "
-                         f"samples; {len(got)} records bit-exact (WR_IDX 0x{wr:x})")
+                         f"after QREQn low with {len(CHANS)} channels tracking; gap G {g} "
+                         f"epochs; {len(got)} records bit-exact (WR_IDX 0x{wr:x})")
         self.check_sent(0, run.sig)
         if tm.status_state(await self.rd(tm.chan_addr(CHANS[0], tm.CH_STATUS))) != tm.ST_RUN:
             self.error("channel not in RUN at the end")

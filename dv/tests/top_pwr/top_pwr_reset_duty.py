@@ -75,7 +75,7 @@ class TopPwrResetDuty(TopPwrTestBase):
         if len(ref) < 3 or any(b - a != R for a, b in zip(ref, ref[1:])):
             self.error(f"after the reset: reference channel RESUME epochs {ref}, at least "
                        f"three, {R} apart expected")
-        gaps = gaps_from_resume(got, run2.eps, G)
+        gaps = gaps_from_resume(got, G)
         exp = run2.expected(self.hw, gaps=gaps)
         nxt = self.check_records(exp, got, {c: max(1, len(v) - 3) for c, v in exp.items()})
         self.check_resume_flags(got, gaps)

@@ -59,23 +59,14 @@ class TopPwrResetQch(TopPwrTestBase):
         if ans != "accept":
             self.error(f"quiesce after the reset: answer {ans} after {n_acc} bus cycles")
         cnt0 = await self.epoch_cnts()
+        w_acc = await self.widx()
         await self.exit_quiesce()
+        w_ax = await self.widx()
+        g = await self.quiesce_gap(w_acc, w_acc, w_ax, run2.eps) if ans == "accept" else 0
         await self.drain_driver(40)
         await self.settle()
         got, wr = await self.read_ring0()
-        by = self.split_by_chan(got)
-        gaps = {}
-        for k, s in enumerate(run2.setups):
-            recs = by.get(s.chan, [])
-            k_res = cnt0.get(s.chan, 0)
-            if ans != "accept" or len(recs) <= k_res or k_res == 0:
-                continue
-            parked = ps.rec_fields(recs[k_res - 1])["tag_sidx"]
-            found = ps.find_quiesce_gap(run2, k, self.hw, k_res, recs[k_res], parked)
-            if len(found) != 1:
-                self.error(f"channel {s.chan}: gap lengths matching the RESUME record {found}")
-            else:
-                gaps[s.chan] = {k_res: (found[0], None)}
+        gaps = {c: {k: g} for c, k in cnt0.items()} if ans == "accept" else {}
         exp = run2.expected(self.hw, gaps=gaps)
         nxt = self.check_records(exp, got, {c: max(1, len(v) - 3) for c, v in exp.items()})
         self.check_resume_flags(got, gaps)
