@@ -30,6 +30,11 @@ MODULES = [
     ("top_pwr.top_pwr_cg", BOTH),
     ("top_pwr.top_pwr_reset_qch", BOTH),
     ("top_pwr.top_pwr_reset_duty", BOTH),
+    ("top_pwr.top_snap_host", BOTH),
+    ("top_pwr.top_snap_trig", BOTH),
+    ("top_pwr.top_snap_stop", BOTH),
+    ("top_pwr.top_snap_drop", BOTH),
+    ("top_pwr.top_pwr_reset_snap", BOTH),
 ]
 CASES = [(m, c) for m, cfgs in MODULES for c in cfgs]
 
