@@ -21,8 +21,25 @@ Features not yet built
 - The epoch-close message has no RESUME bit (the lane chapter places one); the loop engine
   takes RESUME on a separate port, tied low at the top level.
 
+Failing tests
+-------------
+
+- test_top_pwr (all cases, both configurations): written from the power, register-map and
+  snapshot chapters before the RTL of the core power controller, the Q-Channel quiesce
+  sequence, the clock gates and snapshot capture is on main; against main every case fails
+  (PWR_CTRL and the snapshot registers answer SLVERR, every quiesce request is denied).
+  Their state against the designers' branches is in the report of each run.
+
 Missed targets and measured weaknesses
 --------------------------------------
+
+- Power tests, what they do not check: the quiesce gap G is read from PWR_GAP and checked
+  only against a window from the write index read over AXI4-Lite around the accept and the
+  exit (the bus reads take tens of bus cycles, so the window is a few epochs wide); the time
+  tag of a snapshot start uses SEG_TIME read from the sample buffer, not an independent time
+  base model; a stopped capture whose last received word is the first of a beat is modelled
+  with its record opened and padded (the chapter presents a record's header with its first
+  beat's two words); lane idle gating has no probe.
 
 - Slots back to back at the top level: the architecture runs consecutive slots with no idle
   cycle; the lane adds none (test_lane) and a read port now delivers back-to-back streams

@@ -212,12 +212,22 @@ protocol checkers bound).
    ``top_pwr_cg``: CG_EN under traffic: the gated unit's register answer, tracking unaffected,
    ungating resumes work (a job after ungating the acquisition path, tracking after ungating
    the tracking units in a stream pause);
-   ``top_pwr_reset_qch``, ``top_pwr_reset_duty``: reset under traffic with a quiesce in
-   progress and with the lanes parked in a duty-cycle gap; reset values, then a new run
-   bit-exact (with a quiesce or the duty cycle again).
+   ``top_pwr_cg_test_mode``: test mode with CG_EN = 0: every access passes, tracking
+   bit-exact;
+   ``top_pwr_reset_qch``, ``top_pwr_reset_duty``, ``top_pwr_reset_snap``: reset under
+   traffic with a quiesce in progress, with the lanes parked in a duty-cycle gap and with a
+   snapshot capture running; reset values, then a new run bit-exact (with a quiesce, the duty
+   cycle or a capture again);
+   snapshot capture (ring 3), every sample against ``dv/acg_model/snap.py`` on the band
+   samples of the front-end model: ``top_snap_host`` (MODE SIDX in the buffer and ahead of
+   the writer, MODE NOW), ``top_snap_trig`` (MODE TIME, MODE TCAP with positive and negative
+   offsets, the strobe's CAP window), ``top_snap_stop`` (abort in ARMED and RUNNING, overrun
+   on a stream discontinuity inside the capture), ``top_snap_drop`` (records dropped at a
+   full ring-3 staging, DROPS, SNAP_DROP and the DMA's DROP.STAGE).
    Each prints TOP_PWR_MEAS. Not covered: lane idle gating (cp_lane_idle_gate, no probe of the
-   lane's gate), test mode forcing the gates open, snapshot capture (its specification is not
-   yet written).
+   lane's gate); a snapshot overrun by a start index more than the buffer behind the writer
+   (it needs a stream longer than the buffer, 16,384 samples in the smallest and 65,536 in
+   the main configuration).
 
 Corner cases of the requirements
 --------------------------------

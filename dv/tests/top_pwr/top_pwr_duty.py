@@ -8,8 +8,9 @@ Checked against the power chapter and dv/acg_model (top.py with the gaps of pwr.
   of N = G x EPOCH_SAMPLES band samples before each RESUME epoch: the propagated carrier
   phase, code phase, EP_CHIP and NEXT_SIDX, the loop engine's no-update RESUME epoch (NCO
   words unchanged, previous prompt invalid) and the lock unit's report without update;
-- RESUME is set on exactly the first epoch after each gap; the reference channel's RESUME
-  epochs are one period (R epochs) apart and there are at least three; the other channel has
+- RESUME is set on exactly the first epoch after each gap; the reference channel's first
+  RESUME epoch is epoch R (EN set before the stream) and the next ones are one period (R
+  epochs) apart, at least three; PWR_PERIODS counts the periods and PWR_GAP reads G; the other channel has
   the same number of gaps, each within one epoch of the reference channel's;
 - the model keeps the carrier locked across the gaps (a stimulus that does not test tracking
   across the gap fails);
@@ -54,10 +55,18 @@ class TopPwrDuty(TopPwrTestBase):
         if len(ref) < 3:
             self.error(f"reference channel {CHANS[0]}: RESUME epochs {ref}, at least three "
                        f"periods expected")
+        if ref and ref[0] != R:
+            self.error(f"reference channel: first RESUME epoch {ref[0]}, {R} expected (R "
+                       f"closes counted from EN, set before the stream)")
         for a, b in zip(ref, ref[1:]):
             if b - a != R:
                 self.error(f"reference channel: RESUME epochs {ref} not {R} epochs apart")
                 break
+        periods = await self.rd(pwrm.PWR_BASE + pwrm.PWR_PERIODS)
+        gap = await self.rd(pwrm.PWR_BASE + pwrm.PWR_GAP)
+        if periods < len(ref) or periods > len(ref) + 1 or gap != G:
+            self.error(f"PWR_PERIODS {periods} for {len(ref)} RESUME epochs, PWR_GAP {gap} "
+                       f"({G} expected)")
         other = res.get(CHANS[1], [])
         if len(other) != len(ref) or any(abs(a - b) > 1 for a, b in zip(ref, other)):
             self.error(f"channel {CHANS[1]}: RESUME epochs {other}, the reference's {ref}")
