@@ -7,8 +7,7 @@ short-code tracking run of top_pwr_stim, and the record checks across idle gaps:
 each channel in epoch order, bit-exact against dv/acg_model/top.py with the gaps of
 dv/acg_model/pwr.py, RESUME exactly on the first epoch after each gap.
 
-Registers are addressed by the names of the register map and the power chapter; the
-addresses of the quiesce controls (QCH_CTRL with ABORT, QCH_TMO) follow the register map."""
+Registers are addressed by the names of the register map and the power chapter."""
 
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
@@ -18,8 +17,8 @@ from acg_env.acq_stim import ca_job, fw_of
 from acg_env.top_acq_env import TopAcqTestBase, cell_phase, res_dict, rq_for_band
 from acg_env.top_trk_env import DMA_BASE, R_DROP, R_WR_IDX, RING0, TopTrkTestBase
 from acg_model import jobq as jm
-from acg_model import sbuf as sbm
 from acg_model import pwr as pwrm
+from acg_model import sbuf as sbm
 from acg_model import top as tm
 from acg_model import trk as trkm
 
@@ -56,14 +55,12 @@ QCH_STATUS_STOPPED_IDLE = 0x0000_0782
 DENY_NONE, DENY_JOB, DENY_RING_FULL, DENY_TIMEOUT = range(4)
 
 
-def deny_cause(st):
-    return (st >> 12) & 3
-
 DMA_STATUS = DMA_BASE + 0x004
 
 
-def ring_blk(r):
-    return DMA_BASE + 0x100 + 0x40 * r
+def deny_cause(st):
+    """QCH_STATUS.DENY_CAUSE of the last denial."""
+    return (st >> 12) & 3
 
 
 class QchMonitor:
@@ -175,8 +172,8 @@ class TopPwrTestBase(TopTrkTestBase):
         self.rf.mon.clear()
 
     async def check_after_reset(self, chans):
-        """Reset values of the power and Q-Channel registers, the channels FREE, ring 0 OFF,
-        no interrupt status."""
+        """Reset values of the power, clock-gate and Q-Channel registers, the channels FREE,
+        ring 0 OFF, no interrupt status."""
         st = await self.rd(QCH_STATUS)
         if st != QCH_STATUS_RUN_IDLE:
             self.error(f"after reset: QCH_STATUS 0x{st:08x}, 0x{QCH_STATUS_RUN_IDLE:08x} "
@@ -186,6 +183,9 @@ class TopPwrTestBase(TopTrkTestBase):
         v = await self.rd(pwrm.PWR_BASE + pwrm.PWR_CTRL)
         if v != 0:
             self.error(f"after reset: PWR_CTRL 0x{v:08x}")
+        v = await self.rd(CG_EN)
+        if v != CG_ALL:
+            self.error(f"after reset: CG_EN 0x{v:08x}, 0x{CG_ALL:08x} expected")
         for c in chans:
             s = await self.rd(tm.chan_addr(c, tm.CH_STATUS))
             if tm.status_state(s) != tm.ST_FREE:
