@@ -6,13 +6,13 @@ about 1,300 bus cycles). Checked against the power chapter (deny cases) and the 
 1. Time-out: QCH_TMO = 8 bus cycles, shorter than the park can take (the open epoch must
    complete); QREQn low: the device denies (QDENY high, QACCEPTn never low),
    QCH_DENY_COUNT = 1; QREQn high returns to Q_RUN; QCH_STATUS.DENY_CAUSE = 3 (TIMEOUT);
-2. Full ring: ring 0 of 4 KiB (32 records), RD_IDX left at 0 so that the ring fills and the
+2. Full ring: ring 0 of 4 KiB (30 records fit), RD_IDX left at 0 so that the ring fills and the
    DMA drops the channel's later records (DROP.RING); QCH_TMO back to 0xFFFF; QREQn low:
    the open epoch's record is dropped at the full ring during the request, so the device
    denies with DENY_CAUSE = 2 (RING_FULL), QCH_DENY_COUNT = 2; QREQn high returns to Q_RUN;
 - a denied request leaves every unit running as before: the channel's EPOCH_CNT keeps
   growing through both requests, no record carries RESUME, and every record in ring 0 (the
-  first 31, up to the ring-full drop) is bit-exact against dv/acg_model/top.py with no gap;
+  first 30, up to the ring-full drop) is bit-exact against dv/acg_model/top.py with no gap;
   after RD_IDX is moved up the ring accepts records again.
 Prints TOP_PWR_MEAS: deny latencies in bus cycles."""
 
@@ -64,8 +64,10 @@ class TopPwrQchDeny(TopPwrTestBase):
         await self.wr(QCH_TMO, TMO_SHORT)
         n_tmo = await self.deny_once("time-out", 1, DENY_TIMEOUT)
         await self.wr(QCH_TMO, TMO_LONG)
-        # fill the ring: 31 records fit with RD_IDX at 0 (one record's room kept free)
-        cap = (1 << self.RING.size_log2) // 128 - 1
+        # fill the ring: with RD_IDX at 0 a record is accepted while the room left is 0 (empty)
+        # or at least 16 (MAX_REC + 1) = 272 bytes (results DMA chapter): 30 records of 4 KiB
+        size = 1 << self.RING.size_log2
+        cap = sum(1 for k in range(size // 128) if k == 0 or size - 128 * k >= 272)
         await self.wait_epoch_cnt(CHAN, cap + 3, limit=400000)
         drop = await self.rd(RING0 + R_DROP)
         if not drop >> 16:
