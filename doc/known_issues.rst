@@ -24,11 +24,32 @@ Features not yet built
 Failing tests
 -------------
 
-- test_top_pwr (all cases, both configurations): written from the power, register-map and
-  snapshot chapters before the RTL of the core power controller, the Q-Channel quiesce
-  sequence, the clock gates and snapshot capture is on main; against main every case fails
-  (PWR_CTRL and the snapshot registers answer SLVERR, every quiesce request is denied).
-  Their state against the designers' branches is in the report of each run.
+- test_top_pwr against main: every case fails (PWR_CTRL, PWR_REF and the snapshot registers
+  answer SLVERR, every quiesce request is denied): the core power controller, the quiesce
+  sequence, the clock gates and snapshot capture are not on main yet.
+- test_top_pwr against the designers' branches, smallest configuration only, one branch at a
+  time (the three branches conflict in ``rtl/top/acg_top.sv``; no branch has all three).
+  Core power controller branch: top_pwr_duty passes; top_pwr_reset_duty fails only on
+  QCH_STATUS after reset (0x18: that branch's register block predates the quiesce bits).
+  Snapshot branch: top_snap_host, top_snap_trig, top_snap_stop and top_snap_drop pass;
+  top_pwr_reset_snap fails only on QCH_STATUS after reset. Q-Channel and clock-gate branch:
+  top_pwr_qch_idle, top_pwr_cg and top_pwr_cg_test_mode fail only on the PWR_REF and
+  PWR_REF_EPS writes (no core power controller there); top_pwr_qch_deny passes the time-out
+  denial and fails the ring-full one (accepted: that branch's stand-in parks the scheduler at
+  a slot end, so no record reaches the full ring during the request); top_pwr_qch_job passes
+  the denial and fails the abort (the job runs to its end, STATUS 1: nothing aborts a job on
+  a quiesce); top_pwr_qch_err passes the errored-burst quiesce (accept, ring-1 drain, ring-0
+  stop, log and record accounting) and fails after the exit (no propagation, no RESUME, no
+  PWR_GAP on that branch). top_pwr_qch_track and top_pwr_reset_qch were not run.
+- The quiesce with tracking across the gap (top_pwr_qch_track, top_pwr_qch_err after the
+  exit, top_pwr_reset_qch) and the job abort with QCH_CTRL.ABORT = 1 (top_pwr_qch_job) need
+  the register block's Q-Channel device together with the core power controller, which no
+  branch has. Their interfaces differ: the register block synchronizes ``quiesce_core`` into
+  the core domain, exports ``quiesce_abort_o`` and takes ``quiesce_done_i``,
+  ``work_pending_i`` and ``job_running_i``; ``acg_pwr_core`` takes the bus-domain request and
+  synchronizes it itself, and has no abort input and no job-running output. No unit aborts a
+  running job on a quiesce (QCH_CTRL.ABORT has no consumer on any branch).
+- No test_top_pwr case has been run in the main configuration.
 
 Missed targets and measured weaknesses
 --------------------------------------
@@ -39,7 +60,11 @@ Missed targets and measured weaknesses
   tag of a snapshot start uses SEG_TIME read from the sample buffer, not an independent time
   base model; a stopped capture whose last received word is the first of a beat is modelled
   with its record opened and padded (the chapter presents a record's header with its first
-  beat's two words); lane idle gating has no probe.
+  beat's two words); lane idle gating has no probe; in the one run of top_snap_drop the end
+  record was dropped too, so its DROPS, SAMPLES and RECORDS fields were not compared (the
+  test then checks SNAP_DROP and the DMA's DROP.STAGE only); a snapshot overrun by a start
+  index more than the buffer behind the writer is not tested (it needs a stream longer than
+  the buffer).
 
 - Slots back to back at the top level: the architecture runs consecutive slots with no idle
   cycle; the lane adds none (test_lane) and a read port now delivers back-to-back streams

@@ -10,8 +10,9 @@ Checked against the power chapter and dv/acg_model (top.py with the gaps of pwr.
   words unchanged, previous prompt invalid) and the lock unit's report without update;
 - RESUME is set on exactly the first epoch after each gap; the reference channel's first
   RESUME epoch is epoch R (EN set before the stream) and the next ones are one period (R
-  epochs) apart, at least three; PWR_PERIODS counts the periods and PWR_GAP reads G; the other channel has
-  the same number of gaps, each within one epoch of the reference channel's;
+  epochs) apart, at least three; PWR_PERIODS counts the periods and PWR_GAP reads G; the
+  other channel has the same number of gaps, each within one epoch of the reference
+  channel's;
 - the model keeps the carrier locked across the gaps (a stimulus that does not test tracking
   across the gap fails);
 - the channels' EPOCH_CNT, the engine's REC_CNT and ring 0 agree, no drop, no error event.

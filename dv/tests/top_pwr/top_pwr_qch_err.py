@@ -5,17 +5,20 @@ RF port 0 (decimation 4, 20.46 Msps) carries a short-code satellite tracked by o
 (ring 0: one 8-beat burst per record) and a GPS L1 C/A satellite searched by one acquisition
 job (ring 1: BURST.LEN 16 and the longest coalescing wait, so that the job's record stays
 staged). Ring 0 has an SLVERR region on its record ERR_REC. Once the job has finished (its
-record pending in ring 1) the memory holds back every B response; when the AW of the failing
-burst has been seen and ring-0 records are staged behind it, QREQn falls, and 200 bus cycles
-later the responses are released. Checked against the power and results DMA chapters:
-- ring 0 stops (STATUS STOP with ERR), logs ERR_LO / ERR_HI = the failing burst's address
-  with RESP = SLVERR, raises RING_ERR; WR_IDX = ERR_REC x 128 and records 0 .. ERR_REC - 1
+record pending in ring 1) every B response is returned 40 bus cycles late, and from the AW
+of the first burst into the error region on every response is held; when ring-0 records are
+staged behind it, QREQn falls, and 200 bus cycles later the responses are released.
+Checked against the power and results DMA chapters:
+- ring 0 stops (STATUS STOP with ERR), logs ERR_LO / ERR_HI = the address of the first burst
+  into the SLVERR region (bursts need not start on a record) with RESP = SLVERR, raises
+  RING_ERR; WR_IDX covers the records whose last beat came before that burst, and they are
   bit-exact against the model;
 - ring 1 drains: its staged record is written and committed (WR_IDX 128) before QACCEPTn
   falls, bit-exact against the acquisition models;
 - every record the loop engine presented (REC_CNT) is committed (COMMIT), counted as dropped
   (DROP.STAGE + DROP.RING) or lost in the failed or a later burst of ring 0, and the lost
-  ones are exactly the records of the ring-0 bursts issued from the failing one on;
+  ones are exactly the records whose last beat went into a ring-0 burst issued from the
+  failing one on (results DMA chapter, record accounting);
 - QACCEPTn falls (no denial) once the errored ring has collected its responses;
 - ring 0 is restarted (CTRL.RESTART) while stopped; QREQn high: the device returns to Q_RUN
   and the channel's records after the restart are its epochs from the first one after the
@@ -76,18 +79,27 @@ class TopPwrQchErr(TopPwrAcqTestBase):
         if wr1:
             self.error(f"ring 1 WR_IDX 0x{wr1:x} before the quiesce: its record was not kept "
                        f"staged, the case is not reached")
-        # hold every B response; wait for the failing burst's AW and records staged behind it
-        self.mem.block(aw=False, w=False, b=True)
-        seen = None
-        for _ in range(100000):
+        # every response 40 bus cycles late, so that the failing burst's response is still
+        # outstanding when its AW is seen; from then on every response is held
+        self.mem.b_delay = (40, 40)
+        fail = None
+        for _ in range(200000):
             await RisingEdge(self.dut.clk_bus)
-            if any(a == err_addr for _, _, a, _ in self.axi_mon.aw):
-                seen = self.axi_mon.cycle
+            fail = next((k for k, (_, _, a, ln) in enumerate(self.axi_mon.aw)
+                         if a < err_addr + 128 and err_addr < a + 16 * (ln + 1)), None)
+            if fail is not None:
+                self.mem.block(aw=False, w=False, b=True)
                 break
-        if seen is None:
-            self.error("no AW of the failing ring-0 burst")
+        if fail is None:
+            cnt = await self.rd(tm.chan_addr(CHAN, tm.CH_EPOCH_CNT))
+            wr0 = await self.rd(RING0 + R_WR_IDX)
+            last = [hex(a - base) for _, _, a, _ in self.axi_mon.aw[-4:]]
+            self.error(f"no AW of the failing ring-0 burst (ring offset 0x{ERR_REC * 128:x}): "
+                       f"{len(self.axi_mon.aw)} AWs, the last at ring offsets {last}, "
+                       f"EPOCH_CNT {cnt}, WR_IDX 0x{wr0:x}")
             self.mem.unblock()
             return
+        fail_addr = self.axi_mon.aw[fail][2]
         # more records than the outstanding bursts (OUT_MAX 8) can take stay behind it
         cnt = await self.rd(tm.chan_addr(CHAN, tm.CH_EPOCH_CNT))
         await self.wait_epoch_cnt(CHAN, cnt + 12)
@@ -103,16 +115,26 @@ class TopPwrQchErr(TopPwrAcqTestBase):
             self.error(f"ring 0 STATUS 0x{st:08x}, STOP with ERR expected")
         lo = await self.rd(RING0 + R_ERR_LO)
         hi = await self.rd(RING0 + R_ERR_HI)
-        if lo != err_addr & 0xFFFF_FFFF or hi != ((err_addr >> 32) & 0xFF | RESP_SLVERR << 16
-                                                  | 1 << 31):
-            self.error(f"ERR_LO 0x{lo:08x} ERR_HI 0x{hi:08x}, address 0x{err_addr:x} SLVERR "
-                       f"expected")
+        if lo != fail_addr & 0xFFFF_FFFF or hi != ((fail_addr >> 32) & 0xFF | RESP_SLVERR << 16
+                                                   | 1 << 31):
+            self.error(f"ERR_LO 0x{lo:08x} ERR_HI 0x{hi:08x}, address 0x{fail_addr:x} (the "
+                       f"first burst into the SLVERR region) with SLVERR expected")
         irq = await self.rd(tm.IRQ_STATUS)
         if not irq & (1 << tm.IRQB_RING_ERR):
             self.error(f"IRQ_STATUS 0x{irq:08x} without RING_ERR of ring 0")
+        # records whose last beat lies before the failing burst are committed; those whose
+        # last beat went into the failing or a later burst of ring 0 are lost uncounted
+        n_commit = (fail_addr - base + 15) // 128
+        later = self.axi_mon.aw[fail:]
+        beats = set()
+        for _, _, a, ln in later:
+            if base <= a < base + (1 << self.RING.size_log2):
+                beats.update(range((a - base) // 16, (a - base) // 16 + ln + 1))
+        n_lost = sum(1 for b in beats if b % 8 == 7)
         wr0 = await self.rd(RING0 + R_WR_IDX)
-        if wr0 != ERR_REC * 128:
-            self.error(f"ring 0 WR_IDX 0x{wr0:x}, 0x{ERR_REC * 128:x} expected")
+        if wr0 != n_commit * 128:
+            self.error(f"ring 0 WR_IDX 0x{wr0:x}, 0x{n_commit * 128:x} expected (the failing "
+                       f"burst at ring offset 0x{fail_addr - base:x})")
         wr1 = await self.rd(RING1 + R_WR_IDX)
         if wr1 != 128:
             self.error(f"ring 1 WR_IDX 0x{wr1:x} in Q_STOPPED: its staged record was not "
@@ -120,19 +142,17 @@ class TopPwrQchErr(TopPwrAcqTestBase):
         rec_cnt = await self.rd(tm.TRK_GLB + trkm.GLB_REC_CNT)
         commit = await self.rd(RING0 + R_COMMIT)
         drop = await self.rd(RING0 + R_DROP)
-        lost_bursts = sum(1 for _, _, a, _ in self.axi_mon.aw
-                          if base + ERR_REC * 128 <= a < base + (1 << self.RING.size_log2))
         lost = rec_cnt - commit - (drop & 0xFFFF) - (drop >> 16)
-        if commit != ERR_REC or lost != lost_bursts:
-            self.error(f"ring 0 accounting: REC_CNT {rec_cnt}, COMMIT {commit}, DROP "
-                       f"0x{drop:08x}: {lost} records neither committed nor counted, "
-                       f"{lost_bursts} in the failed and later bursts")
+        if commit != n_commit or lost != n_lost:
+            self.error(f"ring 0 accounting: REC_CNT {rec_cnt}, COMMIT {commit} ({n_commit} "
+                       f"expected), DROP 0x{drop:08x}: {lost} records neither committed nor "
+                       f"counted, {n_lost} with their last beat in the failed and later bursts")
         if not drop:
             self.error("no ring-0 record counted as dropped: no record was pending behind "
                        "the failing burst")
         got0, _ = await self.read_ring0()
         pre = run.expected(self.hw)
-        self.check_records(pre, got0, {CHAN: ERR_REC})
+        self.check_records(pre, got0, {CHAN: n_commit})
         recs1, _ = await self.read_ring1()
         if len(recs1) == 1:
             self.check_normal("job 0x61", recs1[0], words, jres)
@@ -149,7 +169,7 @@ class TopPwrQchErr(TopPwrAcqTestBase):
         await self.drain_driver(40)
         await self.settle()
         got, wr = await self.read_ring0()
-        after = got[ERR_REC:]
+        after = got[n_commit:]
         if not after:
             self.error("no ring-0 record after the restart")
             return
@@ -159,7 +179,7 @@ class TopPwrQchErr(TopPwrAcqTestBase):
                        f"{first['resume']}, epoch {k_gap} with RESUME expected")
         gaps = {CHAN: {k_gap: g}}
         exp = run.expected(self.hw, gaps=gaps)
-        self.check_records(exp, got, {CHAN: ERR_REC + 1}, gaps={CHAN: [ERR_REC]})
+        self.check_records(exp, got, {CHAN: n_commit + 1}, gaps={CHAN: [n_commit]})
         self.check_resume_flags(got, gaps)
         self.logger.info(f"TOP_PWR_MEAS qch_err {self.cfg_name}: accept {n_acc} bus cycles "
                          f"after QREQn low (B responses released 200 cycles after it); ring 0 "
