@@ -10,7 +10,9 @@ Checked against the power chapter and dv/acg_model (top.py with the gaps of pwr.
   words unchanged, previous prompt invalid) and the lock unit's report without update;
 - RESUME is set on exactly the first epoch after each gap; the reference channel's first
   RESUME epoch is epoch R (EN set before the stream) and the next ones are one period (R
-  epochs) apart, at least three; PWR_PERIODS counts the periods and PWR_GAP reads G; the
+  epochs) apart, at least three (the reference channel's records are checked against the
+  schedule, the other channel's against the gaps where it parked; either may miss its last
+  RESUME record at the end of the stream); PWR_PERIODS counts the periods and PWR_GAP reads G; the
   other channel has the same number of gaps, each within one epoch of the reference
   channel's;
 - the model keeps the carrier locked across the gaps (a stimulus that does not test tracking
@@ -69,11 +71,18 @@ class TopPwrDuty(TopPwrTestBase):
             self.error(f"PWR_PERIODS {periods} for {len(ref)} RESUME epochs, PWR_GAP {gap} "
                        f"({G} expected)")
         other = res.get(CHANS[1], [])
-        if len(other) != len(ref) or any(abs(a - b) > 1 for a, b in zip(ref, other)):
+        # the stream may end in the last idle gap or in the partial epoch after it, so either
+        # channel may miss its last RESUME record
+        if len(other) - len(ref) not in (-1, 0, 1) or any(abs(a - b) > 1
+                                                         for a, b in zip(ref, other)):
             self.error(f"channel {CHANS[1]}: RESUME epochs {other}, the reference's {ref}")
+        # reference channel: the gaps of the schedule (R closes from EN, then from each
+        # release); the other channel: the gaps where it parked (its RESUME records)
         gaps = gaps_from_resume(got, G)
+        gaps[CHANS[0]] = pwrm.duty_gaps(R, R, G, 10 * N_EPOCHS[self.cfg_name])
         exp = run.expected(self.hw, gaps=gaps)
-        nxt = self.check_records(exp, got, {c: max(1, len(v) - 3) for c, v in exp.items()})
+        want = R * len(ref) + 1
+        nxt = self.check_records(exp, got, {c: min(want, len(v)) for c, v in exp.items()})
         self.check_resume_flags(got, gaps)
         for k, s in enumerate(run.setups):
             ok, e = ps.lock_held(exp[s.chan], 8)

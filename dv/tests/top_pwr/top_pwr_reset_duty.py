@@ -17,6 +17,7 @@ from cocotb.triggers import RisingEdge
 
 from acg_env import top_pwr_stim as ps
 from acg_env.top_pwr_env import TopPwrTestBase, gaps_from_resume
+from acg_model import pwr as pwrm
 from acg_model import top as tm
 
 CHANS = [3, 0]
@@ -76,8 +77,10 @@ class TopPwrResetDuty(TopPwrTestBase):
             self.error(f"after the reset: reference channel RESUME epochs {ref}, at least "
                        f"three, {R} apart expected")
         gaps = gaps_from_resume(got, G)
+        gaps[CHANS[0]] = pwrm.duty_gaps(R, R, G, 10 * N_EPOCHS)
         exp = run2.expected(self.hw, gaps=gaps)
-        nxt = self.check_records(exp, got, {c: max(1, len(v) - 3) for c, v in exp.items()})
+        want = R * len(ref) + 1
+        nxt = self.check_records(exp, got, {c: min(want, len(v)) for c, v in exp.items()})
         self.check_resume_flags(got, gaps)
         for s in run2.setups:
             await self.check_chan_counts(s.chan, nxt[s.chan], exp[s.chan])
