@@ -7,19 +7,50 @@ weakness found by review or by a test. Nothing here is claimed done anywhere els
 Features not yet built
 ----------------------
 
-- Snapshot capture: not built; the snapshot read port is idle and ring 3 has no producer.
-- Q-Channel: the quiesce sequence (drain the DMA, complete open epochs, park the lanes) is not
-  built; every quiesce request is answered with QDENY, which the Q-Channel protocol allows.
-- Power: the CG_EN register exists but drives no clock gate; per-channel clock gates and the
-  duty-cycled tracking idle (RESUME) are not built; the scheduler's park input is tied low.
-- Software register header and driver (sw/) are not written.
+- Snapshot capture: built and unit-tested (test_sbuf, both configurations).
+- Snapshot capture: an ABORT cannot withdraw a read command already offered to the read port;
+  the capture ends once that command's samples have been read (they are written when it is
+  offered, so this takes at most two 30-word streams).
+- Snapshot capture: the capture's own error interrupt is the read port's overrun event
+  (IRQ_STATUS bit SBUF_OVERRUN, shared with every read port); there is no separate snapshot
+  bit, and a dropped snapshot record raises only the DMA's REC_DROP.
+- Quiesce: the request reaches the core controller through the register block's synchronizer
+  (``quiesce_core``); ``acg_pwr_core`` answers ``quiesce_done``, ``work_pending`` and
+  ``job_running`` from core flops, synchronized in the register block. The job queue aborts
+  its running job on ``quiesce_abort`` (QCH_CTRL.ABORT) as a host abort would.
+- Power: per-channel clock gates are not built, and the lane and code-generator clocks are
+  not gated by ``parked_o`` beyond the lane idle gating. A gated lane is not skipped by the
+  scheduler (software gates a lane only while parked or with no channel running); records
+  presented to a gated DMA are lost uncounted.
+- Clock gates: simulated with the behavioural ``acg_clock_gate`` (falling-edge enable flop
+  and AND); no synthesis or timing run has included the gate cells yet (clock-tree and enable
+  timing unmeasured).
+- Duty-cycled idle and quiesce: unit-level tests in ``test_pwr`` (scheduler, lanes, writer,
+  loop engine and channel unit played by the test) and ``chan_prop`` (propagation
+  arithmetic); register-level quiesce tests in test_regs. ``test_sched`` (module
+  ``sched_park``) checks the boundary park with the channels' epoch state tracked by the test
+  itself, because the scheduler model of dv/acg_model models neither the boundary park nor
+  CHEV_PROP; CHEV_PROP is not exercised in ``test_sched``.
+- Software driver: ``acg_ring_error``, ``acg_ring_restart``, ``acg_chan_start``, ``acg_chan_stop``
+  and ``acg_job_abort`` are compiled and not yet run against the RTL (test_sw_driver runs
+  the others); the record functions run on records of the reference model (test_sw_records;
+  snapshot records are encoded by the test from the formats chapter, the model has no
+  snapshot producer), not yet on records the RTL wrote into a ring.
 - make pnr, coverage, formal and mutants targets are not built.
 - Acquisition replica: no secondary-code wipe-off (formats chapter, section Acquisition
   engine); pilot jobs keep the coherent interval within one primary period or take the loss.
-- Q-Channel and power: the job queue's ``quiesce_i`` is tied low and the busy outputs of the
-  acquisition engine and the job queue have no consumer until the quiesce sequence is built.
-- The epoch-close message has no RESUME bit (the lane chapter places one); the loop engine
-  takes RESUME on a separate port, tied low at the top level.
+- Propagation across an idle gap uses the state's CAR_FW and CODE_STEP (the words of the
+  epoch that closed at the park), not the loop engine's write-back for that epoch, which is
+  applied only at the first load after the resume: the carrier phase after a gap of N
+  samples is off by N times the last carrier correction, the code phase likewise (specified
+  so in the power chapter; the PLL pulls the phase in again).
+- A channel whose band writer stops in the middle of an epoch keeps the scheduler from
+  parking: a duty-cycle park then waits, and a quiesce can only be denied on QCH_TMO.
+- The quiesce gap is measured on the reference band of PWR_REF and PWR_REF_EPS, which must
+  be programmed (with a running writer) even when the duty cycle is off.
+- ``make synth`` has not been run with the power-control logic (``acg_pwr_core``,
+  ``acg_chan_prop``, the scheduler's park terms, the Q-Channel sequence): its timing at
+  409.2 MHz is not measured.
 
 Failing tests
 -------------
@@ -134,13 +165,27 @@ Missed targets and measured weaknesses
   runs in the smallest configuration only; the main configuration and the host release
   racing the handover at the top level are not tested there (the race is covered at the
   channel unit, test_chan).
-- Sample buffer, smallest configuration (one single-port bank): a streaming reader gets at
-  most one minus the write rate; measured lane 0.990 words a cycle with a writer at one word
-  every 160 cycles (test_sbuf). Its lane takes four samples a cycle (half a word), so the
-  lane is not starved, but the one-word-a-cycle figure is not met there.
-- Sample buffer, main configuration: the lanes' two-request reads come out of the lower
-  priority readers: the snapshot reader gets 0.969 words a cycle with the writer at one word
-  every 160 cycles and 0.750 at one every 8 (test_sbuf).
+- Sample buffer, smallest configuration (one single-port bank): the ageing limit is 255 there
+  (15 with two or more banks) so that the lane keeps 0.98 words a cycle with every port
+  streaming (measured 0.993 with the writer idle and 0.982 with a writer at one word every 160
+  cycles, test_sbuf); the acquisition and snapshot ports' guaranteed share is then about one
+  access in 257 cycles (0.0039 words a cycle), below the write rate of a band decimated by 4
+  to 6 (up to one word in 160 cycles). While the lane reads one word every cycle, a snapshot
+  capture following such a writer can fall behind it and overrun. No single-bank limit gives
+  both the lane's 0.98 and a background share above 1/160 with margin (sample-buffer chapter,
+  read priorities); a share that grows when a background port lags its writer (from the word
+  distance the port already keeps) is not built.
+- Sample buffer and snapshot capture: synthesis timing not re-run after the read priorities
+  (port order multiplexers around each bank arbiter) and snapshot capture were added; the
+  last figure (+186 ps at the floorplan stage) predates them.
+- Sample buffer: the background ports' guarantee (0.051 to 0.058 words a cycle in the main
+  configuration, 0.0034 to 0.0039 in the smallest) is a worst-case bound from the ageing
+  limit; in the main configuration they measure 0.83 to 1.0 words a cycle, but only the bound
+  is checked.
+- Sample buffer: the background order alternates every cycle, so a lane that requests in
+  exactly every other cycle (as the smallest configuration's lane can at its datapath rate)
+  leaves all its free cycles to the same background port, and the other then reads only in
+  its aged cycles; not tested.
 - Lane: a 16-word slot hides the next context load only when the channel unit answers in the
   next cycle; with the real channel unit's first beat two cycles after the request a 16-word
   slot can still cost one cycle (measured only in a private run, not in the committed test).
@@ -184,3 +229,29 @@ Missed targets and measured weaknesses
   unit list predates them), so their paths at 409.2 MHz are unchecked; make pnr has not been
   run, and the DMA and code-generator storage of the smallest configuration is not yet
   redesigned.
+
+Software header against the RTL
+-------------------------------
+
+- test_regs regs_header fails in both configurations until the branches that specify these
+  registers are merged: the Q-Channel settings and counters (QCH_CTRL, QCH_TMO,
+  QCH_ACC_COUNT, QCH_REQ_CYCLES) and the QCH_STATUS reset value 0x0000_0418 (branch pwrb),
+  the power controller at 0x61000 (pwrc) and snapshot capture at 0x21000 (snap) answer
+  SLVERR or the old reset value on this branch. test_sw_driver fails on its quiesce steps for
+  the same reason (QCH_CTRL, QCH_ACC_COUNT). In trial merges of each of these branches into
+  this one (not committed; smallest configuration only) regs_header found no mismatch in that
+  branch's registers, and test_sw_driver passed with pwrb merged.
+- regs_header also reports RTL that differs from the register rules (both configurations):
+  the channel window's LOOP_CTRL (and the templates') stores and
+  reads back the reserved bits [31:27]; JQ_STATUS.JOB_ID reads a random value after reset
+  instead of 0; the scheduler answers SLVERR to writes of its RO registers (SCHED_INFO,
+  BUSY, WORDS, GRANTS, OVERRUNS, CHAN_ST, CHAN_PTR) and to reads of the WO register CNT_CLR,
+  and its CHAN_PTR registers read random values after reset instead of 0.
+- Unspecified: in the smallest configuration the channel bit-mask words above the channel
+  count (FREE_MASK1..3, RUN_MASK1..3; likewise OVR_MASK and CHG_MASK) answer SLVERR; the
+  chapters list four words in every configuration. regs_header visits only the words that
+  hold existing channels.
+- regs_header visits the first and last instance of repeated blocks and indexed registers
+  (ports, rings, bands, channels 0, 1 and the last, profiles, descriptors, code-RAM words),
+  not every instance.
+

@@ -70,14 +70,26 @@ Unit tests
 ``test_sbuf`` (built; configurations: main, small)
    sample buffer: random writer and random readers on all ports with random backpressure, every
    word checked against the model; a reader lagging at the wrap flagged overrun exactly as the
-   validity rule says; discontinuity; per-lane read rate with all readers active (target one word
-   a cycle)
+   validity rule says; discontinuity; every port's read rate with all readers active against its
+   stated guarantee (lanes one word a cycle in the main configuration; the acquisition and
+   snapshot ports' minimum share, also while the lanes stream) and every lane at 0.98 words a
+   cycle or more with the writer idle and at one word every 160 cycles in both configurations.
+   Snapshot capture (the unit
+   drives the snapshot read port, its records go through one real record staging): every record
+   checked field by field and sample by sample against the buffer model; modes NOW, SIDX, TIME
+   (future, past, before the segment) and TCAP (negative offset, strobe before START ignored);
+   start index and time tag from the model's time mapping; overrun at the first word, at a
+   discontinuity and when the writer outruns the capture, with padding; ABORT while running
+   and while armed; staging-full drops counted exactly; registers (reset, masks, unmapped,
+   read-only); random captures under random traffic on every other port; reset in the middle
+   of a capture
 
 ``test_dma`` (built; configurations: main, small)
    DMA: four rings at once, random AW/W/B backpressure, SLVERR and DECERR on one ring while the
    others run, index never exposing a record without OKAY, error
-   stop/log/interrupt/drop/restart, staging-full and ring-full drops, write-data utilization
-   with coalescing (target at least 80%)
+   stop/log/interrupt/drop/restart, staging-full and ring-full drops (with the ring-full drop
+   pulse), write-data utilization with coalescing (target at least 80%), quiesce flush and
+   drained hold, quiesce during an errored burst with records pending (dma_quiesce_err)
 
 ``test_codegen`` (built; configurations: main, small)
    code generator: GPS C/A PRNs against typed-in standard codes, L5 and E5a from their
@@ -90,7 +102,8 @@ Unit tests
    secondary code, L5 and E5a, every strobe shape, epoch rollover at each position
    (cp_epoch_rollover_pos[0..7], cp_boundary_next_word_start); back-to-back slots of different
    channels, idle cycles counted (design goal 0; cp_ctx_switch_back_to_back); overrun word and
-   overrun slot; saturation; close credit stall
+   overrun slot; saturation; close credit stall; RESUME copied into the close message and
+   cleared by the closing write-back (about half the channels start with RESUME set)
 
 ``test_chan`` (built; configurations: main, small)
    channel unit with lane and engine stubs driven from Python: the shadow rule with an UPDATE
@@ -102,12 +115,28 @@ Unit tests
    dropped; host accesses against full context traffic (wait bound); RAM contents against a
    model of the state and banks
 
+``test_chan`` module ``chan_prop`` (built; configurations: main, small)
+   propagate requests of the power controller against the power chapter's formulas computed
+   in Python: gaps of 1 to 65,535 epochs, code Doppler inside and beyond CODE_LEN (error, no
+   write, no event), a request for a channel not in RUN (dropped), CHEV_PROP events, host state
+   registers and the whole loaded state (INIT_PENDING, RESUME = !FIRST); cycles per request
+   (CHAN_PROP)
+
+``test_pwr`` (built; configurations: main, small)
+   core-domain power controller with the surrounding units played by the test: registers,
+   two duty-cycle periods (park at the R-th reference close, no request before B + G *
+   REF_EPS, one request per running channel, release), a quiesce with a job running
+   (QUIESCE_DONE only without a job, gap k + 1 measured on the write index), a quiesce
+   withdrawn before the park, PROP_ERR, work pending (PWR_SEQ)
+
 ``test_sched`` (built; configurations: main, small)
    scheduler with a band-writer model and lane models: EDF order against a reference scheduler
    in Python, eligibility (SLOT_MIN, boundary in buffer), slot lengths, boundary estimate high
    and low, two lanes taking the same candidate, overrun at grant with a channel lagging at the
-   buffer wrap (cp_lag_at_wrap, cp_overrun_at_grant), park; lane busy counters against the
-   models' own count
+   buffer wrap (cp_lag_at_wrap, cp_overrun_at_grant), park; park at each channel's boundary
+   with channels in the middle of an epoch granted while parked and parked_o only once every
+   epoch is complete (sched_park, SCHED_PARK; cp_park_open_epochs); lane busy counters against
+   the models' own count
 
 ``test_trk`` (built; configurations: main, small)
    loop engine with close messages from the model: E_P, E_F, D, filter states, NCO words and
@@ -140,7 +169,14 @@ protocol checkers bound).
 ``test_regs`` (built; configurations: main, small)
    registers in all three domains through AXI4-Lite: reset values, write and read-back, W1C
    interrupt status, SLVERR on unmapped addresses in each domain, AW before W, W before AW and
-   together, B and R backpressure, interleaving; Q-Channel deny-all (cp_qch_deny)
+   together, B and R backpressure, interleaving; Q-Channel at the register level
+   (regs_qch: accept of an idle block with QCH_STATUS, counters and exit, QCH_TMO denials,
+   cp_qch_accept, cp_qch_deny_timeout; regs_qch_job: denial with a job running and ABORT = 0,
+   denial on a record dropped at a full ring, accept after a job ends with its record
+   committed, cp_qch_deny_job, cp_qch_deny_ring_full, cp_quiesce_job_running); clock gates
+   (regs_cg: SLVERR for every gated unit's range and OKAY elsewhere, gate outputs stopped or
+   running per CG_EN bit, test mode, CG_EN reset hold on a core or sample reset,
+   cp_cg_gated_access)
 
 ``test_top_smp`` (built; configurations: main, small)
    a synthetic multi-satellite signal on one port; front end programmed through AXI4-Lite; words
@@ -244,8 +280,8 @@ lagging channel at buffer wraparound              cp_lag_at_wrap                
 data-bit flip during PLL pull-in, no Costas slip  cp_bit_flip_pull_in                 test_trk (closed loop, RTL
                                                                                       bit-exact); not yet at top
                                                                                       level
-quiesce during an errored burst with records      cp_quiesce_errored_burst            test_top_pwr
-pending
+quiesce during an errored burst with records      cp_quiesce_errored_burst            test_dma (DMA alone),
+pending                                                                               test_top_pwr
 ================================================= =================================== ===============================
 
 Measured figures
@@ -262,6 +298,8 @@ acquisition partial correlations           2,048 per core cycle          test_ac
 acquisition engine busy                    at least 90% of a job         test_acq, test_top_acq
 epoch-record DMA write-data utilization    at least 80% coalesced        test_dma, test_top_load
 per-lane sample-buffer read rate           one word a cycle              test_sbuf
+sample-buffer background port read rate    guaranteed share (sbuf        test_sbuf
+                                           chapter, read priorities)
 context switch idle cycles                 0 (design goal)               test_lane
 ========================================== ============================= =====================
 
@@ -285,7 +323,7 @@ The cover points of each unit are listed in its chapter. They are collected by:
 * test_sched (cp_lag_at_wrap also in test_top_trk): cp_lag_at_wrap, cp_overrun_at_grant,
   cp_two_lanes_same_candidate, cp_stale_tree_skip, cp_boundary_in_buffer_grant,
   cp_estimate_low, cp_estimate_high, cp_slot_max_grant, cp_equal_keys, cp_all_channels_ready,
-  cp_park.
+  cp_park, cp_park_open_epochs.
 * test_trk (cp_all_channels_close_together also in test_top_load):
   cp_all_channels_close_together, cp_close_fifo_full, cp_first_epoch, cp_fll_prev_invalid,
   cp_fll_fold, cp_costas_q_axis, cp_cordic_zero, cp_dll_den_zero, cp_bank_switch, cp_order2,
@@ -307,7 +345,9 @@ The cover points of each unit are listed in its chapter. They are collected by:
   cp_jobq_rec_drop; test_top_acq: cp_handover_latency.
 * test_dma (cp_axi_slverr also in test_top_trk): cp_axi_slverr,
   cp_axi_decerr, cp_dma_ring_full, cp_dma_stage_full, cp_dma_restart, cp_dma_4k_split.
-* test_regs: cp_qch_deny. test_top_pwr: cp_quiesce_errored_burst (top_pwr_qch_err),
+* test_regs: cp_qch_accept, cp_qch_deny_job, cp_qch_deny_ring_full, cp_qch_deny_timeout,
+  cp_quiesce_job_running, cp_cg_gated_access. test_dma (dma_quiesce_err, DMA alone):
+  cp_quiesce_errored_burst. test_top_pwr: cp_quiesce_errored_burst (top_pwr_qch_err),
   cp_quiesce_job_running (top_pwr_qch_job), cp_duty_idle_resume (top_pwr_duty);
   cp_lane_idle_gate is not collected.
 

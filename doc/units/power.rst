@@ -13,83 +13,277 @@ controller's present behaviour is in the chapter *Registers, interrupts and Q-Ch
 Clock gates
 -----------
 
-* Unit gates: CG_EN (register map) drives one ``acg_clock_gate`` per unit (FE, SBUF, LANE0,
-  LANE1, ACQ, TRK with the lock unit, DMA). Test mode forces every gate open.
-* Lane idle gating: inside each lane the datapath registers after stage 1 are clocked through
-  an ``acg_clock_gate`` enabled while the lane has a word in its pipeline or a context
-  transfer in progress, so an idle lane draws no datapath clock power.
-* Per-channel enables: a channel that is FREE, IDLE, OVERRUN or stopped is never granted a
-  slot and its context is never loaded (scheduler chapter); it costs no lane, RAM or engine
-  activity.
+Unit gates. CG_EN (register map) drives one ``acg_clock_gate`` per unit instance in
+``acg_top``; the gated clock clocks the whole unit, its register slice included:
+
+======= ======== ========================================================================
+Bit     Clock    Gate cells (``acg_top``) and the units they clock
+======= ======== ========================================================================
+FE      sample   one per RF port: that port's front-end conditioner (its sample-clock side;
+                 the read side of its sample-to-core FIFO stays on the free core clock).
+                 The sample time base is never gated.
+SBUF    core     one: the sample buffer
+LANE l  core     one per lane: correlator lane l with its code generator
+ACQ     core     two: the acquisition engine, the job queue
+TRK     core     one: the loop engine with the lock unit
+DMA     bus      two: the DMA's bus side (``clk_bus_i``) and its core-side record staging
+        and core (``clk_core_i``), both from the one bit
+======= ======== ========================================================================
+
+Never gated: the register block (subordinate, decoders, bridges, interrupt controller,
+Q-Channel device), the sample-domain and core-domain register decoders, the time base, the
+channel unit, the scheduler, the memory-code RAM and the reset synchronizers.
+
+* Enable path: each CG_EN bit leaves the register block synchronized (``acg_sync_2ff``) into
+  the clock domain of its gate cells (the DMA bit twice: as the bus-domain flop for the bus
+  side, synchronized into the core domain for the staging). A write reaches the gate two to
+  three cycles of its domain after the register is written.
+* Test mode: ``test_mode_i`` is the test enable of every gate cell and forces every gate open
+  whatever CG_EN holds; the register block then also passes every access to the unit (below).
+* Use: software gates a unit only while it is idle (no stream, no job, no burst, no record on
+  its way). Gating a busy unit freezes it in place and is not a supported use; in particular
+  a gated lane is not skipped by the scheduler, so a lane is gated only while the scheduler is
+  parked or no channel runs, and records presented to a gated DMA are lost uncounted.
+
+Register accesses to a gated unit. The register block answers, in the bus domain, every
+access whose address lies in the range of a unit whose CG_EN bit is 0 (and test mode low)
+with SLVERR (read data 0, a write discarded), as for an unmapped address, one bus cycle after
+the request leaves the AXI4-Lite subordinate: the access never reaches a decoder, a register
+bridge or the unit, so no bridge waits on a stopped clock. The
+ranges: FE 0x10000 - 0x17FFF (all port ranges and the gap before the time base), SBUF
+0x20000 - 0x3FFFF, ACQ 0x70000 - 0x7FFFF (engine and job queue), TRK 0x90000 - 0x9FFFF (loop
+engine and lock unit), DMA 0x01000 - 0x01FFF. The lanes have no register range. The rule uses
+the bus-domain CG_EN value: it applies from the access after the CG_EN write, and since one
+register access is in flight at a time no access is inside a unit when its gate closes. After
+a write of 1, the gate has opened before the next access can cross a bridge (the bridge's
+request passes the same two-flop depth, started later).
+
+Reset of gated units. Every reset is asynchronous, so a unit's flops reset without a clock
+whatever its gate does. Release:
+
+* every gate is open during its domain's reset and for the first 16 cycles of that domain
+  after the release (the enable synchronizers reset to 1, then a hold counter keeps them
+  forced open);
+* a reset of the sample or core domain also sets that domain's CG_EN bits back to 1 in the bus
+  domain (FE for the sample domain; SBUF, LANE0, LANE1, ACQ, TRK and DMA for the core domain):
+  an "out of reset" level of the domain crosses to the bus domain and, while it reads low,
+  holds those bits at 1; CG_EN then reads 1 for them and writes to them have no effect;
+* a bus-domain reset resets CG_EN to all ones.
+
+So after any reset every unit is clocked through its post-reset sequences (for example the
+job queue's descriptor clear) and no unit is left half reset by a gate that was off; software
+gates units again after the reset. The 16-cycle hold covers the bus domain's two-flop view
+of the reset, which may arrive a few cycles after the domain's own release.
+
+Lane idle gating: inside each lane the datapath registers after stage 1 are to be clocked
+through an ``acg_clock_gate`` enabled while the lane has a word in its pipeline or a context
+transfer in progress, so an idle lane draws no datapath clock power (lane chapter; not built).
+
+Per-channel enables: a channel that is FREE, IDLE, OVERRUN or stopped is never granted a
+slot and its context is never loaded (scheduler chapter); it costs no lane, RAM or engine
+activity.
 
 Duty-cycled tracking idle
 -------------------------
 
-Software programs a period of R epochs of tracking followed by G epochs of idle (core-domain
-registers of ``acg_pwr_core``, proposed at 0x61000 in the scheduler's range: PWR_CTRL with
-EN, R and G). Sequence:
+Software programs a period of R epochs of tracking followed by G epochs of idle in the
+core-domain registers of ``acg_pwr_core`` (*Power-controller registers* below). All channels
+share the epoch period (1 ms; every channel's EPOCH_SAMPLES is its band's number of samples in
+one epoch period); software names one running channel the reference channel and copies its
+BAND and EPOCH_SAMPLES into PWR_REF and PWR_REF_EPS. Sequence:
 
-1. Run: the scheduler grants normally for R epochs of the reference channel (software picks
-   one; all channels share the 1 ms epoch grid).
-2. Park: ``park_i`` of the scheduler is raised at the reference channel's boundary; running
-   slots finish at their boundaries (every channel is left with EP_START = 1, EP_CHIP = 0);
-   when ``parked_o`` rises the lane and code-generator clocks are gated.
-3. Idle: G epochs of the reference channel's band time pass (counted on the band's write
-   index: G x EPOCH_SAMPLES samples). The sample path keeps running.
-4. Propagate: for every channel in RUN the controller asks the channel unit to advance the
-   state by ``N = G * EPOCH_SAMPLES`` samples (one request per channel, 8 cycles each):
+1. Run: the scheduler grants normally until R epochs of the reference channel have closed
+   (counted on the lanes' slot ends with ``closed = 1`` for REF_CHAN; the first count starts
+   when EN is set or at the previous release).
+2. Park: at the slot end of the R-th close the controller raises ``park_i`` of the scheduler
+   and keeps that slot end's ``next_sidx`` (the reference boundary B). While ``park_i`` is
+   high the scheduler grants only channels in the middle of an epoch (their last slot ended
+   without a close), so every channel finishes its open epoch and stops at its own boundary
+   (EP_START = 1, EP_CHIP = 0; a channel started but not yet granted stays at its start).
+   ``parked_o`` rises when no slot is active or granted, no channel is in the middle of an
+   epoch and no loop-engine write-back is outstanding. The controller waits for ``parked_o``
+   and for the loop engine's ``busy_o`` to fall (no message, lock request or record in
+   flight). The lanes then have no slot; their datapath clocks are gated by the lane idle
+   gating (*Clock gates* above).
+3. Idle: the controller counts reference epochs on the write index of band REF_BAND: k = 0 at
+   B, k + 1 each time the write index reaches ``B + (k + 1) * REF_EPS``. The sample path keeps
+   running. The idle ends when k = G.
+4. Propagate: for every channel in RUN (``run_o`` of the channel unit, scanned one channel a
+   cycle) the controller sends one propagate request (``acg_prop_req_t``: channel, gap G in
+   epochs) to the channel unit, which advances the channel's state by ``N = G * EPS``
+   samples, EPS being the channel's own EPOCH_SAMPLES (active configuration), all arithmetic
+   modulo the field widths:
 
    ::
 
-       CAR_PHASE = (CAR_PHASE + N * CAR_FW) mod 2^32
-       A         = CP_FRAC + N * CODE_STEP                    # 56-bit
-       c         = A >> 32;  CP_FRAC = A mod 2^32
-       d         = c - G * EPOCH_CHIPS                        # small, signed
-       CP_IDX    = (CP_IDX + d) mod CODE_LEN                  # |d| < CODE_LEN: one add, one compare
-       EP_CHIP   = d >= 0 ? d : EPOCH_CHIPS + d
-       NEXT_SIDX = NEXT_SIDX + N
-       INIT_PENDING = 1 (code generator fast-forward), RESUME = 1
+       N            = G * EPS                                   # 40 bits
+       CAR_PHASE    = (CAR_PHASE + N * CAR_FW) mod 2^32
+       A            = (CP_FRAC + N * CODE_STEP) mod 2^64
+       c            = A >> 32;  CP_FRAC = A mod 2^32          # chips advanced (mod 2^32)
+       d            = (c - G * EPOCH_CHIPS) mod 2^32, signed  # chips off the epoch grid
+       error        = |d| >= CODE_LEN                          # nothing written, PROP_ERR
+       i            = CP_IDX + d                               # -CODE_LEN < i < 2 CODE_LEN
+       CP_IDX       = i < 0 ? i + CODE_LEN : i >= CODE_LEN ? i - CODE_LEN : i
+       SEC_IDX      = (SEC_IDX + (i < 0 ? -1 : i >= CODE_LEN ? 1 : 0)) mod SEC_LEN
+       e            = EP_CHIP + d
+       EP_CHIP      = e < 0 ? e + EPOCH_CHIPS : e >= EPOCH_CHIPS ? e - EPOCH_CHIPS : e
+       NEXT_SIDX    = (NEXT_SIDX + N) mod 2^48
+       INIT_PENDING = 1 (code generator fast-forward from CP_IDX at the next load)
+       RESUME       = !FIRST
 
-   This requires EPOCH_CHIPS to be a multiple of CODE_LEN and ``G * EPOCH_CHIPS / CODE_LEN`` a
-   multiple of SEC_LEN when SEC_EN is set (software chooses G accordingly; otherwise it
-   clears SEC_EN and secondary synchronization restarts). SEC_IDX is unchanged.
-5. Resume: ``park_i`` falls. Each channel's first epoch after the resume is partial; its
-   record has RESUME = 1; the loop engine makes no filter update for it (a, v, ci kept, the
-   NCO words written back unchanged, the previous prompt marked invalid) and the lock unit
-   reports without updating. Tracking then continues without reacquisition, provided the code and
-   carrier Doppler are stable over the gap (software may update AID_FW through a commit).
+   CAR_FW and CODE_STEP are the state's words (those of the epoch that closed at the park
+   boundary); the loop engine's write-back for that epoch stays in the NCO shadow and is
+   applied at the channel's first load after the resume, as at every epoch start. SEC_LEN = 0
+   means 128. The formulas require EPOCH_CHIPS to be a multiple of CODE_LEN and, when SEC_EN
+   is set, ``G * EPOCH_CHIPS / CODE_LEN`` to be a multiple of SEC_LEN (software chooses G
+   accordingly, or clears SEC_EN and secondary synchronization restarts); the channel's code
+   Doppler over the gap must stay below CODE_LEN chips (else the request reports an error, the
+   state is left unchanged and the channel continues from its park boundary, catching up or
+   stopping on an overrun). A channel that has not closed an epoch since its start (FIRST = 1)
+   is advanced the same way without RESUME: its first epoch is a FIRST epoch as usual.
 
-Budget: the propagation of 128 channels takes about 128 x 8 = 1,024 cycles plus one code
-fast-forward per channel at its first slot (at most 1,283 cycles, in the lane); the resume
-costs less than 0.5 ms of lane time per period.
+   After writing the state the channel unit sends the scheduler a CHEV_PROP event (the new
+   NEXT_SIDX as ``start``, the channel's BAND and EPOCH_SAMPLES): the scheduler takes START =
+   ``start`` and BEST = ``start + epoch_samples`` for a channel of that generation that is not
+   OFF or STOPPED. The controller waits until the channel unit reports no request in progress.
+5. Resume: ``park_i`` falls. Each channel's first epoch after the resume is partial (it starts
+   EP_CHIP chips into the epoch); its close message and record have RESUME = 1; the loop
+   engine makes no filter update for it (a, v, ci kept, the NCO words written back unchanged,
+   the previous prompt marked invalid) and sets ``overrun`` in its lock request, so the lock
+   unit reports the channel's lock state without updating it. The lane clears RESUME in the
+   write-back that closes that epoch. Tracking then continues without reacquisition, provided
+   the code and carrier Doppler are stable over the gap (software may update AID_FW through a
+   commit).
 
-The RESUME bit is part of the proposed ``acg_lane_state_t`` (beat 0, bit 120) and
-``acg_epoch_close_t`` (lane chapter) and of the epoch record (beat 3, bit 17); the propagate
-request port of the channel unit is to be added with the controller.
+Clearing EN takes effect in the run phase: a park, idle or propagation in progress completes
+and releases first. Changing R, G, PWR_REF or PWR_REF_EPS takes effect at the next run phase. If the
+reference channel is not running, no epoch is counted and the block never parks.
+
+Budget: the propagation takes one request per running channel, about 8 cycles each (the
+reads of one request overlap the computation and writes of the previous one; measured by
+``chan_prop``), about 128 x 8 = 1,024 cycles for 128 channels plus the scan of one channel a
+cycle, plus one code fast-forward per channel at its first slot (at most 1,283 cycles, in the
+lane); the resume costs less than 0.5 ms of lane time per period.
+
+The RESUME bit is part of ``acg_lane_state_t`` (beat 0, bit 120), ``acg_epoch_close_t``
+(lane chapter) and the epoch record (beat 3, bit 17).
+
+Propagate request port (channel unit)
+-------------------------------------
+
+=================== ==== ============================ ===============================================
+Port                Dir  Type                         Function
+=================== ==== ============================ ===============================================
+prop_valid_i        in   1                            propagate request (valid/ready)
+prop_ready_o        out  1
+prop_i              in   ``acg_prop_req_t``           channel, gap in reference epochs (16 bits)
+prop_busy_o         out  1                            a request accepted and not yet written and
+                                                      announced to the scheduler
+prop_err_o          out  1                            one-cycle pulse: a request found
+                                                      ``|d| >= CODE_LEN`` (nothing written)
+=================== ==== ============================ ===============================================
+
+A request for a channel that is not in RUN is accepted and dropped. The unit reads state
+beats 0 and 1 and active configuration beat 0 of the channel (state and configuration read
+ports, below the loads and the engine's reads and above a host access that has not waited
+its limit), computes the formulas above in 5 register stages (the G products, 16 x 16
+partial products, two stages of adds of at most 34 bits, the conditional adds; no divide or
+modulo), writes beats 0 and 1 (state write port, after the lanes' write-backs and before a
+host write that has not waited its limit) and then sends the CHEV_PROP event (after the
+ownership and commit events). The write is dropped if in the meantime the channel has left
+RUN or changed its generation. A new request is accepted once the previous one has finished
+its reads; at most two are in progress.
 
 Quiesce (Q-Channel)
 -------------------
 
-Present behaviour (built in ``rtl/regs``): every quiesce request is denied (QREQn low leads
-to QDENY high; QREQn high returns to Q_RUN) and QACTIVE follows the block's work-pending
-level.
+The Q-Channel device (``acg_qch_ctrl``, bus domain; states in the chapter *Registers,
+interrupts and Q-Channel*) runs the quiesce in two phases, core first, then the DMA, so that
+the DMA is drained only once the core produces no more records.
 
-Specified sequence (not built), started when the Q-Channel device enters Q_REQUEST:
+Sequence, from the device's entry into Q_REQUEST (bus cycle 0 of the request):
 
-1. The job queue starts no new job (``quiesce_i``); a running job completes (or, with
-   QCH_ABORT set, is aborted and reports status 5).
-2. The scheduler parks at each channel's next boundary: every open epoch completes, its
-   record is written to staging.
-3. The loop engine and lock unit drain (no message in flight).
-4. The DMA drains (``quiesce_i`` of the DMA chapter): every staged record is written and
-   acknowledged; an errored ring collects its outstanding responses and its pending records
-   are counted as dropped; the DMA reports ``idle_o``.
-5. QACCEPTn falls (Q_STOPPED). On exit (QREQn high) the scheduler resumes; the channels
-   continue as after a duty-cycle idle of the measured length (propagation as above).
+1. Core phase. ``quiesce_core`` rises. In the core domain (``acg_pwr_core``): the job queue
+   starts no new job (its ``quiesce_i``); a running job completes, or with ``quiesce_abort``
+   high (QCH_CTRL.ABORT) is aborted and reports status 5; the scheduler parks at each
+   channel's next boundary, so every open epoch completes and its record is written to
+   staging; the loop engine and lock unit drain. Then the core raises ``quiesce_done``. The
+   DMA keeps running normally in this phase (coalescing included).
+2. Settle: once the synchronized ``quiesce_done`` is high, the device waits QCH_SETTLE = 16
+   bus cycles, so that the DMA's ``idle_o`` reflects every record presented before
+   ``quiesce_done`` rose (it falls within about 6 bus cycles of a record's first beat).
+3. DMA phase. The DMA's ``quiesce_i`` rises: every ring flushes without coalescing; an
+   errored ring (STOP) still collects its outstanding responses and discards its buffered
+   beats, counting its pending records as dropped (DROP.RING), so it does not keep the DMA
+   busy; the DMA reports ``idle_o`` and is then drained (no further burst).
+4. Accept: in the first cycle of the DMA phase in which ``idle_o`` is high (with
+   ``quiesce_done`` still high) the device enters Q_STOPPED: QACCEPTn falls one bus cycle
+   later (registered). ``quiesce_core`` and the DMA's ``quiesce_i`` stay high in Q_STOPPED.
+5. Exit: QREQn high leads to Q_EXIT, where ``quiesce_core`` and the DMA's ``quiesce_i`` fall
+   (the DMA writes anything it holds, the scheduler resumes; the channels continue as after a
+   duty-cycle idle of the stopped length). The device stays in Q_EXIT until the synchronized
+   ``quiesce_done`` is low, then enters Q_RUN (QACCEPTn high). So every request starts from a
+   core that has left its quiesced state.
 
-Deny cases: a job is running and QCH_ABORT = 0; a ring is full so that its staged records
-cannot be written (the DMA would never become idle); the sequence does not complete within
-QCH_TMO bus cycles. A denied request leaves every unit running as before.
+Core phase in detail (``acg_pwr_core``): the scheduler parks each channel at its next
+boundary (``park_i``, as in step 2 of the duty-cycled idle); the loop engine and lock unit
+drain (``busy_o`` of the loop engine low: no message, lock request or record beat in flight);
+``quiesce_done`` (a core flop) rises when the scheduler is parked, the loop engine is idle,
+and neither the job queue nor the acquisition engine is busy (``busy_o`` of both low), and
+falls when ``quiesce_core`` falls or a job runs. With ``quiesce_abort`` high the job queue
+aborts its running job as a host abort would (status 5), so that ``quiesce_done`` can rise.
+On exit the controller propagates every running channel across the measured gap and then
+releases ``park_i``.
+
+Measured gap. From the cycle the scheduler is parked the controller counts reference epochs
+on the write index of REF_BAND as in the idle step (k + 1 each time the write index passes
+``B + (k + 1) * REF_EPS``, B the write index at the park; B is the reference boundary when
+the quiesce arrives during a duty-cycle idle). On exit the propagation uses ``G = k + 1``
+epochs (saturating at 65,535), so every channel resumes at most about one epoch behind the
+writer and at most one epoch ahead of it. If a quiesce arrives during a duty-cycle idle the
+idle ends at the exit or at k = G, whichever is later, and the propagation uses ``G = k +
+1``. A quiesce that arrives during a propagation takes effect after the release. A quiesce
+withdrawn before the scheduler is parked (a denial) releases ``park_i`` at once without a
+propagation: the channels stopped at their boundaries only briefly and catch up. The gap
+counter needs the reference band's writer to run; PWR_REF and PWR_REF_EPS must be programmed
+(reset: band 0, 4,092 samples) even when the duty cycle is off. A channel whose band writer
+has stopped in the middle of an epoch keeps the scheduler from parking; the device then
+denies the request on QCH_TMO.
+
+Deny cases. In every cycle of Q_REQUEST the device checks, in this order:
+
+====== ============ ===========================================================================
+Cause  Name         Condition (any cycle of Q_REQUEST)
+====== ============ ===========================================================================
+1      JOB          ``job_running`` (synchronized) is high while QCH_CTRL.ABORT = 0: an
+                    acquisition job is running and may not be aborted
+2      RING_FULL    the DMA's ``full_drop_o`` pulses: a ring in RUN dropped a record at its
+                    entry by the ring-full rule (results DMA, section 7), so a staged record
+                    could not be written
+3      TIMEOUT      the request has lasted QCH_TMO bus cycles (count 0 in the entry cycle;
+                    QCH_TMO = 0 therefore denies at once) without being accepted
+====== ============ ===========================================================================
+
+A cycle with a deny cause goes to Q_DENIED (QDENY high one cycle later) even if the accept
+condition holds in the same cycle. QCH_STATUS.DENY_CAUSE keeps the first cause, by the order
+above, of the last denial. On the entry into Q_DENIED ``quiesce_core`` and the DMA's
+``quiesce_i`` fall, so a denied request leaves every unit running as before (a parked
+scheduler resumes, a held job queue starts jobs again, the DMA coalesces again). With QREQn
+high the device enters Q_CONTINUE, stays there until the synchronized ``quiesce_done`` is low,
+then returns to Q_RUN (QDENY low).
+
+QACTIVE is the registered OR of the synchronized ``work_pending`` and NOT ``idle_o`` of the
+DMA: high while any channel runs, a job is pending or running, or a record is staged or in
+flight.
+
+Timing: in an idle block the accept takes the synchronizer of QREQn (2 to 3 bus cycles), one
+cycle into Q_REQUEST, the core's answer (``quiesce_core`` through two core flops, the core's
+decision, ``quiesce_done`` through two bus flops: about 8 bus cycles), QCH_SETTLE (16), the
+DMA's idle (1 to 2), and one cycle to QACCEPTn: about 30 bus cycles from QREQn low to
+QACCEPTn low. With tracking running it is dominated by the longest open epoch (up to one
+epoch, 1 ms at most, 400,000 bus cycles), which is why the reset value of QCH_TMO is
+0x0010_0000 (1,048,576 bus cycles, 2.6 ms). The last request's duration is readable in
+QCH_REQ_CYCLES.
 
 Corner case: a quiesce that arrives while a ring has an errored burst outstanding and records
 pending completes once the errored ring has collected its responses and counted its pending
@@ -99,21 +293,63 @@ cp_quiesce_errored_burst).
 Interfaces
 ----------
 
-=================== ============ ===============================================================
-Signal              Domain       Function
-=================== ============ ===============================================================
-cg_en_o[6:0]        bus          unit clock-gate enables (register map CG_EN), synchronized
-                                 into the gate's domain
-quiesce_core        bus -> core  level through ``acg_sync_2ff``: quiesce requested
-park_i / parked_o   core         scheduler park request and acknowledge
-jobq quiesce_i      core         start no new job
-dma quiesce_i /     bus          DMA drain request and idle
-idle_o
-quiesce_done        core -> bus  level through ``acg_sync_2ff``: lanes parked, engine and lock
-                                 drained, no job running
-work_pending        core -> bus  level through ``acg_sync_2ff``: any channel in RUN, any job
-                                 pending or running, any record staged (QACTIVE)
-=================== ============ ===============================================================
+Every signal crosses as a one-bit level from a flop of its source domain and is synchronized
+(``acg_sync_2ff``) in its destination domain inside ``acg_regs``; ``acg_regs`` therefore has
+the core-domain ports named below, and ``acg_pwr_core`` sees only core-domain levels.
+
+==================== ============ =============================================================
+Signal               Domain       Function
+==================== ============ =============================================================
+cg_en_o              per bit      unit clock-gate enables (register map CG_EN), each on the
+                                  clock of its gate; ``cg_dma_core_o``: the DMA bit in the
+                                  core domain
+quiesce_core_o       bus -> core  level: quiesce requested (high from the entry into Q_REQUEST
+                                  to the entry into Q_DENIED or Q_EXIT)
+quiesce_abort_o      bus -> core  level: QCH_CTRL.ABORT; with quiesce_core high the core
+                                  aborts a running job instead of waiting for it
+park_i / parked_o    core         scheduler park request and acknowledge
+jobq quiesce_i       core         start no new job
+dma quiesce_i /      bus          DMA drain request and idle (device drives ``quiesce_i`` in
+idle_o                            the DMA phase, Q_STOPPED)
+dma full_drop_o      bus          one-cycle pulse: a ring in RUN dropped a record at its entry
+                                  by the ring-full rule (deny cause RING_FULL)
+quiesce_done_i       core -> bus  level: high only while the core sees quiesce_core high and
+                                  its lanes are parked, the loop engine and lock unit are
+                                  drained and no job runs; it rises at least one core cycle
+                                  after the last beat of the last record was presented on the
+                                  DMA's record port, and falls after quiesce_core has fallen
+work_pending_i       core -> bus  level: any channel in RUN, any job pending or running, any
+                                  record staged (with the DMA's idle_o: QACTIVE)
+job_running_i        core -> bus  level: the job queue's busy_o (a job started and its last
+                                  record beat not yet presented; deny cause JOB)
+trk busy_o           core         loop engine: a message, lock request or record in flight
+jobq / acq busy_o    core         a job running or a record pending
+prop_*               core         propagate request port of the channel unit (above)
+==================== ============ =============================================================
+
+Power-controller registers
+--------------------------
+
+Core domain, 0x61000 - 0x61FFF (``acg_pwr_core``; the scheduler keeps 0x60000 - 0x60FFF).
+Offsets not listed answer err = 1.
+
+====== ============== ==== =========== =============================================================
+Offset Name           Type Reset       Fields
+====== ============== ==== =========== =============================================================
+0x000  PWR_CTRL       RW   0           [0] EN: duty-cycled tracking idle; [15:8] R: run epochs
+                                       (0 acts as 1); [23:16] G: idle epochs (0 acts as 1)
+0x004  PWR_REF        RW   0           [6:0] REF_CHAN (low log2(num_chan) bits used), [9:8]
+                                       REF_BAND (below num_ports)
+0x008  PWR_REF_EPS    RW   0x0000_0FFC [23:0] REF_EPS: EPOCH_SAMPLES of the reference channel
+0x00C  PWR_STATUS     RO/  0           [2:0] PHASE (0 RUN, 1 PARK, 2 IDLE, 3 PROP, 4 RELEASE),
+                      W1C              [3] PARKED (``park_i`` and ``parked_o``), [4] QUIESCE
+                                       (``quiesce_core``), [5] QUIESCE_DONE, [6] WORK_PENDING;
+                                       W1C sticky: [8] PROP_ERR (a propagate request found
+                                       ``|d| >= CODE_LEN``)
+0x010  PWR_GAP        RO   0           [15:0] G of the last propagation (epochs)
+0x014  PWR_PERIODS    RO   0           idle periods completed (duty cycle and quiesce; wraps)
+0x018  PWR_PROP_CNT   RO   0           propagate requests sent in the last propagation
+====== ============== ==== =========== =============================================================
 
 Cover points
 ------------
@@ -121,9 +357,13 @@ Cover points
 =================================== =========================================================
 Name                                Event
 =================================== =========================================================
-cp_qch_deny                         quiesce request denied (present behaviour)
+cp_qch_accept                       quiesce request accepted (Q_STOPPED), then exit
+cp_qch_deny_job                     request denied: job running with QCH_CTRL.ABORT = 0
+cp_qch_deny_ring_full               request denied: a record dropped at a full ring
+cp_qch_deny_timeout                 request denied: QCH_TMO reached
 cp_quiesce_errored_burst            quiesce during an errored burst with records pending
 cp_quiesce_job_running              quiesce with a job running (deny or abort)
+cp_cg_gated_access                  register access to a gated unit answered SLVERR
 cp_duty_idle_resume                 resume after an idle gap with tracking continuing
 cp_lane_idle_gate                   lane datapath gated while idle
 =================================== =========================================================
@@ -131,5 +371,12 @@ cp_lane_idle_gate                   lane datapath gated while idle
 Status
 ------
 
-Clock-gate enables and the deny-all Q-Channel device are being built in ``rtl/regs``; the
-duty-cycled idle, the propagation and the quiesce sequence are specified here and not built.
+Built: in the bus domain (``rtl/regs``, ``rtl/dma``, ``acg_top``) the unit clock gates with
+their enable synchronizers, reset hold and test mode, the SLVERR answer for gated units, the
+Q-Channel device's two-phase sequence with its deny cases and the DMA's ring-full drop pulse;
+in the core domain the controller ``acg_pwr_core`` (duty-cycled idle, gap measurement,
+propagation requests, quiesce core sequence, ``quiesce_done``, ``work_pending`` and
+``job_running``), the job queue's abort on ``quiesce_abort``, the channel unit's propagate
+port, the scheduler's boundary park and CHEV_PROP, and RESUME through the lane's close
+message. Not built: the gating of the lane and code-generator clocks by ``parked_o`` beyond
+the lane idle gating, and per-channel clock gates.

@@ -61,6 +61,7 @@ module acg_dma_tb #(
     output logic [ acg_pkg::DMA_RINGS-1:0] ring_err_evt,
     input  logic                           quiesce,
     output logic                           idle,
+    output logic                           full_drop,
     // Protocol checker handshake counters, read by the tests at the end of a run
     output logic [                   31:0] chk_axi_aw_cnt,
     output logic [                   31:0] chk_axi_wlast_cnt,
@@ -155,6 +156,7 @@ module acg_dma_tb #(
       .rst_core_ni      (rst_core_n),
       .rec_i            (rec),
       .rec_drop_evt_o   (rec_drop_evt),
+      .stage_drop_o     (),
       .clk_bus_i        (clk_bus_g),
       .rst_bus_ni       (rst_bus_n),
       .reg_req_i        (reg_req),
@@ -164,7 +166,8 @@ module acg_dma_tb #(
       .ring_thresh_evt_o(ring_thresh_evt),
       .ring_err_evt_o   (ring_err_evt),
       .quiesce_i        (quiesce),
-      .idle_o           (idle)
+      .idle_o           (idle),
+      .full_drop_o      (full_drop)
   );
 
   acg_axi_wr_chk u_axi_chk (

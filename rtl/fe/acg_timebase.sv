@@ -3,7 +3,8 @@
 //   front-end port; the asynchronous time-capture strobe is synchronized (acg_sync_2ff) and
 //   its rising edge latches the count into CAP and increments CAP_CNT. Register range of
 //   4 KiB at BASE: TIME_LO, TIME_HI (live halves of the count; reads have no side effects),
-//   CAP_LO, CAP_HI, CAP_CNT; other offsets answer err.
+//   CAP_LO, CAP_HI, CAP_CNT; other offsets answer err. CAP and a one-cycle event in the cycle
+//   after each capture go to snapshot capture (cap_time_o, cap_valid_o).
 // Latency: CAP = the count 2 to 3 edges after the strobe rises. A register access is
 //   answered (ready) in the cycle after the request is first seen.
 // Handshakes: register port (acg_pkg protocol). The strobe must stay high and low for at
@@ -20,6 +21,9 @@ module acg_timebase #(
     input  logic                       tcap_i,
     // Time base to the front-end ports
     output logic [acg_pkg::TIME_W-1:0] time_o,
+    // Captured time and its event (cycle after the capture) to snapshot capture
+    output logic                       cap_valid_o,
+    output logic [acg_pkg::TIME_W-1:0] cap_time_o,
     // Register port
     input  req_t                       reg_req_i,
     output rsp_t                       reg_rsp_o
@@ -39,16 +43,14 @@ module acg_timebase #(
   logic             tcap_prev_q;
   logic             cap_evt;
   logic [   TW-1:0] cap_q;
+  logic             cap_valid_q;
   logic [CNT_W-1:0] cap_cnt_q;
   // Register port
-  logic             req_new;
+  logic             access;
   logic             in_range;
   logic [OFF_W-1:0] off;
   logic             hit;
   logic [   DW-1:0] rd_val;
-  logic             rsp_ready_q;
-  logic             rsp_err_q;
-  logic [   DW-1:0] rsp_rdata_q;
 
   // ------------------------------------------------------------------------------------------
   // Count and capture
@@ -71,9 +73,11 @@ module acg_timebase #(
       tcap_prev_q <= 1'b0;
       cap_q       <= '0;
       cap_cnt_q   <= '0;
+      cap_valid_q <= 1'b0;
     end else begin
       time_q      <= time_q + TW'(1);
       tcap_prev_q <= tcap_sync;
+      cap_valid_q <= cap_evt;
       if (cap_evt) begin
         cap_q     <= time_q;
         cap_cnt_q <= cap_cnt_q + CNT_W'(1);
@@ -82,11 +86,12 @@ module acg_timebase #(
   end
 
   assign time_o = time_q;
+  assign cap_valid_o = cap_valid_q;
+  assign cap_time_o = cap_q;
 
   // ------------------------------------------------------------------------------------------
   // Register port
   // ------------------------------------------------------------------------------------------
-  assign req_new = reg_req_i.valid & ~rsp_ready_q;
   assign in_range = (reg_req_i.addr[acg_pkg::REG_ADDR_W-1:OFF_W] ==
                      BASE[acg_pkg::REG_ADDR_W-1:OFF_W]);
   assign off = {reg_req_i.addr[OFF_W-1:2], 2'b00};
@@ -104,31 +109,25 @@ module acg_timebase #(
     endcase
   end
 
-  // Every register is read-only: a write to one is ignored and answers OKAY.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_ready_q <= 1'b0;
-      rsp_err_q   <= 1'b0;
-      rsp_rdata_q <= '0;
-    end else begin
-      rsp_ready_q <= req_new;
-      if (req_new) begin
-        rsp_err_q   <= ~hit;
-        rsp_rdata_q <= (reg_req_i.write || !hit) ? '0 : rd_val;
-      end
-    end
-  end
+  // Every register is read-only: a write to one is ignored and answers OKAY. The response
+  // stage samples TIME_LO and TIME_HI in the cycle the request is first seen.
+  acg_reg_resp #(
+      .rsp_t(rsp_t)
+  ) u_resp (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_valid_i(reg_req_i.valid),
+      .req_write_i(reg_req_i.write),
+      .reg_rsp_o  (reg_rsp_o),
+      .mapped_i   (hit),
+      .rd_value_i (rd_val),
+      .access_o   (access)
+  );
 
-  always_comb begin
-    reg_rsp_o       = '0;
-    reg_rsp_o.ready = rsp_ready_q;
-    reg_rsp_o.rdata = rsp_rdata_q;
-    reg_rsp_o.err   = rsp_err_q;
-  end
-
-  // Unused request bits: write data (all registers are read-only) and the byte offset.
+  // Unused request bits: write data (all registers are read-only), the byte offset, and the
+  // access strobe (no register is written).
   logic unused_req;
-  assign unused_req = ^{reg_req_i.wdata, reg_req_i.wstrb, reg_req_i.addr[1:0]};
+  assign unused_req = ^{reg_req_i.wdata, reg_req_i.wstrb, reg_req_i.addr[1:0], access};
 
   // Assertions
 `ifndef SYNTHESIS

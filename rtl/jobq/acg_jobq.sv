@@ -6,7 +6,8 @@
 //   turns the engine's result into the 8-beat result record on ring 1 with JOB_DONE and
 //   JOB_ERR events, and for a confirmed peak of a job with HO_EN requests the handover of a
 //   free tracking channel from the channel unit. Host cancel of a pending job and abort of
-//   the running one through the global registers at 0x7F000. quiesce_i holds new starts.
+//   the running one through the global registers at 0x7F000. quiesce_i holds new starts;
+//   with quiesce_abort_i also high the running job is aborted as by a host abort.
 // Latency: submit (applied in the cycle of its register answer) to start, no job running:
 //   tree latency + 1 cycles; start to job_valid_o 17 cycles; result to handover request 1
 //   cycle; answer (or result, without a handover) to the first record beat 1 cycle. See
@@ -47,6 +48,7 @@ module acg_jobq #(
     output logic                   job_err_evt_o,
     // Power control
     input  logic                   quiesce_i,
+    input  logic                   quiesce_abort_i,
     output logic                   busy_o,
     // Register port (0x78000 .. 0x7FFFF)
     input  req_t                   reg_req_i,
@@ -102,6 +104,8 @@ module acg_jobq #(
   logic          [  15:0]         ho_acc_lat;
   logic                           abort_req;
   logic          [IW-1:0]         abort_idx;
+  logic                           run_abort_req;
+  logic          [IW-1:0]         run_abort_idx;
   logic                           hold;
   // Descriptor RAM
   logic                           ram_wr_en;
@@ -174,8 +178,8 @@ module acg_jobq #(
       .rd_en_o       (run_rd_en),
       .rd_addr_o     (run_rd_addr),
       .rd_data_i     (ram_rd_data),
-      .abort_req_i   (abort_req),
-      .abort_idx_i   (abort_idx),
+      .abort_req_i   (run_abort_req),
+      .abort_idx_i   (run_abort_idx),
       .job_valid_o   (job_valid_o),
       .job_ready_i   (job_ready_i),
       .job_o         (job_o),
@@ -199,6 +203,12 @@ module acg_jobq #(
       .ho_raise_lat_o(ho_raise_lat),
       .ho_acc_lat_o  (ho_acc_lat)
   );
+
+  // A quiesce with QCH_CTRL.ABORT aborts the running job (power chapter, Quiesce): the same
+  // request as a host abort of the running entry, raised until the abort is pending; a host
+  // abort in the same cycle takes the request port.
+  assign run_abort_req = abort_req || (quiesce_i && quiesce_abort_i && run_busy && !abort_pend);
+  assign run_abort_idx = abort_req ? abort_idx : run_entry;
 
   acg_jobq_regs #(
       .D        (D),

@@ -4,7 +4,10 @@
 //   their code generators, memory-code RAM, channel state, scheduler, loop engine,
 //   acquisition engine and job queue (core clock); register block, interrupt and Q-Channel
 //   controllers and the results DMA (bus clock, record staging in the core clock); the
-//   register-port demultiplexers of the sample and core domains. No logic beyond wiring.
+//   register-port demultiplexers of the sample and core domains; one acg_clock_gate per unit
+//   instance driven by CG_EN (test mode forces every gate open). No logic beyond wiring,
+//   apart from the core side of the quiesce (see below), which stands in for the core-domain
+//   power controller until that is built.
 // Latency: see the units.
 // Handshakes: AXI4-Lite subordinate (axil_*), AXI4 write manager (axi_*), AMBA Q-Channel,
 //   RF sample ports (valid only, never back-pressured), level interrupts irq_o indexed by
@@ -71,13 +74,22 @@ module acg_top #(
   localparam int unsigned CT_LOCK = 5;
   localparam int unsigned CT_ACQ = 6;
   localparam int unsigned CT_JOBQ = 7;
-  localparam int unsigned N_CORE_TGT = 8;
+  localparam int unsigned CT_SNAP = 8;
+  localparam int unsigned CT_PWR = 9;
+  localparam int unsigned N_CORE_TGT = 10;
+  // The sample buffer's window is 0x20000 - 0x3FFFF: its own registers in the first 4 KiB,
+  // snapshot capture in the next 4 KiB, the rest unmapped.
   localparam logic [REG_ADDR_W-1:0] RA_SBUF_BASE = 20'h2_0000;
-  localparam logic [REG_ADDR_W-1:0] RA_SBUF_LAST = 20'h3_FFFF;
+  localparam logic [REG_ADDR_W-1:0] RA_SBUF_LAST = 20'h2_0FFF;
+  localparam logic [REG_ADDR_W-1:0] RA_SNAP_BASE =
+      RA_SBUF_BASE + REG_ADDR_W'(acg_sbuf_pkg::SNAP_REG_OFFSET);
+  localparam logic [REG_ADDR_W-1:0] RA_SNAP_LAST = 20'h2_1FFF;
   localparam logic [REG_ADDR_W-1:0] RA_CHAN_BASE = 20'h4_0000;
   localparam logic [REG_ADDR_W-1:0] RA_CHAN_LAST = 20'h4_FFFF;
   localparam logic [REG_ADDR_W-1:0] RA_SCHED_BASE = 20'h6_0000;
-  localparam logic [REG_ADDR_W-1:0] RA_SCHED_LAST = 20'h6_FFFF;
+  localparam logic [REG_ADDR_W-1:0] RA_SCHED_LAST = 20'h6_0FFF;
+  localparam logic [REG_ADDR_W-1:0] RA_PWR_BASE = 20'h6_1000;
+  localparam logic [REG_ADDR_W-1:0] RA_PWR_LAST = 20'h6_1FFF;
   localparam logic [REG_ADDR_W-1:0] RA_CODE_BASE = 20'h8_0000;
   localparam logic [REG_ADDR_W-1:0] RA_CODE_LAST = 20'h8_FFFF;
   localparam logic [REG_ADDR_W-1:0] RA_TRK_BASE = 20'h9_0000;
@@ -89,6 +101,8 @@ module acg_top #(
   localparam logic [REG_ADDR_W-1:0] RA_JOBQ_BASE = 20'h7_8000;
   localparam logic [REG_ADDR_W-1:0] RA_JOBQ_LAST = 20'h7_FFFF;
   localparam logic [N_CORE_TGT-1:0][REG_ADDR_W-1:0] CORE_BASES = {
+    RA_PWR_BASE,
+    RA_SNAP_BASE,
     RA_JOBQ_BASE,
     RA_ACQ_BASE,
     RA_LOCK_BASE,
@@ -99,6 +113,8 @@ module acg_top #(
     RA_SBUF_BASE
   };
   localparam logic [N_CORE_TGT-1:0][REG_ADDR_W-1:0] CORE_LASTS = {
+    RA_PWR_LAST,
+    RA_SNAP_LAST,
     RA_JOBQ_LAST,
     RA_ACQ_LAST,
     RA_LOCK_LAST,
@@ -168,9 +184,16 @@ module acg_top #(
   logic         [         IRQ_SRC_W-1:0] irq_evt_bus;
   logic         [         IRQ_SRC_W-1:0] irq_evt_core;
   logic         [         IRQ_SRC_W-1:0] irq_evt_smp;
-  logic                                  quiesce_req;
+  logic                                  dma_quiesce;
   logic                                  dma_idle;
+  logic                                  dma_full_drop;
+  logic                                  quiesce_core;
+  logic                                  quiesce_done;
+  logic                                  work_pending;
+  logic                                  job_running;
   logic         [acg_regs_pkg::CG_W-1:0] cg_en;
+  logic                                  cg_dma_core;
+  logic                                  quiesce_abort;
 
   acg_regs #(
       .CFG       (CFG),
@@ -179,35 +202,121 @@ module acg_top #(
       .reg_req_t (acg_reg_req_t),
       .reg_rsp_t (acg_reg_rsp_t)
   ) u_regs (
-      .clk_bus_i         (clk_bus_i),
-      .rst_bus_ni        (rst_bus_n),
-      .clk_smp_i         (clk_smp_i),
-      .rst_smp_ni        (rst_smp_n),
-      .clk_core_i        (clk_core_i),
-      .rst_core_ni       (rst_core_n),
-      .axil_req_i        (axil_req_i),
-      .axil_rsp_o        (axil_rsp_o),
-      .smp_reg_req_o     (smp_reg_req),
-      .smp_reg_rsp_i     (smp_reg_rsp),
-      .core_reg_req_o    (core_reg_req),
-      .core_reg_rsp_i    (core_reg_rsp),
-      .dma_reg_req_o     (dma_reg_req),
-      .dma_reg_rsp_i     (dma_reg_rsp),
-      .irq_evt_bus_i     (irq_evt_bus),
-      .irq_evt_core_i    (irq_evt_core),
-      .irq_evt_smp_i     (irq_evt_smp),
-      .irq_o             (irq_o),
-      .qreqn_i           (qreqn_i),
-      .qacceptn_o        (qacceptn_o),
-      .qdeny_o           (qdeny_o),
-      .qactive_o         (qactive_o),
-      // The quiesce sequence (drain, complete epochs, park lanes) is not built: every
-      // quiesce request is denied.
-      .quiesce_possible_i(1'b0),
-      .quiesce_done_i    (1'b0),
-      .quiesce_req_o     (quiesce_req),
-      .work_pending_i    (~dma_idle),
-      .cg_en_o           (cg_en)
+      .clk_bus_i      (clk_bus_i),
+      .rst_bus_ni     (rst_bus_n),
+      .clk_smp_i      (clk_smp_i),
+      .rst_smp_ni     (rst_smp_n),
+      .clk_core_i     (clk_core_i),
+      .rst_core_ni    (rst_core_n),
+      .axil_req_i     (axil_req_i),
+      .axil_rsp_o     (axil_rsp_o),
+      .smp_reg_req_o  (smp_reg_req),
+      .smp_reg_rsp_i  (smp_reg_rsp),
+      .core_reg_req_o (core_reg_req),
+      .core_reg_rsp_i (core_reg_rsp),
+      .dma_reg_req_o  (dma_reg_req),
+      .dma_reg_rsp_i  (dma_reg_rsp),
+      .irq_evt_bus_i  (irq_evt_bus),
+      .irq_evt_core_i (irq_evt_core),
+      .irq_evt_smp_i  (irq_evt_smp),
+      .irq_o          (irq_o),
+      .test_mode_i    (test_mode_i),
+      .qreqn_i        (qreqn_i),
+      .qacceptn_o     (qacceptn_o),
+      .qdeny_o        (qdeny_o),
+      .qactive_o      (qactive_o),
+      .quiesce_core_o (quiesce_core),
+      .quiesce_abort_o(quiesce_abort),
+      .quiesce_done_i (quiesce_done),
+      .work_pending_i (work_pending),
+      .job_running_i  (job_running),
+      .dma_quiesce_o  (dma_quiesce),
+      .dma_idle_i     (dma_idle),
+      .dma_full_drop_i(dma_full_drop),
+      .cg_en_o        (cg_en),
+      .cg_dma_core_o  (cg_dma_core)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Unit clock gates (power chapter, Clock gates). Each enable arrives synchronized into its
+  // gate's domain; test mode opens every gate. The time base, the channel unit, the
+  // scheduler, the memory-code RAM, the register decoders and the register block are never
+  // gated.
+  // ------------------------------------------------------------------------------------------
+  localparam int unsigned CGB_FE = acg_regs_pkg::CGB_FE;
+  localparam int unsigned CGB_SBUF = acg_regs_pkg::CGB_SBUF;
+  localparam int unsigned CGB_LANE = acg_regs_pkg::CGB_LANE;
+  localparam int unsigned CGB_ACQ = acg_regs_pkg::CGB_ACQ;
+  localparam int unsigned CGB_TRK = acg_regs_pkg::CGB_TRK;
+  localparam int unsigned CGB_DMA = acg_regs_pkg::CGB_DMA;
+
+  logic [CFG.num_ports-1:0] clk_fe_g;
+  logic [CFG.num_lanes-1:0] clk_lane_g;
+  logic                     clk_sbuf_g;
+  logic                     clk_acq_g;
+  logic                     clk_jobq_g;
+  logic                     clk_trk_g;
+  logic                     clk_dma_core_g;
+  logic                     clk_dma_bus_g;
+
+  for (genvar p = 0; p < CFG.num_ports; p++) begin : g_cg_fe
+    acg_clock_gate u_cg (
+        .clk_i    (clk_smp_i),
+        .en_i     (cg_en[CGB_FE]),
+        .test_en_i(test_mode_i),
+        .clk_o    (clk_fe_g[p])
+    );
+  end
+
+  for (genvar l = 0; l < CFG.num_lanes; l++) begin : g_cg_lane
+    acg_clock_gate u_cg (
+        .clk_i    (clk_core_i),
+        .en_i     (cg_en[CGB_LANE+l]),
+        .test_en_i(test_mode_i),
+        .clk_o    (clk_lane_g[l])
+    );
+  end
+
+  acg_clock_gate u_cg_sbuf (
+      .clk_i    (clk_core_i),
+      .en_i     (cg_en[CGB_SBUF]),
+      .test_en_i(test_mode_i),
+      .clk_o    (clk_sbuf_g)
+  );
+
+  acg_clock_gate u_cg_acq (
+      .clk_i    (clk_core_i),
+      .en_i     (cg_en[CGB_ACQ]),
+      .test_en_i(test_mode_i),
+      .clk_o    (clk_acq_g)
+  );
+
+  acg_clock_gate u_cg_jobq (
+      .clk_i    (clk_core_i),
+      .en_i     (cg_en[CGB_ACQ]),
+      .test_en_i(test_mode_i),
+      .clk_o    (clk_jobq_g)
+  );
+
+  acg_clock_gate u_cg_trk (
+      .clk_i    (clk_core_i),
+      .en_i     (cg_en[CGB_TRK]),
+      .test_en_i(test_mode_i),
+      .clk_o    (clk_trk_g)
+  );
+
+  acg_clock_gate u_cg_dma_core (
+      .clk_i    (clk_core_i),
+      .en_i     (cg_dma_core),
+      .test_en_i(test_mode_i),
+      .clk_o    (clk_dma_core_g)
+  );
+
+  acg_clock_gate u_cg_dma_bus (
+      .clk_i    (clk_bus_i),
+      .en_i     (cg_en[CGB_DMA]),
+      .test_en_i(test_mode_i),
+      .clk_o    (clk_dma_bus_g)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -216,6 +325,8 @@ module acg_top #(
   acg_reg_req_t              smp_tgt_req   [N_SMP_TGT];
   acg_reg_rsp_t              smp_tgt_rsp   [N_SMP_TGT];
   logic         [TIME_W-1:0] smp_time;
+  logic                      tcap_valid;
+  logic         [TIME_W-1:0] tcap_time;
   logic         [    NP-1:0] fe_drop_evt;
   logic         [    NP-1:0] fe_word_valid;
   logic         [    NP-1:0] fe_word_ready;
@@ -241,12 +352,14 @@ module acg_top #(
       .rsp_t(acg_reg_rsp_t),
       .BASE (RA_TIMEBASE_BASE)
   ) u_timebase (
-      .clk_i    (clk_smp_i),
-      .rst_ni   (rst_smp_n),
-      .tcap_i   (time_capture_i),
-      .time_o   (smp_time),
-      .reg_req_i(smp_tgt_req[NP]),
-      .reg_rsp_o(smp_tgt_rsp[NP])
+      .clk_i      (clk_smp_i),
+      .rst_ni     (rst_smp_n),
+      .tcap_i     (time_capture_i),
+      .time_o     (smp_time),
+      .cap_valid_o(tcap_valid),
+      .cap_time_o (tcap_time),
+      .reg_req_i  (smp_tgt_req[NP]),
+      .reg_rsp_o  (smp_tgt_rsp[NP])
   );
 
   for (genvar p = 0; p < NP; p++) begin : g_fe
@@ -256,7 +369,7 @@ module acg_top #(
         .rsp_t(acg_reg_rsp_t),
         .BASE (RA_FE_BASE + REG_ADDR_W'(p) * RA_FE_STRIDE)
     ) u_fe (
-        .clk_i       (clk_smp_i),
+        .clk_i       (clk_fe_g[p]),
         .rst_ni      (rst_smp_n),
         .rf_valid_i  (rf_valid_i[p]),
         .rf_i_i      (rf_i_i[p]),
@@ -281,18 +394,25 @@ module acg_top #(
   // ------------------------------------------------------------------------------------------
   // Core domain: register demultiplexer, band buffers
   // ------------------------------------------------------------------------------------------
-  acg_reg_req_t                 core_tgt_req     [N_CORE_TGT];
-  acg_reg_rsp_t                 core_tgt_rsp     [N_CORE_TGT];
-  acg_sbuf_wstat_t [    NP-1:0] sbuf_wstat;
-  logic            [NUM_RD-1:0] sbuf_cmd_valid;
-  logic            [NUM_RD-1:0] sbuf_cmd_ready;
-  acg_sbuf_cmd_t   [NUM_RD-1:0] sbuf_cmd;
-  logic            [NUM_RD-1:0] sbuf_data_valid;
-  logic            [NUM_RD-1:0] sbuf_data_ready;
-  acg_sbuf_data_t  [NUM_RD-1:0] sbuf_data;
-  logic                         sbuf_overrun_evt;
-  logic                         rec_drop_evt;
-  acg_rec_beat_t                rec_epoch;
+  acg_reg_req_t                            core_tgt_req     [N_CORE_TGT];
+  acg_reg_rsp_t                            core_tgt_rsp     [N_CORE_TGT];
+  acg_sbuf_wstat_t         [       NP-1:0] sbuf_wstat;
+  logic                    [   NUM_RD-1:0] sbuf_cmd_valid;
+  logic                    [   NUM_RD-1:0] sbuf_cmd_ready;
+  acg_sbuf_cmd_t           [   NUM_RD-1:0] sbuf_cmd;
+  logic                    [   NUM_RD-1:0] sbuf_data_valid;
+  logic                    [   NUM_RD-1:0] sbuf_data_ready;
+  acg_sbuf_data_t          [   NUM_RD-1:0] sbuf_data;
+  acg_sbuf_pkg::sbuf_seg_t [       NP-1:0] sbuf_seg;
+  logic                                    sbuf_overrun_evt;
+  acg_rec_beat_t                           rec_snap;
+  // Per-ring staging drop pulses: only snapshot capture counts its dropped records; the
+  // other producers leave the count to the DMA's DROP registers.
+  // verilator lint_off UNUSEDSIGNAL
+  logic                    [DMA_RINGS-1:0] rec_stage_drop;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                    rec_drop_evt;
+  acg_rec_beat_t                           rec_epoch;
 
   acg_reg_demux #(
       .N        (N_CORE_TGT),
@@ -315,7 +435,7 @@ module acg_top #(
       .rsp_t    (acg_reg_rsp_t),
       .BASE_ADDR(RA_SBUF_BASE)
   ) u_sbuf (
-      .clk_i        (clk_core_i),
+      .clk_i        (clk_sbuf_g),
       .rst_ni       (rst_core_n),
       .wr_valid_i   (fe_word_valid),
       .wr_ready_o   (fe_word_ready),
@@ -329,16 +449,39 @@ module acg_top #(
       .data_o       (sbuf_data),
       .reg_req_i    (core_tgt_req[CT_SBUF]),
       .reg_rsp_o    (core_tgt_rsp[CT_SBUF]),
+      .seg_o        (sbuf_seg),
       .overrun_evt_o(sbuf_overrun_evt)
   );
 
-  // Read port NL is the acquisition engine's (below). The snapshot reader is not built yet:
-  // its read port stays idle.
-  for (genvar r = NL + 1; r < NUM_RD; r++) begin : g_rd_idle
-    assign sbuf_cmd_valid[r]  = 1'b0;
-    assign sbuf_cmd[r]        = '0;
-    assign sbuf_data_ready[r] = 1'b1;
-  end
+  // Snapshot capture on read port NL + 1 (port NL is the acquisition engine's, below). Its
+  // overrun words raise IRQB_SBUF_OVERRUN through the read port; its records go to ring 3.
+  acg_sbuf_snap #(
+      .CFG      (CFG),
+      .req_t    (acg_reg_req_t),
+      .rsp_t    (acg_reg_rsp_t),
+      .cmd_t    (acg_sbuf_cmd_t),
+      .data_t   (acg_sbuf_data_t),
+      .BASE_ADDR(RA_SNAP_BASE)
+  ) u_snap (
+      .clk_i       (clk_core_i),
+      .rst_ni      (rst_core_n),
+      .clk_smp_i   (clk_smp_i),
+      .rst_smp_ni  (rst_smp_n),
+      .cap_valid_i (tcap_valid),
+      .cap_time_i  (tcap_time),
+      .wstat_i     (sbuf_wstat),
+      .seg_i       (sbuf_seg),
+      .cmd_valid_o (sbuf_cmd_valid[NL+1]),
+      .cmd_ready_i (sbuf_cmd_ready[NL+1]),
+      .cmd_o       (sbuf_cmd[NL+1]),
+      .data_valid_i(sbuf_data_valid[NL+1]),
+      .data_ready_o(sbuf_data_ready[NL+1]),
+      .data_i      (sbuf_data[NL+1]),
+      .rec_o       (rec_snap),
+      .rec_drop_i  (rec_stage_drop[RING_SNAP]),
+      .reg_req_i   (core_tgt_req[CT_SNAP]),
+      .reg_rsp_o   (core_tgt_rsp[CT_SNAP])
+  );
 
   // ------------------------------------------------------------------------------------------
   // Core domain: correlator lanes (each with its code generator) and the memory-code RAM
@@ -373,7 +516,7 @@ module acg_top #(
         .CFG (CFG),
         .LANE(l)
     ) u_lane (
-        .clk_i          (clk_core_i),
+        .clk_i          (clk_lane_g[l]),
         .rst_ni         (rst_core_n),
         .grant_valid_i  (lane_grant_valid[l]),
         .grant_ready_o  (lane_grant_ready[l]),
@@ -446,6 +589,13 @@ module acg_top #(
   acg_ho_rsp_t               ho_rsp;
   logic                      chan_overrun_evt;
   logic                      sched_parked;
+  logic                      sched_park;
+  logic                      trk_busy;
+  logic                      prop_valid;
+  logic                      prop_ready;
+  acg_prop_req_t             prop_req;
+  logic                      prop_busy;
+  logic                      prop_err;
   acg_lock_req_t             lock_req;
   acg_lock_rsp_t             lock_rsp;
   logic            [NCH-1:0] pess_lock;
@@ -479,10 +629,14 @@ module acg_top #(
       .ho_rsp_o       (ho_rsp),
       .reg_req_i      (core_tgt_req[CT_CHAN]),
       .reg_rsp_o      (core_tgt_rsp[CT_CHAN]),
+      .prop_valid_i   (prop_valid),
+      .prop_ready_o   (prop_ready),
+      .prop_i         (prop_req),
+      .prop_busy_o    (prop_busy),
+      .prop_err_o     (prop_err),
       .run_o          (chan_run)
   );
 
-  // The power controller's lane park request is not built yet.
   acg_sched #(
       .CFG      (CFG),
       .req_t    (acg_reg_req_t),
@@ -502,13 +656,12 @@ module acg_top #(
       .lane_word_i  (lane_word),
       .idle_o       (sched_idle),
       .overrun_evt_o(chan_overrun_evt),
-      .park_i       (1'b0),
+      .park_i       (sched_park),
       .parked_o     (sched_parked),
       .reg_req_i    (core_tgt_req[CT_SCHED]),
       .reg_rsp_o    (core_tgt_rsp[CT_SCHED])
   );
 
-  // The duty-cycled idle (RESUME) is not built yet.
   acg_trk #(
       .CFG         (CFG),
       .req_t       (acg_reg_req_t),
@@ -516,12 +669,11 @@ module acg_top #(
       .BASE_ADDR   (RA_TRK_BASE),
       .LOCK_PRESENT(1'b1)
   ) u_trk (
-      .clk_i         (clk_core_i),
+      .clk_i         (clk_trk_g),
       .rst_ni        (rst_core_n),
       .close_valid_i (lane_close_valid),
       .close_ready_o (lane_close_ready),
       .close_i       (lane_close),
-      .close_resume_i('0),
       .cfg_rd_valid_o(trk_cfg_rd_valid),
       .cfg_rd_ready_i(trk_cfg_rd_ready),
       .cfg_rd_o      (trk_cfg_rd),
@@ -531,6 +683,7 @@ module acg_top #(
       .lock_rsp_i    (lock_rsp),
       .pess_lock_i   (pess_lock),
       .rec_o         (rec_epoch),
+      .busy_o        (trk_busy),
       .reg_req_i     (core_tgt_req[CT_TRK]),
       .reg_rsp_o     (core_tgt_rsp[CT_TRK])
   );
@@ -544,7 +697,7 @@ module acg_top #(
       .lock_rsp_t(acg_lock_rsp_t),
       .BASE_ADDR (RA_LOCK_BASE)
   ) u_lock (
-      .clk_i      (clk_core_i),
+      .clk_i      (clk_trk_g),
       .rst_ni     (rst_core_n),
       .lock_req_i (lock_req),
       .lock_rsp_o (lock_rsp),
@@ -568,12 +721,10 @@ module acg_top #(
   acg_rec_beat_t rec_map;
   logic          job_done_evt;
   logic          job_err_evt;
-  // Work-pending status of the engine and the queue, for the power controller's quiesce
-  // sequence, which is not built yet.
-  // verilator lint_off UNUSEDSIGNAL
+  // Work-pending status of the engine and the queue (power controller)
   logic          acq_busy;
   logic          jobq_busy;
-  // verilator lint_on UNUSEDSIGNAL
+  logic          jobq_quiesce;
 
   acg_acq #(
       .CFG      (CFG),
@@ -585,7 +736,7 @@ module acg_top #(
       .res_t    (acg_acq_res_t),
       .BASE_ADDR(RA_ACQ_BASE)
   ) u_acq (
-      .clk_i          (clk_core_i),
+      .clk_i          (clk_acq_g),
       .rst_ni         (rst_core_n),
       .sb_cmd_valid_o (sbuf_cmd_valid[NL]),
       .sb_cmd_ready_i (sbuf_cmd_ready[NL]),
@@ -611,8 +762,6 @@ module acg_top #(
       .reg_rsp_o      (core_tgt_rsp[CT_ACQ])
   );
 
-  // The power controller's quiesce sequence is not built yet (every quiesce request is
-  // denied), so the queue's start-hold input is tied low.
   acg_jobq #(
       .CFG      (CFG),
       .req_t    (acg_reg_req_t),
@@ -623,25 +772,63 @@ module acg_top #(
       .ho_rsp_t (acg_ho_rsp_t),
       .BASE_ADDR(RA_JOBQ_BASE)
   ) u_jobq (
+      .clk_i          (clk_jobq_g),
+      .rst_ni         (rst_core_n),
+      .job_valid_o    (acq_job_valid),
+      .job_ready_i    (acq_job_ready),
+      .job_o          (acq_job),
+      .abort_o        (acq_abort),
+      .res_valid_i    (acq_res_valid),
+      .res_i          (acq_res),
+      .ho_valid_o     (ho_valid),
+      .ho_ready_i     (ho_ready),
+      .ho_o           (ho_req),
+      .ho_rsp_i       (ho_rsp),
+      .rec_o          (rec_acq),
+      .job_done_evt_o (job_done_evt),
+      .job_err_evt_o  (job_err_evt),
+      .quiesce_i      (jobq_quiesce),
+      .quiesce_abort_i(quiesce_abort),
+      .busy_o         (jobq_busy),
+      .reg_req_i      (core_tgt_req[CT_JOBQ]),
+      .reg_rsp_o      (core_tgt_rsp[CT_JOBQ])
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Core domain: power controller (duty-cycled tracking idle, quiesce core sequence)
+  // ------------------------------------------------------------------------------------------
+  // The quiesce request and its abort setting arrive synchronized into the core domain from
+  // the register block; the controller's answers are core-domain flops, synchronized there.
+  // A job running while the quiesce holds the queue ends only by its result, or by an abort
+  // when QCH_CTRL.ABORT is set (the job queue aborts it).
+  acg_pwr_core #(
+      .CFG      (CFG),
+      .req_t    (acg_reg_req_t),
+      .rsp_t    (acg_reg_rsp_t),
+      .BASE_ADDR(RA_PWR_BASE)
+  ) u_pwr_core (
       .clk_i         (clk_core_i),
       .rst_ni        (rst_core_n),
-      .job_valid_o   (acq_job_valid),
-      .job_ready_i   (acq_job_ready),
-      .job_o         (acq_job),
-      .abort_o       (acq_abort),
-      .res_valid_i   (acq_res_valid),
-      .res_i         (acq_res),
-      .ho_valid_o    (ho_valid),
-      .ho_ready_i    (ho_ready),
-      .ho_o          (ho_req),
-      .ho_rsp_i      (ho_rsp),
-      .rec_o         (rec_acq),
-      .job_done_evt_o(job_done_evt),
-      .job_err_evt_o (job_err_evt),
-      .quiesce_i     (1'b0),
-      .busy_o        (jobq_busy),
-      .reg_req_i     (core_tgt_req[CT_JOBQ]),
-      .reg_rsp_o     (core_tgt_rsp[CT_JOBQ])
+      .reg_req_i     (core_tgt_req[CT_PWR]),
+      .reg_rsp_o     (core_tgt_rsp[CT_PWR]),
+      .quiesce_req_i (quiesce_core),
+      .quiesce_done_o(quiesce_done),
+      .work_pending_o(work_pending),
+      .job_running_o (job_running),
+      .park_o        (sched_park),
+      .parked_i      (sched_parked),
+      .done_i        (lane_done),
+      .wstat_i       (sbuf_wstat),
+      .trk_busy_i    (trk_busy),
+      .jobq_quiesce_o(jobq_quiesce),
+      .jobq_busy_i   (jobq_busy),
+      .acq_busy_i    (acq_busy),
+      .run_i         (chan_run),
+      .prop_valid_o  (prop_valid),
+      .prop_ready_i  (prop_ready),
+      .prop_o        (prop_req),
+      .prop_busy_i   (prop_busy),
+      .prop_err_i    (prop_err)
   );
 
   always_comb begin : p_irq_evt_core
@@ -662,13 +849,14 @@ module acg_top #(
   logic          [DMA_RINGS-1:0] ring_err_evt;
 
   // Ring 0 carries the loop engine's epoch records, ring 1 the job queue's result records,
-  // ring 2 the acquisition engine's correlation-map dumps. The snapshot capture (ring 3) is
-  // not built yet.
+  // ring 2 the acquisition engine's correlation-map dumps, ring 3 the snapshot capture's
+  // records.
   always_comb begin : p_rec
     rec             = '0;
     rec[RING_EPOCH] = rec_epoch;
     rec[RING_ACQ]   = rec_acq;
     rec[RING_MAP]   = rec_map;
+    rec[RING_SNAP]  = rec_snap;
   end
 
   acg_dma #(
@@ -679,11 +867,12 @@ module acg_top #(
       .reg_rsp_t(acg_reg_rsp_t),
       .BASE     (acg_regs_pkg::RA_DMA_BASE)
   ) u_dma (
-      .clk_core_i       (clk_core_i),
+      .clk_core_i       (clk_dma_core_g),
       .rst_core_ni      (rst_core_n),
       .rec_i            (rec),
       .rec_drop_evt_o   (rec_drop_evt),
-      .clk_bus_i        (clk_bus_i),
+      .stage_drop_o     (rec_stage_drop),
+      .clk_bus_i        (clk_dma_bus_g),
       .rst_bus_ni       (rst_bus_n),
       .reg_req_i        (dma_reg_req),
       .reg_rsp_o        (dma_reg_rsp),
@@ -691,8 +880,9 @@ module acg_top #(
       .axi_rsp_i        (axi_rsp_i),
       .ring_thresh_evt_o(ring_thresh_evt),
       .ring_err_evt_o   (ring_err_evt),
-      .quiesce_i        (quiesce_req),
-      .idle_o           (dma_idle)
+      .quiesce_i        (dma_quiesce),
+      .idle_o           (dma_idle),
+      .full_drop_o      (dma_full_drop)
   );
 
   always_comb begin : p_irq_evt_bus

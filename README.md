@@ -6,9 +6,9 @@ eight correlator fingers on time-multiplexed correlator lanes, a 2,048-tap group
 acquisition engine with hardware handover, hardware tracking loops, lock and C/N0 detection,
 and an AXI4 results DMA.
 
-What is built and tested today is listed under "Status and measured results"; the rest of
-the specification in doc/ (snapshot capture, power states, quiesce, the software header and
-driver) is not built yet, and doc/known_issues.rst lists every open item.
+What is built and tested today is listed under "Status and measured results"; what of the
+specification in doc/ is not built yet is listed, with every other open item, in
+doc/known_issues.rst.
 
 ## Block diagram
 
@@ -78,15 +78,19 @@ tests through AXI4-Lite and the AXI4 memory model):
   requantization, AGC histograms, time tags, sample-to-core FIFO) and the sample time base
   with time capture;
 - sample buffer (banked band buffers, a read port for each lane, the acquisition reader and
-  the snapshot reader, exact overrun check);
+  the snapshot reader, exact overrun check, read priorities with a guaranteed share for the
+  acquisition and snapshot readers) and snapshot capture (host, time or time-capture trigger,
+  ring-3 records; unit-tested only);
 - code generator (code NCO, programmable dual-LFSR, memory-code RAM, BOC(1,1), secondary
   code, 16-position delay line, finger combiner);
 - correlator lanes, channel state (state/configuration/shadow RAMs, ownership, free pool),
   earliest-deadline scheduler, tracking-loop engine (Costas atan2 PLL, cross-dot FLL,
   normalized DLL, FLL-assisted loop filters, aiding and override, epoch records);
 - results DMA (four rings, burst packing, coalescing, per-ring error stop), register block,
-  interrupt controller, Q-Channel device (denies every request until the quiesce sequence
-  is built);
+  interrupt controller, Q-Channel device with the bus side of the quiesce sequence (core
+  first, then the DMA drain; denial on a running job, a full ring or the time limit), unit
+  clock gates from CG_EN with test mode and reset hold, and SLVERR for accesses to gated
+  units;
 - lock, C/N0 and bit-sync unit (optimistic and pessimistic phase lock, C/N0 over M sums,
   false-frequency lock, energy-search bit synchronization with a pool of search contexts,
   secondary-code synchronization, symbols), answering the loop engine at a fixed latency;
@@ -96,14 +100,20 @@ tests through AXI4-Lite and the AXI4 memory model):
   single-port parity banks with two pass buffers, top-eight search and noise floor,
   verification dwell, handover start-value trackers, map dump) and the job queue
   (descriptor ring, priority and age selection by a comparator tree, result records on
-  ring 1, hardware handover through the channel unit's ownership arbiter).
+  ring 1, hardware handover through the channel unit's ownership arbiter);
+- core-side power control (`acg_pwr_core`: duty-cycled tracking idle with the scheduler
+  parking every channel at its epoch boundary, gap measurement on the reference band,
+  propagation of every running channel's NCO phases across the gap by the channel unit,
+  RESUME epochs in the loop engine and the lock unit, and the core half of the quiesce),
+  tested at unit level only (test_pwr, test_chan module chan_prop).
 
 Figures measured by `make test` (each test prints its figures; the run lists them at the
 end under "Measured figures"). Targets are the requirements'.
 
 | figure | target | measured (main / smallest) | test |
 |---|---|---|---|
-| lane read rate, all readers active, writer one word per 160 cycles | 1 word a cycle per lane | 1.000 / 0.990 (one bank) | test_sbuf |
+| lane read rate, all readers active, writer one word per 160 cycles | 1 word a cycle per lane | 1.000 / 0.982 (one bank: the acquisition and snapshot reads take one access in 256 cycles each) | test_sbuf |
+| acquisition and snapshot read rate while the lanes stream, writer one word per 8 cycles | guaranteed share, 0.051 / 0.0034 (sbuf chapter) | 0.828 and 0.827 / 0.002 and 0.002 | test_sbuf |
 | idle cycles between back-to-back streams of a read port (next command offered early, streams of 8 words or more) | 0 | 0 / 0 | test_sbuf |
 | idle cycles the lane adds between back-to-back slots (16 to 48 words) | 0 | 0 / 0 | test_lane, test_lane_short_slots |
 | lane busy, 64 channels at 20.46 Msps + 64 at 4.092 Msps (0.1 ms epochs, scheduler with lane models) | at most 50% | 27.5% and 23.5% / - | test_sched |
@@ -122,6 +132,7 @@ end under "Measured figures"). Targets are the requirements'.
 | acquisition engine busy, C/A, SPC 2, samples buffered, 64-block pass (a shortened dwell) | at least 90% (main) | 92.2% / 93.5% | test_acq |
 | job queue: engine result to handover request | at most 4 cycles | 1 / 1 | test_jobq |
 | confirmation to the handed-over channel's first prompt accumulation | one epoch plus 200 cycles | - / 183 cycles (epoch 13,200) | test_top_ho |
+| Q-Channel accept of an idle block, QREQn low to QACCEPTn low (bus cycles) | none stated (about 30 in the power chapter) | 26 / 26 | test_regs |
 
 Not yet measured: the all-channels-at-once epoch close at the top level (measured at the loop
 engine in test_trk; the top-level load spreads the deadlines), the acquisition busy fraction on
