@@ -55,32 +55,28 @@ Features not yet built
 Failing tests
 -------------
 
-- test_top_pwr against main: every case fails (PWR_CTRL, PWR_REF and the snapshot registers
-  answer SLVERR, every quiesce request is denied): the core power controller, the quiesce
-  sequence, the clock gates and snapshot capture are not on main yet.
-- test_top_pwr against the designers' branches, smallest configuration only, one branch at a
-  time (the three branches conflict in ``rtl/top/acg_top.sv``; no branch has all three).
-  Core power controller branch: top_pwr_duty passes; top_pwr_reset_duty fails only on
-  QCH_STATUS after reset (0x18: that branch's register block predates the quiesce bits).
-  Snapshot branch: top_snap_host, top_snap_trig, top_snap_stop and top_snap_drop pass;
-  top_pwr_reset_snap fails only on QCH_STATUS after reset. Q-Channel and clock-gate branch:
-  top_pwr_qch_idle, top_pwr_cg and top_pwr_cg_test_mode fail only on the PWR_REF and
-  PWR_REF_EPS writes (no core power controller there); top_pwr_qch_deny passes the time-out
-  denial and fails the ring-full one (accepted: that branch's stand-in parks the scheduler at
-  a slot end, so no record reaches the full ring during the request); top_pwr_qch_job passes
-  the denial and fails the abort (the job runs to its end, STATUS 1: nothing aborts a job on
-  a quiesce); top_pwr_qch_err passes the errored-burst quiesce (accept, ring-1 drain, ring-0
-  stop, log and record accounting) and fails after the exit (no propagation, no RESUME, no
-  PWR_GAP on that branch). top_pwr_qch_track and top_pwr_reset_qch were not run.
-- The quiesce with tracking across the gap (top_pwr_qch_track, top_pwr_qch_err after the
-  exit, top_pwr_reset_qch) and the job abort with QCH_CTRL.ABORT = 1 (top_pwr_qch_job) need
-  the register block's Q-Channel device together with the core power controller, which no
-  branch has. Their interfaces differ: the register block synchronizes ``quiesce_core`` into
-  the core domain, exports ``quiesce_abort_o`` and takes ``quiesce_done_i``,
-  ``work_pending_i`` and ``job_running_i``; ``acg_pwr_core`` takes the bus-domain request and
-  synchronizes it itself, and has no abort input and no job-running output. No unit aborts a
-  running job on a quiesce (QCH_CTRL.ABORT has no consumer on any branch).
-- No test_top_pwr case has been run in the main configuration.
+- test_top_pwr, state of the runs (smallest configuration unless stated). On the integrated
+  design (power controller, Q-Channel sequence, clock gates and snapshot capture together):
+  top_pwr_qch_track, top_pwr_qch_err and top_pwr_qch_job pass; top_pwr_qch_deny fails (next
+  item). Run earlier against each
+  feature's RTL before its integration, one feature at a time: top_pwr_duty passes (also in
+  the main configuration); top_snap_host, top_snap_trig, top_snap_stop and top_snap_drop pass;
+  top_pwr_reset_duty, top_pwr_reset_snap, top_pwr_qch_idle, top_pwr_cg and
+  top_pwr_cg_test_mode passed every check except the registers of the feature that was not
+  there (QCH_STATUS reset value, PWR_REF and PWR_REF_EPS writes); top_pwr_qch_deny and
+  top_pwr_qch_job failed the ring-full denial and the job abort, which the integrated design
+  adds. Not yet run on the integrated design: top_pwr_qch_idle, top_pwr_duty,
+  top_pwr_reset_duty, top_pwr_reset_qch, top_pwr_reset_snap, top_pwr_cg,
+  top_pwr_cg_test_mode and the snapshot tests; not run in the main configuration: every case
+  but top_pwr_duty.
+- top_pwr_qch_deny (smallest configuration): a request denied by QCH_TMO (12 bus cycles after
+  QREQn low) still moves the channel one epoch ahead: its next epoch record starts 64 band
+  samples (one reference epoch) later than without the request, so the samples of one epoch
+  are skipped. The controller had parked the scheduler (the channel was at a boundary) and on
+  the denial propagates with G = k + 1 = 1, as for a quiesce exit. The power chapter says a
+  denied request leaves every unit running as before and releases the park without a
+  propagation only when the denial comes before the park; the behaviour after a park is not
+  stated, and the block skips data there.
 
 Missed targets and measured weaknesses
 --------------------------------------
