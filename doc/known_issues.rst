@@ -57,17 +57,16 @@ Failing tests
 
 - test_top_pwr, state of the runs (smallest configuration unless stated). On the integrated
   design (power controller, Q-Channel sequence, clock gates and snapshot capture together):
-  top_pwr_qch_track, top_pwr_qch_err and top_pwr_qch_job pass; top_pwr_qch_deny fails (next
-  item). Run earlier against each
+  top_pwr_qch_track, top_pwr_qch_err, top_pwr_qch_job, top_pwr_qch_idle and
+  top_pwr_cg_test_mode pass; top_pwr_qch_deny fails (next item). Run earlier against each
   feature's RTL before its integration, one feature at a time: top_pwr_duty passes (also in
   the main configuration); top_snap_host, top_snap_trig, top_snap_stop and top_snap_drop pass;
   top_pwr_reset_duty, top_pwr_reset_snap, top_pwr_qch_idle, top_pwr_cg and
   top_pwr_cg_test_mode passed every check except the registers of the feature that was not
   there (QCH_STATUS reset value, PWR_REF and PWR_REF_EPS writes); top_pwr_qch_deny and
   top_pwr_qch_job failed the ring-full denial and the job abort, which the integrated design
-  adds. Not yet run on the integrated design: top_pwr_qch_idle, top_pwr_duty,
-  top_pwr_reset_duty, top_pwr_reset_qch, top_pwr_reset_snap, top_pwr_cg,
-  top_pwr_cg_test_mode and the snapshot tests; not run in the main configuration: every case
+  adds. Not yet run on the integrated design: top_pwr_duty, top_pwr_reset_duty,
+  top_pwr_reset_qch, top_pwr_reset_snap, top_pwr_cg and the snapshot tests; not run in the main configuration: every case
   but top_pwr_duty.
 - top_pwr_qch_deny (smallest configuration): a request denied by QCH_TMO (12 bus cycles after
   QREQn low) still moves the channel one epoch ahead: its next epoch record starts 64 band
