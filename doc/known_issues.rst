@@ -56,8 +56,45 @@ Features not yet built
   ``acg_chan_prop``, the scheduler's park terms, the Q-Channel sequence): its timing at
   409.2 MHz is not measured.
 
+Failing tests
+-------------
+
+- test_top_pwr, state of the runs (smallest configuration unless stated). On the integrated
+  design (power controller, Q-Channel sequence, clock gates and snapshot capture together):
+  top_pwr_qch_track, top_pwr_qch_err, top_pwr_qch_job, top_pwr_qch_idle and
+  top_pwr_cg_test_mode pass; top_pwr_qch_deny fails (next item). Run earlier against each
+  feature's RTL before its integration, one feature at a time: top_pwr_duty passes (also in
+  the main configuration); top_snap_host, top_snap_trig, top_snap_stop and top_snap_drop pass;
+  top_pwr_reset_duty, top_pwr_reset_snap, top_pwr_qch_idle, top_pwr_cg and
+  top_pwr_cg_test_mode passed every check except the registers of the feature that was not
+  there (QCH_STATUS reset value, PWR_REF and PWR_REF_EPS writes); top_pwr_qch_deny and
+  top_pwr_qch_job failed the ring-full denial and the job abort, which the integrated design
+  adds. Not yet run on the integrated design: top_pwr_duty, top_pwr_reset_duty,
+  top_pwr_reset_qch, top_pwr_reset_snap, top_pwr_cg and the snapshot tests; not run in the main configuration: every case
+  but top_pwr_duty.
+- top_pwr_qch_deny (smallest configuration): a request denied by QCH_TMO (12 bus cycles after
+  QREQn low) still moves the channel one epoch ahead: its next epoch record starts 64 band
+  samples (one reference epoch) later than without the request, so the samples of one epoch
+  are skipped. The controller had parked the scheduler (the channel was at a boundary) and on
+  the denial propagates with G = k + 1 = 1, as for a quiesce exit. The power chapter says a
+  denied request leaves every unit running as before and releases the park without a
+  propagation only when the denial comes before the park; the behaviour after a park is not
+  stated, and the block skips data there.
+
 Missed targets and measured weaknesses
 --------------------------------------
+
+- Power tests, what they do not check: the quiesce gap G is read from PWR_GAP and checked
+  only against a window from the write index read over AXI4-Lite around the accept and the
+  exit (the bus reads take tens of bus cycles, so the window is a few epochs wide); the time
+  tag of a snapshot start uses SEG_TIME read from the sample buffer, not an independent time
+  base model; a stopped capture whose last received word is the first of a beat is modelled
+  with its record opened and padded (the chapter presents a record's header with its first
+  beat's two words); lane idle gating has no probe; in the one run of top_snap_drop the end
+  record was dropped too, so its DROPS, SAMPLES and RECORDS fields were not compared (the
+  test then checks SNAP_DROP and the DMA's DROP.STAGE only); a snapshot overrun by a start
+  index more than the buffer behind the writer is not tested (it needs a stream longer than
+  the buffer).
 
 - Slots back to back at the top level: the architecture runs consecutive slots with no idle
   cycle; the lane adds none (test_lane) and a read port now delivers back-to-back streams
