@@ -11,7 +11,7 @@ TOP_F    := rtl/top/acg_top.f
 SV_FILES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 JOBS     ?= $(shell nproc)
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab synth clean
+.PHONY: all lint lint-verilator lint-slang lint-format test perf elab synth clean
 
 all: lint elab test
 
@@ -46,6 +46,12 @@ elab:
 
 test:
 	$(PYTHON) -m pytest -p no:cacheprovider -q -n $(JOBS) dv/tests
+
+# Long performance runs that make test does not collect (file names not starting with test_):
+# the 1 ms-epoch tracking-capacity run at the top level on both configurations.
+# PERF_WORKERS: model worker processes per case (default 3).
+perf:
+	$(PYTHON) -m pytest -p no:cacheprovider -q -n 2 dv/tests/perf_top_load.py
 
 # Synthesis and floorplan-stage timing with the stock OpenROAD flow (platform asap7), then
 # the per-unit report. SYN_CFG=main (default) synthesizes each unit on its own (a repeated

@@ -85,13 +85,19 @@ Missed targets and measured weaknesses
 - Top-level acquisition tests: test_top_acq checks search jobs through the register window
   and ring 1 bit-exactly on both configurations with 0.25 ms dwells (one Doppler pass, no
   verification, no map dump); its busy fraction (27% main) is dominated by the fixed
-  per-job overheads of a 2-block job and is not the target measurement (test_acq). The
-  handover test test_top_ho (acquisition job with HO_EN and VERIFY_EN, handover into a free
-  channel from a template, the new channel's epoch records bit-exact from its first record,
-  183 cycles from confirmation to the first prompt accumulation against one epoch plus 200)
-  runs in the smallest configuration only; the main configuration and the host release
-  racing the handover at the top level are not tested there (the race is covered at the
-  channel unit, test_chan).
+  per-job overheads of a 2-block job and is not the target measurement (test_acq).
+- Top-level handover (test_top_ho): top_ho_l1ca runs on both configurations (the job is one
+  code group of 128 taps, 256-sample coherent intervals; on the main configuration the
+  satellites' Doppler and the bin step are 2 kHz, since 8 bins of 8 kHz alias over its
+  128-sample blocks); top_ho_realtime runs in the smallest configuration only. RESULT_L1CA
+  The composite case top_ho_multi (three satellites, three queued jobs, three handed-over
+  channels): RESULT_MULTI The race of a host RELEASE with the handover (top_ho_race) runs in
+  the smallest configuration only: RESULT_RACE The race is swept against the cycle the
+  release enters the channel unit's register port; a release of the channel in INIT reaches
+  the arbiter only after INIT (17 cycles after the handover), so at the arbiter the offsets
+  +2 .. +16 do not occur for that case.
+- Tracking capacity with 1 ms epochs (perf_top_load, make perf): RESULT_PERF
+- All channels closing in the same window at the top level (top_load_close): RESULT_CLOSE
 - Sample buffer, smallest configuration (one single-port bank): a streaming reader gets at
   most one minus the write rate; measured lane 0.990 words a cycle with a writer at one word
   every 160 cycles (test_sbuf). Its lane takes four samples a cycle (half a word), so the

@@ -168,10 +168,36 @@ protocol checkers bound).
    (covered by test_trk's closed loop in the model with the RTL bit-exact).
 
 ``test_top_load`` (built; configurations: main, small)
-   main configuration, scheduler under full load: 64 channels at 20.46 Msps and 64 at
-   4.092 Msps on two bands with short epochs; LANE_BUSY / CYCLE at most 50% per lane; no
-   overrun; every epoch-close to write-back at most 1,500 cycles (LAT_MAX); epoch-record DMA
-   write-data utilization with coalescing at least 80%
+   ``top_load_full``: main configuration, scheduler under full load: 64 channels at 20.46 Msps
+   and 64 at 4.092 Msps on two bands with short epochs; LANE_BUSY / CYCLE at most 50% per
+   lane; no overrun; every epoch-close to write-back at most 1,500 cycles (LAT_MAX); epoch-
+   record DMA write-data utilization with coalescing at least 80%.
+   ``top_load_close``: every channel (128 main, 8 smallest) on one C/A band started at the
+   same sample, so all channels close each epoch in the same window through the real
+   scheduler, lanes, loop engine and DMA (cp_all_channels_close_together at the top level);
+   the 1,500-cycle close-to-write-back bound checked per channel from the hierarchy, worst
+   figure and close-window width printed (TOP_LOAD_CLOSE); the checks of top_load_full.
+
+``perf_top_load`` (built; configurations: main, small; run by ``make perf``, not by make test)
+   tracking capacity with 1 ms epochs: main 64 L5 channels at 20.46 Msps and 64 C/A channels at
+   4.092 Msps (smallest: 8 C/A channels), at least three records per channel, the checks of
+   top_load_full (records bit-exact, no overrun, lane busy at most 50%, close to write-back,
+   ring-0 utilization); TOP_PERF_MEAS.
+
+``test_top_ho`` (built; configurations as listed per module)
+   acquisition job with HO_EN and VERIFY_EN through the job queue, hardware handover into a
+   free channel from a template, the ring-1 record and the new channel's ring-0 records
+   bit-exact against the models from the first record on. ``top_ho_l1ca`` (main, small: job on
+   buffered samples) and ``top_ho_realtime`` (small: job waiting for the writer) measure the
+   engine result to first prompt accumulation against one epoch plus 200 cycles
+   (cp_handover_latency, TOP_HO_MEAS). ``top_ho_multi`` (main, small): composite signal of
+   three satellites, three queued jobs handed over to three channels (lowest free each time),
+   all tracking bit-exact. ``top_ho_race`` (small): host RELEASE of the channel the handover
+   will claim (lowest FREE) and of an IDLE channel when none is free, the release's arrival
+   swept one cycle at a time over -3 .. +3 cycles of the handover request, job re-run per
+   point: one winner, the result record (STATUS 3 or 4, NO_FREE_CHANNEL), the release never
+   applied in INIT, every channel's STATUS, FREE_MASK and the handover counters against the
+   arbiter model (cp_handover_vs_release at the top level, TOP_HO_RACE).
 
 ``test_top_acq`` (not yet built; configurations: main, small)
    acquisition job through the job queue with handover: peak found and confirmed, result record
@@ -202,7 +228,7 @@ Corner case                                       Cover point                   
 ================================================= =================================== ===============================
 shadow update on the same cycle as an epoch       cp_shadow_same_cycle_boundary       test_chan, test_top_trk
 boundary
-handover racing a host release of the target      cp_handover_vs_release              test_chan, test_top_acq
+handover racing a host release of the target      cp_handover_vs_release              test_chan, test_top_ho
 channel
 lagging channel at buffer wraparound              cp_lag_at_wrap                      test_sbuf (reader), test_sched,
                                                                                       test_top_trk
@@ -219,10 +245,10 @@ Measured figures
 ========================================== ============================= =====================
 Figure                                     Target                        Measured by
 ========================================== ============================= =====================
-lane busy, 64 x 20.46 + 64 x 4.092 Msps    at most 50% per lane          test_top_load
+lane busy, 64 x 20.46 + 64 x 4.092 Msps    at most 50% per lane          test_top_load, perf
 epoch close to NCO write-back              at most 1,500 cycles          test_trk, test_top_load
 loop engine initiation interval, latency   at most 8; under 300 cycles   test_trk
-handover to first prompt accumulation      one epoch plus 200 cycles     test_top_acq
+handover to first prompt accumulation      one epoch plus 200 cycles     test_top_ho
 acquisition partial correlations           2,048 per core cycle          test_acq
 acquisition engine busy                    at least 90% of a job         test_acq, test_top_acq
 epoch-record DMA write-data utilization    at least 80% coalesced        test_dma, test_top_load
@@ -251,7 +277,7 @@ The cover points of each unit are listed in its chapter. They are collected by:
   cp_two_lanes_same_candidate, cp_stale_tree_skip, cp_boundary_in_buffer_grant,
   cp_estimate_low, cp_estimate_high, cp_slot_max_grant, cp_equal_keys, cp_all_channels_ready,
   cp_park.
-* test_trk (cp_all_channels_close_together also in test_top_load):
+* test_trk (cp_all_channels_close_together also in test_top_load, top_load_close):
   cp_all_channels_close_together, cp_close_fifo_full, cp_first_epoch, cp_fll_prev_invalid,
   cp_fll_fold, cp_costas_q_axis, cp_cordic_zero, cp_dll_den_zero, cp_bank_switch, cp_order2,
   cp_order3, cp_override_carr, cp_override_code, cp_aid_fw, cp_aid_dfw, cp_false_lock_applied,
@@ -295,7 +321,7 @@ Status
 Built (files exist): test_cc, test_fe, test_sbuf, test_dma, test_codegen, test_lane (with
 test_lane_short_slots), test_chan (with test_chan_traffic), test_sched (with
 test_sched_regs), test_trk, test_lock, test_acq, test_jobq, test_regs, test_top_smp,
-test_top_trk, test_top_load. Not yet built: test_top_power, test_top_qch, and the coverage,
-formal and mutant targets; the top-level acquisition and handover tests are listed in the
-known-issues list with their state. The pass or fail state of each
-built test is in the CI log and the known issues list.
+test_top_trk, test_top_load, test_top_ho, perf_top_load (make perf). Not yet built:
+test_top_power, test_top_qch, and the coverage, formal and mutant targets; the top-level
+acquisition and handover tests are listed in the known-issues list with their state. The
+pass or fail state of each built test is in the CI log and the known issues list.

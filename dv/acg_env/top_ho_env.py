@@ -80,6 +80,7 @@ class HoProbe:
         self.res_cycles = []
         self.ho_acc_cycles = []
         self.ho_rsp = []  # (cycle, ok, chan, gen)
+        self.ho_rsp_job = []  # (cycle, ok, chan, gen, job id)
         self.swap_cycle = [None] * len(lanes)
         self.first_word = {}  # chan -> (cycle of its first word's entry, lane)
         self._task = cocotb.start_soon(self._run())
@@ -104,6 +105,7 @@ class HoProbe:
             r = self.rsp_fields(int(t.ho_rsp.value))
             if r["valid"]:
                 self.ho_rsp.append((self.cycle, r["ok"], r["chan"], r["gen"]))
+                self.ho_rsp_job.append((self.cycle, r["ok"], r["chan"], r["gen"], r["job_id"]))
             for k, ln in enumerate(self.lanes):
                 # the channel of the slot that swapped in shows on act_chan a cycle later
                 if self.swap_cycle[k] is not None and int(ln.act_q.value):
@@ -113,6 +115,76 @@ class HoProbe:
                     self.swap_cycle[k] = None
                 if int(ln.swap.value) and int(ln.adv.value):
                     self.swap_cycle[k] = self.cycle
+
+
+class OwnProbe:
+    """Core-clock probe of the channel unit (u_top.u_chan): every write to a channel window's
+    CMD register entering the unit's register port (first cycle of reg_req_i.valid), and at
+    its ownership arbiter (u_own) every host command's arrival (first cycle of op_valid_i) and
+    application (op_done_o, with op_err_o and the channel's state in that cycle), every
+    handover request's first cycle (ho_valid_i rising) and acceptance (ho_valid_i and
+    ho_ready_o). Cycles count from the probe's start."""
+
+    # acg_reg_req_t / acg_reg_rsp_t, least significant first: wstrb (4), wdata (32), addr (20),
+    # write, valid / err, rdata (32), ready
+    REQ_VALID = 57
+    REQ_WRITE = 56
+    RSP_READY = 33
+
+    def __init__(self, dut, num_chan):
+        self.dut = dut
+        self.chan = dut.u_top.u_chan
+        self.own = dut.u_top.u_chan.u_own
+        self.nch = num_chan
+        self.cycle = 0
+        self.port_cmds = []  # (cycle, chan, CMD value) at the unit's register port
+        self._req_open = False
+        self.arrivals = []  # (cycle, chan, cmd)
+        self.applies = []  # (cycle, chan, cmd, err, state of chan in that cycle)
+        self.ho_req = []  # cycle of each request's first valid cycle
+        self.ho_acc = []  # (cycle, state of every channel in that cycle)
+        self._pend = False
+        self._ho_pend = False
+        self._task = cocotb.start_soon(self._run())
+
+    def chan_state(self, st, c):
+        return (st >> (3 * c)) & 7
+
+    async def _run(self):
+        clk = self.dut.clk_core
+        o = self.own
+        while True:
+            await RisingEdge(clk)
+            await ReadOnly()
+            self.cycle += 1
+            rq = int(self.chan.reg_req_i.value)
+            if (rq >> self.REQ_VALID) & 1:
+                if not self._req_open:
+                    addr = (rq >> 36) & 0xFFFFF
+                    off = addr - chm.WIN_BASE
+                    if (rq >> self.REQ_WRITE) & 1 and 0 <= off < 0x100 * self.nch and \
+                            off & 0xFF == 0:
+                        self.port_cmds.append((self.cycle, off >> 8, (rq >> 4) & 0xFFFF_FFFF))
+                self._req_open = not (int(self.chan.reg_rsp_o.value) >> self.RSP_READY) & 1
+            else:
+                self._req_open = False
+            if int(o.op_valid_i.value):
+                c = int(o.op_chan_i.value)
+                cmd = int(o.op_cmd_i.value)
+                if not self._pend:
+                    self.arrivals.append((self.cycle, c, cmd))
+                    self._pend = True
+                if int(o.op_done_o.value):
+                    st = self.chan_state(int(o.st_o.value), c)
+                    self.applies.append((self.cycle, c, cmd, int(o.op_err_o.value), st))
+                    self._pend = False
+            hv = int(o.ho_valid_i.value)
+            if hv and not self._ho_pend:
+                self.ho_req.append(self.cycle)
+            self._ho_pend = bool(hv)
+            if hv and int(o.ho_ready_o.value):
+                self.ho_acc.append((self.cycle, int(o.st_o.value)))
+                self._ho_pend = False
 
 
 class TopHoTestBase(TopTrkTestBase):

@@ -17,7 +17,7 @@ first_in_flight), or to the next slot's first buffer word not yet valid (sb_data
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from acg_env.top_trk_env import R_DROP, RING0, TopTrkTestBase
+from acg_env.top_trk_env import R_DROP, RING0, CloseToWbMonitor, TopTrkTestBase
 from acg_model import sched as schm
 from acg_model import top as tm
 from acg_model import trk as trkm
@@ -82,6 +82,55 @@ class LaneSlotMonitor:
         if not g:
             return None
         return min(g), sum(g) / len(g), max(g), len(g)
+
+
+class CloseWbByChan:
+    """Epoch close accepted by the loop engine (each lane's close_valid_o and close_ready_i) to
+    the NCO write-back of the same channel (nco_wb_o), per channel: close cycles and
+    latencies in core cycles (the pairing of CloseToWbMonitor, kept by channel)."""
+
+    def __init__(self, dut, lanes, trk):
+        self.dut = dut
+        self.lanes = lanes
+        self.trk = trk
+        self.cycle = 0
+        self.open = {}
+        self.closes = {}  # chan -> [close cycle]
+        self.lat = {}  # chan -> [close-to-write-back cycles]
+        self._task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        clk = self.dut.clk_core
+        while True:
+            await RisingEdge(clk)
+            await ReadOnly()
+            self.cycle += 1
+            for ln in self.lanes:
+                if int(ln.close_valid_o.value) and int(ln.close_ready_i.value):
+                    c = CloseToWbMonitor.close_chan(int(ln.close_o.value), len(ln.close_o))
+                    self.open.setdefault(c, []).append(self.cycle)
+                    self.closes.setdefault(c, []).append(self.cycle)
+            f = CloseToWbMonitor.wb_fields(int(self.trk.nco_wb_o.value))
+            if f["valid"]:
+                q = self.open.get(f["chan"])
+                if q:
+                    self.lat.setdefault(f["chan"], []).append(self.cycle - q.pop(0))
+
+    def worst(self):
+        """(latency, channel, epoch index) of the largest close-to-write-back time."""
+        best = None
+        for c, v in self.lat.items():
+            for e, x in enumerate(v):
+                if best is None or x > best[0]:
+                    best = (x, c, e)
+        return best
+
+    def windows(self, chans):
+        """Per epoch index e (while every channel has one): the cycles from the first to the
+        last close of epoch e over the channels."""
+        n = min(len(self.closes.get(c, [])) for c in chans)
+        return [max(self.closes[c][e] for c in chans) - min(self.closes[c][e] for c in chans)
+                for e in range(n)]
 
 
 def check_records_plain(got, chans):

@@ -30,6 +30,9 @@ _FIGURE_TAGS = (
     "ACQ_MEAS",
     "TOP_HO_MEAS",
     "TOP_ACQ_MEAS",
+    "TOP_HO_RACE",
+    "TOP_LOAD_CLOSE",
+    "TOP_PERF_MEAS",
 )
 
 

@@ -20,8 +20,10 @@ SOURCES = ["rtl/top/acg_top.f", "dv/sva/acg_axil_chk.sv", "dv/sva/acg_axi_wr_chk
 
 # (module, configurations)
 MODULES = [
-    ("top_ho.top_ho_l1ca", ["small"]),
+    ("top_ho.top_ho_l1ca", ["main", "small"]),
     ("top_ho.top_ho_realtime", ["small"]),
+    ("top_ho.top_ho_multi", ["main", "small"]),
+    ("top_ho.top_ho_race", ["small"]),
 ]
 CASES = [(m, c) for m, cfgs in MODULES for c in cfgs]
 

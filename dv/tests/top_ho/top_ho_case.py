@@ -1,8 +1,10 @@
 """Top level, closed-loop acquisition and hardware handover of a GPS L1 C/A satellite.
 
 RF port 0 (81.84 Msps, front end decimating by 20 to 4.092 Msps) carries a composite signal
-of the reference model: PRN 5 (60 dB-Hz, Doppler 8 kHz, data bits every four 33-chip epochs),
-PRN 12 (50 dB-Hz, -8 kHz, data bits) and PRN 3 (48 dB-Hz, 3 kHz), plus noise. Programmed
+of the reference model: PRN 5 (60 dB-Hz, Doppler 8 kHz, 2 kHz on the main configuration, data
+bits every four 33-chip epochs), PRN 12 (50 dB-Hz, -8 kHz or -2 kHz, data bits) and PRN 3
+(48 dB-Hz, 3 kHz), plus noise. The job is one code group of 128 taps (64 chips at two samples
+a chip) over 128 cells, 256-sample coherent intervals, on both configurations. Programmed
 through AXI4-Lite: rings 0 and 1, loop profile 0, template 1 (33-chip epochs; its code fields
 deliberately those of another PRN, which the handover must replace) and template 0 (another
 epoch length, which a wrong template selection would show), channel 1 claimed by the host and
@@ -54,7 +56,11 @@ TPL = 1
 JOB_ID = 0x5A
 ENTRY = 1
 START = 200  # job start sample
-DSTEP = 8000.0
+# Satellite Doppler and bin step: the bins' span (acq_bins x step) must stay within one over a
+# block's duration, or bins one such span apart alias: 4 x 8 kHz on the smallest
+# configuration's 64-sample blocks (31.3 us), 8 x 2 kHz on the main configuration's
+# 128-sample blocks (62.6 us).
+DSTEP_CFG = {"small": 8000.0, "main": 2000.0}
 N_BAND = {"small": 3400, "main": 3400}
 CORE_PER_BAND = 100  # 409.2 MHz core over 4.092 Msps
 
@@ -66,32 +72,39 @@ class TopHoCase(TopHoTestBase):
     WATCHDOG_CYCLES = 400000
     # band sample at which the job is submitted (None: before the stream starts)
     SUBMIT_AT = 2450
+    # band samples of the RF stream (None: N_BAND of the configuration)
+    N_BAND_RUN = None
     RING = tm.RingSetup(base=0x1_2340_0000, size_log2=16, burst_len=16, burst_tmo=3000,
                         irq_count=2, irq_tmo=4000)
 
     def build_plan(self):
         cfg = self.cfg
-        S = cfg["acq_sections"]
+        dstep = DSTEP_CFG[self.cfg_name]
         self.port = port = stim.make_port(self.cfg_name, cfg, 0, 20, seed=3)
         fs = port.fs
         # PRN 5's code period starts near band sample 1695: inside the verification data's
         # reach (the job's search and verification data end at 2248), so the engine has a
         # code-period start to hand over.
-        self.sat = stim.with_bits(sg.gps_l1ca(PRN, code_phase=600.0, doppler_hz=DSTEP,
+        self.sat = stim.with_bits(sg.gps_l1ca(PRN, code_phase=600.0, doppler_hz=dstep,
                                               cn0_dbhz=60), 132, 64, seed=7)
         self.other = stim.with_bits(sg.gps_l1ca(PRN_OTHER, code_phase=700.2,
-                                                doppler_hz=-DSTEP, cn0_dbhz=50), 132, 64,
+                                                doppler_hz=-dstep, cn0_dbhz=50), 132, 64,
                                     seed=8)
         weak = sg.gps_l1ca(3, code_phase=37.7, doppler_hz=3000.0, cn0_dbhz=48)
         self.sig, self.si, self.sq = stim.rf_stream(port, [self.sat, self.other, weak],
-                                                    N_BAND[self.cfg_name], cfg, seed=11)
-        # the job: 128 cells around the satellite's phase at the start sample
+                                                    self.N_BAND_RUN or N_BAND[self.cfg_name],
+                                                    cfg, seed=11)
+        # the job: 128 cells around the satellite's phase at the start sample, one code group
+        # of 128 taps (sections of acq_taps taps grouped) and a coherent interval of 256
+        # samples (128 chips) on both configurations
         al = tm.aligned_start(self.sat, port, cfg["fe_taps_per_phase"], START, 33,
                               codes.CA_LEN)
         chip = al["cp_idx"] + al["cp_frac"] / 2 ** 32
-        job = ca_job(PRN, fs, job_id=JOB_ID, log2_spc=1, group=S.bit_length() - 1,
+        job = ca_job(PRN, fs, job_id=JOB_ID, log2_spc=1,
+                     group=(128 // cfg["acq_taps"]).bit_length() - 1,
                      phase_start=(int(chip * 2) - 40) % (2 * codes.CA_LEN), phase_count=128,
-                     dop_step=fw_of(DSTEP, fs), coh=4, noncoh=2, det_thr=3 * 256,
+                     dop_step=fw_of(dstep, fs), coh=256 // cfg["acq_taps"], noncoh=2,
+                     det_thr=3 * 256,
                      conf_thr=3 * 256, verify_en=1, start_sidx=START)
         job.rq_shift = rq_for(cfg, job)
         self.job = job

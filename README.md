@@ -66,6 +66,12 @@ make lint elab test
   combinational loop, undriven or multiply driven net.
 - `make test`: every cocotb test (pyuvm on cocotb, Verilator), fixed seeds, random initial
   state, assertions on; prints a closing `N passed, N failed` line.
+- `make perf`: the long performance runs that `make test` does not collect (their files under
+  dv/tests do not start with `test_`): today `dv/tests/perf_top_load.py`, the top-level
+  tracking capacity with 1 ms epochs (main: 64 channels at 20.46 Msps and 64 at 4.092 Msps;
+  smallest: 8 channels) over at least three epochs of every channel, records bit-exact, no
+  overrun, lane busy at most 50%; it prints TOP_PERF_MEAS. Its model runs first in
+  `PERF_WORKERS` (default 3) worker processes; the main case takes well over an hour.
 
 ## Status and measured results
 
