@@ -82,22 +82,52 @@ Missed targets and measured weaknesses
 - Test time: test_acq's main configuration simulates about 7.5 minutes; test_top_acq's main
   configuration took 17 minutes and test_top_ho's two cases about 15 minutes (smallest
   configuration) on a loaded machine, so the full make test is well over the 10-minute aim.
+  On a machine loaded about four times over, test_top_ho's cases took 70 minutes (top_ho_l1ca
+  main), 24 (top_ho_l1ca smallest), 14 (top_ho_race) and 12 (top_ho_multi smallest), and
+  top_load_close smallest 5 minutes.
 - Top-level acquisition tests: test_top_acq checks search jobs through the register window
   and ring 1 bit-exactly on both configurations with 0.25 ms dwells (one Doppler pass, no
   verification, no map dump); its busy fraction (27% main) is dominated by the fixed
   per-job overheads of a 2-block job and is not the target measurement (test_acq).
-- Top-level handover (test_top_ho): top_ho_l1ca runs on both configurations (the job is one
-  code group of 128 taps, 256-sample coherent intervals; on the main configuration the
-  satellites' Doppler and the bin step are 2 kHz, since 8 bins of 8 kHz alias over its
-  128-sample blocks); top_ho_realtime runs in the smallest configuration only. RESULT_L1CA
-  The composite case top_ho_multi (three satellites, three queued jobs, three handed-over
-  channels): RESULT_MULTI The race of a host RELEASE with the handover (top_ho_race) runs in
-  the smallest configuration only: RESULT_RACE The race is swept against the cycle the
-  release enters the channel unit's register port; a release of the channel in INIT reaches
-  the arbiter only after INIT (17 cycles after the handover), so at the arbiter the offsets
-  +2 .. +16 do not occur for that case.
-- Tracking capacity with 1 ms epochs (perf_top_load, make perf): RESULT_PERF
-- All channels closing in the same window at the top level (top_load_close): RESULT_CLOSE
+- Top-level handover (test_top_ho): top_ho_l1ca runs on both configurations (the job is one code
+  group of 128 taps, 256-sample coherent intervals; on the main configuration the satellites'
+  Doppler and the bin step are 2 kHz, since 8 bins of 8 kHz alias over its 128-sample blocks);
+  top_ho_realtime runs in the smallest configuration only. Measured from the engine's result to
+  the new channel's first prompt accumulation: 187 core cycles (main) and 183 (smallest) against
+  one epoch (13,200 cycles) plus 200. The composite case top_ho_multi (three satellites, three
+  queued jobs, three handed-over channels): passes in the smallest configuration (channels 0, 2
+  and 3 by the lowest-free rule, 17, 20 and 18 records bit-exact, 183 cycles from each result to
+  the first prompt accumulation); the main-configuration case is in make test but its first run
+  had not finished when this was written (top_ho_l1ca's main case took 70 minutes on the loaded
+  machine). The race of a host RELEASE with the handover (top_ho_race) runs in the smallest
+  configuration only: 26 points after a calibration run reached every arrival offset -3 .. +3
+  cycles of the release at the channel unit from the handover request in both scenarios, with
+  one winner each time: releasing the lowest FREE channel, a release at -3 .. -1 is served first
+  (no effect) and at 0 .. +3 the handover takes the channel first and the release then stops and
+  frees it after INIT; with no FREE channel, a release at -3 .. -1 frees channel 2 for the
+  handover and at 0 .. +3 the handover is refused (STATUS 4, NO_FREE_CHANNEL) before the
+  release; a release reaching the arbiter in the cycle of the handover request is served first;
+  27 ring-1 records bit-exact, every channel's STATUS, FREE_MASK and the handover counters as
+  the arbiter model after each point. The main configuration is not run (each NO_FREE point
+  claims and releases all 128 channels). The race is swept against the cycle the release enters
+  the channel unit's register port; a release of the channel in INIT reaches the arbiter only
+  after INIT (17 cycles after the handover), so at the arbiter the offsets +2 .. +16 do not
+  occur for that case.
+- Tracking capacity with 1 ms epochs (perf_top_load, make perf): built, not run to the end. The
+  model of the main case takes about 45 minutes of Python alone (42 s per 1 ms L5 channel, 7.5 s
+  per C/A channel, measured) and the simulation about 4.5 ms of the whole block, several hours
+  at the main configuration's measured speed (test_top_ho's main case, 0.9 ms, took 70 minutes);
+  only the smallest case's model precomputation was run (8 channels, 5 or 6 epochs each, 289 s
+  with two workers). The 1 ms-epoch capacity targets (no overrun, lane busy at most 50%, records
+  bit-exact over at least three epochs) are therefore not yet measured at the top level.
+- All channels closing in the same window at the top level (top_load_close): passes in the
+  smallest configuration: 8 channels started at the same sample on satellites at the same code
+  phase within the epoch, the closes of each epoch over all channels within 245 to 724 core
+  cycles (one lane works the 8 slots in turn) over 11 epochs, worst close to NCO write-back 159
+  cycles per channel (bound 1,500), 88 records bit-exact. The main configuration's case (128
+  channels closing together) is in make test but its first run had not finished when this was
+  written, so the per-channel bound with 128 channels at once is not yet measured at the top
+  level.
 - Sample buffer, smallest configuration (one single-port bank): a streaming reader gets at
   most one minus the write rate; measured lane 0.990 words a cycle with a writer at one word
   every 160 cycles (test_sbuf). Its lane takes four samples a cycle (half a word), so the

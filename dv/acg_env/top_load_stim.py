@@ -26,6 +26,8 @@ L5_EPOCH_CHIPS = 330
 CA_EPOCH_CHIPS = 33
 # C/A PRNs of band 1 (one satellite each).
 CA_PRNS = [3, 7, 11, 14, 18, 22, 25, 30]
+# Code phase within the epoch of every satellite of an aligned run (fraction of an epoch).
+ALIGNED_FRAC = 0.37
 
 
 @dataclass
@@ -43,27 +45,33 @@ class Band:
         return self.chans[0].lane.epoch_samples if self.chans else 0
 
 
-def _l5_sats(rng, n, epoch_chips=L5_EPOCH_CHIPS):
+def _l5_sats(rng, n, epoch_chips=L5_EPOCH_CHIPS, same_phase=False):
     sats = []
     for k in range(n):
         xb_i = [int(x) for x in rng.integers(0, 2, size=13)]
         xb_q = [int(x) for x in rng.integers(0, 2, size=13)]
         xb_i[0] = 1  # never the all-zero state
         xb_q[0] = 1
-        cp = ((k + rng.random()) * epoch_chips / n + epoch_chips * int(rng.integers(0, 30))) \
-            % 10230
+        if same_phase:
+            cp = (ALIGNED_FRAC * epoch_chips + epoch_chips * int(rng.integers(0, 30))) % 10230
+        else:
+            cp = ((k + rng.random()) * epoch_chips / n
+                  + epoch_chips * int(rng.integers(0, 30))) % 10230
         sats.append((sg.gps_l5(xb_i, xb_q, code_phase=cp,
                                doppler_hz=float(rng.uniform(-3000.0, 3000.0)),
                                cn0_dbhz=float(rng.uniform(50.0, 56.0))), xb_i))
     return sats
 
 
-def _ca_sats(rng, n, epoch_chips=CA_EPOCH_CHIPS):
+def _ca_sats(rng, n, epoch_chips=CA_EPOCH_CHIPS, same_phase=False):
     sats = []
     for k in range(n):
         prn = CA_PRNS[k % len(CA_PRNS)]
-        cp = ((k + rng.random()) * epoch_chips / n + epoch_chips * int(rng.integers(0, 30))) \
-            % 1023
+        if same_phase:
+            cp = (ALIGNED_FRAC * epoch_chips + epoch_chips * int(rng.integers(0, 30))) % 1023
+        else:
+            cp = ((k + rng.random()) * epoch_chips / n
+                  + epoch_chips * int(rng.integers(0, 30))) % 1023
         s = sg.gps_l1ca(prn, code_phase=cp, doppler_hz=float(rng.uniform(-3000.0, 3000.0)),
                         cn0_dbhz=float(rng.uniform(50.0, 56.0)))
         # data bits every four epochs, on epoch edges
@@ -76,19 +84,23 @@ def build(cfg_name, cfg, n_chan_band, n_epochs, seed, l5_chips=L5_EPOCH_CHIPS,
     """Bands of the run with n_chan_band channels each and RF streams long enough for
     n_epochs epochs of every channel (plus the start offsets). Channel numbers: band b uses
     b * n_chan_band .. (b + 1) * n_chan_band - 1. Epochs of l5_chips / ca_chips chips;
-    aligned_sidx: the start sample of every channel (else one of its own); single_band: one
-    C/A band (port 0, decimation 20) on every configuration."""
+    aligned_sidx: the start sample of every channel (else one of its own), and every
+    satellite of a band at the same code phase within the epoch, so that the epoch boundaries
+    (aligned to the code epochs) of all channels of a band fall on the same sample (within the
+    channels' code-phase errors); single_band: one C/A band (port 0, decimation 20) on every
+    configuration."""
     rng = np.random.default_rng(seed)
     nsat = min(SATS_PER_BAND, n_chan_band)
+    same = aligned_sidx is not None
     bands = []
     if cfg["num_ports"] >= 2 and not single_band:
         p0 = stim.make_port(cfg_name, cfg, 0, 4, seed=3)
         p1 = stim.make_port(cfg_name, cfg, 1, 20, seed=4)
-        bands.append(Band(p0, _l5_sats(rng, nsat, l5_chips), [], "l5"))
-        bands.append(Band(p1, _ca_sats(rng, nsat, ca_chips), [], "l1ca"))
+        bands.append(Band(p0, _l5_sats(rng, nsat, l5_chips, same), [], "l5"))
+        bands.append(Band(p1, _ca_sats(rng, nsat, ca_chips, same), [], "l1ca"))
     else:
         p0 = stim.make_port(cfg_name, cfg, 0, 20, seed=3)
-        bands.append(Band(p0, _ca_sats(rng, nsat, ca_chips), [], "l1ca"))
+        bands.append(Band(p0, _ca_sats(rng, nsat, ca_chips, same), [], "l1ca"))
     c = 0
     for b, bd in enumerate(bands):
         for k in range(n_chan_band):

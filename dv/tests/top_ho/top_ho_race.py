@@ -10,8 +10,8 @@ each of two scenarios, the job is re-run once per point with the host's RELEASE 
 written so that it reaches the channel unit k cycles from the handover request, k swept one
 cycle at a time over the window [-WIN, WIN] (points re-run, with the issue shifted, for any
 offset that the bus-to-core crossing made the sweep miss). The cycle in which the release
-reaches the arbiter and the cycle it is served in are recorded too: a release of a channel in
-INIT reaches the arbiter only after INIT (the host slot is reserved for INIT):
+reaches the arbiter and the cycle it is served in are recorded too (measured: a release of a
+channel in INIT reaches the arbiter only once INIT is over, 17 cycles after the handover):
 
 * LOWEST_FREE: channel 0 held by the host, r = 1 the lowest FREE channel, the one the
   handover will claim. A release served before the handover finds r FREE (no effect, no

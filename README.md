@@ -121,19 +121,19 @@ end under "Measured figures"). Targets are the requirements'.
 | overruns and dropped records under that load | 0 | 0 / 0 | test_top_load |
 | epoch close to NCO write-back at the top level under that load | at most 1,500 cycles | 168 / 159 | test_top_load |
 | epoch-record DMA write-data utilization at the top level, coalesced | at least 80% | 100.0% / 100.0% | test_top_load |
+| epoch close to NCO write-back at the top level, every channel started at the same sample (128 / 8 closing together) | at most 1,500 cycles per channel | not yet run / 159 | test_top_load (top_load_close) |
 | idle cycles between back-to-back slots at the top level (min/mean/max) | 0 | 1 / 4.2 / 14 (lane 0), 1 / 4.0 / 18 (lane 1) / no pair | test_top_load |
 | epoch records in memory bit-exact against the model, closed-loop tracking | all | all (L1 C/A, L5, E1-C) / all (L1 C/A) | test_top_trk |
 | lock unit response latency, one request per 8 cycles | fixed 96 cycles | 96 at every response / 96 | test_lock |
 | acquisition partial correlations per busy cycle | 2,048 (main) | 2,048 / 128 | test_acq |
 | acquisition engine busy, C/A, SPC 2, samples buffered, 64-block pass (a shortened dwell) | at least 90% (main) | 92.2% / 93.5% | test_acq |
 | job queue: engine result to handover request | at most 4 cycles | 1 / 1 | test_jobq |
-| confirmation to the handed-over channel's first prompt accumulation | one epoch plus 200 cycles | - / 183 cycles (epoch 13,200) | test_top_ho |
+| confirmation to the handed-over channel's first prompt accumulation | one epoch plus 200 cycles | 187 / 183 cycles (epoch 13,200) | test_top_ho |
 
-Not yet measured: the all-channels-at-once epoch close at the top level (measured at the loop
-engine in test_trk; the top-level load spreads the deadlines), the acquisition busy fraction on
-a full 20 ms dwell, the handover latency in the main configuration, and timing of the units not
-listed under "Synthesis". The top-level load runs 32 us epochs, not 1 ms, to keep the run
-within minutes.
+Not yet measured: the acquisition busy fraction on a full 20 ms dwell, timing of the units not
+listed under "Synthesis", and the 1 ms-epoch tracking capacity at the top level (`make perf`
+is built but has not been run to the end; see doc/known_issues.rst). The top-level load in
+`make test` runs 32 us epochs, not 1 ms, to keep the run within minutes.
 
 ## Synthesis
 
