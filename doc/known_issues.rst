@@ -84,7 +84,7 @@ Missed targets and measured weaknesses
   configuration) on a loaded machine, so the full make test is well over the 10-minute aim.
   On a machine loaded about four times over, test_top_ho's cases took 70 minutes (top_ho_l1ca
   main), 24 (top_ho_l1ca smallest), 14 (top_ho_race) and 12 (top_ho_multi smallest), and
-  top_load_close smallest 5 minutes.
+  top_load_close 30 (main) and 5 (smallest) minutes.
 - Top-level acquisition tests: test_top_acq checks search jobs through the register window
   and ring 1 bit-exactly on both configurations with 0.25 ms dwells (one Doppler pass, no
   verification, no map dump); its busy fraction (27% main) is dominated by the fixed
@@ -120,14 +120,13 @@ Missed targets and measured weaknesses
   only the smallest case's model precomputation was run (8 channels, 5 or 6 epochs each, 289 s
   with two workers). The 1 ms-epoch capacity targets (no overrun, lane busy at most 50%, records
   bit-exact over at least three epochs) are therefore not yet measured at the top level.
-- All channels closing in the same window at the top level (top_load_close): passes in the
-  smallest configuration: 8 channels started at the same sample on satellites at the same code
-  phase within the epoch, the closes of each epoch over all channels within 245 to 724 core
-  cycles (one lane works the 8 slots in turn) over 11 epochs, worst close to NCO write-back 159
-  cycles per channel (bound 1,500), 88 records bit-exact. The main configuration's case (128
-  channels closing together) is in make test but its first run had not finished when this was
-  written, so the per-channel bound with 128 channels at once is not yet measured at the top
-  level.
+- All channels closing in the same window at the top level (top_load_close): passes on both
+  configurations, every channel started at the same sample on satellites at the same code phase
+  within the epoch. Main: 128 channels, the closes of each epoch over all channels within 1,519
+  to 6,163 core cycles over 10 epochs (two lanes work the 128 slots in turn), worst close to NCO
+  write-back 170 cycles per channel (median of the channels' worst 163; bound 1,500), 1,280
+  records bit-exact, no overrun; smallest: 8 channels, windows 245 to 724 cycles over 11 epochs,
+  worst 159 cycles, 88 records bit-exact. The epochs are 33 chips (32.3 us), not 1 ms.
 - Sample buffer, smallest configuration (one single-port bank): a streaming reader gets at
   most one minus the write rate; measured lane 0.990 words a cycle with a writer at one word
   every 160 cycles (test_sbuf). Its lane takes four samples a cycle (half a word), so the

@@ -121,7 +121,7 @@ end under "Measured figures"). Targets are the requirements'.
 | overruns and dropped records under that load | 0 | 0 / 0 | test_top_load |
 | epoch close to NCO write-back at the top level under that load | at most 1,500 cycles | 168 / 159 | test_top_load |
 | epoch-record DMA write-data utilization at the top level, coalesced | at least 80% | 100.0% / 100.0% | test_top_load |
-| epoch close to NCO write-back at the top level, every channel started at the same sample (128 / 8 closing together) | at most 1,500 cycles per channel | not yet run / 159 | test_top_load (top_load_close) |
+| epoch close to NCO write-back at the top level, every channel started at the same sample (128 / 8 closing together) | at most 1,500 cycles per channel | 170 / 159 | test_top_load (top_load_close) |
 | idle cycles between back-to-back slots at the top level (min/mean/max) | 0 | 1 / 4.2 / 14 (lane 0), 1 / 4.0 / 18 (lane 1) / no pair | test_top_load |
 | epoch records in memory bit-exact against the model, closed-loop tracking | all | all (L1 C/A, L5, E1-C) / all (L1 C/A) | test_top_trk |
 | lock unit response latency, one request per 8 cycles | fixed 96 cycles | 96 at every response / 96 | test_lock |
