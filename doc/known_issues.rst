@@ -97,22 +97,23 @@ Missed targets and measured weaknesses
   one epoch (13,200 cycles) plus 200. The composite case top_ho_multi (three satellites, three
   queued jobs, three handed-over channels): passes in the smallest configuration (channels 0, 2
   and 3 by the lowest-free rule, 17, 20 and 18 records bit-exact, 183 cycles from each result to
-  the first prompt accumulation); the main-configuration case is in make test but its first run
-  had not finished when this was written (top_ho_l1ca's main case took 70 minutes on the loaded
-  machine). The race of a host RELEASE with the handover (top_ho_race) runs in the smallest
-  configuration only: 26 points after a calibration run reached every arrival offset -3 .. +3
-  cycles of the release at the channel unit from the handover request in both scenarios, with
-  one winner each time: releasing the lowest FREE channel, a release at -3 .. -1 is served first
-  (no effect) and at 0 .. +3 the handover takes the channel first and the release then stops and
-  frees it after INIT; with no FREE channel, a release at -3 .. -1 frees channel 2 for the
-  handover and at 0 .. +3 the handover is refused (STATUS 4, NO_FREE_CHANNEL) before the
-  release; a release reaching the arbiter in the cycle of the handover request is served first;
-  27 ring-1 records bit-exact, every channel's STATUS, FREE_MASK and the handover counters as
-  the arbiter model after each point. The main configuration is not run (each NO_FREE point
-  claims and releases all 128 channels). The race is swept against the cycle the release enters
-  the channel unit's register port; a release of the channel in INIT reaches the arbiter only
-  after INIT (17 cycles after the handover), so at the arbiter the offsets +2 .. +16 do not
-  occur for that case.
+  the first prompt accumulation); the main-configuration case is in make test but its only run
+  was stopped unfinished at 671 us of about 1 ms simulated (the deadline; it had passed the
+  three ring-1 records, the handover answers and the three channels' active configurations
+  without an error, the ring-0 record comparison had not run). The race of a host RELEASE with
+  the handover (top_ho_race) runs in the smallest configuration only: 26 points after a
+  calibration run reached every arrival offset -3 .. +3 cycles of the release at the channel
+  unit from the handover request in both scenarios, with one winner each time: releasing the
+  lowest FREE channel, a release at -3 .. -1 is served first (no effect) and at 0 .. +3 the
+  handover takes the channel first and the release then stops and frees it after INIT; with no
+  FREE channel, a release at -3 .. -1 frees channel 2 for the handover and at 0 .. +3 the
+  handover is refused (STATUS 4, NO_FREE_CHANNEL) before the release; a release reaching the
+  arbiter in the cycle of the handover request is served first; 27 ring-1 records bit-exact,
+  every channel's STATUS, FREE_MASK and the handover counters as the arbiter model after each
+  point. The main configuration is not run (each NO_FREE point claims and releases all 128
+  channels). The race is swept against the cycle the release enters the channel unit's register
+  port; a release of the channel in INIT reaches the arbiter only after INIT (17 cycles after
+  the handover), so at the arbiter the offsets +2 .. +16 do not occur for that case.
 - Tracking capacity with 1 ms epochs (perf_top_load, make perf): built, not run to the end. The
   model of the main case takes about 45 minutes of Python alone (42 s per 1 ms L5 channel, 7.5 s
   per C/A channel, measured) and the simulation about 4.5 ms of the whole block, several hours
