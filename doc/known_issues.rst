@@ -161,16 +161,52 @@ Missed targets and measured weaknesses
   secondary-code test added about 5 minutes of simulation); test_top_acq's main
   configuration took 17 minutes and test_top_ho's two cases about 15 minutes (smallest
   configuration) on a loaded machine, so the full make test is well over the 10-minute aim.
+  On a machine loaded about four times over, test_top_ho's cases took 70 minutes (top_ho_l1ca
+  main), 24 (top_ho_l1ca smallest), 14 (top_ho_race) and 12 (top_ho_multi smallest), and
+  top_load_close 30 (main) and 5 (smallest) minutes.
 - Top-level acquisition tests: test_top_acq checks search jobs through the register window
   and ring 1 bit-exactly on both configurations with 0.25 ms dwells (one Doppler pass, no
   verification, no map dump); its busy fraction (27% main) is dominated by the fixed
-  per-job overheads of a 2-block job and is not the target measurement (test_acq). The
-  handover test test_top_ho (acquisition job with HO_EN and VERIFY_EN, handover into a free
-  channel from a template, the new channel's epoch records bit-exact from its first record,
-  183 cycles from confirmation to the first prompt accumulation against one epoch plus 200)
-  runs in the smallest configuration only; the main configuration and the host release
-  racing the handover at the top level are not tested there (the race is covered at the
-  channel unit, test_chan).
+  per-job overheads of a 2-block job and is not the target measurement (test_acq).
+- Top-level handover (test_top_ho): top_ho_l1ca runs on both configurations (the job is one code
+  group of 128 taps, 256-sample coherent intervals; on the main configuration the satellites'
+  Doppler and the bin step are 2 kHz, since 8 bins of 8 kHz alias over its 128-sample blocks);
+  top_ho_realtime runs in the smallest configuration only. Measured from the engine's result to
+  the new channel's first prompt accumulation: 187 core cycles (main) and 183 (smallest) against
+  one epoch (13,200 cycles) plus 200. The composite case top_ho_multi (three satellites, three
+  queued jobs, three handed-over channels): passes in the smallest configuration (channels 0, 2
+  and 3 by the lowest-free rule, 17, 20 and 18 records bit-exact, 183 cycles from each result to
+  the first prompt accumulation); the main-configuration case is in make test but its only run
+  was stopped unfinished at 671 us of about 1 ms simulated (the deadline; it had passed the
+  three ring-1 records, the handover answers and the three channels' active configurations
+  without an error, the ring-0 record comparison had not run). The race of a host RELEASE with
+  the handover (top_ho_race) runs in the smallest configuration only: 26 points after a
+  calibration run reached every arrival offset -3 .. +3 cycles of the release at the channel
+  unit from the handover request in both scenarios, with one winner each time: releasing the
+  lowest FREE channel, a release at -3 .. -1 is served first (no effect) and at 0 .. +3 the
+  handover takes the channel first and the release then stops and frees it after INIT; with no
+  FREE channel, a release at -3 .. -1 frees channel 2 for the handover and at 0 .. +3 the
+  handover is refused (STATUS 4, NO_FREE_CHANNEL) before the release; a release reaching the
+  arbiter in the cycle of the handover request is served first; 27 ring-1 records bit-exact,
+  every channel's STATUS, FREE_MASK and the handover counters as the arbiter model after each
+  point. The main configuration is not run (each NO_FREE point claims and releases all 128
+  channels). The race is swept against the cycle the release enters the channel unit's register
+  port; a release of the channel in INIT reaches the arbiter only after INIT (17 cycles after
+  the handover), so at the arbiter the offsets +2 .. +16 do not occur for that case.
+- Tracking capacity with 1 ms epochs (perf_top_load, make perf): built, not run to the end. The
+  model of the main case takes about 45 minutes of Python alone (42 s per 1 ms L5 channel, 7.5 s
+  per C/A channel, measured) and the simulation about 4.5 ms of the whole block, several hours
+  at the main configuration's measured speed (test_top_ho's main case, 0.9 ms, took 70 minutes);
+  only the smallest case's model precomputation was run (8 channels, 5 or 6 epochs each, 289 s
+  with two workers). The 1 ms-epoch capacity targets (no overrun, lane busy at most 50%, records
+  bit-exact over at least three epochs) are therefore not yet measured at the top level.
+- All channels closing in the same window at the top level (top_load_close): passes on both
+  configurations, every channel started at the same sample on satellites at the same code phase
+  within the epoch. Main: 128 channels, the closes of each epoch over all channels within 1,519
+  to 6,163 core cycles over 10 epochs (two lanes work the 128 slots in turn), worst close to NCO
+  write-back 170 cycles per channel (median of the channels' worst 163; bound 1,500), 1,280
+  records bit-exact, no overrun; smallest: 8 channels, windows 245 to 724 cycles over 11 epochs,
+  worst 159 cycles, 88 records bit-exact. The epochs are 33 chips (32.3 us), not 1 ms.
 - Sample buffer, smallest configuration (one single-port bank): the ageing limit is 255 there
   (15 with two or more banks) so that the lane keeps 0.98 words a cycle with every port
   streaming (measured 0.993 with the writer idle and 0.982 with a writer at one word every 160

@@ -93,6 +93,9 @@ _FIGURE_TAGS = (
     "CHAN_PROP",
     "PWR_SEQ",
     "SCHED_PARK",
+    "TOP_HO_RACE",
+    "TOP_LOAD_CLOSE",
+    "TOP_PERF_MEAS",
 )
 
 

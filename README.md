@@ -66,6 +66,12 @@ make lint elab test
   combinational loop, undriven or multiply driven net.
 - `make test`: every cocotb test (pyuvm on cocotb, Verilator), fixed seeds, random initial
   state, assertions on; prints a closing `N passed, N failed` line.
+- `make perf`: the long performance runs that `make test` does not collect (their files under
+  dv/tests do not start with `test_`): today `dv/tests/perf_top_load.py`, the top-level
+  tracking capacity with 1 ms epochs (main: 64 channels at 20.46 Msps and 64 at 4.092 Msps;
+  smallest: 8 channels) over at least three epochs of every channel, records bit-exact, no
+  overrun, lane busy at most 50%; it prints TOP_PERF_MEAS. Its model runs first in
+  `PERF_WORKERS` (default 3) worker processes; the main case takes well over an hour.
 
 ## Status and measured results
 
@@ -125,6 +131,7 @@ end under "Measured figures"). Targets are the requirements'.
 | overruns and dropped records under that load | 0 | 0 / 0 | test_top_load |
 | epoch close to NCO write-back at the top level under that load | at most 1,500 cycles | 168 / 159 | test_top_load |
 | epoch-record DMA write-data utilization at the top level, coalesced | at least 80% | 100.0% / 100.0% | test_top_load |
+| epoch close to NCO write-back at the top level, every channel started at the same sample (128 / 8 closing together) | at most 1,500 cycles per channel | 170 / 159 | test_top_load (top_load_close) |
 | idle cycles between back-to-back slots at the top level (min/mean/max) | 0 | 1 / 4.2 / 14 (lane 0), 1 / 4.0 / 18 (lane 1) / no pair | test_top_load |
 | epoch records in memory bit-exact against the model, closed-loop tracking | all | all (L1 C/A, L5, E1-C) / all (L1 C/A) | test_top_trk |
 | lock unit response latency, one request per 8 cycles | fixed 96 cycles | 96 at every response / 96 | test_lock |
@@ -133,14 +140,14 @@ end under "Measured figures"). Targets are the requirements'.
 | acquisition engine busy, as above, 240 blocks (15 ms) / 120 blocks | at least 90% (main) | 98.0% / 96.4% | test_acq (acq_meas_long) |
 | acquisition engine busy with the map dump, two 48-block passes and the verification | at least 90% (main) | 76.3% / 89.6% | test_acq (acq_map_full) |
 | job queue: engine result to handover request | at most 4 cycles | 1 / 1 | test_jobq |
-| confirmation to the handed-over channel's first prompt accumulation | one epoch plus 200 cycles | - / 183 cycles (epoch 13,200) | test_top_ho |
+| confirmation to the handed-over channel's first prompt accumulation | one epoch plus 200 cycles | 187 / 183 cycles (epoch 13,200) | test_top_ho |
 | Q-Channel accept of an idle block, QREQn low to QACCEPTn low (bus cycles) | none stated (about 30 in the power chapter) | 26 / 26 | test_regs |
 
-Not yet measured: the all-channels-at-once epoch close at the top level (measured at the loop
-engine in test_trk; the top-level load spreads the deadlines), the acquisition busy fraction on
-a full 20 ms dwell (the sample buffer holds 16 ms at 4.092 Msps; 15 ms measured), the handover latency in the main configuration, and timing of the units not
-listed under "Synthesis". The top-level load runs 32 us epochs, not 1 ms, to keep the run
-within minutes.
+Not yet measured: the acquisition busy fraction on a full 20 ms dwell (the sample buffer holds
+16 ms at 4.092 Msps; 15 ms measured), timing of the units not listed under "Synthesis", and the
+1 ms-epoch tracking capacity at the top level (`make perf` is built but has not been run to
+the end; see doc/known_issues.rst). The top-level load in `make test` runs 32 us epochs, not
+1 ms, to keep the run within minutes.
 
 ## Synthesis
 
