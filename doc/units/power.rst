@@ -238,11 +238,14 @@ releases ``park_i``.
 Measured gap. From the cycle the scheduler is parked the controller counts reference epochs
 on the write index of REF_BAND as in the idle step (k + 1 each time the write index passes
 ``B + (k + 1) * REF_EPS``, B the write index at the park; B is the reference boundary when
-the quiesce arrives during a duty-cycle idle). On exit the propagation uses ``G = k + 1``
-epochs (saturating at 65,535), so every channel resumes at most about one epoch behind the
-writer and at most one epoch ahead of it. If a quiesce arrives during a duty-cycle idle the
-idle ends at the exit or at k = G, whichever is later, and the propagation uses ``G = k +
-1``. A quiesce that arrives during a propagation takes effect after the release. A quiesce
+the quiesce arrives during a duty-cycle idle). On exit, and on a denial that comes after the
+park, the propagation uses ``G = k`` epochs (saturating at 65,535), the whole reference epochs
+that passed: every channel resumes less than one epoch behind the writer and catches up the
+rest from the buffer; with k = 0 the controller releases ``park_i`` without a propagation (no
+channel moves, PWR_GAP reads 0, PWR_PERIODS does not count), so a request denied within its
+first reference epoch leaves the channels as they were. If a quiesce arrives during a
+duty-cycle idle the idle ends at the exit or at k = G, whichever is later, and the propagation
+uses ``G = k``. A quiesce that arrives during a propagation takes effect after the release. A quiesce
 withdrawn before the scheduler is parked (a denial) releases ``park_i`` at once without a
 propagation: the channels stopped at their boundaries only briefly and catch up. The gap
 counter needs the reference band's writer to run; PWR_REF and PWR_REF_EPS must be programmed

@@ -208,8 +208,8 @@ class TopPwrTestBase(TopTrkTestBase):
     async def quiesce_gap(self, w_accept, w_before_exit, w_after_exit, eps):
         """G of the last propagation (PWR_GAP) checked against the gap the test saw: the
         write index after the accept (w_accept, at or after the park point B) and before and
-        after the QREQn rise. G = k + 1 with k the reference epochs passed since B, so
-        (w_before_exit - w_accept) / EPS <= G and (G - 2) EPS <= w_after_exit - B, where B
+        after the QREQn rise. G = k with k the reference epochs passed since B, so
+        (w_before_exit - w_accept) / EPS <= G and (G - 1) EPS <= w_after_exit - B, where B
         lies at most one epoch before w_accept (the drain after the park is shorter)."""
         g = (await self.rd(pwrm.PWR_BASE + pwrm.PWR_GAP)) & 0xFFFF
         lo = (w_before_exit - w_accept) // eps

@@ -14,7 +14,7 @@ The chapter fixes the points a model needs: the gap uses the CAR_FW and CODE_STE
 the state (the loop write-back of the park epoch is applied at the first load after the
 resume, as at every epoch start); N = G x EPS with each channel's own EPOCH_SAMPLES; the R
 closes of a period are counted from the release, so the RESUME epoch is the first of them; a
-quiesce exit propagates by G = k + 1 reference epochs of the measured gap (PWR_GAP); RESUME is
+quiesce exit propagates by G = k reference epochs of the measured gap (PWR_GAP); RESUME is
 set only for a channel that had closed an epoch (RESUME = !FIRST).
 """
 

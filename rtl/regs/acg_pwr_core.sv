@@ -3,7 +3,7 @@
 //   of the reference channel (lane slot ends); PARK raises the scheduler's park_o and waits
 //   for parked_i and an idle loop engine; IDLE counts reference epochs k on the reference
 //   band's write index; PROP scans the running channels one a cycle and sends one
-//   propagate request each (gap G, or k + 1 after a quiesce); RELEASE keeps park_o for
+//   propagate request each (gap G, or k after a quiesce); RELEASE keeps park_o for
 //   REL_CYCLES so that the scheduler has taken the last CHEV_PROP, then drops it. A quiesce
 //   request (quiesce_req_i, already synchronized into the core domain by the register block)
 //   parks the same way; quiesce_done_o is high in IDLE while it is requested and no job runs.
@@ -273,7 +273,9 @@ module acg_pwr_core #(
   // Idle ends without a quiesce at k = G (duty cycle); after a quiesce (or for a quiesce park)
   // at the exit and not before k = G of a duty-cycle park.
   assign idle_exit = (phase_q == PH_IDLE) && !q_req && (!duty_q || (k_q >= g_eff));
-  assign g_prop    = (q_seen_q || !duty_q) ? k_next : g_eff;
+  // After a quiesce the gap is the k whole reference epochs that passed since the park (the
+  // channels catch up the rest from the buffer); k = 0 releases without a propagation.
+  assign g_prop    = (q_seen_q || !duty_q) ? k_q : g_eff;
   // parked_i is one cycle old: it is taken once park_o has been high for two cycles, so
   // that it cannot reflect a decision made before the park.
   logic park_q;
@@ -371,7 +373,11 @@ module acg_pwr_core #(
           if (q_req) begin
             q_seen_q <= 1'b1;
           end
-          if (idle_exit) begin
+          if (idle_exit && (g_prop == '0)) begin
+            phase_q   <= PH_RELEASE;
+            rel_cnt_q <= '0;
+            gap_q     <= '0;
+          end else if (idle_exit) begin
             phase_q    <= PH_PROP;
             periods_q  <= periods_q + 32'd1;
             gap_q      <= g_prop;

@@ -263,12 +263,12 @@ class PwrSeq(AcgTestBase):
                               "quiesce release")
         reqs = self.reqs[n_req:]
         exp_chans = [c for c in range(nch) if (self.run_mask >> c) & 1]
-        if [c for _, c, _, _ in reqs] != exp_chans or any(e != k_exp + 1 for _, _, e, _ in reqs):
+        if [c for _, c, _, _ in reqs] != exp_chans or any(e != k_exp for _, _, e, _ in reqs):
             self.error(f"quiesce exit requests {[(c, e) for _, c, e, _ in reqs]}, expected "
-                       f"{exp_chans} with G = {k_exp + 1}")
+                       f"{exp_chans} with G = {k_exp}")
         if int(d.quiesce_done_o.value) or int(d.jobq_quiesce_o.value):
             self.error("quiesce_done_o or jobq_quiesce_o high after the exit")
-        await self.expect(R_GAP, k_exp + 1, what="PWR_GAP after the quiesce")
+        await self.expect(R_GAP, k_exp, what="PWR_GAP after the quiesce")
         await self.expect(R_PERIODS, 3, what="PWR_PERIODS after the quiesce")
         # ----- quiesce withdrawn before the park completes: release without requests
         await self.wait_cycles(20)
