@@ -18,8 +18,10 @@ Features not yet built
   (``quiesce_core``); ``acg_pwr_core`` answers ``quiesce_done``, ``work_pending`` and
   ``job_running`` from core flops, synchronized in the register block. The job queue aborts
   its running job on ``quiesce_abort`` (QCH_CTRL.ABORT) as a host abort would.
-- Power: per-channel clock gates are not built, and the lane and code-generator clocks are
-  not gated by ``parked_o`` beyond the lane idle gating. A gated lane is not skipped by the
+- Power: the lane idle gating of the power chapter (the lane's datapath registers after stage
+  1 on an ``acg_clock_gate`` enabled only while a word or a context transfer is in the
+  pipeline) is not built, and the lane and code-generator clocks are not gated by
+  ``parked_o``; only the unit gates of CG_EN exist. A gated lane is not skipped by the
   scheduler (software gates a lane only while parked or with no channel running); records
   presented to a gated DMA are lost uncounted.
 - Clock gates: simulated with the behavioural ``acg_clock_gate`` (falling-edge enable flop

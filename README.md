@@ -48,6 +48,8 @@ Both are defined in `rtl/common/acg_pkg.sv` (`ACG_CFG_MAIN`, `ACG_CFG_SMALL`). T
 | dv | reference model (`acg_model`), agents, environment, SystemVerilog checkers, tests |
 | doc | specification (reStructuredText): architecture, formats, units, registers, integration, test plan, known issues |
 | lint | Verilator waivers, slang flags, Verible format settings, Yosys elaboration script |
+| sw | register header `acg_regs.h` and a small C driver (`acg_drv.h`, `acg_drv.c`) |
+| syn | SDC, OpenROAD flow settings, synthesis report scripts |
 
 ## Build and test
 
@@ -86,7 +88,7 @@ tests through AXI4-Lite and the AXI4 memory model):
 - sample buffer (banked band buffers, a read port for each lane, the acquisition reader and
   the snapshot reader, exact overrun check, read priorities with a guaranteed share for the
   acquisition and snapshot readers) and snapshot capture (host, time or time-capture trigger,
-  ring-3 records; unit-tested only);
+  ring-3 records; test_sbuf and, at the top level, test_top_pwr);
 - code generator (code NCO, programmable dual-LFSR, memory-code RAM, BOC(1,1), secondary
   code, 16-position delay line, finger combiner);
 - correlator lanes, channel state (state/configuration/shadow RAMs, ownership, free pool),
@@ -104,14 +106,22 @@ tests through AXI4-Lite and the AXI4 memory model):
   integrate-and-dump decimation, double-buffered data block, one code feeder and holding
   register per section, section grouping, Doppler bin mixer bank, post-integrator on
   single-port parity banks with two pass buffers, top-eight search and noise floor,
-  verification dwell, handover start-value trackers, map dump) and the job queue
+  verification dwell, handover start-value trackers, map dump, secondary-code wipe-off) and
+  the job queue
   (descriptor ring, priority and age selection by a comparator tree, result records on
   ring 1, hardware handover through the channel unit's ownership arbiter);
 - core-side power control (`acg_pwr_core`: duty-cycled tracking idle with the scheduler
   parking every channel at its epoch boundary, gap measurement on the reference band,
   propagation of every running channel's NCO phases across the gap by the channel unit,
-  RESUME epochs in the loop engine and the lock unit, and the core half of the quiesce),
-  tested at unit level only (test_pwr, test_chan module chan_prop).
+  RESUME epochs in the loop engine and the lock unit, and the core half of the quiesce, with
+  the job queue aborting a running job on a quiesce with QCH_CTRL.ABORT), tested at unit
+  level (test_pwr, test_chan module chan_prop) and at the top level (test_top_pwr: quiesce
+  idle, under tracking, during a job, during an errored burst, denied; duty-cycled idle with
+  records bit-exact across the gaps; clock gates; reset under traffic);
+- software: `sw/acg_regs.h` (register map, fields, record layouts) and a small C driver
+  (`sw/acg_drv.c`), compiled with warnings as errors and run against the model's records by
+  test_sw, and the header's registers read and written at the top level by test_regs
+  (regs_header).
 
 Figures measured by `make test` (each test prints its figures; the run lists them at the
 end under "Measured figures"). Targets are the requirements'.
