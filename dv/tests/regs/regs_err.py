@@ -4,8 +4,9 @@ held in reset.
 Bus domain: unmapped offsets of the global and interrupt blocks, the gaps 0x00200 and
 0x02000 - 0x0FFFF, and an unmapped DMA offset. Sample domain: an unmapped front-end offset,
 ports beyond the configuration, the gap 0x14000 - 0x17FFF, an unmapped time-base offset and
-the gap above 0x19000. Core domain: an unmapped sample-buffer offset, its snapshot range,
-band blocks beyond the configuration, the gaps 0x49000 and 0xA0000 - 0xFFFFF. Each read must
+the gap above 0x19000. Core domain: an unmapped sample-buffer offset, an unmapped
+snapshot-capture offset (0x21FFC), the gap 0x22000 - 0x3FFFF, band blocks beyond the
+configuration, the gaps 0x49000 and 0xA0000 - 0xFFFFF. Each read must
 answer SLVERR with RDATA = 0, each write SLVERR, and a write must change nothing (SCRATCH and
 a front-end register keep their values). Then the core and the sample domain are each held in
 reset: their registers answer SLVERR (no hang), and after release they answer normally.
@@ -29,8 +30,8 @@ class RegsErrors(RegsTestBase):
         smp = [FE_BASE + 0x058, FE_BASE + 0x060, FE_BASE + 0x180, 0x14000, 0x17FFC, 0x18014,
                0x18FFC, 0x19000, 0x1FFFC]
         smp += [FE_BASE + FE_STRIDE * q for q in range(p["ports"], 4)]
-        core = [SB_BASE + 0x00C, SB_BASE + 0x1000, SB_BASE + 0x1FFFC, 0x49000, 0x5FFFC,
-                0xA0000, 0xFFFFC]
+        core = [SB_BASE + 0x00C, SB_BASE + 0x1FFC, SB_BASE + 0x2000, SB_BASE + 0x1FFFC, 0x49000,
+                0x5FFFC, 0xA0000, 0xFFFFC]
         core += [SB_BASE + SB_BAND + SB_BAND_STRIDE * b for b in range(p["ports"], 4)]
         core += [SB_BASE + SB_BAND + 0x24]
         return [("bus", a) for a in bus] + [("sample", a) for a in smp] + \

@@ -7,14 +7,13 @@ it starts and waits, so a job is running (JOB_RUNNING). Ring 1 (acquisition resu
 with RD_IDX one beat ahead of WR_IDX: the ring is full (results DMA, section 7).
 
 1. QCH_CTRL.ABORT = 0: the request is denied with DENY_CAUSE = JOB (1).
-2. QCH_CTRL.ABORT = 1: the request waits (neither accepted nor denied) while the job runs;
-   the host then aborts the job through JQ_ABORT; its result record (STATUS 5) reaches the
-   full ring 1 and is dropped there (DROP.RING = 1), so the request is denied with DENY_CAUSE
-   = RING_FULL (2).
-3. Ring 1 emptied (RD_IDX = WR_IDX), a second job, QCH_CTRL.ABORT = 1: the request waits,
-   the host aborts the job, the record is written and committed (ring 1 WR_IDX = 128, COMMIT
-   = 1) before QACCEPTn falls, and the block is accepted (Q_STOPPED) with no AXI burst while
-   stopped; QREQn HIGH resumes it.
+2. QCH_CTRL.ABORT = 1: the quiesce aborts the running job (power chapter, Quiesce, core
+   phase); its result record (STATUS 5) reaches the full ring 1 and is dropped there
+   (DROP.RING = 1), so the request is denied with DENY_CAUSE = RING_FULL (2).
+3. Ring 1 emptied (RD_IDX = WR_IDX), a second job, QCH_CTRL.ABORT = 1: the quiesce aborts
+   the job, its record is written and committed (ring 1 WR_IDX = 128, COMMIT = 1) before
+   QACCEPTn falls, and the block is accepted (Q_STOPPED) with no AXI burst while stopped;
+   QREQn HIGH resumes it.
 Cover points: cp_qch_deny_job, cp_qch_deny_ring_full, cp_quiesce_job_running.
 """
 
@@ -77,9 +76,6 @@ class RegsQchJob(RegsTestBase):
             await self.cycles(20)
         self.error(f"job 0x{jid:02x}: JQ_STATUS.BUSY never rose")
 
-    async def abort(self, entry):
-        await self.expect_write(jm.GLB_BASE + jm.GLB_ABORT, 1 | entry << 8, "JQ_ABORT")
-
     async def start_ring1(self, rd_idx):
         for off, v in ((R_BASE_LO, RING1_BASE & 0xFFFF_F000), (R_BASE_HI, RING1_BASE >> 32),
                        (R_SIZE, 12), (R_WR_IDX, 0), (R_RD_IDX, rd_idx), (R_BURST, 8),
@@ -101,17 +97,6 @@ class RegsQchJob(RegsTestBase):
             self.error(f"{what}: QDENY stayed high after QREQn rose")
         return st
 
-    async def expect_waiting(self, what, cycles):
-        """The request is neither accepted nor denied for the given bus cycles."""
-        for _ in range(cycles):
-            await self.cycles(1)
-            if int(self.dut.qacceptn.value) == 0 or int(self.dut.qdeny.value):
-                self.error(f"{what}: answered while the job runs")
-                return
-        st = await self.expect_read(A_QCH_STATUS, 0, "QCH_STATUS", mask=0)
-        if (st & 7) != 1 or not st & ST_JOB_RUNNING:
-            self.error(f"{what}: QCH_STATUS 0x{st:08x}, Q_REQUEST with JOB_RUNNING expected")
-
     async def body(self):
         await self.start_ring1(16)
         await self.submit_running(0, 0x51)
@@ -125,24 +110,20 @@ class RegsQchJob(RegsTestBase):
         await self.expect_deny("job running, ABORT = 0", CAUSE_JOB, 40)
         await self.expect_read(A_QCH_DENY, 1, "QCH_DENY_COUNT")
 
-        # 2: ABORT = 1: waits; the aborted job's record hits the full ring
+        # 2: ABORT = 1: the quiesce aborts the job; its record hits the full ring
         await self.expect_write(A_QCH_CTRL, 1, "QCH_CTRL")
         await self.cycles(20)
         await self.qreqn(0)
-        await self.expect_waiting("ABORT = 1, job running", 400)
-        await self.abort(0)
         await self.expect_deny("record dropped at the full ring", CAUSE_RING_FULL, 20000)
         drop = await self.expect_read(RING1 + R_DROP, 0, "ring 1 DROP", mask=0)
         if drop >> 16 != 1:
             self.error(f"ring 1 DROP 0x{drop:08x}: one record dropped at the bus side expected")
         await self.expect_read(A_QCH_DENY, 2, "QCH_DENY_COUNT")
 
-        # 3: ring 1 emptied, a second job aborted during the request: accept after its record
+        # 3: ring 1 emptied, a second job aborted by the quiesce: accept after its record
         await self.expect_write(RING1 + R_RD_IDX, 0, "ring 1 RD_IDX")
         await self.submit_running(1, 0x52)
         await self.qreqn(0)
-        await self.expect_waiting("ABORT = 1, second job running", 200)
-        await self.abort(1)
         n = await self.wait_signal(self.dut.qacceptn, 0, 20000)
         if n is None:
             self.error("second job aborted: QACCEPTn never fell")
