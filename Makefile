@@ -11,7 +11,7 @@ TOP_F    := rtl/top/acg_top.f
 SV_FILES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 JOBS     ?= $(shell nproc)
 
-.PHONY: all lint lint-verilator lint-slang lint-format test perf elab synth clean
+.PHONY: all lint lint-verilator lint-slang lint-format test test-long perf elab synth clean
 
 all: lint elab test
 
@@ -54,6 +54,15 @@ test:
 	@ACG_BUILD_ONLY=1 $(PYTEST) dv/tests > build/test_build.log 2>&1 \
 	  || { tail -n 80 build/test_build.log; echo "test: a testbench build failed"; exit 1; }
 	$(PYTEST) dv/tests
+
+# The long whole-block cases of the main configuration (dv/tests/conftest.py, _LONG_CASES),
+# in the same two passes; make test does not run them.
+test-long:
+	@mkdir -p build
+	@echo "test-long: building the testbench models (log in build/test_long_build.log)"
+	@ACG_TEST_LONG=1 ACG_BUILD_ONLY=1 $(PYTEST) dv/tests > build/test_long_build.log 2>&1 \
+	  || { tail -n 80 build/test_long_build.log; echo "test-long: a testbench build failed"; exit 1; }
+	ACG_TEST_LONG=1 $(PYTEST) dv/tests
 
 # Long performance runs that make test does not collect (file names not starting with test_):
 # the 1 ms-epoch tracking-capacity run at the top level on both configurations.

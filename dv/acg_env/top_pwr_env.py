@@ -276,11 +276,12 @@ class TopPwrTestBase(TopTrkTestBase):
         return out
 
     def check_resume_flags(self, got, gaps):
-        """RESUME set exactly on the records of the epochs in gaps[chan]."""
+        """RESUME set exactly on the records of the epochs in gaps[chan] with a gap of at least
+        one epoch (a gap of 0 propagates nothing and sets no RESUME)."""
         for b in got:
             f = trkm.unpack_record(b)
             c, ep = f["chan"], f["epoch_cnt"]
-            want = int(ep in gaps.get(c, {}))
+            want = int(gaps.get(c, {}).get(ep, 0) > 0)
             if f["resume"] != want:
                 self.error(f"channel {c} epoch {ep}: RESUME {f['resume']}, {want} expected")
 

@@ -442,7 +442,9 @@ class ChannelModel:
         wb = None
         for k in range(max_epochs):
             gap = (gaps or {}).get(k) if k > 0 else None
-            if gap is not None:
+            # A gap of 0 epochs (a quiesce shorter than one reference epoch, power chapter)
+            # is no propagation and no RESUME.
+            if gap:
                 # Power chapter: propagation while parked, before the resume's epoch start
                 # (the state's NCO words; the write-back applies at the load after it).
                 resume = int(not st.first)

@@ -17,8 +17,42 @@ for _p in (str(_DV), str(_DV / "tests")):
 # part of its test id, else from _DEFAULT_TIME by the kind of testbench. Only the order depends
 # on these figures; they were read off a full run's per-case times.
 _RUN_TIME = (
+    ("test_top_trk[top_trk_axi_err-main]", 600),
+    ("test_top_trk[", 900),
+    ("test_top_load[top_load-main]", 900),
+    ("test_top_acq[main]", 850),
+    ("test_top_smp[top_smp.top_smp_stream-main]", 600),
+    ("test_top_ho[top_ho_multi-small]", 600),
+    ("test_top_ho[", 500),
+    ("test_top_pwr[", 250),
+    ("test_top_load[", 300),
+    ("test_regs[regs.regs_header-main]", 300),
+    ("test_acq[acq.acq_meas_long-main]", 400),
+    ("test_acq[acq.acq_map_full-main]", 350),
+    ("-main]", 200),
 )
-_DEFAULT_TIME = {"top": 300, "unit": 60}
+_DEFAULT_TIME = {"top": 150, "unit": 60}
+# Whole-block cases of the main configuration that take tens of minutes each; they run in
+# `make test-long` (ACG_TEST_LONG=1 selects only these), not in `make test`, so that the test
+# target stays within the CI's time. Each has its smallest-configuration case in make test.
+_LONG_CASES = (
+    "test_top_ho[top_ho_l1ca-main]",
+    "test_top_ho[top_ho_multi-main]",
+    "test_top_load[top_load_close-main]",
+    "test_top_pwr[top_pwr_cg-main]",
+    "test_top_pwr[top_pwr_duty-main]",
+    "test_top_pwr[top_pwr_qch_deny-main]",
+    "test_top_pwr[top_pwr_qch_err-main]",
+    "test_top_pwr[top_pwr_qch_job-main]",
+    "test_top_pwr[top_pwr_qch_track-main]",
+    "test_top_pwr[top_pwr_reset_duty-main]",
+    "test_top_pwr[top_pwr_reset_qch-main]",
+    "test_top_pwr[top_pwr_reset_snap-main]",
+    "test_top_pwr[top_snap_drop-main]",
+    "test_top_pwr[top_snap_host-main]",
+    "test_top_pwr[top_snap_stop-main]",
+    "test_top_pwr[top_snap_trig-main]",
+)
 _TOP_FILES = ("test_top_", "test_regs.py")
 
 
@@ -46,7 +80,16 @@ def _calls_runner(item):
         return True
 
 
+def _is_long(item):
+    return any(item.nodeid.endswith(text) for text in _LONG_CASES)
+
+
 def pytest_collection_modifyitems(session, config, items):
+    want_long = bool(os.environ.get("ACG_TEST_LONG"))
+    other = [it for it in items if _is_long(it) != want_long]
+    if other:
+        config.hook.pytest_deselected(items=other)
+        items[:] = [it for it in items if _is_long(it) == want_long]
     if os.environ.get("ACG_BUILD_ONLY"):
         # Build-only pass: only cases that build a model; the first case of each test file
         # and configuration first (whole-block models, the longest builds, at the head), the

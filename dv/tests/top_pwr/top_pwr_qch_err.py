@@ -174,9 +174,10 @@ class TopPwrQchErr(TopPwrAcqTestBase):
             self.error("no ring-0 record after the restart")
             return
         first = trkm.unpack_record(after[0])
-        if first["epoch_cnt"] != k_gap or not first["resume"]:
+        if first["epoch_cnt"] != k_gap or first["resume"] != int(g > 0):
             self.error(f"first record after the restart: epoch {first['epoch_cnt']} RESUME "
-                       f"{first['resume']}, epoch {k_gap} with RESUME expected")
+                       f"{first['resume']}, epoch {k_gap} with RESUME {int(g > 0)} expected "
+                       f"(PWR_GAP {g})")
         gaps = {CHAN: {k_gap: g}}
         exp = run.expected(self.hw, gaps=gaps)
         self.check_records(exp, got, {CHAN: n_commit + 1}, gaps={CHAN: [n_commit]})

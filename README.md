@@ -68,6 +68,11 @@ make lint elab test
   combinational loop, undriven or multiply driven net.
 - `make test`: every cocotb test (pyuvm on cocotb, Verilator), fixed seeds, random initial
   state, assertions on; prints a closing `N passed, N failed` line.
+- `make test-long`: the whole-block cases of the main configuration that take tens of minutes
+  each and are left out of `make test` to keep it within the CI's time (listed in
+  `dv/tests/conftest.py`, `_LONG_CASES`: the main-configuration cases of test_top_pwr except
+  the idle quiesce and test mode, test_top_ho's main cases and the all-channels-close load
+  case); each has its smallest-configuration case in `make test`. CI does not run it.
 - `make perf`: the long performance runs that `make test` does not collect (their files under
   dv/tests do not start with `test_`): today `dv/tests/perf_top_load.py`, the top-level
   tracking capacity with 1 ms epochs (main: 64 channels at 20.46 Msps and 64 at 4.092 Msps;
