@@ -107,9 +107,17 @@ Missed targets and measured weaknesses
   a load needs) or for the drain of the words prefetched past an epoch boundary; 14 cycles in
   all wait for sample-buffer data. Two attempts have been made (lane side, read port); the
   figure stays open with this best value.
-- The full test run took 15.6 minutes of pytest on 8 workers (``make test``; the top-level
-  tracking and load tests simulate several minutes each), over the 10-minute aim for the
-  CI; a 2-core machine will take several times longer.
+- Test-suite time: ``make test`` builds each testbench model once per configuration in a
+  build-only pass (every model side by side: 11 minutes on 8 cores for the 42 models) and then
+  runs one pytest case per cocotb module and configuration, longest first. The whole-block
+  simulations of the main configuration are slow (a profile of one showed 89% of its time in
+  the model's input-combinational region, which ``--public-flat-rw``, as cocotb's runner
+  builds, fills with most of the design's combinational logic; a build with read-only
+  visibility lost the hierarchy that the environments probe and was not pursued further), so
+  the main-configuration cases of test_top_pwr (except the idle quiesce and test mode),
+  test_top_ho and top_load_close run in ``make test-long``, not in ``make test`` or CI. The
+  suite is still well over the 10-minute aim, and a 2-core machine takes about four times as
+  long as 8 cores.
 
 - Lock unit storage: the formats chapter's per-channel fields need about 540 bits packed
   plainly; the unit keeps 512 RAM bits a channel by narrower widths that the value ranges
@@ -165,7 +173,8 @@ Missed targets and measured weaknesses
   configuration) on a loaded machine, so the full make test is well over the 10-minute aim.
   On a machine loaded about four times over, test_top_ho's cases took 70 minutes (top_ho_l1ca
   main), 24 (top_ho_l1ca smallest), 14 (top_ho_race) and 12 (top_ho_multi smallest), and
-  top_load_close 30 (main) and 5 (smallest) minutes.
+  top_load_close 30 (main) and 5 (smallest) minutes; the main cases of test_top_ho and
+  top_load_close are in ``make test-long``.
 - Top-level acquisition tests: test_top_acq checks search jobs through the register window
   and ring 1 bit-exactly on both configurations with 0.25 ms dwells (one Doppler pass, no
   verification, no map dump); its busy fraction (27% main) is dominated by the fixed
