@@ -333,7 +333,9 @@ Status
 Built and wired into ``acg_top`` (see the test plan for what has been tested and the known
 issues for what fails): common cells, front end and time base, sample buffer, code generator
 with the memory-code RAM, correlator lanes, channel unit, scheduler, loop engine, results
-DMA (ring 0 fed by the loop engine), registers with the interrupt controller and the
-deny-all Q-Channel device. Specified, not built: lock unit, acquisition engine, job queue and
-handover, core power controller (snapshot capture is built: sample-buffer chapter). The reference model covers the sample
-path, the code generator, the lane, the channel unit, the scheduler and the loop engine.
+DMA (rings 0 to 3), registers with the interrupt controller and the Q-Channel device, the
+unit clock gates, the core power controller (duty-cycled idle and the core side of the
+quiesce), lock unit, acquisition engine, job queue and handover, and snapshot capture. Not
+built: the lane idle gating (power chapter). The reference model covers the sample path, the
+code generator, the lane, the channel unit, the scheduler, the loop engine, the lock unit, the
+acquisition engine, the job queue, the power controller's propagation and snapshot capture.

@@ -79,9 +79,8 @@ resets                           SoC           each domain   ``acg_reset_sync`` 
 ================================ ============= ============= ===============================================
 
 Nothing else crosses: no combinational path joins two domains, and every crossing signal
-leaves its source domain from a flop. The quiesce and power-control levels are specified in
-the chapter *Power control* and not built yet; the other crossings exist in the units built
-so far.
+leaves its source domain from a flop. The quiesce and power-control levels (chapter *Power
+control*, Interfaces) cross in the register block through ``acg_sync_2ff``.
 
 Interrupts
 ----------
@@ -96,12 +95,14 @@ Q-Channel
 ---------
 
 AMBA Q-Channel device on the bus clock: QREQn (input, may be asynchronous, synchronized by two
-flops), QACCEPTn, QDENY, QACTIVE (flop outputs). Present behaviour: every quiesce request is
-denied (QREQn low leads to QDENY high; QREQn high again leads to QDENY low and back to run);
-QACTIVE is high while the block has work pending. The quiesce sequence (stop new jobs,
-complete open epochs, park the lanes, drain the DMA, then accept) is specified in the chapter
-*Power control* and not built yet, so a power controller must treat the block as
-non-quiescible for now.
+flops), QACCEPTn, QDENY, QACTIVE (flop outputs). A request runs the quiesce sequence of the
+chapter *Power control*: no new acquisition job (a running one completes, or is aborted with
+QCH_CTRL.ABORT), every channel's open epoch completes and the lanes park, the loop engine and
+lock unit drain, then the DMA drains (an errored ring collects its responses and counts its
+pending records as dropped), and QACCEPTn falls. It is denied only for a running job with
+ABORT = 0, a record dropped at a full ring, or the QCH_TMO time limit. QACTIVE is high while
+the block has work pending. On exit the channels continue after the gap with propagated NCO
+phases.
 
 AXI4 manager
 ------------

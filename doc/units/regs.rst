@@ -251,7 +251,9 @@ measured separately).
 The decision is kept until the access ends, so a CG_EN change during an access (only the
 reset hold can cause one) does not cut it.
 
-Per-channel clock gating and the duty-cycled tracking idle are not built yet.
+The duty-cycled tracking idle is built in the core domain (``acg_pwr_core``, chapter *Power
+control*); per-channel clock gates are not built (a channel not in RUN is never scheduled or
+loaded, which is its enable).
 
 acg_irq_ctrl: interrupt controller
 ----------------------------------
@@ -429,5 +431,5 @@ Checks run
   the interface (its rules are the assertions of ``acg_qch_ctrl`` above), so the checker is
   unchanged.
 
-Not built yet: the core-domain controller of the quiesce (``acg_pwr_core``), per-channel clock
-gates and the duty-cycled tracking idle.
+The core-domain controller of the quiesce and of the duty-cycled idle is ``acg_pwr_core``
+(chapter *Power control*). Not built: per-channel clock gates and the lane idle gating.
