@@ -1094,5 +1094,5 @@ Status
 This chapter is the specification. The code generator, lanes, channel state, scheduler and
 loop engine are built to it and their unit tests compare the RTL with the reference model
 bit for bit (test plan). The acquisition engine is built and its unit test compares it with
-the model bit for bit (acquisition chapter, status). The lock unit is not built; its formats
-here have not been run.
+the model bit for bit (acquisition chapter, status). The lock unit is built to its formats
+here and test_lock compares it with the model bit for bit.

@@ -381,5 +381,5 @@ in the core domain the controller ``acg_pwr_core`` (duty-cycled idle, gap measur
 propagation requests, quiesce core sequence, ``quiesce_done``, ``work_pending`` and
 ``job_running``), the job queue's abort on ``quiesce_abort``, the channel unit's propagate
 port, the scheduler's boundary park and CHEV_PROP, and RESUME through the lane's close
-message. Not built: the gating of the lane and code-generator clocks by ``parked_o`` beyond
-the lane idle gating, and per-channel clock gates.
+message. Not built: the lane idle gating above, the gating of the lane and code-generator
+clocks by ``parked_o``, and per-channel clock gates.

@@ -363,8 +363,8 @@ Status
 ------
 
 Built (``rtl/trk``), wired into ``acg_top`` (ring 0 of the DMA) and tested by ``test_trk``
-against the reference model. The lock unit is not built: the engine runs with
-``LOCK_PRESENT = 0`` at the top level, so the lock-derived record fields are 0.
+against the reference model. At the top level the engine runs with the lock unit
+(``LOCK_PRESENT = 1``), which fills the lock-derived record fields (lock chapter).
 
 Clarifications
 --------------
