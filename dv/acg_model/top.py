@@ -473,7 +473,7 @@ class ChannelModel:
                 if r is None:
                     break
                 res, words_in = r
-            if gap is not None:
+            if gap:
                 res.close_msg["resume"] = resume
             trk_cfg.sec_len = lane_cfg.code.sec_len
             trk_cfg.sec_code = lane_cfg.code.sec_code

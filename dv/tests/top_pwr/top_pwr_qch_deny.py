@@ -30,6 +30,7 @@ TMO_SHORT = 8
 TMO_LONG = 0xFFFF
 R_RD_IDX = 0x18
 N_EPOCHS = 60
+MID_EPOCH_WAIT = 400  # bus cycles after the EPOCH_CNT read
 
 
 @pyuvm.test()
@@ -40,6 +41,11 @@ class TopPwrQchDeny(TopPwrTestBase):
 
     async def deny_once(self, what, n_expected, cause):
         cnt0 = await self.rd(tm.chan_addr(CHAN, tm.CH_EPOCH_CNT))
+        # Request in the middle of an epoch (about 1,300 bus cycles long), past the loop
+        # engine's write-back of the last close, so that the park must wait for the open
+        # epoch and its record arrives during the request.
+        for _ in range(MID_EPOCH_WAIT):
+            await RisingEdge(self.dut.clk_bus)
         ans, n = await self.quiesce(limit=200000)
         if ans != "deny":
             self.error(f"{what}: answer {ans} after {n} bus cycles, deny expected")
