@@ -61,27 +61,21 @@ Features not yet built
 Failing tests
 -------------
 
-- test_top_pwr, state of the runs (smallest configuration unless stated). On the integrated
-  design (power controller, Q-Channel sequence, clock gates and snapshot capture together):
-  top_pwr_qch_track, top_pwr_qch_err, top_pwr_qch_job, top_pwr_qch_idle and
-  top_pwr_cg_test_mode pass; top_pwr_qch_deny fails (next item). Run earlier against each
-  feature's RTL before its integration, one feature at a time: top_pwr_duty passes (also in
-  the main configuration); top_snap_host, top_snap_trig, top_snap_stop and top_snap_drop pass;
-  top_pwr_reset_duty, top_pwr_reset_snap, top_pwr_qch_idle, top_pwr_cg and
-  top_pwr_cg_test_mode passed every check except the registers of the feature that was not
-  there (QCH_STATUS reset value, PWR_REF and PWR_REF_EPS writes); top_pwr_qch_deny and
-  top_pwr_qch_job failed the ring-full denial and the job abort, which the integrated design
-  adds. Not yet run on the integrated design: top_pwr_duty, top_pwr_reset_duty,
-  top_pwr_reset_qch, top_pwr_reset_snap, top_pwr_cg and the snapshot tests; not run in the main configuration: every case
-  but top_pwr_duty.
-- top_pwr_qch_deny (smallest configuration): a request denied by QCH_TMO (12 bus cycles after
-  QREQn low) still moves the channel one epoch ahead: its next epoch record starts 64 band
-  samples (one reference epoch) later than without the request, so the samples of one epoch
-  are skipped. The controller had parked the scheduler (the channel was at a boundary) and on
-  the denial propagates with G = k + 1 = 1, as for a quiesce exit. The power chapter says a
-  denied request leaves every unit running as before and releases the park without a
-  propagation only when the denial comes before the park; the behaviour after a park is not
-  stated, and the block skips data there.
+- test_top_pwr, state of the runs on the integrated design (CI pre-check on a clean clone,
+  ``make test``, smallest configuration and the main-configuration idle quiesce and test-mode
+  cases): every case passes but top_pwr_qch_deny (next item). Its main-configuration cases
+  other than those two run in ``make test-long`` and were run on main only for top_pwr_duty,
+  against the power controller before its integration.
+- top_pwr_qch_deny (smallest configuration; kept in the suite as an expected failure,
+  xfail): the time-out denial passes (denied 12 bus cycles after QREQn low, no epoch lost since
+  a gap of 0 reference epochs releases without a propagation), but the ring-full request is
+  accepted 29 bus cycles after QREQn low instead of denied, although the test raises it 400 bus
+  cycles after an epoch close of an epoch about 1,300 bus cycles long, so that the open
+  epoch's record should be dropped at the full ring during the request. Not analysed yet:
+  either the park completes without the open epoch (then a quiesce under tracking would also
+  accept in about 29 cycles, as top_pwr_qch_track measures) or the test's idea of the open
+  epoch is wrong; until then the ring-full denial is tested at the register level only
+  (test_regs regs_qch_job) and the idle-accept latency under tracking is suspect.
 
 Missed targets and measured weaknesses
 --------------------------------------

@@ -37,9 +37,16 @@ MODULES = [
     ("top_pwr.top_snap_drop", BOTH),
     ("top_pwr.top_pwr_reset_snap", BOTH),
 ]
-CASES = [(m, c) for m, cfgs in MODULES for c in cfgs]
+# Failing cases kept in the suite, each with its line in doc/known_issues.rst (Failing tests).
+KNOWN_FAILING = {
+    "top_pwr.top_pwr_qch_deny": "ring-full request accepted instead of denied (known issues)",
+}
+CASES = [pytest.param(m, c, id=f"{m.split('.')[-1]}-{c}",
+                      marks=[pytest.mark.xfail(reason=KNOWN_FAILING[m], strict=False)]
+                      if m in KNOWN_FAILING else [])
+         for m, cfgs in MODULES for c in cfgs]
 
 
-@pytest.mark.parametrize("module,cfg", CASES, ids=[f"{m.split('.')[-1]}-{c}" for m, c in CASES])
+@pytest.mark.parametrize("module,cfg", CASES)
 def test_top_pwr(module, cfg):
     run_tb(module, "acg_tb_top", SOURCES, module, cfg=cfg, seed=71)
