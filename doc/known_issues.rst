@@ -110,8 +110,10 @@ Missed targets and measured weaknesses
   visibility lost the hierarchy that the environments probe and was not pursued further), so
   the main-configuration cases of test_top_pwr (except the idle quiesce and test mode),
   test_top_ho and top_load_close run in ``make test-long``, not in ``make test`` or CI. The
-  suite is still well over the 10-minute aim, and a 2-core machine takes about four times as
-  long as 8 cores.
+  CI command (``make lint elab test``) took 61.5 minutes on a clean clone with 8 workers
+  (lint and elab 11, model builds 11, cases 40; 419 CPU minutes), well over the 10-minute aim;
+  the longest cases are the main configuration's top_trk and top_load (25 to 35 minutes
+  each), and a 2-core machine would take about 3.5 hours, beyond the CI's two.
 
 - Lock unit storage: the formats chapter's per-channel fields need about 540 bits packed
   plainly; the unit keeps 512 RAM bits a channel by narrower widths that the value ranges

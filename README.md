@@ -146,7 +146,7 @@ end under "Measured figures"). Targets are the requirements'.
 | overruns and dropped records under that load | 0 | 0 / 0 | test_top_load |
 | epoch close to NCO write-back at the top level under that load | at most 1,500 cycles | 168 / 159 | test_top_load |
 | epoch-record DMA write-data utilization at the top level, coalesced | at least 80% | 100.0% / 100.0% | test_top_load |
-| epoch close to NCO write-back at the top level, every channel started at the same sample (128 / 8 closing together) | at most 1,500 cycles per channel | 170 / 159 | test_top_load (top_load_close) |
+| epoch close to NCO write-back at the top level, every channel started at the same sample (128 / 8 closing together) | at most 1,500 cycles per channel | 170 / 159 | test_top_load (top_load_close; main in make test-long) |
 | idle cycles between back-to-back slots at the top level (min/mean/max) | 0 | 1 / 4.2 / 14 (lane 0), 1 / 4.0 / 18 (lane 1) / no pair | test_top_load |
 | epoch records in memory bit-exact against the model, closed-loop tracking | all | all (L1 C/A, L5, E1-C) / all (L1 C/A) | test_top_trk |
 | lock unit response latency, one request per 8 cycles | fixed 96 cycles | 96 at every response / 96 | test_lock |
@@ -155,8 +155,8 @@ end under "Measured figures"). Targets are the requirements'.
 | acquisition engine busy, as above, 240 blocks (15 ms) / 120 blocks | at least 90% (main) | 98.0% / 96.4% | test_acq (acq_meas_long) |
 | acquisition engine busy with the map dump, two 48-block passes and the verification | at least 90% (main) | 76.3% / 89.6% | test_acq (acq_map_full) |
 | job queue: engine result to handover request | at most 4 cycles | 1 / 1 | test_jobq |
-| confirmation to the handed-over channel's first prompt accumulation | one epoch plus 200 cycles | 187 / 183 cycles (epoch 13,200) | test_top_ho |
-| Q-Channel accept of an idle block, QREQn low to QACCEPTn low (bus cycles) | none stated (about 30 in the power chapter) | 26 / 26 | test_regs |
+| confirmation to the handed-over channel's first prompt accumulation | one epoch plus 200 cycles | 187 / 183 cycles (epoch 13,200) | test_top_ho (main in make test-long) |
+| Q-Channel accept of an idle block, QREQn low to QACCEPTn low (bus cycles) | none stated (about 30 in the power chapter) | 29 to 30 / 29 to 30 | test_regs |
 
 Not yet measured: the acquisition busy fraction on a full 20 ms dwell (the sample buffer holds
 16 ms at 4.092 Msps; 15 ms measured), timing of the units not listed under "Synthesis", and the
