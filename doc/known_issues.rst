@@ -69,13 +69,14 @@ Failing tests
 - top_pwr_qch_deny (smallest configuration; kept in the suite as an expected failure,
   xfail): the time-out denial passes (denied 12 bus cycles after QREQn low, no epoch lost since
   a gap of 0 reference epochs releases without a propagation), but the ring-full request is
-  accepted 29 bus cycles after QREQn low instead of denied, although the test raises it 400 bus
-  cycles after an epoch close of an epoch about 1,300 bus cycles long, so that the open
-  epoch's record should be dropped at the full ring during the request. Not analysed yet:
-  either the park completes without the open epoch (then a quiesce under tracking would also
-  accept in about 29 cycles, as top_pwr_qch_track measures) or the test's idea of the open
-  epoch is wrong; until then the ring-full denial is tested at the register level only
-  (test_regs regs_qch_job) and the idle-accept latency under tracking is suspect.
+  accepted 29 bus cycles after QREQn low instead of denied. Reading of the scheduler (not
+  yet confirmed by a probe): a channel is "in the middle of an epoch" only while its slot runs;
+  with 64-sample epochs and SLOT_MIN above an epoch, a channel waits at its boundary until the
+  whole next epoch is buffered and then closes it in one short slot, so a request raised
+  between slots parks at once and no record arrives during it; the accept is then what the
+  power chapter specifies and the test's timing assumption is wrong. The test needs a request
+  that lands during a slot (or a staged record) to reach the ring-full denial; until then that
+  denial is tested at the register level only (test_regs regs_qch_job).
 
 Missed targets and measured weaknesses
 --------------------------------------
