@@ -15,19 +15,20 @@ from acg_model import signal as sg
 
 FS = 4.092e6
 BUSY_TARGET = 0.90
-COH = 16
-NONCOH = 4
+DWELL = {"main": (16, 4), "small": (16, 4)}  # COH, NONCOH
 
 
-@pyuvm.test()
-class AcqMeas(AcqTestBase):
-    SEED = 8314
-    WATCHDOG_CYCLES = 600000
+class AcqMeasBase(AcqTestBase):
+    """The measurement; a subclass sets the dwell (DWELL) and the text that names it."""
+
+    DWELL = DWELL
+    DWELL_TEXT = " instead of 20 ms"
 
     async def run_test(self):
         hw = self.hw
         S, N, B = self.S, self.N, self.B
         main = S > 2
+        COH, NONCOH = self.DWELL["main" if main else "small"]
         dstep = 1000.0 if main else 4000.0
         job = ca_job(31, FS, job_id=0xD1, log2_spc=1, group=S.bit_length() - 1,
                      phase_start=0, phase_count=min(S * N, 2046), dop_step=fw_of(dstep, FS),
@@ -53,7 +54,7 @@ class AcqMeas(AcqTestBase):
         self.logger.info(
             f"ACQ_MEAS {self.cfg_name}: GPS C/A SPC 2, {B} bins, {job.phase_count} phases in "
             f"one pass, COH {COH} x NONCOH {NONCOH} = {COH * NONCOH} blocks of {N} ({ms:.2f} ms "
-            f"of 4.092 Msps data instead of 20 ms), samples buffered: partial correlations per "
+            f"of 4.092 Msps data{self.DWELL_TEXT}), samples buffered: partial correlations per "
             f"busy cycle {S * N} (target 2048 in main), CYC_BUSY {busy}, CYC_JOB {cjob}, "
             f"CYC_WAIT {cwait}, busy {100 * frac:.1f}% (target >= 90% in main), average "
             f"{S * N * frac:.0f} partial correlations per job cycle")
@@ -64,3 +65,9 @@ class AcqMeas(AcqTestBase):
                        f"{100 * BUSY_TARGET:.0f}%")
         if main and S * N != 2048:
             self.error(f"measurement: {S * N} partial correlations per busy cycle, target 2048")
+
+
+@pyuvm.test()
+class AcqMeas(AcqMeasBase):
+    SEED = 8314
+    WATCHDOG_CYCLES = 600000
