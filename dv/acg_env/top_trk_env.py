@@ -41,7 +41,12 @@ def _walk(h, path):
     for part in path.split("."):
         if "[" in part:
             name, idx = part[:-1].split("[")
-            h = getattr(h, name)[int(idx)]
+            try:
+                h = getattr(h, name)[int(idx)]
+            except (AttributeError, IndexError, KeyError, TypeError, ValueError):
+                # A generate block whose own scope holds variables (its genvar) is not an
+                # array handle: find the element by its full name instead.
+                h = h[part]
         else:
             h = getattr(h, part)
     return h

@@ -7,6 +7,11 @@ folder of its own under build/sim/run, so tests select their case at run time an
 parallel without rebuilding. Seeds are fixed by the caller.
 Verilator starts every variable from a random value (+verilator+rand+reset+2) so that no test
 passes on an initial value the silicon would not have.
+Visibility: cocotb's runner marks every variable writable (--public-flat-rw), which puts most
+of the design's combinational logic into the model's input-combinational evaluation (a whole-
+block model then spends most of its time there). The models here are built without it, with
+dv/tb/acg_tb_public.vlt instead: the testbench modules' signals writable, the design's nets
+below them read-only (the environments probe them and never write them).
 """
 
 import fcntl
@@ -17,13 +22,25 @@ from contextlib import contextmanager
 from pathlib import Path
 
 import pytest
-from cocotb_tools.runner import get_results, get_runner
+from cocotb_tools.runner import Verilator, get_results
 
 ROOT = Path(__file__).resolve().parents[2]
 CONFIGS = {
     "main": "acg_pkg::ACG_CFG_MAIN",
     "small": "acg_pkg::ACG_CFG_SMALL",
 }
+
+VISIBILITY = ROOT / "dv" / "tb" / "acg_tb_public.vlt"
+
+
+class _Verilator(Verilator):
+    """cocotb's Verilator runner with the visibility of VISIBILITY in place of
+    --public-flat-rw."""
+
+    def _build_command(self):
+        cmds = super()._build_command()
+        cmds[0] = [arg for arg in cmds[0] if arg != "--public-flat-rw"]
+        return cmds
 
 
 def read_filelist(path):
@@ -94,11 +111,12 @@ def run_tb(name, toplevel, srcs, test_module, cfg="main", seed=1, defines=None,
     defs.update(defines or {})
     params = dict(parameters or {})
     srcs_all = sources(*srcs)
-    key = _build_key(toplevel, srcs_all, defs, params, build_args or [])
+    build_args = list(build_args or []) + [str(VISIBILITY)]
+    key = _build_key(toplevel, srcs_all, defs, params, build_args)
     build_dir = ROOT / "build" / "sim" / "build" / f"{toplevel}_{cfg}_{key}"
     run_dir = ROOT / "build" / "sim" / "run" / re.sub(r"[^A-Za-z0-9_.-]", "_", f"{name}_{cfg}")
     run_dir.mkdir(parents=True, exist_ok=True)
-    runner = get_runner("verilator")
+    runner = _Verilator()
     # The lock covers the build only: concurrent runs of the same model share the binary.
     with _build_lock(build_dir, wait=not BUILD_ONLY) as locked:
         if not locked:
@@ -116,7 +134,7 @@ def run_tb(name, toplevel, srcs, test_module, cfg="main", seed=1, defines=None,
                 "-Wno-UNOPTFLAT",
                 "--build-jobs", "2",
                 "-CFLAGS", "-O1",
-            ] + list(build_args or []),
+            ] + build_args,
             build_dir=str(build_dir),
             timescale=("1ps", "1ps"),
             waves=bool(os.environ.get("WAVES")),
