@@ -31,6 +31,13 @@ Conventions
   the unit tests of the code generator.
 * SystemVerilog protocol checkers (``dv/sva``) are bound in the top-level wrapper: AXI4
   write manager, AXI4-Lite subordinate, RF sample ports, Q-Channel.
+* Visibility: the models are built without ``--public-flat-rw`` (which cocotb's runner adds):
+  ``dv/tb/acg_tb_public.vlt`` makes the testbench modules' signals writable and every net
+  below them read-only, so the design's combinational logic stays out of the model's
+  input-combinational evaluation (the smallest configuration's top_trk_l1ca ran in 102 s
+  instead of 405 s). Environments read design nets (hierarchy probes) and never write them;
+  a generate-block element is found by its full name (``g_lane[0]``) since a block holding its
+  genvar has a scope of its own.
 
 CI targets
 ----------
