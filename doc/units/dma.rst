@@ -95,8 +95,11 @@ bits (ring size up to 16 MiB).
 
 Parameters: ``CFG`` (``acg_pkg::acg_cfg_t``, default ``ACG_CFG_MAIN``); ``axi_req_t`` /
 ``axi_rsp_t`` (default ``acg_pkg::acg_axi_req_t`` / ``acg_axi_rsp_t``); ``reg_req_t`` /
-``reg_rsp_t`` (default ``acg_pkg::acg_reg_req_t`` / ``acg_reg_rsp_t``); ``BASE``
-(``logic [19:0]``, byte address of the register range, default 0x01000).
+``reg_rsp_t`` (default ``acg_pkg::acg_reg_req_t`` / ``acg_reg_rsp_t``); ``rec_t`` (record
+beat, default ``acg_pkg::acg_rec_beat_t``; also a parameter of ``acg_dma_core`` and
+``acg_dma_stage``); ``BASE`` (``logic [19:0]``, byte address of the register range, default
+0x01000). A struct type given instead of a default must have the same fields, read and
+written by name, and the same widths.
 
 ==================== ==== ================================= ====================================
 Port                 Dir  Type                              Description
@@ -104,7 +107,7 @@ Port                 Dir  Type                              Description
 *Core domain*
 clk_core_i           in   logic                             core clock (409.2 MHz)
 rst_core_ni          in   logic                             core reset, active low, asynchronous
-rec_i                in   acg_rec_beat_t [3:0]              record beat per ring (packed array;
+rec_i                in   rec_t [3:0]                       record beat per ring (packed array;
                                                             element r at bits [130r+129:130r]:
                                                             valid [129], last [128], data
                                                             [127:0])

@@ -83,8 +83,21 @@ CFG          ``acg_pkg::ACG_CFG_MAIN``  configuration (``num_ports``, ``smp_bits
                                         ``num_lanes``, ``sbuf_words``, ``sbuf_banks``)
 req_t        ``acg_pkg::acg_reg_req_t`` register request type
 rsp_t        ``acg_pkg::acg_reg_rsp_t`` register response type
+word_t       ``acg_pkg::acg_sword_t``   write-port word type (fields ``smp``, ``ttag``,
+                                        ``disc``)
+cmd_t        ``acg_sbuf_cmd_t``         read command type, in ``acg_pkg`` (fields ``band``,
+                                        ``start``, ``words``)
+data_t       ``acg_sbuf_data_t``        read data type, in ``acg_pkg`` (fields ``smp``,
+                                        ``overrun``, ``last``)
 BASE_ADDR    20'h2_0000                 byte address of the unit's register range
 ============ ========================== =====================================================
+
+The request and response structs of the ports are type parameters whose defaults are the
+``acg_pkg`` types in the table above; a type given instead must have the same fields
+(the unit reads and writes them by name) and the same widths. ``acg_sbuf_reader`` takes
+``cmd_t`` and ``data_t``, ``acg_sbuf_writer`` takes ``word_t``, and ``acg_sbuf_snap``
+takes ``req_t``, ``rsp_t``, ``cmd_t``, ``data_t`` and ``rec_t`` (record beat, default
+``acg_pkg::acg_rec_beat_t``) the same way.
 
 The configuration is checked at elaboration (``acg_pkg::cfg_ok``); in addition
 ``sbuf_words / sbuf_banks`` must be at least 2.
@@ -104,17 +117,17 @@ rst_ni            in   1                                active-low asynchronous 
 *Write ports*                                           one per band
 wr_valid_i        in   [NP-1:0]                         a word arrives on band b
 wr_ready_o        out  [NP-1:0]                         always 1 (never back-pressures)
-wr_word_i         in   ``acg_sword_t`` [NP-1:0]         eight samples, time tag, disc flag
+wr_word_i         in   word_t [NP-1:0]                  eight samples, time tag, disc flag
 *Writer status*                                         one per band
 wstat_o           out  ``acg_sbuf_wstat_t`` [NP-1:0]    write index and active flag, every
                                                         cycle
 *Read ports*                                            one per read port
 cmd_valid_i       in   [NUM_RD-1:0]                     read command valid
 cmd_ready_o       out  [NUM_RD-1:0]                     read command accepted
-cmd_i             in   ``acg_sbuf_cmd_t`` [NUM_RD-1:0]  band, start sample index, words
+cmd_i             in   cmd_t [NUM_RD-1:0]               band, start sample index, words
 data_valid_o      out  [NUM_RD-1:0]                     aligned word valid
 data_ready_i      in   [NUM_RD-1:0]                     consumer takes the word
-data_o            out  ``acg_sbuf_data_t`` [NUM_RD-1:0] eight samples, overrun, last
+data_o            out  data_t [NUM_RD-1:0]              eight samples, overrun, last
 *Register port*
 reg_req_i         in   req_t                            register request
 reg_rsp_o         out  rsp_t                            register response
@@ -726,9 +739,8 @@ cap_time_i        in   [63:0]                           sample domain: CAP, stab
 wstat_i           in   ``acg_sbuf_wstat_t`` [NP-1:0]    writer status of every band
 seg_i             in   ``snap_seg_t`` [NP-1:0]          segment base index and time, TMAP
 cmd_valid_o ..    out  read-port command and data       snapshot read port of ``acg_sbuf``
-data_i                 (``acg_sbuf_cmd_t``,             (``data_ready_o`` is always 1)
-                       ``acg_sbuf_data_t``)
-rec_o             out  ``acg_rec_beat_t``               ring-3 record port of the DMA
+data_i                 (cmd_t, data_t)                  (``data_ready_o`` is always 1)
+rec_o             out  rec_t                            ring-3 record port of the DMA
 rec_drop_i        in   1                                DMA: a ring-3 record was dropped
 reg_req_i         in   req_t                            register port (0x21000 .. 0x21FFF)
 reg_rsp_o         out  rsp_t                            register response

@@ -16,31 +16,32 @@ module acg_dma #(
     parameter type                                         axi_rsp_t = acg_pkg::acg_axi_rsp_t,
     parameter type                                         reg_req_t = acg_pkg::acg_reg_req_t,
     parameter type                                         reg_rsp_t = acg_pkg::acg_reg_rsp_t,
+    parameter type                                         rec_t     = acg_pkg::acg_rec_beat_t,
     parameter logic              [acg_pkg::REG_ADDR_W-1:0] BASE      = 20'h0_1000
 ) (
     // Core domain: clock, reset and record ports
-    input  logic                                            clk_core_i,
-    input  logic                                            rst_core_ni,
-    input  acg_pkg::acg_rec_beat_t [acg_pkg::DMA_RINGS-1:0] rec_i,
-    output logic                                            rec_drop_evt_o,
-    output logic                   [acg_pkg::DMA_RINGS-1:0] stage_drop_o,
+    input  logic                              clk_core_i,
+    input  logic                              rst_core_ni,
+    input  rec_t     [acg_pkg::DMA_RINGS-1:0] rec_i,
+    output logic                              rec_drop_evt_o,
+    output logic     [acg_pkg::DMA_RINGS-1:0] stage_drop_o,
     // Bus domain: clock and reset
-    input  logic                                            clk_bus_i,
-    input  logic                                            rst_bus_ni,
+    input  logic                              clk_bus_i,
+    input  logic                              rst_bus_ni,
     // Bus domain: register port (base BASE)
-    input  reg_req_t                                        reg_req_i,
-    output reg_rsp_t                                        reg_rsp_o,
+    input  reg_req_t                          reg_req_i,
+    output reg_rsp_t                          reg_rsp_o,
     // Bus domain: AXI4 write manager
-    output axi_req_t                                        axi_req_o,
-    input  axi_rsp_t                                        axi_rsp_i,
+    output axi_req_t                          axi_req_o,
+    input  axi_rsp_t                          axi_rsp_i,
     // Bus domain: events (one-cycle pulses)
-    output logic                   [acg_pkg::DMA_RINGS-1:0] ring_thresh_evt_o,
-    output logic                   [acg_pkg::DMA_RINGS-1:0] ring_err_evt_o,
+    output logic     [acg_pkg::DMA_RINGS-1:0] ring_thresh_evt_o,
+    output logic     [acg_pkg::DMA_RINGS-1:0] ring_err_evt_o,
     // Bus domain: quiesce and idle
-    input  logic                                            quiesce_i,
-    output logic                                            idle_o,
+    input  logic                              quiesce_i,
+    output logic                              idle_o,
     // Bus domain: a ring in RUN dropped a record by the ring-full rule (one-cycle pulse)
-    output logic                                            full_drop_o
+    output logic                              full_drop_o
 );
 
   import acg_dma_pkg::*;
@@ -109,7 +110,8 @@ module acg_dma #(
   // Core domain staging
   // ------------------------------------------------------------------------------------------
   acg_dma_core #(
-      .CFG(CFG)
+      .CFG  (CFG),
+      .rec_t(rec_t)
   ) u_core (
       .clk_i         (clk_core_i),
       .rst_ni        (rst_core_ni),

@@ -7,13 +7,14 @@
 //   pulse was given in the previous DMA_EVT_GAP - 1 cycles.
 // Handshakes: rec_i valid only; stage_* valid/ready towards the asynchronous FIFOs.
 module acg_dma_core #(
-    parameter acg_pkg::acg_cfg_t CFG = acg_pkg::ACG_CFG_MAIN
+    parameter acg_pkg::acg_cfg_t CFG   = acg_pkg::ACG_CFG_MAIN,
+    parameter type               rec_t = acg_pkg::acg_rec_beat_t
 ) (
     // Clock and reset (core domain)
     input logic clk_i,
     input logic rst_ni,
     // Record ports, one per ring
-    input acg_pkg::acg_rec_beat_t [acg_pkg::DMA_RINGS-1:0] rec_i,
+    input rec_t [acg_pkg::DMA_RINGS-1:0] rec_i,
     // Staged beats towards the asynchronous FIFOs
     output logic [acg_pkg::DMA_RINGS-1:0] stage_valid_o,
     input logic [acg_pkg::DMA_RINGS-1:0] stage_ready_i,
@@ -46,7 +47,8 @@ module acg_dma_core #(
 
   for (genvar r = 0; r < RINGS; r++) begin : g_stage
     acg_dma_stage #(
-        .CFG(CFG)
+        .CFG  (CFG),
+        .rec_t(rec_t)
     ) u_stage (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),

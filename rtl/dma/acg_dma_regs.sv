@@ -56,11 +56,6 @@ module acg_dma_regs #(
   logic      [              RINGS-1:0]                 wr_idx_we_q;
   dma_bidx_t [              RINGS-1:0]                 wr_idx_wdata_q;
 
-  // Response registers
-  logic                                                rsp_ready_q;
-  logic      [             DATA_W-1:0]                 rsp_rdata_q;
-  logic                                                rsp_err_q;
-
   // Decode
   logic      [     DMA_REG_SPAN_W-1:0]                 off;
   logic                                                unused_byte_off;
@@ -113,7 +108,7 @@ module acg_dma_regs #(
   // ------------------------------------------------------------------------------------------
   // Decode
   // ------------------------------------------------------------------------------------------
-  assign access = reg_req_i.valid && !rsp_ready_q;
+  // access (from the response stage): the request's first cycle, in which a write is applied.
   assign wr = access && reg_req_i.write;
   // BASE is 4 KiB aligned, so the range check is a compare of the upper address bits.
   assign off = reg_req_i.addr[DMA_REG_SPAN_W-1:0];
@@ -273,26 +268,20 @@ module acg_dma_regs #(
   // ------------------------------------------------------------------------------------------
   // Response
   // ------------------------------------------------------------------------------------------
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_ready_q <= 1'b0;
-      rsp_err_q   <= 1'b0;
-      rsp_rdata_q <= '0;
-    end else begin
-      rsp_ready_q <= access;
-      if (access) begin
-        rsp_err_q   <= !hit;
-        rsp_rdata_q <= (reg_req_i.write || !hit) ? '0 : rdata;
-      end
-    end
-  end
-
-  always_comb begin
-    reg_rsp_o       = '0;
-    reg_rsp_o.ready = rsp_ready_q;
-    reg_rsp_o.rdata = rsp_rdata_q;
-    reg_rsp_o.err   = rsp_err_q;
-  end
+  // Registered response: ready one cycle after valid, err for an unmapped offset, read data
+  // of a mapped read (0 otherwise).
+  acg_reg_resp #(
+      .rsp_t(rsp_t)
+  ) u_resp (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_valid_i(reg_req_i.valid),
+      .req_write_i(reg_req_i.write),
+      .reg_rsp_o  (reg_rsp_o),
+      .mapped_i   (hit),
+      .rd_value_i (rdata),
+      .access_o   (access)
+  );
 
   // Assertions
 `ifndef SYNTHESIS

@@ -12,13 +12,14 @@
 // busy_o: a beat is staged, being read, queued, or a record is open, or a beat was handed to
 //   the crossing within the last DMA_HOLD_CYC cycles.
 module acg_dma_stage #(
-    parameter acg_pkg::acg_cfg_t CFG = acg_pkg::ACG_CFG_MAIN
+    parameter acg_pkg::acg_cfg_t CFG   = acg_pkg::ACG_CFG_MAIN,
+    parameter type               rec_t = acg_pkg::acg_rec_beat_t
 ) (
     // Clock and reset (core domain)
     input  logic                                                 clk_i,
     input  logic                                                 rst_ni,
     // Record port
-    input  acg_pkg::acg_rec_beat_t                               rec_i,
+    input  rec_t                                                 rec_i,
     // Staged beats towards the asynchronous FIFO
     output logic                                                 out_valid_o,
     input  logic                                                 out_ready_i,

@@ -19,6 +19,9 @@ module acg_sbuf #(
     parameter  acg_pkg::acg_cfg_t                           CFG       = acg_pkg::ACG_CFG_MAIN,
     parameter  type                                         req_t     = acg_pkg::acg_reg_req_t,
     parameter  type                                         rsp_t     = acg_pkg::acg_reg_rsp_t,
+    parameter  type                                         word_t    = acg_pkg::acg_sword_t,
+    parameter  type                                         cmd_t     = acg_pkg::acg_sbuf_cmd_t,
+    parameter  type                                         data_t    = acg_pkg::acg_sbuf_data_t,
     parameter  logic              [acg_pkg::REG_ADDR_W-1:0] BASE_ADDR = 20'h2_0000,
     localparam int unsigned                                 NP        = CFG.num_ports,
     localparam int unsigned                                 NUM_RD    = CFG.num_lanes + 2
@@ -29,16 +32,16 @@ module acg_sbuf #(
     // Write ports, one per band (conditioner FIFO outputs)
     input  logic                     [    NP-1:0] wr_valid_i,
     output logic                     [    NP-1:0] wr_ready_o,
-    input  acg_pkg::acg_sword_t      [    NP-1:0] wr_word_i,
+    input  word_t                    [    NP-1:0] wr_word_i,
     // Writer status, one per band, every cycle
     output acg_pkg::acg_sbuf_wstat_t [    NP-1:0] wstat_o,
     // Read ports: lanes 0 .. num_lanes - 1, acquisition, snapshot
     input  logic                     [NUM_RD-1:0] cmd_valid_i,
     output logic                     [NUM_RD-1:0] cmd_ready_o,
-    input  acg_pkg::acg_sbuf_cmd_t   [NUM_RD-1:0] cmd_i,
+    input  cmd_t                     [NUM_RD-1:0] cmd_i,
     output logic                     [NUM_RD-1:0] data_valid_o,
     input  logic                     [NUM_RD-1:0] data_ready_i,
-    output acg_pkg::acg_sbuf_data_t  [NUM_RD-1:0] data_o,
+    output data_t                    [NUM_RD-1:0] data_o,
     // Register port (core domain)
     input  req_t                                  reg_req_i,
     output rsp_t                                  reg_rsp_o,
@@ -230,7 +233,8 @@ module acg_sbuf #(
   // ------------------------------------------------------------------------------------------
   for (genvar b = 0; b < NP; b++) begin : g_band
     acg_sbuf_writer #(
-        .CFG(CFG)
+        .CFG   (CFG),
+        .word_t(word_t)
     ) u_writer (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
@@ -312,7 +316,9 @@ module acg_sbuf #(
   // ------------------------------------------------------------------------------------------
   for (genvar r = 0; r < NUM_RD; r++) begin : g_rd
     acg_sbuf_reader #(
-        .CFG(CFG)
+        .CFG   (CFG),
+        .cmd_t (cmd_t),
+        .data_t(data_t)
     ) u_reader (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),

@@ -19,6 +19,8 @@
 //   ram_req_o[s] is held until ram_gnt_i[s]; slot 1 counts only with slot 0 granted.
 module acg_sbuf_reader #(
     parameter  acg_pkg::acg_cfg_t CFG       = acg_pkg::ACG_CFG_MAIN,
+    parameter  type               cmd_t     = acg_pkg::acg_sbuf_cmd_t,
+    parameter  type               data_t    = acg_pkg::acg_sbuf_data_t,
     localparam int unsigned       NP        = CFG.num_ports,
     localparam int unsigned       NB        = CFG.sbuf_banks,
     localparam int unsigned       RAM_W     = 16 * CFG.smp_bits + 1,
@@ -28,30 +30,30 @@ module acg_sbuf_reader #(
     localparam int unsigned       WIDX_W    = acg_sbuf_pkg::SBUF_WIDX_W
 ) (
     // Clock and reset
-    input  logic                                                                    clk_i,
-    input  logic                                                                    rst_ni,
+    input  logic                                                  clk_i,
+    input  logic                                                  rst_ni,
     // Read command
-    input  logic                                                                    cmd_valid_i,
-    output logic                                                                    cmd_ready_o,
-    input  acg_pkg::acg_sbuf_cmd_t                                                  cmd_i,
+    input  logic                                                  cmd_valid_i,
+    output logic                                                  cmd_ready_o,
+    input  cmd_t                                                  cmd_i,
     // Aligned data
-    output logic                                                                    data_valid_o,
-    input  logic                                                                    data_ready_i,
-    output acg_pkg::acg_sbuf_data_t                                                 data_o,
+    output logic                                                  data_valid_o,
+    input  logic                                                  data_ready_i,
+    output data_t                                                 data_o,
     // Writers: write index in words and RAM write strobe of every band
-    input  logic                    [                NP-1:0][WIDX_W-1:0]            widx_i,
-    input  logic                    [                NP-1:0]                        wr_strobe_i,
+    input  logic  [                NP-1:0][WIDX_W-1:0]            widx_i,
+    input  logic  [                NP-1:0]                        wr_strobe_i,
     // Bank requests, slot 0 next entry, slot 1 the entry after it (held until granted)
-    output logic                    [                   1:0]                        ram_req_o,
-    output logic                    [acg_pkg::PORT_ID_W-1:0]                        ram_band_o,
-    output logic                    [                   1:0][BANK_W-1:0]            ram_bank_o,
-    output logic                    [                   1:0][ ROW_W-1:0]            ram_row_o,
-    input  logic                    [                   1:0]                        ram_gnt_i,
+    output logic  [                   1:0]                        ram_req_o,
+    output logic  [acg_pkg::PORT_ID_W-1:0]                        ram_band_o,
+    output logic  [                   1:0][BANK_W-1:0]            ram_bank_o,
+    output logic  [                   1:0][ ROW_W-1:0]            ram_row_o,
+    input  logic  [                   1:0]                        ram_gnt_i,
     // Read data of every bank, one cycle after the RAM read
-    input  logic                    [                NP-1:0][    NB-1:0][RAM_W-1:0] ram_rdata_i,
+    input  logic  [                NP-1:0][    NB-1:0][RAM_W-1:0] ram_rdata_i,
     // Status
-    output logic                                                                    busy_o,
-    output logic                                                                    ovr_evt_o
+    output logic                                                  busy_o,
+    output logic                                                  ovr_evt_o
 );
 
   import acg_pkg::*;

@@ -71,9 +71,6 @@ module acg_sbuf_regs #(
   sbuf_band_reg_e                    breg;
   logic           [      31:0]       wmask;
 
-  logic                              rsp_ready_q;
-  logic           [      31:0]       rsp_rdata_q;
-  logic                              rsp_err_q;
 
   logic           [NUM_RD-1:0]       ovr_sticky_q;
   logic           [NUM_RD-1:0][31:0] ovr_count_q;
@@ -84,7 +81,6 @@ module acg_sbuf_regs #(
   // ------------------------------------------------------------------------------------------
   // Decode
   // ------------------------------------------------------------------------------------------
-  assign access   = reg_req_i.valid & ~rsp_ready_q;
   assign in_range = (reg_req_i.addr[REG_ADDR_W-1:SW] == BASE_ADDR[REG_ADDR_W-1:SW]);
   assign offset   = {reg_req_i.addr[SW-1:2], 2'b00};
 
@@ -153,26 +149,21 @@ module acg_sbuf_regs #(
   // ------------------------------------------------------------------------------------------
   // Response
   // ------------------------------------------------------------------------------------------
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_ready_q <= 1'b0;
-      rsp_rdata_q <= '0;
-      rsp_err_q   <= 1'b0;
-    end else begin
-      rsp_ready_q <= access;
-      if (access) begin
-        rsp_rdata_q <= (hit && !reg_req_i.write) ? rdata : '0;
-        rsp_err_q   <= ~hit;
-      end
-    end
-  end
-
-  always_comb begin
-    reg_rsp_o       = '0;
-    reg_rsp_o.ready = rsp_ready_q;
-    reg_rsp_o.rdata = rsp_rdata_q;
-    reg_rsp_o.err   = rsp_err_q;
-  end
+  // Registered: ready one cycle after valid, err for an unmapped offset, read data of a
+  // mapped read (0 otherwise). access is the request's first cycle, in which a write is
+  // applied.
+  acg_reg_resp #(
+      .rsp_t(rsp_t)
+  ) u_resp (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_valid_i(reg_req_i.valid),
+      .req_write_i(reg_req_i.write),
+      .reg_rsp_o  (reg_rsp_o),
+      .mapped_i   (hit),
+      .rd_value_i (rdata),
+      .access_o   (access)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Registers and counters

@@ -19,6 +19,7 @@ module acg_sbuf_snap #(
     parameter  type                                         rsp_t     = acg_pkg::acg_reg_rsp_t,
     parameter  type                                         cmd_t     = acg_pkg::acg_sbuf_cmd_t,
     parameter  type                                         data_t    = acg_pkg::acg_sbuf_data_t,
+    parameter  type                                         rec_t     = acg_pkg::acg_rec_beat_t,
     parameter  logic              [acg_pkg::REG_ADDR_W-1:0] BASE_ADDR = 20'h2_1000,
     localparam int unsigned                                 NP        = CFG.num_ports
 ) (
@@ -41,7 +42,7 @@ module acg_sbuf_snap #(
     output logic                              data_ready_o,
     input  data_t                             data_i,
     // Ring-3 record port of the DMA, and its staging drop pulse
-    output acg_pkg::acg_rec_beat_t            rec_o,
+    output rec_t                              rec_o,
     input  logic                              rec_drop_i,
     // Register port (core domain)
     input  req_t                              reg_req_i,
@@ -87,76 +88,76 @@ module acg_sbuf_snap #(
   } cs_state_e;
 
   // Registers and settings
-  snap_cfg_t                         cfg;
-  logic                              start_req;
-  logic                              abort_req;
-  snap_stat_t                        stat;
+  snap_cfg_t                      cfg;
+  logic                           start_req;
+  logic                           abort_req;
+  snap_stat_t                     stat;
 
   // Capture control
-  sn_state_e                         state_q;
-  logic                              start_ok;
-  logic                              abort_ok;
-  snap_mode_e                        mode_q;
-  logic          [    PORT_ID_W-1:0] band_q;
-  logic          [SNAP_BLOCKS_W-1:0] blocks_q;
-  logic          [       TIME_W-1:0] stime_q;
-  logic          [    SNAP_ID_W-1:0] snap_id_q;
-  logic                              overrun_q;
-  logic                              aborted_q;
-  logic                              stop_q;
-  snap_end_e                         end_code_q;
-  logic                              run_started_q;
-  logic          [              1:0] wait_q;
-  logic          [       TIME_W-1:0] trig_q;
-  logic          [             15:0] decim_q;
-  logic          [       SIDX_W-1:0] start_q;
-  logic          [       TIME_W-1:0] ttag_q;
-  logic                              ttag_valid_q;
+  sn_state_e                      state_q;
+  logic                           start_ok;
+  logic                           abort_ok;
+  snap_mode_e                     mode_q;
+  logic       [    PORT_ID_W-1:0] band_q;
+  logic       [SNAP_BLOCKS_W-1:0] blocks_q;
+  logic       [       TIME_W-1:0] stime_q;
+  logic       [    SNAP_ID_W-1:0] snap_id_q;
+  logic                           overrun_q;
+  logic                           aborted_q;
+  logic                           stop_q;
+  snap_end_e                      end_code_q;
+  logic                           run_started_q;
+  logic       [              1:0] wait_q;
+  logic       [       TIME_W-1:0] trig_q;
+  logic       [             15:0] decim_q;
+  logic       [       SIDX_W-1:0] start_q;
+  logic       [       TIME_W-1:0] ttag_q;
+  logic                           ttag_valid_q;
 
   // Time-capture crossing and time mapping
-  logic                              cap_wr_ready;
-  logic                              cap_rd_valid;
-  logic          [             63:0] cap_rd_time;
-  logic                              cap_evt;
-  logic                              tm_start;
-  logic                              tm_map;
-  logic          [       TIME_W-1:0] tm_time;
-  logic          [       SIDX_W-1:0] tm_sidx;
-  sbuf_seg_t                         tm_seg;
-  logic                              tm_done;
-  logic          [       SIDX_W-1:0] tm_sidx_res;
-  logic          [       TIME_W-1:0] tm_ttag;
-  logic                              tm_ttag_valid;
+  logic                           cap_wr_ready;
+  logic                           cap_rd_valid;
+  logic       [             63:0] cap_rd_time;
+  logic                           cap_evt;
+  logic                           tm_start;
+  logic                           tm_map;
+  logic       [       TIME_W-1:0] tm_time;
+  logic       [       SIDX_W-1:0] tm_sidx;
+  sbuf_seg_t                      tm_seg;
+  logic                           tm_done;
+  logic       [       SIDX_W-1:0] tm_sidx_res;
+  logic       [       TIME_W-1:0] tm_ttag;
+  logic                           tm_ttag_valid;
 
   // Read commands
-  cs_state_e                         cs_q;
-  logic                              cmd_valid_q;
-  logic          [       SIDX_W-1:0] cmd_start_q;
-  logic          [         CW_W-1:0] cmd_words_q;
-  logic          [       SIDX_W-1:0] cmd_end_q;
-  logic          [      WORDS_W-1:0] words_left_q;
-  logic          [       SIDX_W-1:0] w_q;
-  logic                              cmd_fire;
-  logic          [              1:0] open_q;
-  logic                              stream_end;
+  cs_state_e                      cs_q;
+  logic                           cmd_valid_q;
+  logic       [       SIDX_W-1:0] cmd_start_q;
+  logic       [         CW_W-1:0] cmd_words_q;
+  logic       [       SIDX_W-1:0] cmd_end_q;
+  logic       [      WORDS_W-1:0] words_left_q;
+  logic       [       SIDX_W-1:0] w_q;
+  logic                           cmd_fire;
+  logic       [              1:0] open_q;
+  logic                           stream_end;
 
   // Words and records
-  logic                              word_in;
-  logic                              word_keep;
-  logic                              word_ovr;
-  logic                              par_q;
-  logic          [      SWORD_W-1:0] lo_q;
-  logic                              rec_open_q;
-  logic          [         RL_W-1:0] rec_left_q;
-  logic          [SNAP_BLOCKS_W-1:0] beats_left_q;
-  logic          [             31:0] seq_q;
-  logic          [       SIDX_W-1:0] rec_sidx_q;
-  logic          [             31:0] samples_q;
-  logic          [             31:0] drops_q;
-  logic          [         RL_W-1:0] rec_n;
-  logic                              all_in;
-  acg_rec_beat_t                     rec_q;
-  acg_rec_beat_t                     rec_d;
+  logic                           word_in;
+  logic                           word_keep;
+  logic                           word_ovr;
+  logic                           par_q;
+  logic       [      SWORD_W-1:0] lo_q;
+  logic                           rec_open_q;
+  logic       [         RL_W-1:0] rec_left_q;
+  logic       [SNAP_BLOCKS_W-1:0] beats_left_q;
+  logic       [             31:0] seq_q;
+  logic       [       SIDX_W-1:0] rec_sidx_q;
+  logic       [             31:0] samples_q;
+  logic       [             31:0] drops_q;
+  logic       [         RL_W-1:0] rec_n;
+  logic                           all_in;
+  rec_t                           rec_q;
+  rec_t                           rec_d;
 
   // ------------------------------------------------------------------------------------------
   // Registers

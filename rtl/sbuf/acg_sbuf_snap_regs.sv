@@ -50,9 +50,6 @@ module acg_sbuf_snap_regs #(
   logic               wr_time_lo;
   logic               wr_time_hi;
 
-  logic               rsp_ready_q;
-  logic      [DW-1:0] rsp_rdata_q;
-  logic               rsp_err_q;
   logic      [DW-1:0] ctrl_q;
   logic      [DW-1:0] blocks_q;
   logic      [DW-1:0] sidx_lo_q;
@@ -68,7 +65,6 @@ module acg_sbuf_snap_regs #(
   // ------------------------------------------------------------------------------------------
   // Decode
   // ------------------------------------------------------------------------------------------
-  assign access   = reg_req_i.valid & ~rsp_ready_q;
   assign in_range = (reg_req_i.addr[REG_ADDR_W-1:SW] == BASE_ADDR[REG_ADDR_W-1:SW]);
   assign offset   = reg_req_i.addr[SW-1:2];
   assign sreg     = snap_reg_e'(offset[5:2]);
@@ -137,26 +133,21 @@ module acg_sbuf_snap_regs #(
   // ------------------------------------------------------------------------------------------
   // Response
   // ------------------------------------------------------------------------------------------
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_ready_q <= 1'b0;
-      rsp_rdata_q <= '0;
-      rsp_err_q   <= 1'b0;
-    end else begin
-      rsp_ready_q <= access;
-      if (access) begin
-        rsp_rdata_q <= (hit && !reg_req_i.write) ? rdata : '0;
-        rsp_err_q   <= ~hit;
-      end
-    end
-  end
-
-  always_comb begin
-    reg_rsp_o       = '0;
-    reg_rsp_o.ready = rsp_ready_q;
-    reg_rsp_o.rdata = rsp_rdata_q;
-    reg_rsp_o.err   = rsp_err_q;
-  end
+  // Registered: ready one cycle after valid, err for an unmapped offset, read data of a
+  // mapped read (0 otherwise). access is the request's first cycle, in which a write is
+  // applied.
+  acg_reg_resp #(
+      .rsp_t(rsp_t)
+  ) u_resp (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_valid_i(reg_req_i.valid),
+      .req_write_i(reg_req_i.write),
+      .reg_rsp_o  (reg_rsp_o),
+      .mapped_i   (hit),
+      .rd_value_i (rdata),
+      .access_o   (access)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Settings (control registers, reset to 0) and commands

@@ -9,6 +9,7 @@
 // Handshakes: none; the writer accepts a word every cycle and never back-pressures.
 module acg_sbuf_writer #(
     parameter  acg_pkg::acg_cfg_t CFG       = acg_pkg::ACG_CFG_MAIN,
+    parameter  type               word_t    = acg_pkg::acg_sword_t,
     localparam int unsigned       SB        = CFG.smp_bits,
     localparam int unsigned       RAM_W     = 16 * SB + 1,
     localparam int unsigned       BANK_BITS = $clog2(CFG.sbuf_banks),
@@ -21,7 +22,7 @@ module acg_sbuf_writer #(
     input  logic                                           rst_ni,
     // Word from the conditioner's FIFO
     input  logic                                           wr_valid_i,
-    input  acg_pkg::acg_sword_t                            wr_word_i,
+    input  word_t                                          wr_word_i,
     // RAM write (the bank arbiter gives it absolute priority)
     output logic                                           ram_we_o,
     output logic                     [         BANK_W-1:0] ram_bank_o,
