@@ -136,7 +136,8 @@ of ``log2(DEPTH) + 1`` bits and a registered gray copy; the gray copy crosses th
 4.2 ``acg_fifo_sync``
 ~~~~~~~~~~~~~~~~~~~~~
 
-Parameters: ``data_t``, ``DEPTH`` (>= 1, any value, default 4).
+Parameters: ``data_t``, ``DEPTH`` (>= 1, any value, default 4), ``RAM`` (default 0: flop
+storage), ``RAM_WORDS`` (default ``DEPTH``; used with ``RAM`` = 1).
 
 Ports: ``clk_i``, ``rst_ni``, ``flush_i``, ``in_valid_i``, ``in_ready_o``, ``in_data_i``,
 ``out_valid_o``, ``out_ready_i``, ``out_data_o``, ``count_o`` (``$clog2(DEPTH + 1)`` bits).
@@ -153,6 +154,14 @@ Ports: ``clk_i``, ``rst_ni``, ``flush_i``, ``in_valid_i``, ``in_ready_o``, ``in_
 * Pointers wrap at ``DEPTH - 1``, so ``DEPTH`` need not be a power of two.
 * Assertions: no write when full, no read when empty, count never above ``DEPTH``, presented
   word held until taken (except across a flush).
+* ``RAM`` = 1: the storage is an ``acg_ram_1r1w`` of ``RAM_WORDS`` words (``RAM_WORDS`` >=
+  ``DEPTH`` >= 2; a larger ``RAM_WORDS`` pads a small store in depth so that it maps onto a
+  RAM macro). The output is then not first-word fall-through: a word is taken (read from the
+  RAM) when ``out_valid_o`` and ``out_ready_i`` are high in cycle t, and ``out_data_o`` shows
+  it in cycle t + 1 and holds it until the next word is taken. A word written at an edge can
+  be taken in the cycle after that edge. Pointers, count, ready, valid and flush behave as
+  with flops. The assertion on the output is then: read data unchanged in a cycle after no
+  word was taken.
 
 4.3 ``acg_skid``
 ~~~~~~~~~~~~~~~~

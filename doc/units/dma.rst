@@ -68,7 +68,8 @@ Block diagram (per ring in the core domain and the bus domain; shared parts on t
 Item                                      main   small  rule
 ========================================= ====== ====== =====================================
 STAGE_BEATS, core staging per ring        64     16     ``CFG.dma_stage_beats``
-staging storage                           RAM    RAM    ``acg_ram_1r1w`` per ring; the wrapper
+staging storage                           RAM    RAM    ``acg_fifo_sync`` with RAM storage
+                                                        (``acg_ram_1r1w``) per ring; the wrapper
                                                         keeps arrays of at most 4,096 bits as
                                                         flops, so a smaller store is padded
                                                         in depth (small: 32 words, 16 used)
@@ -77,7 +78,8 @@ BUF_BEATS, bus-side buffer per ring       32     16     min(32, STAGE_BEATS)
 bus-side buffer data                      RAM    RAM    one ``acg_ram_1r1w`` of 4 x BUF_BEATS
                                                         x 128 bits for the four rings
                                                         (16,384 and 8,192 bits); last flags
-                                                        and pointers in flops per ring
+                                                        in an ``acg_fifo_sync`` of flops per
+                                                        ring
 asynchronous FIFO per ring                8      8      fixed
 largest burst (BURST.LEN maximum)         16     16     fixed
 bursts outstanding per ring (OUT_MAX)     8      8      fixed
@@ -235,7 +237,11 @@ state changes before its last beat.
 
 The buffer holds BUF_BEATS beats. Its data sit in the ring's part of one RAM shared by the
 four rings (``acg_dma_buf``: word address {ring, beat position}, one write port and one read
-port, one-cycle read latency); its last flags, pointers and count are the ring's own. The
+port, one-cycle read latency); its last flags and count are the ring's own (an
+``acg_fifo_sync`` of BUF_BEATS one-bit entries). A beat's position is the low bits of its
+ring offset RES: the buffered beats occupy the positions just below RES's, the head is
+``count`` positions back, and RES is reloaded (section 12) only while the buffer is empty.
+The
 four entries' pushes share the RAM's write port through a round-robin arbiter: an entry
 takes a beat from its FIFO only in a cycle in which it is granted, so the rings together push
 at most one beat a cycle, which is the W channel's rate. A pushed beat counts as buffered
@@ -524,7 +530,7 @@ Module                Function
 ``acg_dma_pkg``       unit-local types, fixed sizes and register offsets
 ``acg_dma_core``      core domain: four staging instances, drop-event pulse, busy level
 ``acg_dma_stage``     one ring's staging: accept/drop, storage, read pipeline, drop count
-``acg_dma_ring``      one ring's bus side: entry, buffer pointers and last flags, burst
+``acg_dma_ring``      one ring's bus side: entry, buffer count and last flags, burst
                       request, commit, threshold, state, error log
 ``acg_dma_buf``       beat data of the four bus-side buffers in one RAM, write arbiter
 ``acg_dma_aw``        AW arbiter, AW register, order FIFO write

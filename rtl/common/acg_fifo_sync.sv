@@ -1,16 +1,23 @@
-// acg_fifo_sync: synchronous FIFO, flop storage, first-word fall-through.
+// acg_fifo_sync: synchronous FIFO, first-word fall-through flops or RAM storage.
 // Function: DEPTH entries (any DEPTH >= 1) of data_t. flush_i empties the FIFO at the next
 //   edge; a write in the same cycle as flush_i is discarded. count_o is the occupancy.
-// Latency: a word written at an edge is at out_data_o after that edge (1 cycle).
+//   RAM = 1: storage in an acg_ram_1r1w of RAM_WORDS >= DEPTH words (RAM_WORDS > DEPTH pads
+//   a small store so that it maps onto a macro; DEPTH >= 2).
+// Latency: flops: a word written at an edge is at out_data_o after that edge (1 cycle).
+//   RAM: a word taken (out_valid_o and out_ready_i) in cycle t is at out_data_o in t + 1,
+//   held there until the next word is taken; the first word is taken in the cycle after
+//   the edge that wrote it at the earliest.
 // Handshakes: valid/ready on both sides; a word moves when valid and ready are both high.
 //   in_ready_o = not full (no path from out_ready_i, so a full FIFO does not accept a word
-//   in the cycle it releases one); out_valid_o = not empty; out_data_o is the oldest word and
-//   stays stable while out_valid_o is high and out_ready_i is low.
+//   in the cycle it releases one); out_valid_o = not empty; flops: out_data_o is the oldest
+//   word and stays stable while out_valid_o is high and out_ready_i is low.
 // Reset: pointers and count are reset; storage is not.
 module acg_fifo_sync #(
-    parameter  type         data_t = logic,
-    parameter  int unsigned DEPTH  = 4,
-    localparam int unsigned CNT_W  = $clog2(DEPTH + 1)
+    parameter  type         data_t    = logic,
+    parameter  int unsigned DEPTH     = 4,
+    parameter  bit          RAM       = 1'b0,
+    parameter  int unsigned RAM_WORDS = DEPTH,
+    localparam int unsigned CNT_W     = $clog2(DEPTH + 1)
 ) (
     // Clock and reset
     input  logic              clk_i,
@@ -36,10 +43,12 @@ module acg_fifo_sync #(
   if (DEPTH < 1) begin : g_param_check
     $error("acg_fifo_sync: DEPTH must be at least 1");
   end
+  if (RAM && ((DEPTH < 2) || (RAM_WORDS < DEPTH))) begin : g_ram_param_check
+    $error("acg_fifo_sync: RAM storage needs DEPTH >= 2 and RAM_WORDS >= DEPTH");
+  end
 
   typedef logic [ADDR_W-1:0] addr_t;
 
-  data_t             mem_q     [DEPTH];
   addr_t             wr_addr_q;
   addr_t             rd_addr_q;
   logic  [CNT_W-1:0] count_q;
@@ -55,7 +64,6 @@ module acg_fifo_sync #(
 
   assign in_ready_o  = ~full;
   assign out_valid_o = ~empty;
-  assign out_data_o  = mem_q[rd_addr_q];
   assign count_o     = count_q;
 
   // Pointers wrap at DEPTH - 1 so that DEPTH need not be a power of two.
@@ -95,10 +103,40 @@ module acg_fifo_sync #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      mem_q[wr_addr_q] <= in_data_i;
+  // ------------------------------------------------------------------------------------------
+  // Storage
+  // ------------------------------------------------------------------------------------------
+  if (RAM) begin : g_ram
+    localparam int unsigned RAM_ADDR_W = $clog2(RAM_WORDS);
+
+    logic [$bits(data_t)-1:0] rd_data;
+
+    // A taken word is never the one being written: with the FIFO not empty the read pointer
+    // differs from the write pointer unless the FIFO is full, and a full FIFO takes no word.
+    acg_ram_1r1w #(
+        .WORDS(RAM_WORDS),
+        .WIDTH($bits(data_t))
+    ) u_ram (
+        .clk_i    (clk_i),
+        .wr_en_i  (push),
+        .wr_addr_i(RAM_ADDR_W'(wr_addr_q)),
+        .wr_data_i(in_data_i),
+        .rd_en_i  (pop),
+        .rd_addr_i(RAM_ADDR_W'(rd_addr_q)),
+        .rd_data_o(rd_data)
+    );
+
+    assign out_data_o = data_t'(rd_data);
+  end else begin : g_flops
+    data_t mem_q[DEPTH];
+
+    always_ff @(posedge clk_i) begin
+      if (push) begin
+        mem_q[wr_addr_q] <= in_data_i;
+      end
     end
+
+    assign out_data_o = mem_q[rd_addr_q];
   end
 
   // Assertions
@@ -118,26 +156,46 @@ module acg_fifo_sync #(
     else $error("acg_fifo_sync: count above DEPTH");
   end
 
-  // Previous-cycle copies, so that the hold check is a same-cycle implication.
-  logic  out_stall_q;
+  // Previous-cycle copy, so that the hold check is a same-cycle implication.
   data_t out_data_prev_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_stall_q <= 1'b0;
-    end else begin
-      out_stall_q <= out_valid_o & ~out_ready_i & ~flush_i;
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     out_data_prev_q <= out_data_o;
   end
 
-  a_out_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_stall_q |-> (out_valid_o && (out_data_o == out_data_prev_q)))
-  else $error("acg_fifo_sync: presented word changed before it was taken");
+  if (RAM) begin : g_ram_check
+    // The read data of the last taken word is held until the next word is taken.
+    logic pop_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pop_q <= 1'b0;
+      end else begin
+        pop_q <= pop;
+      end
+    end
+
+    a_out_hold :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !pop_q |-> (out_data_o == out_data_prev_q))
+    else $error("acg_fifo_sync: read data changed without a read");
+  end else begin : g_flops_check
+    // The head word is presented until it is taken.
+    logic out_stall_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        out_stall_q <= 1'b0;
+      end else begin
+        out_stall_q <= out_valid_o & ~out_ready_i & ~flush_i;
+      end
+    end
+
+    a_out_hold :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        out_stall_q |-> (out_valid_o && (out_data_o == out_data_prev_q)))
+    else $error("acg_fifo_sync: presented word changed before it was taken");
+  end
 `endif
 
 endmodule

@@ -62,7 +62,6 @@ module acg_dma_ring #(
 
   localparam int unsigned BUF_BEATS = buf_beats(CFG.dma_stage_beats);
   localparam int unsigned BUF_CNT_W = $clog2(BUF_BEATS + 1);
-  localparam logic [BUF_CNT_W-1:0] BUF_FULL = BUF_CNT_W'(BUF_BEATS);
   localparam int unsigned META_CNT_W = $clog2(DMA_OUT_MAX + 1);
   localparam int unsigned ADDR_W = acg_pkg::AXI_ADDR_W;
   localparam logic [DMA_OUT_W-1:0] OUT_LIMIT = DMA_OUT_W'(DMA_OUT_MAX);
@@ -121,10 +120,7 @@ module acg_dma_ring #(
   logic                               push;
   logic                               entry_drop;
   logic                               buf_in_ready;
-  logic            [   BUF_CNT_W-1:0] buf_count_q;
-  logic            [  BUF_ADDR_W-1:0] buf_wr_ptr_q;
-  logic            [  BUF_ADDR_W-1:0] buf_rd_ptr_q;
-  logic            [   BUF_BEATS-1:0] buf_last_q;
+  logic            [   BUF_CNT_W-1:0] buf_count;
   logic                               discard_pop;
   logic                               discard_drop;
   logic                               buf_pop;
@@ -206,56 +202,39 @@ module acg_dma_ring #(
 
   // ------------------------------------------------------------------------------------------
   // Bus-side buffer: BUF_BEATS beats; the data sit in this ring's part of the shared RAM
-  // (acg_dma_buf, written with the push), the last flags here, so that the W engine's record
-  // ends and the discard after an error need no RAM read. buf_count_q counts every buffered
-  // beat; the head is the beat at buf_rd_ptr_q.
+  // (acg_dma_buf, written with the push), the last flags in an acg_fifo_sync here, so that
+  // the W engine's record ends and the discard after an error need no RAM read. buf_count
+  // counts every buffered beat.
   // ------------------------------------------------------------------------------------------
   // After an error, beats not assigned to a burst are discarded once the assigned ones have
   // gone to W (they are older and sit at the head).
   assign discard_pop  = (state_q == RING_STOP) && (assigned_q == '0) && buf_valid_o;
   assign discard_drop = discard_pop && buf_last_o;
   assign buf_pop      = buf_pop_i || discard_pop;
-  assign buf_in_ready = (buf_count_q < BUF_FULL);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      buf_count_q <= '0;
-    end else if (push && !buf_pop) begin
-      buf_count_q <= buf_count_q + BUF_CNT_W'(1);
-    end else if (buf_pop && !push) begin
-      buf_count_q <= buf_count_q - BUF_CNT_W'(1);
-    end
-  end
+  acg_fifo_sync #(
+      .data_t(logic),
+      .DEPTH (BUF_BEATS)
+  ) u_buf_last (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (push),
+      .in_ready_o (buf_in_ready),
+      .in_data_i  (in_beat_i.last),
+      .out_valid_o(buf_valid_o),
+      .out_ready_i(buf_pop),
+      .out_data_o (buf_last_o),
+      .count_o    (buf_count)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      buf_wr_ptr_q <= '0;
-    end else if (push) begin
-      buf_wr_ptr_q <= buf_wr_ptr_q + BUF_ADDR_W'(1);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      buf_rd_ptr_q <= '0;
-    end else if (buf_pop) begin
-      buf_rd_ptr_q <= buf_rd_ptr_q + BUF_ADDR_W'(1);
-    end
-  end
-
-  // Last flags (datapath, written with the push; a flag is read only after its beat is
-  // counted)
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      buf_last_q[buf_wr_ptr_q] <= in_beat_i.last;
-    end
-  end
-
-  assign buf_wr_ptr_o  = buf_wr_ptr_q;
+  // Beat positions in the shared RAM: a pushed beat goes to the low bits of its ring offset
+  // RES, so the buffered beats sit at consecutive positions ending just before RES and the
+  // head is buf_count positions back (BUF_BEATS divides the ring size, so the positions
+  // wrap with RES). RES is reloaded only with the buffer empty (at a start).
+  assign buf_wr_ptr_o  = res_ptr_q[BUF_ADDR_W-1:0];
+  assign buf_rd_ptr_o  = res_ptr_q[BUF_ADDR_W-1:0] - buf_count[BUF_ADDR_W-1:0];
   assign buf_wr_data_o = in_beat_i.data;
-  assign buf_rd_ptr_o  = buf_rd_ptr_q;
-  assign buf_valid_o   = (buf_count_q != '0);
-  assign buf_last_o    = buf_last_q[buf_rd_ptr_q];
 
   // ------------------------------------------------------------------------------------------
   // Beat accounting: avail = buffered and unassigned, assigned = in issued bursts, not yet
@@ -494,7 +473,7 @@ module acg_dma_ring #(
   // ------------------------------------------------------------------------------------------
   // Ring state
   // ------------------------------------------------------------------------------------------
-  assign busy = (buf_count_q != '0) || (ent_q == ENT_ACCEPT) || (out_q != '0);
+  assign busy = (buf_count != '0) || (ent_q == ENT_ACCEPT) || (out_q != '0);
   assign start = ((state_q == RING_OFF) && cfg_i.en) ||
       ((state_q == RING_STOP) && !busy && cfg_i.en && cfg_i.restart);
 
@@ -584,13 +563,15 @@ module acg_dma_ring #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) buf_pop |-> buf_valid_o)
   else $error("acg_dma_ring: bus-side buffer read while its head is empty");
 
-  a_buf_count_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_count_q <= BUF_FULL)
-  else $error("acg_dma_ring: bus-side buffer count above BUF_BEATS");
+  // The buffer positions follow RES (see above), so RES may be reloaded only while the buffer
+  // is empty and no beat is pushed.
+  a_start_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> ((buf_count == '0) && !push))
+  else $error("acg_dma_ring: ring started with beats in the bus-side buffer");
 
   a_buf_account :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (32'(avail_q) + 32'(assigned_q)) == 32'(buf_count_q))
+      (32'(avail_q) + 32'(assigned_q)) == 32'(buf_count))
   else $error("acg_dma_ring: beat accounting differs from the buffer count");
 
   a_pop_assigned :

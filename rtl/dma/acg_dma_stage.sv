@@ -1,8 +1,8 @@
 // acg_dma_stage: one ring's record staging in the core domain.
 // Function: takes record beats (valid only, never back-pressured); at a record's first beat
 //   the record is accepted if at least DMA_REC_MAX_BEATS beats are free, else dropped whole
-//   and counted. Accepted beats are written into a STAGE_BEATS-deep store (an acg_ram_1r1w,
-//   padded in depth to a RAM macro where it is smaller than one) and read out in order into
+//   and counted. Accepted beats are written into a STAGE_BEATS-deep store (acg_fifo_sync on
+//   an acg_ram_1r1w, padded in depth to a RAM macro where it is smaller) and read out into
 //   a small queue towards the asynchronous FIFO; a beat that finds the storage empty and the
 //   queue not full bypasses the RAM. The 16th beat of a record is stored with last forced to
 //   1 (protocol guard). The drop count is a registered gray code for the crossing.
@@ -34,17 +34,14 @@ module acg_dma_stage #(
 
   localparam int unsigned STAGE_BEATS = CFG.dma_stage_beats;
   localparam int unsigned MAX_REC = acg_pkg::DMA_REC_MAX_BEATS;
-  localparam int unsigned ADDR_W = $clog2(STAGE_BEATS);
   localparam int unsigned CNT_W = $clog2(STAGE_BEATS + 1);
   localparam int unsigned BEAT_W = $bits(dma_beat_t);
   // Storage RAM depth: STAGE_BEATS words are used; a smaller store is padded so that it maps
   // onto a RAM macro rather than flops (acg_dma_pkg::ram_words).
   localparam int unsigned RAM_WORDS = ram_words(STAGE_BEATS, BEAT_W);
-  localparam int unsigned RAM_ADDR_W = $clog2(RAM_WORDS);
   localparam int unsigned OUTQ_CNT_W = $clog2(DMA_OUTQ_DEPTH + 1);
   localparam int unsigned REC_CNT_W = $clog2(MAX_REC);
   localparam logic [CNT_W-1:0] ACCEPT_MAX = CNT_W'(STAGE_BEATS - MAX_REC);
-  localparam logic [CNT_W-1:0] FULL_CNT = CNT_W'(STAGE_BEATS);
   localparam logic [REC_CNT_W-1:0] LAST_POS = REC_CNT_W'(MAX_REC - 1);
 
   if (!acg_pkg::cfg_ok(CFG) || !acg_pkg::is_pow2(CFG.dma_stage_beats)) begin : g_cfg_check
@@ -60,9 +57,7 @@ module acg_dma_stage #(
   rec_state_e                  rec_state_q;
   rec_state_e                  rec_state_d;
   logic       [ REC_CNT_W-1:0] rec_beats_q;
-  logic       [     CNT_W-1:0] count_q;
-  logic       [    ADDR_W-1:0] wr_ptr_q;
-  logic       [    ADDR_W-1:0] rd_ptr_q;
+  logic       [     CNT_W-1:0] count;
   logic                        rd_inflight_q;
   logic       [DMA_DROP_W-1:0] drop_cnt_q;
   logic       [DMA_DROP_W-1:0] drop_gray_q;
@@ -80,8 +75,11 @@ module acg_dma_stage #(
   dma_beat_t                   outq_beat;
   logic                        forced_last;
   logic                        wr_last;
+  logic                        stg_ready;
+  logic                        stg_valid;
+  logic                        rd_room;
   logic                        rd_en;
-  logic       [    BEAT_W-1:0] ram_rdata;
+  dma_beat_t                   ram_rdata;
   dma_beat_t                   ram_wbeat;
   logic                        outq_ready;
   logic       [OUTQ_CNT_W-1:0] outq_count;
@@ -91,8 +89,8 @@ module acg_dma_stage #(
   // Accept or drop, decided once per record at its first beat
   // ------------------------------------------------------------------------------------------
   assign first_beat   = (rec_state_q == REC_IDLE);
-  // count_q does not yet include a beat read out this cycle, so room is never overstated.
-  assign room_ok      = (count_q <= ACCEPT_MAX);
+  // count does not yet include a beat read out this cycle, so room is never overstated.
+  assign room_ok      = (count <= ACCEPT_MAX);
   assign accept_first = rec_i.valid && first_beat && room_ok;
   assign drop_first   = rec_i.valid && first_beat && !room_ok;
   assign wr_en        = accept_first || (rec_i.valid && (rec_state_q == REC_ACCEPT));
@@ -145,41 +143,40 @@ module acg_dma_stage #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Staging storage and pointers
+  // Staging storage
   // ------------------------------------------------------------------------------------------
-  // A read is issued only when the queue will have room for its data one cycle later.
-  assign rd_en  = (count_q != '0) && ((32'(outq_count) + 32'(rd_inflight_q)) < DMA_OUTQ_DEPTH);
+  // Storage: count is the number of beats written and not yet read (a beat counts until its
+  // read is issued, the cycle after it was written at the earliest); the read data follow
+  // one cycle after the read. A read is issued only when the queue will have room for its
+  // data one cycle later.
+  assign rd_room = (32'(outq_count) + 32'(rd_inflight_q)) < DMA_OUTQ_DEPTH;
+  assign rd_en = stg_valid && rd_room;
   // With the storage empty and no read in flight every older beat is already in the queue,
-  // so a new beat may go straight to the queue without reordering. This keeps count_q at
-  // zero while the bus side keeps up, so back-to-back records are accepted.
-  assign bypass = wr_en && (count_q == '0) && !rd_inflight_q && (32'(outq_count) < DMA_OUTQ_DEPTH);
+  // so a new beat may go straight to the queue without reordering. This keeps count at zero
+  // while the bus side keeps up, so back-to-back records are accepted.
+  assign bypass = wr_en && (count == '0) && !rd_inflight_q && (32'(outq_count) < DMA_OUTQ_DEPTH);
   assign ram_wr = wr_en && !bypass;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_ptr_q <= '0;
-    end else if (ram_wr) begin
-      wr_ptr_q <= wr_ptr_q + ADDR_W'(1);
-    end
-  end
+  assign ram_wbeat.last = wr_last;
+  assign ram_wbeat.data = rec_i.data;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_ptr_q <= '0;
-    end else if (rd_en) begin
-      rd_ptr_q <= rd_ptr_q + ADDR_W'(1);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      count_q <= '0;
-    end else if (ram_wr && !rd_en) begin
-      count_q <= count_q + CNT_W'(1);
-    end else if (rd_en && !ram_wr) begin
-      count_q <= count_q - CNT_W'(1);
-    end
-  end
+  acg_fifo_sync #(
+      .data_t   (dma_beat_t),
+      .DEPTH    (STAGE_BEATS),
+      .RAM      (1'b1),
+      .RAM_WORDS(RAM_WORDS)
+  ) u_store (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (ram_wr),
+      .in_ready_o (stg_ready),
+      .in_data_i  (ram_wbeat),
+      .out_valid_o(stg_valid),
+      .out_ready_i(rd_room),
+      .out_data_o (ram_rdata),
+      .count_o    (count)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -189,28 +186,10 @@ module acg_dma_stage #(
     end
   end
 
-  assign ram_wbeat.last = wr_last;
-  assign ram_wbeat.data = rec_i.data;
-
-  // With count_q != 0 the read pointer differs from the write pointer unless the staging is
-  // full, and a full staging takes no write, so a read never hits the address being written.
-  acg_ram_1r1w #(
-      .WORDS(RAM_WORDS),
-      .WIDTH(BEAT_W)
-  ) u_ram (
-      .clk_i    (clk_i),
-      .wr_en_i  (ram_wr),
-      .wr_addr_i(RAM_ADDR_W'(wr_ptr_q)),
-      .wr_data_i(ram_wbeat),
-      .rd_en_i  (rd_en),
-      .rd_addr_i(RAM_ADDR_W'(rd_ptr_q)),
-      .rd_data_o(ram_rdata)
-  );
-
   // Queue input: RAM read data or a bypassing beat, never both (a bypass needs no read in
   // flight).
   assign outq_push = rd_inflight_q || bypass;
-  assign outq_beat = rd_inflight_q ? dma_beat_t'(ram_rdata) : ram_wbeat;
+  assign outq_beat = rd_inflight_q ? ram_rdata : ram_wbeat;
 
   acg_fifo_sync #(
       .data_t(dma_beat_t),
@@ -265,13 +244,13 @@ module acg_dma_stage #(
 
   assign drop_evt_o = drop_evt_q;
   assign drop_gray_o = drop_gray_q;
-  assign busy_o = (count_q != '0) || rd_inflight_q || out_valid_o ||
+  assign busy_o = (count != '0) || rd_inflight_q || out_valid_o ||
       (rec_state_q == REC_ACCEPT) || (hold_q != '0);
 
   // Assertions
 `ifndef SYNTHESIS
   a_no_write_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ram_wr |-> (count_q < FULL_CNT))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ram_wr |-> stg_ready)
   else $error("acg_dma_stage: write into a full staging");
 
   a_outq_room :
@@ -281,10 +260,6 @@ module acg_dma_stage #(
   a_outq_one_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_inflight_q && bypass))
   else $error("acg_dma_stage: RAM data and bypass beat in the same cycle");
-
-  a_count_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= FULL_CNT)
-  else $error("acg_dma_stage: staging count above STAGE_BEATS");
 
   a_rec_len :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
