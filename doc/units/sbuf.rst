@@ -62,12 +62,16 @@ acg_sbuf_writer    one per band: input register, packing, write index, segment
 acg_sbuf_bank_arb  one per bank: write-first arbitration of the read requests (two
                    per port) in the cycle's port order, RAM control
 acg_sbuf_reader    one per read port: command, distance to the writer, RAM read
-                   issue, return path, prefetch FIFO
-acg_sbuf_align     inside each reader: sample alignment, overrun and
+                   issue
+acg_sbuf_prefetch  inside each reader: return path (read data select and
+                   register), alignment, prefetch FIFO, data port
+acg_sbuf_align     inside each prefetch block: sample alignment, overrun and
                    discontinuity marking, end of stream
 acg_sbuf_regs      register block
 acg_sbuf_snap      snapshot capture (beside acg_sbuf, on read port
                    ``num_lanes + 1``): control, read commands, record packing
+acg_sbuf_snap_cmd  inside snapshot capture: read-command sequencer and open
+                   stream count
 acg_sbuf_snap_regs snapshot capture registers
 acg_sbuf_snap_tmap snapshot start index and time tag (sequential division and
                    product)

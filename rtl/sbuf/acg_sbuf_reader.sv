@@ -6,7 +6,8 @@
 //   >= 1), not overwritten (distance <= words) and the prefetch FIFO has room, and with two
 //   or more banks also the entry after it (another bank) when that is written and there is
 //   room for both; an overwritten entry ends the stream with an overrun word. Returned
-//   entries go through acg_sbuf_align into an 8-word prefetch FIFO that drives data_o.
+//   entries go through acg_sbuf_prefetch (return pipeline, acg_sbuf_align, 8-word prefetch
+//   FIFO), which drives data_o.
 // Latency: command accepted in cycle A; distance in A+1 and A+2, loaded in A+3, first RAM
 //   request in A+4; a request in cycle t reaches data_o in t+3. First word in A+7 (aligned
 //   start) or A+8 (unaligned start) when the samples are written and the banks are free.
@@ -59,15 +60,8 @@ module acg_sbuf_reader #(
   import acg_pkg::*;
   import acg_sbuf_pkg::*;
 
-  localparam int unsigned SB = CFG.smp_bits;
-  localparam int unsigned DATA_W = 16 * SB;
-  localparam int unsigned FIFO_W = DATA_W + 2;
   localparam int unsigned ADDR_W = $clog2(CFG.sbuf_words);
   localparam int unsigned P = SBUF_PREFETCH;
-  localparam int unsigned CNT_W = $clog2(P + 1);
-  // The prefetch FIFO is two interleaved halves, so that it takes two words a cycle.
-  localparam int unsigned PH = P / 2;
-  localparam int unsigned HCNT_W = $clog2(PH + 1);
   // Two entries a cycle need two banks (consecutive entries are in different banks).
   localparam bit DUAL = (NB > 1);
   localparam int unsigned LO_W = SBUF_DIST_LO_W;
@@ -83,9 +77,6 @@ module acg_sbuf_reader #(
   if (!acg_pkg::cfg_ok(CFG) || (CFG.sbuf_words / CFG.sbuf_banks < 2)) begin : g_cfg_check
     $error("acg_sbuf_reader: invalid configuration");
   end
-  if ((P < 4) || (P % 2 != 0)) begin : g_prefetch_check
-    $error("acg_sbuf_reader: prefetch depth must be even and at least 4");
-  end
   if (WIDX_W <= LO_W) begin : g_dist_check
     $error("acg_sbuf_reader: distance split wider than the word index");
   end
@@ -98,108 +89,69 @@ module acg_sbuf_reader #(
     RD_STREAM  = 3'd4   // request entries, deliver words
   } rd_state_e;
 
-  rd_state_e                                 state_q;
-  rd_state_e                                 state_d;
-  logic                                      cmd_take;
+  rd_state_e                     state_q;
+  rd_state_e                     state_d;
+  logic                          cmd_take;
 
   // Stream parameters
-  logic        [  PORT_ID_W-1:0]             band_q;
-  logic                                      band_ok_q;
-  logic        [            2:0]             off_q;
-  logic        [     WIDX_W-1:0]             w0_q;
-  logic        [     ADDR_W-1:0]             addr_q;
-  logic        [     ADDR_W-1:0]             addr1_q;
-  logic        [     ADDR_W-1:0]             addr2;
-  logic        [     ADDR_W-1:0]             addr3;
-  logic        [     LEFT_W-1:0]             left1;
-  logic        [     LEFT_W-1:0]             left2;
-  logic        [     LEFT_W-1:0]             left_q;
-  logic                                      first_q;
-  logic        [     LEFT_W-1:0]             left_init;
-  logic                                      sid_q;  // stream parity, per command
-  logic                                      req_end;  // the stream requests no entry
-  logic                                      req_last;  // this cycle ends its requests
-  logic        [            1:0]             open_q;  // accepted streams not delivered
+  logic        [  PORT_ID_W-1:0] band_q;
+  logic                          band_ok_q;
+  logic        [            2:0] off_q;
+  logic        [     WIDX_W-1:0] w0_q;
+  logic        [     ADDR_W-1:0] addr_q;
+  logic        [     ADDR_W-1:0] addr1_q;
+  logic        [     ADDR_W-1:0] addr2;
+  logic        [     ADDR_W-1:0] addr3;
+  logic        [     LEFT_W-1:0] left1;
+  logic        [     LEFT_W-1:0] left2;
+  logic        [     LEFT_W-1:0] left_q;
+  logic                          first_q;
+  logic        [     LEFT_W-1:0] left_init;
+  logic                          sid_q;  // stream parity, per command
+  logic                          req_end;  // the stream requests no entry
+  logic                          req_last;  // this cycle ends its requests
+  logic        [            1:0] open_q;  // accepted streams not delivered
 
   // Writer of the stream's band
-  logic        [     WIDX_W-1:0]             widx_sel;
-  logic                                      wr_inc;
+  logic        [     WIDX_W-1:0] widx_sel;
+  logic                          wr_inc;
 
   // Distance pipeline and narrow distance
-  logic        [       LO_W-1:0]             dlo_q;
-  logic                                      dborrow_q;
-  logic        [WIDX_W-LO_W-1:0]             whi_q;
-  logic        [       HI_W-1:0]             dhi_q;
-  logic        [         LO_W:0]             dlo_diff;
-  logic signed [        D_W-1:0]             d_full;
-  logic                                      d_far;
-  logic                                      d_past;
-  logic signed [     DIST_W-1:0]             dist_q;
-  logic signed [     DIST_W-1:0]             dist_d;
-  logic signed [     DIST_W-1:0]             dist_sat;
-  logic signed [     DIST_W-1:0]             dist_base;
-  logic signed [     DIST_W-1:0]             dist_rd1;
-  logic signed [     DIST_W-1:0]             dist_rd2;
+  logic        [       LO_W-1:0] dlo_q;
+  logic                          dborrow_q;
+  logic        [WIDX_W-LO_W-1:0] whi_q;
+  logic        [       HI_W-1:0] dhi_q;
+  logic        [         LO_W:0] dlo_diff;
+  logic signed [        D_W-1:0] d_full;
+  logic                          d_far;
+  logic                          d_past;
+  logic signed [     DIST_W-1:0] dist_q;
+  logic signed [     DIST_W-1:0] dist_d;
+  logic signed [     DIST_W-1:0] dist_sat;
+  logic signed [     DIST_W-1:0] dist_base;
+  logic signed [     DIST_W-1:0] dist_rd1;
+  logic signed [     DIST_W-1:0] dist_rd2;
 
   // Request issue
-  logic                                      stream_open;
-  logic        [            3:0]             resv;
-  logic                                      credit_ok;
-  logic                                      credit2_ok;
-  logic                                      ovr_now;
-  logic                                      written;
-  logic                                      written2;
-  logic                                      issue_rd;
-  logic                                      issue_rd2;
-  logic        [            1:0]             issue_n;
-  logic                                      issue_ovr;
-  logic                                      issue;
+  logic                          stream_open;
+  logic        [            3:0] resv;
+  logic                          credit_ok;
+  logic                          credit2_ok;
+  logic                          ovr_now;
+  logic                          written;
+  logic                          written2;
+  logic                          issue_rd;
+  logic                          issue_rd2;
+  logic        [            1:0] issue_n;
+  logic                          issue_ovr;
+  logic                          issue;
 
-  // Return pipeline (two slots): p1 = RAM access done, p2 = registered RAM data
-  logic        [            1:0]             p1_valid_q;
-  logic                                      p1_ovr_q;
-  logic                                      p1_first_q;
-  logic        [            2:0]             p1_off_q;
-  logic                                      p1_sid_q;
-  logic        [            1:0]             p1_last_q;
-  logic        [  PORT_ID_W-1:0]             p1_band_q;
-  logic        [            1:0][BANK_W-1:0] p1_bank_q;
-  logic        [            1:0][ RAM_W-1:0] rdata_sel;
-  logic        [            1:0]             p2_valid_q;
-  logic                                      p2_ovr_q;
-  logic                                      p2_first_q;
-  logic        [            2:0]             p2_off_q;
-  logic                                      p2_sid_q;
-  logic        [            1:0]             p2_last_q;
-  logic        [            1:0][ RAM_W-1:0] p2_data_q;
-
-  // Aligner and prefetch FIFO (halves h = 0, 1; word n of the stream in half n mod 2)
-  logic        [            1:0]             al_valid;
-  logic        [            1:0][DATA_W-1:0] al_data;
-  logic        [            1:0]             al_overrun;
-  logic        [            1:0]             al_last;
-  logic                                      al_ended;
-  logic                                      al_ended_sid;
-  logic                                      al_end_same;
-  logic        [            1:0][FIFO_W-1:0] al_word;
-  logic        [     FIFO_W-1:0]             wr_first;
-  logic                                      wr_one;
-  logic                                      wr_two;
-  logic                                      wsel_q;
-  logic                                      rsel_q;
-  logic        [            1:0]             half_in_valid;
-  logic        [            1:0]             half_in_ready;
-  logic        [            1:0][FIFO_W-1:0] half_in_data;
-  logic        [            1:0]             half_out_valid;
-  logic        [            1:0]             half_out_ready;
-  logic        [            1:0][FIFO_W-1:0] half_out_data;
-  logic        [            1:0][HCNT_W-1:0] half_count;
-  logic        [     FIFO_W-1:0]             fifo_out;
-  logic        [      CNT_W-1:0]             fifo_count;
-  logic                                      out_overrun;
-  logic                                      out_last;
-  logic                                      data_take;
-  logic                                      last_pop;
+  // Return path and prefetch FIFO
+  logic                          al_ended;
+  logic                          al_ended_sid;
+  logic                          al_end_same;
+  logic                          pf_busy;
+  logic                          last_pop;
 
   // ------------------------------------------------------------------------------------------
   // Command and state
@@ -337,10 +289,6 @@ module acg_sbuf_reader #(
   // ------------------------------------------------------------------------------------------
   // Entry requests
   // ------------------------------------------------------------------------------------------
-  // Reservation: words in the prefetch FIFO plus entries in flight (at most 2 + 2).
-  assign resv = 4'(fifo_count) + 4'(p1_valid_q[0]) + 4'(p1_valid_q[1]) + 4'(p2_valid_q[0]) +
-      4'(p2_valid_q[1]);
-
   // The aligner's end of stream stops the requests only of the stream it belongs to: the
   // next stream may already be requesting while the previous one's entries are in flight.
   assign al_end_same = al_ended & (al_ended_sid == sid_q);
@@ -404,177 +352,35 @@ module acg_sbuf_reader #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Return pipeline
+  // Return path, alignment and prefetch FIFO. resv: words in the prefetch FIFO plus entries in
+  // flight (at most 2 + 2).
   // ------------------------------------------------------------------------------------------
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      p1_valid_q <= '0;
-      p1_ovr_q   <= 1'b0;
-      p1_first_q <= 1'b0;
-      p1_off_q   <= '0;
-      p1_sid_q   <= 1'b0;
-      p1_last_q  <= '0;
-      p1_band_q  <= '0;
-      p1_bank_q  <= '0;
-    end else begin
-      p1_valid_q <= {issue_rd2, issue};
-      if (issue) begin
-        p1_ovr_q     <= issue_ovr;
-        p1_first_q   <= first_q;
-        p1_off_q     <= off_q;
-        p1_sid_q     <= sid_q;
-        p1_last_q[0] <= issue_ovr | (left_q == LEFT_W'(1));
-        p1_last_q[1] <= (left_q == LEFT_W'(2));
-        p1_band_q    <= band_q;
-        p1_bank_q    <= ram_bank_o;
-      end
-    end
-  end
-
-  // The RAM outputs of the banks read in the previous cycle, registered before the aligner.
-  always_comb begin
-    rdata_sel = '0;
-    for (int unsigned s = 0; s < 2; s++) begin
-      for (int unsigned b = 0; b < NP; b++) begin
-        for (int unsigned k = 0; k < NB; k++) begin
-          if ((32'(p1_band_q) == b) && (32'(p1_bank_q[s]) == k)) begin
-            rdata_sel[s] = ram_rdata_i[b][k];
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      p2_valid_q <= '0;
-      p2_ovr_q   <= 1'b0;
-      p2_first_q <= 1'b0;
-      p2_off_q   <= '0;
-      p2_sid_q   <= 1'b0;
-      p2_last_q  <= '0;
-    end else begin
-      p2_valid_q <= p1_valid_q;
-      if (p1_valid_q[0]) begin
-        p2_ovr_q   <= p1_ovr_q;
-        p2_first_q <= p1_first_q;
-        p2_off_q   <= p1_off_q;
-        p2_sid_q   <= p1_sid_q;
-        p2_last_q  <= p1_last_q;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (p1_valid_q[0] && !p1_ovr_q) begin
-      p2_data_q[0] <= rdata_sel[0];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (p1_valid_q[1]) begin
-      p2_data_q[1] <= rdata_sel[1];
-    end
-  end
-
-  // ------------------------------------------------------------------------------------------
-  // Alignment and prefetch FIFO
-  // ------------------------------------------------------------------------------------------
-  acg_sbuf_align #(
-      .SB(SB)
-  ) u_align (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .off_i        (p2_off_q),
-      .sid_i        (p2_sid_q),
-      .ent_valid_i  (p2_valid_q),
-      .ent_ovr_i    ({1'b0, p2_ovr_q}),
-      .ent_first_i  (p2_first_q),
-      .ent_last_i   (p2_last_q),
-      .ent_data_i   (p2_data_q),
-      .out_valid_o  (al_valid),
-      .out_data_o   (al_data),
-      .out_overrun_o(al_overrun),
-      .out_last_o   (al_last),
-      .ended_o      (al_ended),
-      .ended_sid_o  (al_ended_sid)
+  acg_sbuf_prefetch #(
+      .CFG   (CFG),
+      .data_t(data_t)
+  ) u_prefetch (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .issue_i     (issue),
+      .issue2_i    (issue_rd2),
+      .issue_ovr_i (issue_ovr),
+      .first_i     (first_q),
+      .off_i       (off_q),
+      .sid_i       (sid_q),
+      .last_i      ({(left_q == LEFT_W'(2)), issue_ovr | (left_q == LEFT_W'(1))}),
+      .band_i      (band_q),
+      .bank_i      (ram_bank_o),
+      .ram_rdata_i (ram_rdata_i),
+      .data_valid_o(data_valid_o),
+      .data_ready_i(data_ready_i),
+      .data_o      (data_o),
+      .resv_o      (resv),
+      .ended_o     (al_ended),
+      .ended_sid_o (al_ended_sid),
+      .busy_o      (pf_busy),
+      .last_pop_o  (last_pop),
+      .ovr_evt_o   (ovr_evt_o)
   );
-
-  // Up to two aligned words a cycle, in order: the first goes to half wsel_q, the second to
-  // the other half. Reading alternates between the halves from rsel_q, so the halves hold
-  // the stream's words alternately and their heads are the two oldest words.
-  for (genvar s = 0; s < 2; s++) begin : g_al_word
-    assign al_word[s] = {al_data[s], al_overrun[s], al_last[s]};
-  end
-
-  assign wr_one   = al_valid[0] ^ al_valid[1];
-  assign wr_two   = al_valid[0] & al_valid[1];
-  assign wr_first = al_valid[0] ? al_word[0] : al_word[1];
-
-  always_comb begin
-    for (int unsigned h = 0; h < 2; h++) begin
-      if (32'(wsel_q) == h) begin
-        half_in_valid[h] = wr_one | wr_two;
-        half_in_data[h]  = wr_first;
-      end else begin
-        half_in_valid[h] = wr_two;
-        half_in_data[h]  = al_word[1];
-      end
-    end
-  end
-
-  for (genvar h = 0; h < 2; h++) begin : g_prefetch
-    acg_fifo_sync #(
-        .data_t(logic [FIFO_W-1:0]),
-        .DEPTH (PH)
-    ) u_prefetch (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
-        .in_valid_i (half_in_valid[h]),
-        .in_ready_o (half_in_ready[h]),
-        .in_data_i  (half_in_data[h]),
-        .out_valid_o(half_out_valid[h]),
-        .out_ready_i(half_out_ready[h]),
-        .out_data_o (half_out_data[h]),
-        .count_o    (half_count[h])
-    );
-  end
-
-  assign half_out_ready[0] = data_ready_i & ~rsel_q;
-  assign half_out_ready[1] = data_ready_i & rsel_q;
-  assign data_valid_o      = rsel_q ? half_out_valid[1] : half_out_valid[0];
-  assign fifo_out          = rsel_q ? half_out_data[1] : half_out_data[0];
-  assign fifo_count        = CNT_W'(half_count[0]) + CNT_W'(half_count[1]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wsel_q <= 1'b0;
-      rsel_q <= 1'b0;
-    end else begin
-      wsel_q <= wsel_q ^ wr_one;
-      rsel_q <= rsel_q ^ data_take;
-    end
-  end
-
-  // Stored codes back to acg_smp_code_t: a 2-bit code is {sign, mag[2]}, mag[1:0] = 0.
-  for (genvar j = 0; j < SMP_PER_WORD; j++) begin : g_unpack
-    if (SB == 4) begin : g_smp4
-      assign data_o.smp[j].i = fifo_out[2+2*SB*j+SB+:SB];
-      assign data_o.smp[j].q = fifo_out[2+2*SB*j+:SB];
-    end else begin : g_smp2
-      assign data_o.smp[j].i = {fifo_out[2+2*SB*j+SB+1], fifo_out[2+2*SB*j+SB], 2'b00};
-      assign data_o.smp[j].q = {fifo_out[2+2*SB*j+1], fifo_out[2+2*SB*j], 2'b00};
-    end
-  end
-
-  assign out_overrun    = fifo_out[1];
-  assign out_last       = fifo_out[0];
-  assign data_o.overrun = out_overrun;
-  assign data_o.last    = out_last;
-
-  assign data_take      = data_valid_o & data_ready_i;
-  assign last_pop       = data_take & out_last;
 
   // Streams accepted and not yet delivered to their last word: at most two (the one
   // delivering and the one requesting), so a command needs at most one open before it.
@@ -588,8 +394,7 @@ module acg_sbuf_reader #(
 
   assign cmd_ready_o = (open_q <= 2'd1) &
       ((state_q == RD_IDLE) | ((state_q == RD_STREAM) & (req_end | req_last)));
-  assign busy_o = (state_q != RD_IDLE) | (fifo_count != '0) | (|p1_valid_q) | (|p2_valid_q);
-  assign ovr_evt_o = data_take & out_overrun;
+  assign busy_o = (state_q != RD_IDLE) | pf_busy;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -618,13 +423,6 @@ module acg_sbuf_reader #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_take |-> (cmd_i.words != '0))
   else $error("acg_sbuf_reader: command with words = 0");
 
-  a_data_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (data_valid_o && !data_ready_i) |=> (data_valid_o && $stable(
-      data_o
-  )))
-  else $error("acg_sbuf_reader: data changed before it was taken");
-
   a_gnt_requested :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (ram_gnt_i & ~ram_req_o) == '0)
   else $error("acg_sbuf_reader: grant without request");
@@ -634,22 +432,6 @@ module acg_sbuf_reader #(
     assert property (@(posedge clk_i) disable iff (!rst_ni) !ram_req_o[1])
     else $error("acg_sbuf_reader: second request with a single bank");
   end
-
-  a_reservation :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(resv) <= P)
-  else $error("acg_sbuf_reader: prefetch reservation above the FIFO depth");
-
-  a_fifo_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (half_in_valid & ~half_in_ready) == '0)
-  else $error("acg_sbuf_reader: aligned word with the prefetch FIFO full");
-
-  // Word order: the half at rsel_q holds the oldest word, so it holds as many words as the
-  // other half or one more, and the next write goes to the half after the newest word.
-  a_fifo_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ((rsel_q ? half_count[1] : half_count[0]) - (rsel_q ? half_count[0] : half_count[1])
-      <= HCNT_W'(1)) && ((wsel_q ^ rsel_q) == fifo_count[0]))
-  else $error("acg_sbuf_reader: prefetch halves out of order");
 
   a_dist_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -687,10 +469,6 @@ module acg_sbuf_reader #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_take |-> (open_q <= 2'd1))
   else $error("acg_sbuf_reader: command accepted with two streams open");
 
-  a_overrun_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (data_valid_o && out_overrun) |-> out_last)
-  else $error("acg_sbuf_reader: overrun word that does not end the stream");
 `endif
 
 endmodule

@@ -2,9 +2,10 @@
 //   capture; records in doc/formats.rst, section Snapshot records).
 // Function: on a host START, at a programmed sample index or sample-clock time, or at the
 //   next time-capture strobe, reads 16 * BLOCKS samples of one band through the snapshot read
-//   port in 30-word commands (each offered once its samples are written) and writes on the
-//   ring-3 record port a header record (start index, time tag), data records of up to 240
-//   samples and an end record (end code, samples, records dropped at DMA staging). The read
+//   port in 30-word commands (acg_sbuf_snap_cmd, each offered once its samples are written)
+//   and writes on the ring-3 record port a header record (start index, time tag), data
+//   records of up to 240 samples and an end record (end code, samples, records dropped at
+//   DMA staging). The read
 //   port is never back-pressured and the record port has no ready. An overrun word stops the
 //   capture; the open record is padded with zero samples. The time-capture value crosses from
 //   the sample domain through an acg_fifo_async.
@@ -52,10 +53,7 @@ module acg_sbuf_snap #(
   import acg_pkg::*;
   import acg_sbuf_pkg::*;
 
-  localparam int unsigned WORDS_W = SNAP_BLOCKS_W + 1;  // words of a capture: 2 * BLOCKS
-  localparam int unsigned CW_W = 5;  // words of one command, 1 .. 30
   localparam int unsigned RL_W = 4;  // data beats left in a record, 0 .. 15
-  localparam logic [CW_W-1:0] CMD_WORDS = CW_W'(SNAP_CMD_WORDS);
   localparam logic [RL_W-1:0] REC_BEATS = RL_W'(SNAP_REC_BEATS);
   localparam logic [SIDX_W-1:0] REC_SAMPLES = SIDX_W'(SNAP_REC_SAMPLES);
   localparam logic [1:0] END_WAIT = 2'(SNAP_END_WAIT - 1);
@@ -77,15 +75,6 @@ module acg_sbuf_snap #(
     SN_DRAIN    = 4'd9,  // discarding the words of the streams still open
     SN_DONE     = 4'd10  // capture finished
   } sn_state_e;
-
-  // Command sequencer: words of the next command, its end index, wait for the writer, offer.
-  typedef enum logic [2:0] {
-    CS_NONE  = 3'd0,
-    CS_WORDS = 3'd1,
-    CS_END   = 3'd2,
-    CS_WAIT  = 3'd3,
-    CS_OFFER = 3'd4
-  } cs_state_e;
 
   // Registers and settings
   snap_cfg_t                      cfg;
@@ -130,16 +119,8 @@ module acg_sbuf_snap #(
   logic                           tm_ttag_valid;
 
   // Read commands
-  cs_state_e                      cs_q;
-  logic                           cmd_valid_q;
-  logic       [       SIDX_W-1:0] cmd_start_q;
-  logic       [         CW_W-1:0] cmd_words_q;
-  logic       [       SIDX_W-1:0] cmd_end_q;
-  logic       [      WORDS_W-1:0] words_left_q;
-  logic       [       SIDX_W-1:0] w_q;
   logic                           cmd_fire;
-  logic       [              1:0] open_q;
-  logic                           stream_end;
+  logic                           cmd_idle;
 
   // Words and records
   logic                           word_in;
@@ -267,7 +248,7 @@ module acg_sbuf_snap #(
         end
         SN_END:      state_q <= SN_DRAIN;
         SN_DRAIN: begin
-          if ((cs_q == CS_NONE) && (open_q == '0)) begin
+          if (cmd_idle) begin
             state_q <= SN_DONE;
           end
         end
@@ -344,79 +325,29 @@ module acg_sbuf_snap #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Read commands: command k reads the 30 words (or the rest) of data record k; it is offered
-  // once the writer is past its last sample (W only grows, so the registered copy of W is a
-  // safe bound) and held until accepted.
+  // Read commands: command k reads the 30 words (or the rest) of data record k, offered once
+  // the writer is past its last sample (acg_sbuf_snap_cmd)
   // ------------------------------------------------------------------------------------------
-  assign cmd_fire = cmd_valid_q && cmd_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cs_q        <= CS_NONE;
-      cmd_valid_q <= 1'b0;
-    end else begin
-      unique case (cs_q)
-        CS_NONE: begin
-          if (state_q == SN_HDR0) begin
-            cs_q <= CS_WORDS;
-          end
-        end
-        CS_WORDS: cs_q <= stop_q ? CS_NONE : CS_END;
-        CS_END:   cs_q <= stop_q ? CS_NONE : CS_WAIT;
-        CS_WAIT: begin
-          if (stop_q) begin
-            cs_q <= CS_NONE;
-          end else if ((state_q == SN_RUN) && (w_q >= cmd_end_q)) begin
-            cs_q        <= CS_OFFER;
-            cmd_valid_q <= 1'b1;
-          end
-        end
-        CS_OFFER: begin
-          if (cmd_ready_i) begin
-            cmd_valid_q <= 1'b0;
-            cs_q        <= (words_left_q == WORDS_W'(cmd_words_q)) ? CS_NONE : CS_WORDS;
-          end
-        end
-        default:  cs_q <= CS_NONE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    w_q <= wstat_i[band_q].wr_sidx;
-    if (state_q == SN_HDR0) begin
-      cmd_start_q  <= start_q;
-      words_left_q <= {blocks_q, 1'b0};
-    end else if (cmd_fire) begin
-      cmd_start_q  <= cmd_start_q + REC_SAMPLES;
-      words_left_q <= words_left_q - WORDS_W'(cmd_words_q);
-    end
-    if (cs_q == CS_WORDS) begin
-      cmd_words_q <= (words_left_q >= WORDS_W'(CMD_WORDS)) ? CMD_WORDS : words_left_q[CW_W-1:0];
-    end
-    if (cs_q == CS_END) begin
-      cmd_end_q <= cmd_start_q + (SIDX_W'(cmd_words_q) << 3);
-    end
-  end
-
-  assign cmd_valid_o = cmd_valid_q;
-  always_comb begin
-    cmd_o       = '0;
-    cmd_o.band  = band_q;
-    cmd_o.start = cmd_start_q;
-    cmd_o.words = SBUF_LEN_W'(cmd_words_q);
-  end
-
-  // Open streams: +1 per accepted command, -1 per last word (an overrun word is also last).
-  assign stream_end = data_valid_i && data_i.last;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      open_q <= '0;
-    end else begin
-      open_q <= open_q + 2'(cmd_fire) - 2'(stream_end);
-    end
-  end
+  acg_sbuf_snap_cmd #(
+      .cmd_t(cmd_t)
+  ) u_cmd (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .load_i      (state_q == SN_HDR0),
+      .run_i       (state_q == SN_RUN),
+      .stop_i      (stop_q),
+      .start_i     (start_q),
+      .blocks_i    (blocks_q),
+      .band_i      (band_q),
+      .wr_sidx_i   (wstat_i[band_q].wr_sidx),
+      .cmd_valid_o (cmd_valid_o),
+      .cmd_ready_i (cmd_ready_i),
+      .cmd_o       (cmd_o),
+      .data_valid_i(data_valid_i),
+      .data_last_i (data_i.last),
+      .cmd_fire_o  (cmd_fire),
+      .idle_o      (cmd_idle)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Words into data records. A record's header beat goes out with its first word, each data
@@ -594,28 +525,6 @@ module acg_sbuf_snap #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (rec_q.valid && (32'(rec_beats_q) == DMA_REC_MAX_BEATS - 1)) |-> rec_q.last)
   else $error("acg_sbuf_snap: record longer than DMA_REC_MAX_BEATS beats");
-
-  a_cmd_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (cmd_valid_o && !cmd_ready_i) |=> (cmd_valid_o && $stable(
-      cmd_o
-  )))
-  else $error("acg_sbuf_snap: read command withdrawn or changed before acceptance");
-
-  a_cmd_words :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cmd_valid_o |-> ((cmd_words_q != '0) && (cmd_words_q <= CMD_WORDS)))
-  else $error("acg_sbuf_snap: read command of 0 or more than 30 words");
-
-  a_cmd_written :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cmd_valid_o |-> (wstat_i[band_q].wr_sidx >= cmd_start_q + 48'(8 * 32'(cmd_words_q))))
-  else $error("acg_sbuf_snap: read command offered before its samples were written");
-
-  a_open_streams :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (open_q <= 2'd2) && (data_valid_i -> (open_q != '0)))
-  else $error("acg_sbuf_snap: data without an open stream, or more than two streams open");
 
   a_no_word_past_capture :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
