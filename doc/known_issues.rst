@@ -224,7 +224,15 @@ Missed targets and measured weaknesses
   capture following such a writer can fall behind it and overrun. No single-bank limit gives
   both the lane's 0.98 and a background share above 1/160 with margin (sample-buffer chapter,
   read priorities); a share that grows when a background port lags its writer (from the word
-  distance the port already keeps) is not built.
+  distance the port already keeps) is not built. Analysis for it, not yet specified or run: a
+  port that ages after 15 refusals while its next entry is within a margin of being
+  overwritten would follow a writer at 1/160 without overrun, and in steady state both
+  background ports then read the write rate, leaving the lane ``1 - 3/160 = 0.981`` words a
+  cycle (0.001 above 0.98); the simple bound that also counts each port's one grant in 256
+  cycles outside the margin gives only 0.973, so the lane's 0.98 needs either the tighter
+  per-port bound (reads = writes plus the distance gained) in the specification and its test,
+  or a limit outside the margin of at least 1,599 (an 11-bit count), which lowers the share
+  of a port that does not lag.
 - Sample buffer and snapshot capture: synthesis timing not re-run after the read priorities
   (port order multiplexers around each bank arbiter) and snapshot capture were added; the
   last figure (+186 ps at the floorplan stage) predates them.
@@ -254,6 +262,13 @@ Missed targets and measured weaknesses
   was not redesigned: it holds two context banks only (active and next), has no RAM array,
   and its cells are the LFSR fast-forward, NCO and window logic of both banks, so holding
   less per bank is a logic change that has not been made.
+- Common FIFO: the RAM storage of ``acg_fifo_sync`` (parameter ``RAM``) is exercised only
+  through the DMA staging (test_dma, both configurations; test_sbuf, whose bench holds an
+  ``acg_dma_stage``; the top-level tests); test_cc checks the flop storage only.
+- Results DMA: after the staging store and the bus-side buffer's last flags moved onto
+  ``acg_fifo_sync``, the bus-side buffer's head position is the reservation pointer minus the
+  buffer count (a 5-bit subtraction in front of the shared RAM's read-address multiplexer);
+  synthesis timing of the DMA has not been re-run since.
 - Results DMA, smallest configuration: ring 0 alone with 16-beat bursts reaches 84.3%
   write-data utilization (test_dma), close to the 80% target, because a 16-beat staging
   accepts a record only when empty.
