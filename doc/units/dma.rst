@@ -608,4 +608,7 @@ technology mapping Yosys turns the RAM wrappers into flops. After the bus-side b
 moved into the shared RAM, the committed unit tests (test_dma, both configurations) gave the
 same W utilization figures as before (ring 0 alone, 16-beat bursts: 100.0% main, 84.3%
 small; four rings: 99.7% and 99.6%); the first W beat of a burst now comes one cycle later
-after its AW (section 16).
+after its AW (section 16). After the staging store and the bus-side buffers' last flags and
+counts moved onto ``acg_fifo_sync`` (RAM storage for the staging) and the register response
+onto ``acg_reg_resp``, test_dma (both configurations, 14 cases) printed the same figures
+(main: 100.0% ring 0 alone, 99.7% four rings; small: 84.3%, 99.2% with BURST.LEN 8, 99.6%).

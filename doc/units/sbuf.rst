@@ -77,6 +77,14 @@ acg_sbuf_snap_tmap snapshot start index and time tag (sequential division and
                    product)
 ================== ==============================================================
 
+The two register blocks (``acg_sbuf_regs`` and ``acg_sbuf_snap_regs``) form
+their responses in the common ``acg_reg_resp`` (ready one cycle after valid). After the
+return path and prefetch FIFO moved out of ``acg_sbuf_reader`` into ``acg_sbuf_prefetch``, the
+command sequencer out of ``acg_sbuf_snap`` into ``acg_sbuf_snap_cmd`` and the responses onto
+``acg_reg_resp``, test_sbuf passed on both configurations (24 cases), with the smallest
+configuration's printed figures (read rates, back-to-back gaps, snapshot drops) equal to
+those of the RTL before the change; the main configuration's were not compared.
+
 Parameters
 ----------
 
