@@ -611,4 +611,8 @@ small; four rings: 99.7% and 99.6%); the first W beat of a burst now comes one c
 after its AW (section 16). After the staging store and the bus-side buffers' last flags and
 counts moved onto ``acg_fifo_sync`` (RAM storage for the staging) and the register response
 onto ``acg_reg_resp``, test_dma (both configurations, 14 cases) printed the same figures
-(main: 100.0% ring 0 alone, 99.7% four rings; small: 84.3%, 99.2% with BURST.LEN 8, 99.6%).
+(main: 100.0% ring 0 alone, 99.7% four rings; small: 84.3%, 99.2% with BURST.LEN 8, 99.6%). The
+same generic synthesis of the small configuration with macros (macros read as Liberty
+black boxes) gave 33,218 cells, 10,350 flops and 14 macros after that change against 33,673
+cells, 10,350 flops and 14 macros for the RTL just before it in the same run (the table above
+comes from an earlier run); the main configuration was not re-synthesized.
