@@ -224,15 +224,17 @@ Missed targets and measured weaknesses
   capture following such a writer can fall behind it and overrun. No single-bank limit gives
   both the lane's 0.98 and a background share above 1/160 with margin (sample-buffer chapter,
   read priorities); a share that grows when a background port lags its writer (from the word
-  distance the port already keeps) is not built. Analysis for it, not yet specified or run: a
+  distance the port already keeps) is not built. Analysis for it (not specified, not run): a
   port that ages after 15 refusals while its next entry is within a margin of being
-  overwritten would follow a writer at 1/160 without overrun, and in steady state both
-  background ports then read the write rate, leaving the lane ``1 - 3/160 = 0.981`` words a
-  cycle (0.001 above 0.98); the simple bound that also counts each port's one grant in 256
-  cycles outside the margin gives only 0.973, so the lane's 0.98 needs either the tighter
-  per-port bound (reads = writes plus the distance gained) in the specification and its test,
-  or a limit outside the margin of at least 1,599 (an 11-bit count), which lowers the share
-  of a port that does not lag.
+  overwritten follows a writer at 1/160 without overrun, but then both background ports
+  read the write rate f each, so the single bank serves the writer and them 3f of its cycles
+  and leaves the lane at most ``1 - 3f`` = 0.981 at f = 1/160: 0.001 above 0.98, less than
+  the local excess of random writes (the rate test's 815-cycle lane stream held 9 words, one
+  in 91, which would give about 0.967). With one background port following a writer the
+  lane keeps ``1 - 2f`` = 0.9875. A bound that also counts each port's one grant in 256
+  cycles outside the margin gives 0.973. So the lane's 0.98 with both background ports
+  following writers at 1/160 is not reachable with one single-port bank, and the specification
+  would have to state the lagging share with the lane's figure for one following port.
 - Sample buffer and snapshot capture: synthesis timing not re-run after the read priorities
   (port order multiplexers around each bank arbiter) and snapshot capture were added; the
   last figure (+186 ps at the floorplan stage) predates them.
