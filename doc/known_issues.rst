@@ -224,7 +224,17 @@ Missed targets and measured weaknesses
   capture following such a writer can fall behind it and overrun. No single-bank limit gives
   both the lane's 0.98 and a background share above 1/160 with margin (sample-buffer chapter,
   read priorities); a share that grows when a background port lags its writer (from the word
-  distance the port already keeps) is not built.
+  distance the port already keeps) is not built. Analysis for it (not specified, not run): a
+  port that ages after 15 refusals while its next entry is within a margin of being
+  overwritten follows a writer at 1/160 without overrun, but then both background ports
+  read the write rate f each, so the single bank serves the writer and them 3f of its cycles
+  and leaves the lane at most ``1 - 3f`` = 0.981 at f = 1/160: 0.001 above 0.98, less than
+  the local excess of random writes (the rate test's 815-cycle lane stream held 9 words, one
+  in 91, which would give about 0.967). With one background port following a writer the
+  lane keeps ``1 - 2f`` = 0.9875. A bound that also counts each port's one grant in 256
+  cycles outside the margin gives 0.973. So the lane's 0.98 with both background ports
+  following writers at 1/160 is not reachable with one single-port bank, and the specification
+  would have to state the lagging share with the lane's figure for one following port.
 - Sample buffer and snapshot capture: synthesis timing not re-run after the read priorities
   (port order multiplexers around each bank arbiter) and snapshot capture were added; the
   last figure (+186 ps at the floorplan stage) predates them.
@@ -254,6 +264,13 @@ Missed targets and measured weaknesses
   was not redesigned: it holds two context banks only (active and next), has no RAM array,
   and its cells are the LFSR fast-forward, NCO and window logic of both banks, so holding
   less per bank is a logic change that has not been made.
+- Common FIFO: the RAM storage of ``acg_fifo_sync`` (parameter ``RAM``) is exercised only
+  through the DMA staging (test_dma, both configurations; test_sbuf, whose bench holds an
+  ``acg_dma_stage``; the top-level tests); test_cc checks the flop storage only.
+- Results DMA: after the staging store and the bus-side buffer's last flags moved onto
+  ``acg_fifo_sync``, the bus-side buffer's head position is the reservation pointer minus the
+  buffer count (a 5-bit subtraction in front of the shared RAM's read-address multiplexer);
+  synthesis timing of the DMA has not been re-run since.
 - Results DMA, smallest configuration: ring 0 alone with 16-beat bursts reaches 84.3%
   write-data utilization (test_dma), close to the 80% target, because a 16-beat staging
   accepts a record only when empty.

@@ -68,7 +68,8 @@ Block diagram (per ring in the core domain and the bus domain; shared parts on t
 Item                                      main   small  rule
 ========================================= ====== ====== =====================================
 STAGE_BEATS, core staging per ring        64     16     ``CFG.dma_stage_beats``
-staging storage                           RAM    RAM    ``acg_ram_1r1w`` per ring; the wrapper
+staging storage                           RAM    RAM    ``acg_fifo_sync`` with RAM storage
+                                                        (``acg_ram_1r1w``) per ring; the wrapper
                                                         keeps arrays of at most 4,096 bits as
                                                         flops, so a smaller store is padded
                                                         in depth (small: 32 words, 16 used)
@@ -77,7 +78,8 @@ BUF_BEATS, bus-side buffer per ring       32     16     min(32, STAGE_BEATS)
 bus-side buffer data                      RAM    RAM    one ``acg_ram_1r1w`` of 4 x BUF_BEATS
                                                         x 128 bits for the four rings
                                                         (16,384 and 8,192 bits); last flags
-                                                        and pointers in flops per ring
+                                                        in an ``acg_fifo_sync`` of flops per
+                                                        ring
 asynchronous FIFO per ring                8      8      fixed
 largest burst (BURST.LEN maximum)         16     16     fixed
 bursts outstanding per ring (OUT_MAX)     8      8      fixed
@@ -95,8 +97,11 @@ bits (ring size up to 16 MiB).
 
 Parameters: ``CFG`` (``acg_pkg::acg_cfg_t``, default ``ACG_CFG_MAIN``); ``axi_req_t`` /
 ``axi_rsp_t`` (default ``acg_pkg::acg_axi_req_t`` / ``acg_axi_rsp_t``); ``reg_req_t`` /
-``reg_rsp_t`` (default ``acg_pkg::acg_reg_req_t`` / ``acg_reg_rsp_t``); ``BASE``
-(``logic [19:0]``, byte address of the register range, default 0x01000).
+``reg_rsp_t`` (default ``acg_pkg::acg_reg_req_t`` / ``acg_reg_rsp_t``); ``rec_t`` (record
+beat, default ``acg_pkg::acg_rec_beat_t``; also a parameter of ``acg_dma_core`` and
+``acg_dma_stage``); ``BASE`` (``logic [19:0]``, byte address of the register range, default
+0x01000). A struct type given instead of a default must have the same fields, read and
+written by name, and the same widths.
 
 ==================== ==== ================================= ====================================
 Port                 Dir  Type                              Description
@@ -104,7 +109,7 @@ Port                 Dir  Type                              Description
 *Core domain*
 clk_core_i           in   logic                             core clock (409.2 MHz)
 rst_core_ni          in   logic                             core reset, active low, asynchronous
-rec_i                in   acg_rec_beat_t [3:0]              record beat per ring (packed array;
+rec_i                in   rec_t [3:0]                       record beat per ring (packed array;
                                                             element r at bits [130r+129:130r]:
                                                             valid [129], last [128], data
                                                             [127:0])
@@ -232,7 +237,11 @@ state changes before its last beat.
 
 The buffer holds BUF_BEATS beats. Its data sit in the ring's part of one RAM shared by the
 four rings (``acg_dma_buf``: word address {ring, beat position}, one write port and one read
-port, one-cycle read latency); its last flags, pointers and count are the ring's own. The
+port, one-cycle read latency); its last flags and count are the ring's own (an
+``acg_fifo_sync`` of BUF_BEATS one-bit entries). A beat's position is the low bits of its
+ring offset RES: the buffered beats occupy the positions just below RES's, the head is
+``count`` positions back, and RES is reloaded (section 12) only while the buffer is empty.
+The
 four entries' pushes share the RAM's write port through a round-robin arbiter: an entry
 takes a beat from its FIFO only in a cycle in which it is granted, so the rings together push
 at most one beat a cycle, which is the W channel's rate. A pushed beat counts as buffered
@@ -521,7 +530,7 @@ Module                Function
 ``acg_dma_pkg``       unit-local types, fixed sizes and register offsets
 ``acg_dma_core``      core domain: four staging instances, drop-event pulse, busy level
 ``acg_dma_stage``     one ring's staging: accept/drop, storage, read pipeline, drop count
-``acg_dma_ring``      one ring's bus side: entry, buffer pointers and last flags, burst
+``acg_dma_ring``      one ring's bus side: entry, buffer count and last flags, burst
                       request, commit, threshold, state, error log
 ``acg_dma_buf``       beat data of the four bus-side buffers in one RAM, write arbiter
 ``acg_dma_aw``        AW arbiter, AW register, order FIFO write
@@ -599,4 +608,11 @@ technology mapping Yosys turns the RAM wrappers into flops. After the bus-side b
 moved into the shared RAM, the committed unit tests (test_dma, both configurations) gave the
 same W utilization figures as before (ring 0 alone, 16-beat bursts: 100.0% main, 84.3%
 small; four rings: 99.7% and 99.6%); the first W beat of a burst now comes one cycle later
-after its AW (section 16).
+after its AW (section 16). After the staging store and the bus-side buffers' last flags and
+counts moved onto ``acg_fifo_sync`` (RAM storage for the staging) and the register response
+onto ``acg_reg_resp``, test_dma (both configurations, 14 cases) printed the same figures
+(main: 100.0% ring 0 alone, 99.7% four rings; small: 84.3%, 99.2% with BURST.LEN 8, 99.6%). The
+same generic synthesis of the small configuration with macros (macros read as Liberty
+black boxes) gave 33,218 cells, 10,350 flops and 14 macros after that change against 33,673
+cells, 10,350 flops and 14 macros for the RTL just before it in the same run (the table above
+comes from an earlier run); the main configuration was not re-synthesized.

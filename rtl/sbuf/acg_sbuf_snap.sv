@@ -2,9 +2,10 @@
 //   capture; records in doc/formats.rst, section Snapshot records).
 // Function: on a host START, at a programmed sample index or sample-clock time, or at the
 //   next time-capture strobe, reads 16 * BLOCKS samples of one band through the snapshot read
-//   port in 30-word commands (each offered once its samples are written) and writes on the
-//   ring-3 record port a header record (start index, time tag), data records of up to 240
-//   samples and an end record (end code, samples, records dropped at DMA staging). The read
+//   port in 30-word commands (acg_sbuf_snap_cmd, each offered once its samples are written)
+//   and writes on the ring-3 record port a header record (start index, time tag), data
+//   records of up to 240 samples and an end record (end code, samples, records dropped at
+//   DMA staging). The read
 //   port is never back-pressured and the record port has no ready. An overrun word stops the
 //   capture; the open record is padded with zero samples. The time-capture value crosses from
 //   the sample domain through an acg_fifo_async.
@@ -19,6 +20,7 @@ module acg_sbuf_snap #(
     parameter  type                                         rsp_t     = acg_pkg::acg_reg_rsp_t,
     parameter  type                                         cmd_t     = acg_pkg::acg_sbuf_cmd_t,
     parameter  type                                         data_t    = acg_pkg::acg_sbuf_data_t,
+    parameter  type                                         rec_t     = acg_pkg::acg_rec_beat_t,
     parameter  logic              [acg_pkg::REG_ADDR_W-1:0] BASE_ADDR = 20'h2_1000,
     localparam int unsigned                                 NP        = CFG.num_ports
 ) (
@@ -41,7 +43,7 @@ module acg_sbuf_snap #(
     output logic                              data_ready_o,
     input  data_t                             data_i,
     // Ring-3 record port of the DMA, and its staging drop pulse
-    output acg_pkg::acg_rec_beat_t            rec_o,
+    output rec_t                              rec_o,
     input  logic                              rec_drop_i,
     // Register port (core domain)
     input  req_t                              reg_req_i,
@@ -51,10 +53,7 @@ module acg_sbuf_snap #(
   import acg_pkg::*;
   import acg_sbuf_pkg::*;
 
-  localparam int unsigned WORDS_W = SNAP_BLOCKS_W + 1;  // words of a capture: 2 * BLOCKS
-  localparam int unsigned CW_W = 5;  // words of one command, 1 .. 30
   localparam int unsigned RL_W = 4;  // data beats left in a record, 0 .. 15
-  localparam logic [CW_W-1:0] CMD_WORDS = CW_W'(SNAP_CMD_WORDS);
   localparam logic [RL_W-1:0] REC_BEATS = RL_W'(SNAP_REC_BEATS);
   localparam logic [SIDX_W-1:0] REC_SAMPLES = SIDX_W'(SNAP_REC_SAMPLES);
   localparam logic [1:0] END_WAIT = 2'(SNAP_END_WAIT - 1);
@@ -77,86 +76,69 @@ module acg_sbuf_snap #(
     SN_DONE     = 4'd10  // capture finished
   } sn_state_e;
 
-  // Command sequencer: words of the next command, its end index, wait for the writer, offer.
-  typedef enum logic [2:0] {
-    CS_NONE  = 3'd0,
-    CS_WORDS = 3'd1,
-    CS_END   = 3'd2,
-    CS_WAIT  = 3'd3,
-    CS_OFFER = 3'd4
-  } cs_state_e;
-
   // Registers and settings
-  snap_cfg_t                         cfg;
-  logic                              start_req;
-  logic                              abort_req;
-  snap_stat_t                        stat;
+  snap_cfg_t                      cfg;
+  logic                           start_req;
+  logic                           abort_req;
+  snap_stat_t                     stat;
 
   // Capture control
-  sn_state_e                         state_q;
-  logic                              start_ok;
-  logic                              abort_ok;
-  snap_mode_e                        mode_q;
-  logic          [    PORT_ID_W-1:0] band_q;
-  logic          [SNAP_BLOCKS_W-1:0] blocks_q;
-  logic          [       TIME_W-1:0] stime_q;
-  logic          [    SNAP_ID_W-1:0] snap_id_q;
-  logic                              overrun_q;
-  logic                              aborted_q;
-  logic                              stop_q;
-  snap_end_e                         end_code_q;
-  logic                              run_started_q;
-  logic          [              1:0] wait_q;
-  logic          [       TIME_W-1:0] trig_q;
-  logic          [             15:0] decim_q;
-  logic          [       SIDX_W-1:0] start_q;
-  logic          [       TIME_W-1:0] ttag_q;
-  logic                              ttag_valid_q;
+  sn_state_e                      state_q;
+  logic                           start_ok;
+  logic                           abort_ok;
+  snap_mode_e                     mode_q;
+  logic       [    PORT_ID_W-1:0] band_q;
+  logic       [SNAP_BLOCKS_W-1:0] blocks_q;
+  logic       [       TIME_W-1:0] stime_q;
+  logic       [    SNAP_ID_W-1:0] snap_id_q;
+  logic                           overrun_q;
+  logic                           aborted_q;
+  logic                           stop_q;
+  snap_end_e                      end_code_q;
+  logic                           run_started_q;
+  logic       [              1:0] wait_q;
+  logic       [       TIME_W-1:0] trig_q;
+  logic       [             15:0] decim_q;
+  logic       [       SIDX_W-1:0] start_q;
+  logic       [       TIME_W-1:0] ttag_q;
+  logic                           ttag_valid_q;
 
   // Time-capture crossing and time mapping
-  logic                              cap_wr_ready;
-  logic                              cap_rd_valid;
-  logic          [             63:0] cap_rd_time;
-  logic                              cap_evt;
-  logic                              tm_start;
-  logic                              tm_map;
-  logic          [       TIME_W-1:0] tm_time;
-  logic          [       SIDX_W-1:0] tm_sidx;
-  sbuf_seg_t                         tm_seg;
-  logic                              tm_done;
-  logic          [       SIDX_W-1:0] tm_sidx_res;
-  logic          [       TIME_W-1:0] tm_ttag;
-  logic                              tm_ttag_valid;
+  logic                           cap_wr_ready;
+  logic                           cap_rd_valid;
+  logic       [             63:0] cap_rd_time;
+  logic                           cap_evt;
+  logic                           tm_start;
+  logic                           tm_map;
+  logic       [       TIME_W-1:0] tm_time;
+  logic       [       SIDX_W-1:0] tm_sidx;
+  sbuf_seg_t                      tm_seg;
+  logic                           tm_done;
+  logic       [       SIDX_W-1:0] tm_sidx_res;
+  logic       [       TIME_W-1:0] tm_ttag;
+  logic                           tm_ttag_valid;
 
   // Read commands
-  cs_state_e                         cs_q;
-  logic                              cmd_valid_q;
-  logic          [       SIDX_W-1:0] cmd_start_q;
-  logic          [         CW_W-1:0] cmd_words_q;
-  logic          [       SIDX_W-1:0] cmd_end_q;
-  logic          [      WORDS_W-1:0] words_left_q;
-  logic          [       SIDX_W-1:0] w_q;
-  logic                              cmd_fire;
-  logic          [              1:0] open_q;
-  logic                              stream_end;
+  logic                           cmd_fire;
+  logic                           cmd_idle;
 
   // Words and records
-  logic                              word_in;
-  logic                              word_keep;
-  logic                              word_ovr;
-  logic                              par_q;
-  logic          [      SWORD_W-1:0] lo_q;
-  logic                              rec_open_q;
-  logic          [         RL_W-1:0] rec_left_q;
-  logic          [SNAP_BLOCKS_W-1:0] beats_left_q;
-  logic          [             31:0] seq_q;
-  logic          [       SIDX_W-1:0] rec_sidx_q;
-  logic          [             31:0] samples_q;
-  logic          [             31:0] drops_q;
-  logic          [         RL_W-1:0] rec_n;
-  logic                              all_in;
-  acg_rec_beat_t                     rec_q;
-  acg_rec_beat_t                     rec_d;
+  logic                           word_in;
+  logic                           word_keep;
+  logic                           word_ovr;
+  logic                           par_q;
+  logic       [      SWORD_W-1:0] lo_q;
+  logic                           rec_open_q;
+  logic       [         RL_W-1:0] rec_left_q;
+  logic       [SNAP_BLOCKS_W-1:0] beats_left_q;
+  logic       [             31:0] seq_q;
+  logic       [       SIDX_W-1:0] rec_sidx_q;
+  logic       [             31:0] samples_q;
+  logic       [             31:0] drops_q;
+  logic       [         RL_W-1:0] rec_n;
+  logic                           all_in;
+  rec_t                           rec_q;
+  rec_t                           rec_d;
 
   // ------------------------------------------------------------------------------------------
   // Registers
@@ -266,7 +248,7 @@ module acg_sbuf_snap #(
         end
         SN_END:      state_q <= SN_DRAIN;
         SN_DRAIN: begin
-          if ((cs_q == CS_NONE) && (open_q == '0)) begin
+          if (cmd_idle) begin
             state_q <= SN_DONE;
           end
         end
@@ -343,79 +325,29 @@ module acg_sbuf_snap #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Read commands: command k reads the 30 words (or the rest) of data record k; it is offered
-  // once the writer is past its last sample (W only grows, so the registered copy of W is a
-  // safe bound) and held until accepted.
+  // Read commands: command k reads the 30 words (or the rest) of data record k, offered once
+  // the writer is past its last sample (acg_sbuf_snap_cmd)
   // ------------------------------------------------------------------------------------------
-  assign cmd_fire = cmd_valid_q && cmd_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cs_q        <= CS_NONE;
-      cmd_valid_q <= 1'b0;
-    end else begin
-      unique case (cs_q)
-        CS_NONE: begin
-          if (state_q == SN_HDR0) begin
-            cs_q <= CS_WORDS;
-          end
-        end
-        CS_WORDS: cs_q <= stop_q ? CS_NONE : CS_END;
-        CS_END:   cs_q <= stop_q ? CS_NONE : CS_WAIT;
-        CS_WAIT: begin
-          if (stop_q) begin
-            cs_q <= CS_NONE;
-          end else if ((state_q == SN_RUN) && (w_q >= cmd_end_q)) begin
-            cs_q        <= CS_OFFER;
-            cmd_valid_q <= 1'b1;
-          end
-        end
-        CS_OFFER: begin
-          if (cmd_ready_i) begin
-            cmd_valid_q <= 1'b0;
-            cs_q        <= (words_left_q == WORDS_W'(cmd_words_q)) ? CS_NONE : CS_WORDS;
-          end
-        end
-        default:  cs_q <= CS_NONE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    w_q <= wstat_i[band_q].wr_sidx;
-    if (state_q == SN_HDR0) begin
-      cmd_start_q  <= start_q;
-      words_left_q <= {blocks_q, 1'b0};
-    end else if (cmd_fire) begin
-      cmd_start_q  <= cmd_start_q + REC_SAMPLES;
-      words_left_q <= words_left_q - WORDS_W'(cmd_words_q);
-    end
-    if (cs_q == CS_WORDS) begin
-      cmd_words_q <= (words_left_q >= WORDS_W'(CMD_WORDS)) ? CMD_WORDS : words_left_q[CW_W-1:0];
-    end
-    if (cs_q == CS_END) begin
-      cmd_end_q <= cmd_start_q + (SIDX_W'(cmd_words_q) << 3);
-    end
-  end
-
-  assign cmd_valid_o = cmd_valid_q;
-  always_comb begin
-    cmd_o       = '0;
-    cmd_o.band  = band_q;
-    cmd_o.start = cmd_start_q;
-    cmd_o.words = SBUF_LEN_W'(cmd_words_q);
-  end
-
-  // Open streams: +1 per accepted command, -1 per last word (an overrun word is also last).
-  assign stream_end = data_valid_i && data_i.last;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      open_q <= '0;
-    end else begin
-      open_q <= open_q + 2'(cmd_fire) - 2'(stream_end);
-    end
-  end
+  acg_sbuf_snap_cmd #(
+      .cmd_t(cmd_t)
+  ) u_cmd (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .load_i      (state_q == SN_HDR0),
+      .run_i       (state_q == SN_RUN),
+      .stop_i      (stop_q),
+      .start_i     (start_q),
+      .blocks_i    (blocks_q),
+      .band_i      (band_q),
+      .wr_sidx_i   (wstat_i[band_q].wr_sidx),
+      .cmd_valid_o (cmd_valid_o),
+      .cmd_ready_i (cmd_ready_i),
+      .cmd_o       (cmd_o),
+      .data_valid_i(data_valid_i),
+      .data_last_i (data_i.last),
+      .cmd_fire_o  (cmd_fire),
+      .idle_o      (cmd_idle)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Words into data records. A record's header beat goes out with its first word, each data
@@ -593,28 +525,6 @@ module acg_sbuf_snap #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (rec_q.valid && (32'(rec_beats_q) == DMA_REC_MAX_BEATS - 1)) |-> rec_q.last)
   else $error("acg_sbuf_snap: record longer than DMA_REC_MAX_BEATS beats");
-
-  a_cmd_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (cmd_valid_o && !cmd_ready_i) |=> (cmd_valid_o && $stable(
-      cmd_o
-  )))
-  else $error("acg_sbuf_snap: read command withdrawn or changed before acceptance");
-
-  a_cmd_words :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cmd_valid_o |-> ((cmd_words_q != '0) && (cmd_words_q <= CMD_WORDS)))
-  else $error("acg_sbuf_snap: read command of 0 or more than 30 words");
-
-  a_cmd_written :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cmd_valid_o |-> (wstat_i[band_q].wr_sidx >= cmd_start_q + 48'(8 * 32'(cmd_words_q))))
-  else $error("acg_sbuf_snap: read command offered before its samples were written");
-
-  a_open_streams :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (open_q <= 2'd2) && (data_valid_i -> (open_q != '0)))
-  else $error("acg_sbuf_snap: data without an open stream, or more than two streams open");
 
   a_no_word_past_capture :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
