@@ -36,18 +36,26 @@ Module             Function
 ================== ==============================================================================
 acg_trk            top: instances, issue control (one issue per 8 cycles), latency counters
 acg_trk_in         close FIFOs, round-robin input arbiter, configuration fetch, state RAM read
+acg_trk_slots      per-message slot RAMs and their slot counters (issue to the last slot read)
 acg_trk_disc       normalization, cross and dot products, CORDIC (``acg_cordic_vec``) and
                    divider (``acg_div``) instances, discriminator outputs
 acg_trk_filt       carrier filter and code filter (time-shared 16 x 17 multipliers)
 acg_trk_out        lock join, FW_next and CODE_STEP_next, write-back, state RAM write, record
 acg_trk_prof       loop profiles (staging and active registers, commit)
-acg_trk_regs       registers
+acg_trk_regs       registers (response stage ``acg_reg_resp``)
 ================== ==============================================================================
 
 Parameters
 ----------
 
-``CFG``, ``req_t``, ``rsp_t``, ``BASE_ADDR`` (20'h9_0000). ``NPROF = (CFG.num_chan >= 64) ? 8
+``CFG``, ``req_t``, ``rsp_t``, ``BASE_ADDR`` (20'h9_0000), ``LOCK_PRESENT`` and the type
+parameters of the other struct ports, each defaulting to its ``acg_pkg`` type: ``close_t``
+(``acg_epoch_close_t``), ``cfg_rd_req_t`` (``acg_cfg_rd_req_t``), ``cfg_beat_t``
+(``acg_ctx_beat_t``), ``nco_wb_t`` (``acg_nco_wb_t``), ``lock_req_t`` (``acg_lock_req_t``),
+``lock_rsp_t`` (``acg_lock_rsp_t``), ``rec_beat_t`` (``acg_rec_beat_t``). The submodules
+take the types of their own ports the same way (``acg_trk_in``, ``acg_trk_filt``,
+``acg_trk_out``, ``acg_trk_regs``); ``close_t`` must have the size of
+``acg_epoch_close_t`` (elaboration check), as the close FIFOs hold that type. ``NPROF = (CFG.num_chan >= 64) ? 8
 : 4`` loop profiles. Elaboration check ``acg_pkg::cfg_ok(CFG)``.
 
 Ports

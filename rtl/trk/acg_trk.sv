@@ -16,40 +16,47 @@
 //   after each request (checked when LOCK_PRESENT); acg_pkg register port. busy_o (a flop):
 //   a message in a close FIFO, in fetch or in flight up to its last record beat.
 module acg_trk #(
-    parameter  acg_pkg::acg_cfg_t                           CFG          = acg_pkg::ACG_CFG_MAIN,
-    parameter  type                                         req_t        = acg_pkg::acg_reg_req_t,
-    parameter  type                                         rsp_t        = acg_pkg::acg_reg_rsp_t,
-    parameter  logic              [acg_pkg::REG_ADDR_W-1:0] BASE_ADDR    = 20'h9_0000,
+    parameter acg_pkg::acg_cfg_t CFG = acg_pkg::ACG_CFG_MAIN,
+    parameter type req_t = acg_pkg::acg_reg_req_t,
+    parameter type rsp_t = acg_pkg::acg_reg_rsp_t,
+    parameter type close_t = acg_pkg::acg_epoch_close_t,
+    parameter type cfg_rd_req_t = acg_pkg::acg_cfg_rd_req_t,
+    parameter type cfg_beat_t = acg_pkg::acg_ctx_beat_t,
+    parameter type nco_wb_t = acg_pkg::acg_nco_wb_t,
+    parameter type lock_req_t = acg_pkg::acg_lock_req_t,
+    parameter type lock_rsp_t = acg_pkg::acg_lock_rsp_t,
+    parameter type rec_beat_t = acg_pkg::acg_rec_beat_t,
+    parameter logic [acg_pkg::REG_ADDR_W-1:0] BASE_ADDR = 20'h9_0000,
     // 1: the lock unit answers every request (checked); 0: tied off, responses read as 0
-    parameter  bit                                          LOCK_PRESENT = 1'b1,
-    localparam int unsigned                                 NL           = CFG.num_lanes,
-    localparam int unsigned                                 NCH          = CFG.num_chan
+    parameter bit LOCK_PRESENT = 1'b1,
+    localparam int unsigned NL = CFG.num_lanes,
+    localparam int unsigned NCH = CFG.num_chan
 ) (
     // Clock and reset (core clock, gated by CG_EN.TRK)
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
     // Epoch-close messages from the lanes
-    input  logic                      [ NL-1:0] close_valid_i,
-    output logic                      [ NL-1:0] close_ready_o,
-    input  acg_pkg::acg_epoch_close_t [ NL-1:0] close_i,
+    input  logic        [ NL-1:0] close_valid_i,
+    output logic        [ NL-1:0] close_ready_o,
+    input  close_t      [ NL-1:0] close_i,
     // Configuration read (channel unit)
-    output logic                                cfg_rd_valid_o,
-    input  logic                                cfg_rd_ready_i,
-    output acg_pkg::acg_cfg_rd_req_t            cfg_rd_o,
-    input  acg_pkg::acg_ctx_beat_t              cfg_rd_beat_i,
+    output logic                  cfg_rd_valid_o,
+    input  logic                  cfg_rd_ready_i,
+    output cfg_rd_req_t           cfg_rd_o,
+    input  cfg_beat_t             cfg_rd_beat_i,
     // NCO write-back (channel unit and scheduler)
-    output acg_pkg::acg_nco_wb_t                nco_wb_o,
+    output nco_wb_t               nco_wb_o,
     // Lock unit
-    output acg_pkg::acg_lock_req_t              lock_req_o,
-    input  acg_pkg::acg_lock_rsp_t              lock_rsp_i,
-    input  logic                      [NCH-1:0] pess_lock_i,
+    output lock_req_t             lock_req_o,
+    input  lock_rsp_t             lock_rsp_i,
+    input  logic        [NCH-1:0] pess_lock_i,
     // Epoch records to DMA ring 0
-    output acg_pkg::acg_rec_beat_t              rec_o,
+    output rec_beat_t             rec_o,
     // Power control: the engine (and so the lock unit) has work in flight
-    output logic                                busy_o,
+    output logic                  busy_o,
     // Register port
-    input  req_t                                reg_req_i,
-    output rsp_t                                reg_rsp_o
+    input  req_t                  reg_req_i,
+    output rsp_t                  reg_rsp_o
 );
 
   import acg_pkg::*;
@@ -59,111 +66,76 @@ module acg_trk #(
   localparam int unsigned PIDX_W = $clog2(NPROF);
   localparam int unsigned CH_W = $clog2(NCH);
   localparam int unsigned NF = CFG.num_fingers;
-  // A channel is in flight at most once (not fetched again before its write-back), so NCH
-  // slots suffice when there are fewer channels than SLOTS_MAX.
-  localparam int unsigned SLOTS = (NCH < SLOTS_MAX) ? NCH : SLOTS_MAX;
-  localparam int unsigned SLOT_W = $clog2(SLOTS);
-  localparam int unsigned ACC_SLOT_W = NF * 2 * acg_pkg::ACC_W;
-  // RAM depths: SLOTS slot words and NCH state words are used; an array smaller than a RAM
-  // macro is padded in depth so that it maps onto one (acg_trk_pkg::ram_words).
-  localparam int unsigned SLOT_FILT_WORDS = ram_words(SLOTS, $bits(acg_trk_slot_filt_t));
-  localparam int unsigned SLOT_FILT_AW = $clog2(SLOT_FILT_WORDS);
-  localparam int unsigned SLOT_CODE_WORDS = ram_words(SLOTS, $bits(acg_trk_slot_code_t));
-  localparam int unsigned SLOT_CODE_AW = $clog2(SLOT_CODE_WORDS);
-  localparam int unsigned SLOT_OUT_WORDS = ram_words(SLOTS, $bits(acg_trk_slot_out_t));
-  localparam int unsigned SLOT_OUT_AW = $clog2(SLOT_OUT_WORDS);
-  localparam int unsigned SLOT_ACC_WORDS = ram_words(SLOTS, ACC_SLOT_W);
-  localparam int unsigned SLOT_ACC_AW = $clog2(SLOT_ACC_WORDS);
-  localparam int unsigned SLOT_CF_WORDS = ram_words(SLOTS, $bits(acg_trk_slot_cf_t));
-  localparam int unsigned SLOT_CF_AW = $clog2(SLOT_CF_WORDS);
-  localparam int unsigned SLOT_CD_WORDS = ram_words(SLOTS, $bits(acg_trk_slot_cd_t));
-  localparam int unsigned SLOT_CD_AW = $clog2(SLOT_CD_WORDS);
+  // The state RAM is padded in depth to a RAM macro when smaller (acg_trk_pkg::ram_words).
   localparam int unsigned STATE_WORDS = ram_words(NCH, STATE_W);
   localparam int unsigned STATE_AW = $clog2(STATE_WORDS);
 
   if (!acg_pkg::cfg_ok(CFG)) begin : g_cfg_check
     $error("acg_trk: invalid configuration");
   end
-  if (SLOTS < 2) begin : g_slot_check
-    $error("acg_trk: at least two message slots are needed");
-  end
-
-  localparam int unsigned HELD_W = $clog2(SLOTS + 1);
-
-  typedef logic [SLOT_W-1:0] slot_t;
 
   // Fetch and issue
-  logic                      [          31:0] cycle_q;
-  logic                                       fetch_ready;
-  acg_trk_fetch_t                             fetch;
-  logic                                       issue;
-  logic                      [           2:0] gap_q;
-  logic                      [      K_LAST:1] stg_q;
-  logic                                       st_rd_en_fetch;
-  logic                      [      CH_W-1:0] st_rd_addr_fetch;
-  logic                                       st_rd_req_reg;
-  logic                      [      CH_W-1:0] st_rd_addr_reg;
-  logic                                       st_rd_en;
-  logic                      [      CH_W-1:0] st_rd_addr;
-  acg_trk_state_t                             st_rd_data;
-  logic                                       st_wr_en;
-  logic                      [      CH_W-1:0] st_wr_addr;
-  acg_trk_state_t                             st_wr_data;
-  logic                      [        NL-1:0] fifo_nempty;
-  logic                      [        NL-1:0] accept;
-  logic                                       stall;
-  logic                                       in_busy;
+  logic                      [    31:0] cycle_q;
+  logic                                 fetch_ready;
+  acg_trk_fetch_t                       fetch;
+  logic                                 issue;
+  logic                      [     2:0] gap_q;
+  logic                      [K_LAST:1] stg_q;
+  logic                                 st_rd_en_fetch;
+  logic                      [CH_W-1:0] st_rd_addr_fetch;
+  logic                                 st_rd_req_reg;
+  logic                      [CH_W-1:0] st_rd_addr_reg;
+  logic                                 st_rd_en;
+  logic                      [CH_W-1:0] st_rd_addr;
+  acg_trk_state_t                       st_rd_data;
+  logic                                 st_wr_en;
+  logic                      [CH_W-1:0] st_wr_addr;
+  acg_trk_state_t                       st_wr_data;
+  logic                      [  NL-1:0] fifo_nempty;
+  logic                      [  NL-1:0] accept;
+  logic                                 stall;
+  logic                                 in_busy;
 
   // Issue-stage values
-  acg_pkg::acg_epoch_close_t                  msg;
-  acg_trk_cfg_t                               tcfg;
-  acg_trk_state_t                             st;
-  acg_trk_prof_t                              prof;
-  acg_trk_bank_t                              coef;
-  logic                                       bank;
-  logic signed               [          31:0] aid;
-  logic                                       prev_ok;
-  logic                                       hold;
-  logic signed               [          31:0] acc_i            [3];
-  logic signed               [          31:0] acc_q            [3];
-  acg_trk_slot_filt_t                         slot_filt_wr;
-  acg_trk_slot_code_t                         slot_code_wr;
-  acg_trk_slot_out_t                          slot_out_wr;
+  acg_pkg::acg_epoch_close_t            msg;
+  acg_trk_cfg_t                         tcfg;
+  acg_trk_state_t                       st;
+  acg_trk_prof_t                        prof;
+  acg_trk_bank_t                        coef;
+  logic                                 bank;
+  logic signed               [    31:0] aid;
+  logic                                 prev_ok;
+  logic                                 hold;
+  logic signed               [    31:0] acc_i            [3];
+  logic signed               [    31:0] acc_q            [3];
+  acg_trk_slot_filt_t                   slot_filt_wr;
+  acg_trk_slot_code_t                   slot_code_wr;
+  acg_trk_slot_out_t                    slot_out_wr;
 
-  // Slot RAM read data and slot counters
-  acg_trk_slot_filt_t                         slot_filt_rd;
-  acg_trk_slot_code_t                         slot_code_rd;
-  acg_trk_slot_out_t                          slot_out_rd;
-  acg_trk_slot_acc_t                          slot_acc_rd;
-  acg_trk_slot_cf_t                           slot_cf_rd;
-  acg_trk_slot_cd_t                           slot_cd_rd;
-  slot_t                                      issue_slot_q;
-  slot_t                                      filt_slot_q;
-  slot_t                                      code_slot_q;
-  slot_t                                      cf_slot_q;
-  slot_t                                      cd_slot_q;
-  slot_t                                      out_slot_q;
-  slot_t                                      acc_slot_q;
-  logic                      [    HELD_W-1:0] slots_held_q;
-  logic                                       slot_free;
-  logic                      [ACC_SLOT_W-1:0] slot_acc_wr_nf;
-  logic                      [ACC_SLOT_W-1:0] slot_acc_rd_nf;
+  // Slot RAM read data
+  acg_trk_slot_filt_t                   slot_filt_rd;
+  acg_trk_slot_code_t                   slot_code_rd;
+  acg_trk_slot_out_t                    slot_out_rd;
+  acg_trk_slot_acc_t                    slot_acc_rd;
+  acg_trk_slot_cf_t                     slot_cf_rd;
+  acg_trk_slot_cd_t                     slot_cd_rd;
+  logic                                 slot_free;
 
   // Pipeline units
-  logic signed               [          15:0] e_p;
-  logic signed               [          15:0] e_f;
-  logic                                       fll_valid;
-  logic                                       d_valid;
-  logic signed               [          16:0] d;
-  logic signed               [          16:0] d_loop;
-  logic                                       cf_wr;
-  acg_trk_slot_cf_t                           cf_wr_data;
-  logic                                       cd_wr;
-  acg_trk_slot_cd_t                           cd_wr_data;
-  logic                                       lat_valid;
-  logic                      [          31:0] lat;
-  logic                                       rec_done;
-  logic                                       unused_rsvd;
+  logic signed               [    15:0] e_p;
+  logic signed               [    15:0] e_f;
+  logic                                 fll_valid;
+  logic                                 d_valid;
+  logic signed               [    16:0] d;
+  logic signed               [    16:0] d_loop;
+  logic                                 cf_wr;
+  acg_trk_slot_cf_t                     cf_wr_data;
+  logic                                 cd_wr;
+  acg_trk_slot_cd_t                     cd_wr_data;
+  logic                                 lat_valid;
+  logic                      [    31:0] lat;
+  logic                                 rec_done;
+  logic                                 unused_rsvd;
 
   // ------------------------------------------------------------------------------------------
   // Free-running cycle count (acceptance times and latency measurement)
@@ -180,7 +152,10 @@ module acg_trk #(
   // Input FIFOs, arbiter and fetch
   // ------------------------------------------------------------------------------------------
   acg_trk_in #(
-      .CFG(CFG)
+      .CFG         (CFG),
+      .close_t     (close_t),
+      .cfg_rd_req_t(cfg_rd_req_t),
+      .cfg_beat_t  (cfg_beat_t)
   ) u_in (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -335,135 +310,33 @@ module acg_trk #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Slot RAMs and their counters. Each write and read point sees the messages in issue
-  // order, so a counter per point (wrapping at SLOTS) gives the slot. A message holds its
-  // slot from issue to its last slot read (k = K_ACC_RD); the issue waits while all SLOTS
-  // are held, so a slot is never rewritten before its last read, and a read and a write in
-  // one cycle are always for different slots. SLOTS_MAX * TRK_II > K_ACC_RD: at the
-  // initiation interval the issue never waits for a slot.
+  // Slot RAMs: per-message fields from issue to their fixed read cycles
   // ------------------------------------------------------------------------------------------
-  function automatic slot_t slot_next(slot_t s, logic step);
-    if (!step) begin
-      return s;
-    end
-    return (s == slot_t'(SLOTS - 1)) ? '0 : s + slot_t'(1);
-  endfunction
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issue_slot_q <= '0;
-      filt_slot_q  <= '0;
-      code_slot_q  <= '0;
-      cf_slot_q    <= '0;
-      cd_slot_q    <= '0;
-      out_slot_q   <= '0;
-      acc_slot_q   <= '0;
-    end else begin
-      issue_slot_q <= slot_next(issue_slot_q, issue);
-      filt_slot_q  <= slot_next(filt_slot_q, stg_q[K_FILT_RD]);
-      code_slot_q  <= slot_next(code_slot_q, stg_q[K_CODE_RD]);
-      cf_slot_q    <= slot_next(cf_slot_q, cf_wr);
-      cd_slot_q    <= slot_next(cd_slot_q, cd_wr);
-      out_slot_q   <= slot_next(out_slot_q, stg_q[K_OUT_RD]);
-      acc_slot_q   <= slot_next(acc_slot_q, stg_q[K_ACC_RD]);
-    end
-  end
-
-  // Slots held: +1 at issue, -1 after the last slot read.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slots_held_q <= '0;
-    end else begin
-      slots_held_q <= slots_held_q + HELD_W'(issue) - HELD_W'(stg_q[K_ACC_RD]);
-    end
-  end
-
-  assign slot_free = (slots_held_q < HELD_W'(SLOTS));
-
-  acg_ram_1r1w #(
-      .WORDS(SLOT_FILT_WORDS),
-      .WIDTH($bits(acg_trk_slot_filt_t))
-  ) u_slot_filt (
-      .clk_i    (clk_i),
-      .wr_en_i  (issue),
-      .wr_addr_i(SLOT_FILT_AW'(issue_slot_q)),
-      .wr_data_i(slot_filt_wr),
-      .rd_en_i  (stg_q[K_FILT_RD]),
-      .rd_addr_i(SLOT_FILT_AW'(filt_slot_q)),
-      .rd_data_o(slot_filt_rd)
-  );
-
-  acg_ram_1r1w #(
-      .WORDS(SLOT_CODE_WORDS),
-      .WIDTH($bits(acg_trk_slot_code_t))
-  ) u_slot_code (
-      .clk_i    (clk_i),
-      .wr_en_i  (issue),
-      .wr_addr_i(SLOT_CODE_AW'(issue_slot_q)),
-      .wr_data_i(slot_code_wr),
-      .rd_en_i  (stg_q[K_CODE_RD]),
-      .rd_addr_i(SLOT_CODE_AW'(code_slot_q)),
-      .rd_data_o(slot_code_rd)
-  );
-
-  acg_ram_1r1w #(
-      .WORDS(SLOT_OUT_WORDS),
-      .WIDTH($bits(acg_trk_slot_out_t))
-  ) u_slot_out (
-      .clk_i    (clk_i),
-      .wr_en_i  (issue),
-      .wr_addr_i(SLOT_OUT_AW'(issue_slot_q)),
-      .wr_data_i(slot_out_wr),
-      .rd_en_i  (stg_q[K_OUT_RD]),
-      .rd_addr_i(SLOT_OUT_AW'(out_slot_q)),
-      .rd_data_o(slot_out_rd)
-  );
-
-  // Finger sums: only the configuration's fingers are stored; the others read 0.
-  assign slot_acc_wr_nf = msg.acc[NF-1:0];
-
-  always_comb begin
-    slot_acc_rd         = '0;
-    slot_acc_rd[NF-1:0] = slot_acc_rd_nf;
-  end
-
-  acg_ram_1r1w #(
-      .WORDS(SLOT_ACC_WORDS),
-      .WIDTH(ACC_SLOT_W)
-  ) u_slot_acc (
-      .clk_i    (clk_i),
-      .wr_en_i  (issue),
-      .wr_addr_i(SLOT_ACC_AW'(issue_slot_q)),
-      .wr_data_i(slot_acc_wr_nf),
-      .rd_en_i  (stg_q[K_ACC_RD]),
-      .rd_addr_i(SLOT_ACC_AW'(acc_slot_q)),
-      .rd_data_o(slot_acc_rd_nf)
-  );
-
-  acg_ram_1r1w #(
-      .WORDS(SLOT_CF_WORDS),
-      .WIDTH($bits(acg_trk_slot_cf_t))
-  ) u_slot_cf (
-      .clk_i    (clk_i),
-      .wr_en_i  (cf_wr),
-      .wr_addr_i(SLOT_CF_AW'(cf_slot_q)),
-      .wr_data_i(cf_wr_data),
-      .rd_en_i  (stg_q[K_OUT_RD]),
-      .rd_addr_i(SLOT_CF_AW'(out_slot_q)),
-      .rd_data_o(slot_cf_rd)
-  );
-
-  acg_ram_1r1w #(
-      .WORDS(SLOT_CD_WORDS),
-      .WIDTH($bits(acg_trk_slot_cd_t))
-  ) u_slot_cd (
-      .clk_i    (clk_i),
-      .wr_en_i  (cd_wr),
-      .wr_addr_i(SLOT_CD_AW'(cd_slot_q)),
-      .wr_data_i(cd_wr_data),
-      .rd_en_i  (stg_q[K_OUT_RD]),
-      .rd_addr_i(SLOT_CD_AW'(out_slot_q)),
-      .rd_data_o(slot_cd_rd)
+  acg_trk_slots #(
+      .CFG(CFG)
+  ) u_slots (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .issue_i    (issue),
+      .slot_free_o(slot_free),
+      .filt_i     (slot_filt_wr),
+      .code_i     (slot_code_wr),
+      .out_i      (slot_out_wr),
+      .acc_i      (msg.acc[NF-1:0]),
+      .cf_wr_i    (cf_wr),
+      .cf_i       (cf_wr_data),
+      .cd_wr_i    (cd_wr),
+      .cd_i       (cd_wr_data),
+      .filt_rd_i  (stg_q[K_FILT_RD]),
+      .code_rd_i  (stg_q[K_CODE_RD]),
+      .out_rd_i   (stg_q[K_OUT_RD]),
+      .acc_rd_i   (stg_q[K_ACC_RD]),
+      .filt_o     (slot_filt_rd),
+      .code_o     (slot_code_rd),
+      .out_o      (slot_out_rd),
+      .acc_o      (slot_acc_rd),
+      .cf_o       (slot_cf_rd),
+      .cd_o       (slot_cd_rd)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -512,7 +385,9 @@ module acg_trk #(
       .d_loop_o   (d_loop)
   );
 
-  acg_trk_filt u_filt (
+  acg_trk_filt #(
+      .lock_req_t(lock_req_t)
+  ) u_filt (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .cf_start_i (stg_q[K_FILT]),
@@ -533,7 +408,10 @@ module acg_trk #(
 
   acg_trk_out #(
       .CFG         (CFG),
-      .LOCK_PRESENT(LOCK_PRESENT)
+      .LOCK_PRESENT(LOCK_PRESENT),
+      .lock_rsp_t  (lock_rsp_t),
+      .nco_wb_t    (nco_wb_t),
+      .rec_beat_t  (rec_beat_t)
   ) u_out (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -628,11 +506,6 @@ module acg_trk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       st_rd_en_fetch |-> !in_flight_q[st_rd_addr_fetch])
   else $error("acg_trk: channel fetched again before its write-back");
-
-  a_slots_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (slots_held_q <= HELD_W'(SLOTS)) && !(stg_q[K_ACC_RD] && (slots_held_q == '0)))
-  else $error("acg_trk: slot count out of range");
 
   a_issue_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> (stg_q[TRK_II-1:1] == '0))

@@ -15,7 +15,9 @@
 //   lock_req_o at c = 6 (k = 47).
 // Handshakes: valid only; filt_i must be valid from cf_start_i for 8 cycles and code_i from
 //   cd_start_i for 8 cycles (slot RAM read data); starts at least 8 cycles apart.
-module acg_trk_filt (
+module acg_trk_filt #(
+    parameter type lock_req_t = acg_pkg::acg_lock_req_t
+) (
     // Clock and reset
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
@@ -35,7 +37,7 @@ module acg_trk_filt (
     output logic                                   cd_wr_o,
     output acg_trk_pkg::acg_trk_slot_cd_t          cd_o,
     // Lock-unit request (valid only)
-    output acg_pkg::acg_lock_req_t                 lock_req_o
+    output lock_req_t                              lock_req_o
 );
 
   import acg_pkg::*;
@@ -276,21 +278,21 @@ module acg_trk_filt (
   // ------------------------------------------------------------------------------------------
   // Code filter and lock request
   // ------------------------------------------------------------------------------------------
-  logic          [CD_STEPS-1:0] cd_vq;
-  logic                         cd_v           [CD_STEPS];
-  mul_t                         cd_mul_q;
-  logic signed   [        63:0] cd_t_q;
-  logic signed   [        16:0] d_q;
-  logic signed   [        16:0] d_rep_q;
-  sacc_t                        acc_c_q;
-  sacc_t                        acc_k_q;
-  logic signed   [        63:0] ci_new_q;
-  logic signed   [        63:0] corr_sum;
-  logic signed   [        31:0] code_corr;
-  logic signed   [        31:0] code_corr_q;
-  logic          [        31:0] unused_corr_lo;
-  logic                         lock_valid_q;
-  acg_lock_req_t                lock_req_q;
+  logic        [CD_STEPS-1:0] cd_vq;
+  logic                       cd_v           [CD_STEPS];
+  mul_t                       cd_mul_q;
+  logic signed [        63:0] cd_t_q;
+  logic signed [        16:0] d_q;
+  logic signed [        16:0] d_rep_q;
+  sacc_t                      acc_c_q;
+  sacc_t                      acc_k_q;
+  logic signed [        63:0] ci_new_q;
+  logic signed [        63:0] corr_sum;
+  logic signed [        31:0] code_corr;
+  logic signed [        31:0] code_corr_q;
+  logic        [        31:0] unused_corr_lo;
+  logic                       lock_valid_q;
+  lock_req_t                  lock_req_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -12,10 +12,13 @@
 //   valid/ready, request held until accepted, up to four requests outstanding, beats
 //   answered in request order; cfg_rd_beat_i valid only; issue_i takes the offered buffer.
 module acg_trk_in #(
-    parameter  acg_pkg::acg_cfg_t CFG  = acg_pkg::ACG_CFG_MAIN,
-    localparam int unsigned       NL   = CFG.num_lanes,
-    localparam int unsigned       NCH  = CFG.num_chan,
-    localparam int unsigned       CH_W = $clog2(NCH)
+    parameter  acg_pkg::acg_cfg_t CFG          = acg_pkg::ACG_CFG_MAIN,
+    parameter  type               close_t      = acg_pkg::acg_epoch_close_t,
+    parameter  type               cfg_rd_req_t = acg_pkg::acg_cfg_rd_req_t,
+    parameter  type               cfg_beat_t   = acg_pkg::acg_ctx_beat_t,
+    localparam int unsigned       NL           = CFG.num_lanes,
+    localparam int unsigned       NCH          = CFG.num_chan,
+    localparam int unsigned       CH_W         = $clog2(NCH)
 ) (
     // Clock and reset
     input  logic                                   clk_i,
@@ -25,12 +28,12 @@ module acg_trk_in #(
     // Epoch-close messages from the lanes
     input  logic                        [  NL-1:0] close_valid_i,
     output logic                        [  NL-1:0] close_ready_o,
-    input  acg_pkg::acg_epoch_close_t   [  NL-1:0] close_i,
+    input  close_t                      [  NL-1:0] close_i,
     // Configuration read (channel unit)
     output logic                                   cfg_rd_valid_o,
     input  logic                                   cfg_rd_ready_i,
-    output acg_pkg::acg_cfg_rd_req_t               cfg_rd_o,
-    input  acg_pkg::acg_ctx_beat_t                 cfg_rd_beat_i,
+    output cfg_rd_req_t                            cfg_rd_o,
+    input  cfg_beat_t                              cfg_rd_beat_i,
     // Loop state RAM read port (data one cycle after the read)
     output logic                                   st_rd_en_o,
     output logic                        [CH_W-1:0] st_rd_addr_o,
@@ -61,6 +64,10 @@ module acg_trk_in #(
 
   if (!acg_pkg::cfg_ok(CFG)) begin : g_cfg_check
     $error("acg_trk_in: invalid configuration");
+  end
+  // The close FIFO entry holds the message as acg_pkg::acg_epoch_close_t.
+  if ($bits(close_t) != $bits(acg_epoch_close_t)) begin : g_close_check
+    $error("acg_trk_in: close_t differs in size from acg_pkg::acg_epoch_close_t");
   end
 
   // Close FIFOs

@@ -15,6 +15,9 @@
 module acg_trk_out #(
     parameter  acg_pkg::acg_cfg_t CFG          = acg_pkg::ACG_CFG_MAIN,
     parameter  bit                LOCK_PRESENT = 1'b1,
+    parameter  type               lock_rsp_t   = acg_pkg::acg_lock_rsp_t,
+    parameter  type               nco_wb_t     = acg_pkg::acg_nco_wb_t,
+    parameter  type               rec_beat_t   = acg_pkg::acg_rec_beat_t,
     localparam int unsigned       CH_W         = $clog2(CFG.num_chan)
 ) (
     // Clock and reset
@@ -29,15 +32,15 @@ module acg_trk_out #(
     input  acg_trk_pkg::acg_trk_slot_cd_t             cd_i,
     input  acg_trk_pkg::acg_trk_slot_acc_t            acc_i,
     // Lock-unit response (valid only)
-    input  acg_pkg::acg_lock_rsp_t                    lock_rsp_i,
+    input  lock_rsp_t                                 lock_rsp_i,
     // NCO write-back (valid only)
-    output acg_pkg::acg_nco_wb_t                      nco_wb_o,
+    output nco_wb_t                                   nco_wb_o,
     // Loop state RAM write port
     output logic                                      st_wr_en_o,
     output logic                           [CH_W-1:0] st_wr_addr_o,
     output acg_trk_pkg::acg_trk_state_t               st_wr_data_o,
     // Epoch records (valid only)
-    output acg_pkg::acg_rec_beat_t                    rec_o,
+    output rec_beat_t                                 rec_o,
     // Status: acceptance-to-write-back latency with the write-back, record end
     output logic                                      lat_valid_o,
     output logic                           [    31:0] lat_o,
@@ -58,7 +61,7 @@ module acg_trk_out #(
   logic                       hold;
   logic                       normal;
   logic signed    [     31:0] fl_corr;
-  acg_lock_rsp_t              rsp_q;
+  lock_rsp_t                  rsp_q;
   logic signed    [     63:0] v_new_q;
   logic signed    [     31:0] fw_next_q;
   logic signed    [     32:0] fd_q;
@@ -75,7 +78,7 @@ module acg_trk_out #(
   logic           [     31:0] cs_next;
   logic signed    [     32:0] v_hi_sum;
   logic                       wb_valid_q;
-  acg_nco_wb_t                wb_q;
+  nco_wb_t                    wb_q;
   logic                       st_wr_en_q;
   logic           [ CH_W-1:0] st_wr_addr_q;
   acg_trk_state_t             st_wr_data_q;

@@ -84,9 +84,11 @@ module acg_trk_regs #(
   logic              do_clr;
   logic              rb_pend_q;
   logic [       2:0] rb_word_q;
-  logic              rsp_ready_q;
-  logic [      31:0] rsp_rdata_q;
-  logic              rsp_err_q;
+  logic              rb_start;
+  logic              resp_valid;
+  logic              resp_mapped;
+  logic [      31:0] resp_value;
+  logic              resp_access;
   logic [      31:0] close_cnt_q;
   logic [      31:0] rec_cnt_q;
   logic [      31:0] lat_last_q;
@@ -100,7 +102,7 @@ module acg_trk_regs #(
   // ------------------------------------------------------------------------------------------
   // Decode
   // ------------------------------------------------------------------------------------------
-  assign access   = reg_req_i.valid & ~rsp_ready_q & ~rb_pend_q;
+  assign access   = reg_req_i.valid & ~reg_rsp_o.ready & ~rb_pend_q;
   assign in_range = (reg_req_i.addr[REG_ADDR_W-1:SPAN_W] == BASE_ADDR[REG_ADDR_W-1:SPAN_W]);
   assign offset   = {reg_req_i.addr[SPAN_W-1:2], 2'b00};
   assign blk      = offset[14:12];
@@ -156,39 +158,51 @@ module acg_trk_regs #(
   assign hit          = (prof_in && prof_hit) || glob_hit || st_addr_ok;
 
   // ------------------------------------------------------------------------------------------
-  // Response
+  // Response. A loop state readback takes two cycles: the access that wins the state RAM
+  // read port (st_rd_gnt_i) sets rb_pend_q and is not answered; the responder answers in the
+  // next cycle with the RAM word. An access that does not win the port is retried in the
+  // next cycle. Every other access is answered in the cycle after it.
   // ------------------------------------------------------------------------------------------
+  assign rb_start     = access && is_rb;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rb_pend_q   <= 1'b0;
-      rb_word_q   <= '0;
-      rsp_ready_q <= 1'b0;
-      rsp_rdata_q <= '0;
-      rsp_err_q   <= 1'b0;
+      rb_pend_q <= 1'b0;
     end else begin
-      rsp_ready_q <= 1'b0;
-      rb_pend_q   <= 1'b0;
-      if (rb_pend_q) begin
-        rsp_ready_q <= 1'b1;
-        rsp_rdata_q <= st_rd_data_i[32*rb_word_q+:32];
-        rsp_err_q   <= 1'b0;
-      end else if (access && is_rb) begin
-        rb_pend_q <= st_rd_gnt_i;
-        rb_word_q <= offset[4:2];
-      end else if (access) begin
-        rsp_ready_q <= 1'b1;
-        rsp_rdata_q <= (!reg_req_i.write && hit) ? (prof_in ? prof_rdata : glob_rdata) : '0;
-        rsp_err_q   <= ~hit;
-      end
+      rb_pend_q <= rb_start && st_rd_gnt_i;
     end
   end
 
-  always_comb begin
-    reg_rsp_o       = '0;
-    reg_rsp_o.ready = rsp_ready_q;
-    reg_rsp_o.rdata = rsp_rdata_q;
-    reg_rsp_o.err   = rsp_err_q;
+  always_ff @(posedge clk_i) begin
+    if (rb_start) begin
+      rb_word_q <= offset[4:2];
+    end
   end
+
+  assign resp_valid = rb_pend_q || (reg_req_i.valid && !rb_start);
+
+  always_comb begin
+    if (rb_pend_q) begin
+      resp_mapped = 1'b1;
+      resp_value  = st_rd_data_i[32*rb_word_q+:32];
+    end else begin
+      resp_mapped = hit;
+      resp_value  = prof_in ? prof_rdata : glob_rdata;
+    end
+  end
+
+  acg_reg_resp #(
+      .rsp_t(rsp_t)
+  ) u_resp (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_valid_i(resp_valid),
+      .req_write_i(reg_req_i.write),
+      .reg_rsp_o  (reg_rsp_o),
+      .mapped_i   (resp_mapped),
+      .rd_value_i (resp_value),
+      .access_o   (resp_access)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Counters
@@ -269,6 +283,11 @@ module acg_trk_regs #(
       .req_i (reg_req_i),
       .rsp_i (reg_rsp_o)
   );
+
+  a_resp_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (access && !is_rb) == (resp_access && !rb_pend_q))
+  else $error("acg_trk_regs: decode and responder disagree on the access cycle");
 
   a_rb_granted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rb_pend_q |-> !access)

@@ -6,4 +6,5 @@ rtl/trk/acg_trk_in.sv
 rtl/trk/acg_trk_disc.sv
 rtl/trk/acg_trk_filt.sv
 rtl/trk/acg_trk_out.sv
+rtl/trk/acg_trk_slots.sv
 rtl/trk/acg_trk.sv
