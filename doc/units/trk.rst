@@ -145,6 +145,10 @@ loop state     per channel: a (64), v (64), ci (64), previous  128 x 257    8 x 
 profiles       NPROF x (2 banks x 7 x 21 bits + ORDER3 +       8 x 445 x 2  4 x 445 x 2  flops
                lock fields 150 bits), staging and active
 close FIFOs    2 entries x ``acg_epoch_close_t`` per lane      2 x 2 x 766  1 x 2 x 766  flops
+               (fingers at and above ``num_fingers`` unread)
+fetch buffers  4 x (message: 798 main, 538 smallest; state     4 x 1,439    4 x 1,179    ``acg_ram_1r1w``
+               word: 257; beats 9, 13, 14: 384); channel and                             (5 RAMs)
+               secondary code length in flops
 ============== =============================================== ============ ============ ===============
 
 A channel's loop state is read at its fetch and written at I+150. The same channel cannot be
@@ -388,6 +392,11 @@ Readings chosen where this chapter or the formats chapter leaves a choice; the R
   the code filter takes 0 instead of D when DLL_EN = 0.
 * BANK_MODE = 1 acts as BANK_MODE = 0 (automatic selection from ``pess_lock_i``).
 * PROFILE selects profile ``PROFILE mod NPROF`` (its low log2(NPROF) bits).
+* Finger selects: FSEL_P, FSEL_E and FSEL_L select among the configuration's
+  ``num_fingers`` fingers; a select at or above ``num_fingers`` (which the channel unit's
+  configuration check refuses, channel chapter) reads zero sums. The engine therefore keeps
+  only the first ``num_fingers`` fingers' sums and saturation flags of an epoch-close
+  message (the record carries only those, formats chapter).
 * FIRST start value: ``v = sat_32(CAR_FW - aid) << 32``, clamped like the override value.
 * FL_CORR is applied only in an epoch whose lock response has ``false_lock = 1``, and not
   under OVR_CARR, RESUME or OVERRUN.
@@ -412,6 +421,17 @@ Readings chosen where this chapter or the formats chapter leaves a choice; the R
   unit answers them in request order (the beats carry no channel number); beats are taken by
   index 8, 9, 13, 14. The loop state word is read in the cycle the message leaves its close
   FIFO.
+* Fetch buffer storage: a buffer's message (acceptance time, the first ``num_fingers``
+  fingers, the other fields), its loop state word and its configuration beats 9, 13 and 14
+  are held in five RAMs (``acg_ram_1r1w``, one per write event: allocation, state capture,
+  one per beat index), four words each; the channel number and the secondary code length
+  (beat 8) stay in flops. The buffer next to issue (the head) is read every cycle in which it
+  is in use, except a RAM written at the head's address in that cycle; a beat written to
+  the head is forwarded from a 128-bit register in the next cycle. A message or state write
+  to the head is never its last write (the configuration beats come after both), so the
+  fields are ready in the cycle after the last beat, as with flops: the acceptance-to-issue
+  time is unchanged. After an issue the next buffer is read in the next cycle, well within
+  the 8-cycle initiation interval.
 * In-flight storage: besides the arrays listed under *State*, each in-flight message keeps its
   fields in six slot RAMs (``acg_ram_1r1w``; written at issue or when a filter result is
   ready, each read once at a fixed cycle). SLOTS = min(NCH, 20) slots, as a channel is in
@@ -420,10 +440,12 @@ Readings chosen where this chapter or the formats chapter leaves a choice; the R
   43,340 bits; smallest (4 fingers): 8 x 1,911 = 15,288 bits.
 * RAM depth: the RAM wrapper keeps an array of at most 4,096 bits in flops, so an array
   smaller than that (every slot RAM and the state RAM of the smallest configuration, the
-  carrier and code result slot RAMs of the main configuration) is given the smallest
+  carrier and code result slot RAMs of the main configuration, the five fetch buffer RAMs)
+  is given the smallest
   power-of-two multiple of its depth above that size (``acg_trk_pkg::ram_words``: 32 words
-  smallest, 40 for the two result slot RAMs main) and maps onto a RAM macro; the words past
-  SLOTS (or NCH) are never addressed. This trades macro area for flops and read
+  smallest, 40 for the two result slot RAMs main; fetch buffer RAMs: 8 words for the
+  message, 16 for the state word, 64 for each beat) and maps onto a RAM macro; the words past
+  SLOTS (or NCH, or the four buffers) are never addressed. This trades macro area for flops and read
   multiplexers.
 * RESUME input: the ``resume`` field of the lane's ``acg_epoch_close_t``.
 * ``busy_o`` (power control): TRK_STATUS[0], high while a fetch buffer is in use or a message

@@ -66,6 +66,7 @@ module acg_trk #(
   localparam int unsigned PIDX_W = $clog2(NPROF);
   localparam int unsigned CH_W = $clog2(NCH);
   localparam int unsigned NF = CFG.num_fingers;
+  localparam int unsigned FSEL_W = 3;  // FSEL_P, FSEL_E, FSEL_L of acg_trk_cfg_t
   // The state RAM is padded in depth to a RAM macro when smaller (acg_trk_pkg::ram_words).
   localparam int unsigned STATE_WORDS = ram_words(NCH, STATE_W);
   localparam int unsigned STATE_AW = $clog2(STATE_WORDS);
@@ -75,67 +76,68 @@ module acg_trk #(
   end
 
   // Fetch and issue
-  logic                      [    31:0] cycle_q;
-  logic                                 fetch_ready;
-  acg_trk_fetch_t                       fetch;
-  logic                                 issue;
-  logic                      [     2:0] gap_q;
-  logic                      [K_LAST:1] stg_q;
-  logic                                 st_rd_en_fetch;
-  logic                      [CH_W-1:0] st_rd_addr_fetch;
-  logic                                 st_rd_req_reg;
-  logic                      [CH_W-1:0] st_rd_addr_reg;
-  logic                                 st_rd_en;
-  logic                      [CH_W-1:0] st_rd_addr;
-  acg_trk_state_t                       st_rd_data;
-  logic                                 st_wr_en;
-  logic                      [CH_W-1:0] st_wr_addr;
-  acg_trk_state_t                       st_wr_data;
-  logic                      [  NL-1:0] fifo_nempty;
-  logic                      [  NL-1:0] accept;
-  logic                                 stall;
-  logic                                 in_busy;
+  logic                      [      31:0] cycle_q;
+  logic                                   fetch_ready;
+  acg_trk_fetch_t                         fetch;
+  logic                                   issue;
+  logic                      [       2:0] gap_q;
+  logic                      [  K_LAST:1] stg_q;
+  logic                                   st_rd_en_fetch;
+  logic                      [  CH_W-1:0] st_rd_addr_fetch;
+  logic                                   st_rd_req_reg;
+  logic                      [  CH_W-1:0] st_rd_addr_reg;
+  logic                                   st_rd_en;
+  logic                      [  CH_W-1:0] st_rd_addr;
+  acg_trk_state_t                         st_rd_data;
+  logic                                   st_wr_en;
+  logic                      [  CH_W-1:0] st_wr_addr;
+  acg_trk_state_t                         st_wr_data;
+  logic                      [    NL-1:0] fifo_nempty;
+  logic                      [    NL-1:0] accept;
+  logic                                   stall;
+  logic                                   in_busy;
 
   // Issue-stage values
-  acg_pkg::acg_epoch_close_t            msg;
-  acg_trk_cfg_t                         tcfg;
-  acg_trk_state_t                       st;
-  acg_trk_prof_t                        prof;
-  acg_trk_bank_t                        coef;
-  logic                                 bank;
-  logic signed               [    31:0] aid;
-  logic                                 prev_ok;
-  logic                                 hold;
-  logic signed               [    31:0] acc_i            [3];
-  logic signed               [    31:0] acc_q            [3];
-  acg_trk_slot_filt_t                   slot_filt_wr;
-  acg_trk_slot_code_t                   slot_code_wr;
-  acg_trk_slot_out_t                    slot_out_wr;
+  acg_pkg::acg_epoch_close_t              msg;
+  acg_trk_cfg_t                           tcfg;
+  acg_trk_state_t                         st;
+  acg_trk_prof_t                          prof;
+  acg_trk_bank_t                          coef;
+  logic                                   bank;
+  logic signed               [      31:0] aid;
+  logic                                   prev_ok;
+  logic                                   hold;
+  logic                      [FSEL_W-1:0] fsel             [3];
+  logic signed               [      31:0] acc_i            [3];
+  logic signed               [      31:0] acc_q            [3];
+  acg_trk_slot_filt_t                     slot_filt_wr;
+  acg_trk_slot_code_t                     slot_code_wr;
+  acg_trk_slot_out_t                      slot_out_wr;
 
   // Slot RAM read data
-  acg_trk_slot_filt_t                   slot_filt_rd;
-  acg_trk_slot_code_t                   slot_code_rd;
-  acg_trk_slot_out_t                    slot_out_rd;
-  acg_trk_slot_acc_t                    slot_acc_rd;
-  acg_trk_slot_cf_t                     slot_cf_rd;
-  acg_trk_slot_cd_t                     slot_cd_rd;
-  logic                                 slot_free;
+  acg_trk_slot_filt_t                     slot_filt_rd;
+  acg_trk_slot_code_t                     slot_code_rd;
+  acg_trk_slot_out_t                      slot_out_rd;
+  acg_trk_slot_acc_t                      slot_acc_rd;
+  acg_trk_slot_cf_t                       slot_cf_rd;
+  acg_trk_slot_cd_t                       slot_cd_rd;
+  logic                                   slot_free;
 
   // Pipeline units
-  logic signed               [    15:0] e_p;
-  logic signed               [    15:0] e_f;
-  logic                                 fll_valid;
-  logic                                 d_valid;
-  logic signed               [    16:0] d;
-  logic signed               [    16:0] d_loop;
-  logic                                 cf_wr;
-  acg_trk_slot_cf_t                     cf_wr_data;
-  logic                                 cd_wr;
-  acg_trk_slot_cd_t                     cd_wr_data;
-  logic                                 lat_valid;
-  logic                      [    31:0] lat;
-  logic                                 rec_done;
-  logic                                 unused_rsvd;
+  logic signed               [      15:0] e_p;
+  logic signed               [      15:0] e_f;
+  logic                                   fll_valid;
+  logic                                   d_valid;
+  logic signed               [      16:0] d;
+  logic signed               [      16:0] d_loop;
+  logic                                   cf_wr;
+  acg_trk_slot_cf_t                       cf_wr_data;
+  logic                                   cd_wr;
+  acg_trk_slot_cd_t                       cd_wr_data;
+  logic                                   lat_valid;
+  logic                      [      31:0] lat;
+  logic                                   rec_done;
+  logic                                   unused_rsvd;
 
   // ------------------------------------------------------------------------------------------
   // Free-running cycle count (acceptance times and latency measurement)
@@ -230,13 +232,23 @@ module acg_trk #(
     end
   end
 
+  // Finger selects: only the configuration's NF fingers are read (FSEL at or above NF, which
+  // the channel unit's configuration check refuses, reads zero sums), so the close FIFOs and
+  // fetch buffers keep no flops for the fingers above NF.
   always_comb begin
-    acc_i[0] = msg.acc[tcfg.fsel_p][0];
-    acc_q[0] = msg.acc[tcfg.fsel_p][1];
-    acc_i[1] = msg.acc[tcfg.fsel_e][0];
-    acc_q[1] = msg.acc[tcfg.fsel_e][1];
-    acc_i[2] = msg.acc[tcfg.fsel_l][0];
-    acc_q[2] = msg.acc[tcfg.fsel_l][1];
+    fsel[0] = tcfg.fsel_p;
+    fsel[1] = tcfg.fsel_e;
+    fsel[2] = tcfg.fsel_l;
+    for (int k = 0; k < 3; k++) begin
+      acc_i[k] = '0;
+      acc_q[k] = '0;
+      for (int f = 0; f < NF; f++) begin
+        if (fsel[k] == FSEL_W'(f)) begin
+          acc_i[k] = msg.acc[f][0];
+          acc_q[k] = msg.acc[f][1];
+        end
+      end
+    end
   end
 
   // Slot words written at issue.

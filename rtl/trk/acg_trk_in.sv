@@ -6,8 +6,13 @@
 //   and 1, loop beats 0 and 1 of the active bank) and reads the channel's loop state word
 //   (the state RAM read port is used in the cycle of the allocation). A buffer with its
 //   configuration and state complete is offered for issue; the oldest is issued first.
+//   The buffers' message, state and configuration beats are held in five RAMs
+//   (acg_ram_1r1w, one per write event); the head buffer (the next to issue) is read every
+//   cycle, and a beat written to the head in the cycle of its read is forwarded from a
+//   register, so its fields are ready in the cycle its fetch completes.
 // Latency: FIFO push to allocation 1 cycle; allocation to configuration request 1 cycle;
-//   last configuration beat to fetch_ready_o 1 cycle.
+//   last configuration beat to fetch_ready_o 1 cycle; 1 cycle after an issue to read the
+//   next buffer (issues are at least 8 cycles apart).
 // Handshakes: close_* valid/ready per lane (close_ready_o = FIFO not full); cfg_rd_*
 //   valid/ready, request held until accepted, up to four requests outstanding, beats
 //   answered in request order; cfg_rd_beat_i valid only; issue_i takes the offered buffer.
@@ -18,6 +23,7 @@ module acg_trk_in #(
     parameter  type               cfg_beat_t   = acg_pkg::acg_ctx_beat_t,
     localparam int unsigned       NL           = CFG.num_lanes,
     localparam int unsigned       NCH          = CFG.num_chan,
+    localparam int unsigned       NF           = CFG.num_fingers,
     localparam int unsigned       CH_W         = $clog2(NCH)
 ) (
     // Clock and reset
@@ -61,6 +67,22 @@ module acg_trk_in #(
   localparam logic [3:0] IDX_LOOP0 = 4'd13;
   localparam logic [3:0] IDX_LOOP1 = 4'd14;
   localparam int unsigned CFG_RD_BEATS = 4;
+  // Stored message: the acceptance time, the configuration's NF fingers (sums and saturation
+  // flags; the engine reads no finger at or above NF) and the message fields below them in
+  // acg_epoch_close_t.
+  localparam int unsigned ACC_F_W = 2 * ACC_W;
+  localparam int unsigned CLOSE_REST_W = $bits(acg_epoch_close_t) - MAX_FINGERS * (ACC_F_W + 1);
+  localparam int unsigned MSG_W = 32 + NF * (ACC_F_W + 1) + CLOSE_REST_W;
+  localparam int unsigned BEAT_W = 128;
+  // Configuration beats kept in RAM, one RAM each: LANE1 (secondary code), LOOP0, LOOP1.
+  localparam int unsigned NBR = 3;
+  localparam int unsigned BR_LANE1 = 0;
+  localparam int unsigned BR_LOOP0 = 1;
+  localparam int unsigned BR_LOOP1 = 2;
+  // Buffer RAM depths: NFB words used, padded in depth to a RAM macro (ram_words).
+  localparam int unsigned MSG_WORDS = ram_words(NFB, MSG_W);
+  localparam int unsigned ST_WORDS = ram_words(NFB, STATE_W);
+  localparam int unsigned BEAT_WORDS = ram_words(NFB, BEAT_W);
 
   if (!acg_pkg::cfg_ok(CFG)) begin : g_cfg_check
     $error("acg_trk_in: invalid configuration");
@@ -69,6 +91,27 @@ module acg_trk_in #(
   if ($bits(close_t) != $bits(acg_epoch_close_t)) begin : g_close_check
     $error("acg_trk_in: close_t differs in size from acg_pkg::acg_epoch_close_t");
   end
+
+  typedef logic [MSG_W-1:0] msg_word_t;
+  typedef logic [BEAT_W-1:0] beat_t;
+
+  // Message word of the buffer RAM from a close FIFO entry, and back (fingers at and above
+  // NF read zero).
+  function automatic msg_word_t msg_pack(acg_trk_msg_t m);
+    logic [NF-1:0][ACC_F_W-1:0] acc;
+    acc = m.close.acc[NF-1:0];
+    return {m.ts, acc, m.close.sat[NF-1:0], m.close[CLOSE_REST_W-1:0]};
+  endfunction
+
+  function automatic acg_trk_msg_t msg_unpack(msg_word_t w);
+    acg_trk_msg_t m;
+    m                         = '0;
+    m.close[CLOSE_REST_W-1:0] = w[CLOSE_REST_W-1:0];
+    m.close.sat[NF-1:0]       = w[CLOSE_REST_W+:NF];
+    m.close.acc[NF-1:0]       = w[CLOSE_REST_W+NF+:NF*ACC_F_W];
+    m.ts                      = w[MSG_W-1-:32];
+    return m;
+  endfunction
 
   // Close FIFOs
   acg_trk_msg_t   [                NL-1:0]      fifo_in;
@@ -81,12 +124,21 @@ module acg_trk_in #(
   logic                                         head_valid;
   acg_trk_msg_t                                 head;
 
-  // Fetch buffers
-  acg_trk_msg_t                                 buf_msg_q      [NFB];
-  acg_trk_state_t                               buf_state_q    [NFB];
+  // Fetch buffers: control and the small fields in flops, the rest in the buffer RAMs
+  logic           [         CHAN_ID_W-1:0]      buf_chan_q     [NFB];
   logic           [acg_pkg::SEC_IDX_W-1:0]      buf_sec_len_q  [NFB];
-  logic           [                 127:0]      buf_sec_code_q [NFB];
-  acg_trk_cfg_t                                 buf_cfg_q      [NFB];
+  logic                                         head_rd;
+  logic                                         head_ok_q;
+  logic                                         msg_conflict;
+  logic                                         st_conflict;
+  logic           [               NBR-1:0]      beat_wr;
+  logic           [               NBR-1:0]      beat_conflict;
+  logic           [               NBR-1:0]      fwd_sel_q;
+  beat_t                                        fwd_beat_q;
+  msg_word_t                                    msg_rd;
+  acg_trk_state_t                               st_rd;
+  beat_t          [               NBR-1:0]      beat_rd;
+  beat_t          [               NBR-1:0]      beat_head;
   logic           [               NFB-1:0]      busy_q;
   logic           [               NFB-1:0]      req_done_q;
   logic           [               NFB-1:0]      cfg_done_q;
@@ -163,7 +215,7 @@ module acg_trk_in #(
   // Configuration read: requests in allocation order, beats in request order.
   // ------------------------------------------------------------------------------------------
   assign cfg_rd_valid_o = busy_q[req_ptr_q] & ~req_done_q[req_ptr_q];
-  assign cfg_rd_o.chan  = buf_msg_q[req_ptr_q].close.chan;
+  assign cfg_rd_o.chan  = buf_chan_q[req_ptr_q];
   assign req_fire       = cfg_rd_valid_o & cfg_rd_ready_i;
   assign beat_fire      = cfg_rd_beat_i.valid;
   assign beat_last      = cfg_rd_beat_i.valid & cfg_rd_beat_i.last;
@@ -210,30 +262,96 @@ module acg_trk_in #(
       end
     end
 
-    // Datapath: message at allocation, state one cycle later, configuration per beat.
+    // Flop fields: the channel (configuration request) at allocation, the secondary code
+    // length from lane beat 0.
     always_ff @(posedge clk_i) begin
       if (sel_alloc) begin
-        buf_msg_q[b] <= head;
+        buf_chan_q[b] <= head.close.chan;
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (sel_st) begin
-        buf_state_q[b] <= st_rd_data_i;
+      if (beat_fire && (beat_ptr_q == FB_W'(b)) && (cfg_rd_beat_i.idx == IDX_LANE0)) begin
+        buf_sec_len_q[b] <= cfg_rd_beat_i.data[20:14];
       end
     end
+  end
 
-    always_ff @(posedge clk_i) begin
-      if (beat_fire && (beat_ptr_q == FB_W'(b))) begin
-        unique case (cfg_rd_beat_i.idx)
-          IDX_LANE0: buf_sec_len_q[b] <= cfg_rd_beat_i.data[20:14];
-          IDX_LANE1: buf_sec_code_q[b] <= cfg_rd_beat_i.data;
-          IDX_LOOP0: buf_cfg_q[b][127:0] <= cfg_rd_beat_i.data;
-          IDX_LOOP1: buf_cfg_q[b][255:128] <= cfg_rd_beat_i.data;
-          default:   ;
-        endcase
-      end
+  // ------------------------------------------------------------------------------------------
+  // Buffer RAMs: message at allocation, state one cycle later, configuration per beat. The
+  // head buffer is read every cycle while in use; a RAM is not read in a cycle in which it is
+  // written at the head's address (not allowed by the RAM wrapper). A message or state write
+  // to the head cannot be its last write (the configuration beats follow), so head_ok_q only
+  // waits for the next read; a beat written to the head is forwarded from fwd_beat_q for one
+  // cycle, until the RAM's own read data has it.
+  // ------------------------------------------------------------------------------------------
+  assign beat_wr[BR_LANE1] = beat_fire && (cfg_rd_beat_i.idx == IDX_LANE1);
+  assign beat_wr[BR_LOOP0] = beat_fire && (cfg_rd_beat_i.idx == IDX_LOOP0);
+  assign beat_wr[BR_LOOP1] = beat_fire && (cfg_rd_beat_i.idx == IDX_LOOP1);
+
+  assign head_rd           = busy_q[issue_ptr_q];
+  assign msg_conflict      = alloc && (alloc_ptr_q == issue_ptr_q);
+  assign st_conflict       = st_cap_q && (st_cap_idx_q == issue_ptr_q);
+  assign beat_conflict     = (beat_ptr_q == issue_ptr_q) ? beat_wr : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_ok_q <= 1'b0;
+      fwd_sel_q <= '0;
+    end else begin
+      // After an issue the pointer moves on: the next buffer's data come from the next read.
+      head_ok_q <= head_rd && !issue_i && !msg_conflict && !st_conflict;
+      fwd_sel_q <= issue_i ? '0 : beat_conflict;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (|beat_conflict) begin
+      fwd_beat_q <= cfg_rd_beat_i.data;
+    end
+  end
+
+  acg_ram_1r1w #(
+      .WORDS(MSG_WORDS),
+      .WIDTH(MSG_W)
+  ) u_buf_msg (
+      .clk_i    (clk_i),
+      .wr_en_i  (alloc),
+      .wr_addr_i($clog2(MSG_WORDS)'(alloc_ptr_q)),
+      .wr_data_i(msg_pack(head)),
+      .rd_en_i  (head_rd && !msg_conflict),
+      .rd_addr_i($clog2(MSG_WORDS)'(issue_ptr_q)),
+      .rd_data_o(msg_rd)
+  );
+
+  acg_ram_1r1w #(
+      .WORDS(ST_WORDS),
+      .WIDTH(STATE_W)
+  ) u_buf_state (
+      .clk_i    (clk_i),
+      .wr_en_i  (st_cap_q),
+      .wr_addr_i($clog2(ST_WORDS)'(st_cap_idx_q)),
+      .wr_data_i(st_rd_data_i),
+      .rd_en_i  (head_rd && !st_conflict),
+      .rd_addr_i($clog2(ST_WORDS)'(issue_ptr_q)),
+      .rd_data_o(st_rd)
+  );
+
+  for (genvar r = 0; r < NBR; r++) begin : g_beat_ram
+    acg_ram_1r1w #(
+        .WORDS(BEAT_WORDS),
+        .WIDTH(BEAT_W)
+    ) u_buf_beat (
+        .clk_i    (clk_i),
+        .wr_en_i  (beat_wr[r]),
+        .wr_addr_i($clog2(BEAT_WORDS)'(beat_ptr_q)),
+        .wr_data_i(cfg_rd_beat_i.data),
+        .rd_en_i  (head_rd && !beat_conflict[r]),
+        .rd_addr_i($clog2(BEAT_WORDS)'(issue_ptr_q)),
+        .rd_data_o(beat_rd[r])
+    );
+
+    assign beat_head[r] = fwd_sel_q[r] ? fwd_beat_q : beat_rd[r];
   end
 
   // ------------------------------------------------------------------------------------------
@@ -266,13 +384,14 @@ module acg_trk_in #(
   // ------------------------------------------------------------------------------------------
   // Offer to the issue stage
   // ------------------------------------------------------------------------------------------
-  assign fetch_ready_o    = busy_q[issue_ptr_q] & cfg_done_q[issue_ptr_q] & st_done_q[issue_ptr_q];
-  assign fetch_o.msg      = buf_msg_q[issue_ptr_q];
-  assign fetch_o.sec_len  = buf_sec_len_q[issue_ptr_q];
-  assign fetch_o.sec_code = buf_sec_code_q[issue_ptr_q];
-  assign fetch_o.cfg      = buf_cfg_q[issue_ptr_q];
-  assign fetch_o.state    = buf_state_q[issue_ptr_q];
-  assign busy_o           = |busy_q;
+  assign fetch_ready_o    = busy_q[issue_ptr_q] & cfg_done_q[issue_ptr_q] & st_done_q[issue_ptr_q] &
+      head_ok_q;
+  assign fetch_o.msg = msg_unpack(msg_rd);
+  assign fetch_o.sec_len = buf_sec_len_q[issue_ptr_q];
+  assign fetch_o.sec_code = beat_head[BR_LANE1];
+  assign fetch_o.cfg = {beat_head[BR_LOOP1], beat_head[BR_LOOP0]};
+  assign fetch_o.state = st_rd;
+  assign busy_o = |busy_q;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -306,6 +425,15 @@ module acg_trk_in #(
   a_issue_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> fetch_ready_o)
   else $error("acg_trk_in: issue without a complete fetch");
+
+  a_fwd_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(fwd_sel_q))
+  else $error("acg_trk_in: more than one configuration beat forwarded");
+
+  a_head_write_not_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (msg_conflict || st_conflict) |-> !(beat_last && (beat_ptr_q == issue_ptr_q)))
+  else $error("acg_trk_in: message or state written with the head's last beat");
 
   a_gnt_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt))
