@@ -142,8 +142,9 @@ loop state     per channel: a (64), v (64), ci (64), previous  128 x 257    8 x 
                prompt I, Q (2 x 32), previous valid (1)        (32,896)     (2,056)      (smallest:
                                                                                          32 words,
                                                                                          8 used)
-profiles       NPROF x (2 banks x 7 x 21 bits + ORDER3 +       8 x 445 x 2  4 x 445 x 2  flops
-               lock fields 150 bits), staging and active
+profiles       NPROF x (2 banks x 7 x 21 bits + ORDER3 +       8 x 445 x 2  4 x 445 x 2  staging: flops;
+               lock fields 150 bits), staging and active                                 active:
+                                                                                         ``acg_ram_1r1w``
 close FIFOs    2 entries x ``acg_epoch_close_t`` per lane      2 x 2 x 766  1 x 2 x 766  flops
                (fingers at and above ``num_fingers`` unread)
 fetch buffers  4 x (message: 798 main, 538 smallest; state     4 x 1,439    4 x 1,179    ``acg_ram_1r1w``
@@ -411,6 +412,14 @@ Readings chosen where this chapter or the formats chapter leaves a choice; the R
   request has ``overrun = 1`` and ``code_corr = 0``.
 * Lock-derived record fields (BIT_POS, SYM_SOFT, CN0 and the lock, synchronization and symbol
   flags) are copied from the lock response unchanged, whatever their valid flags.
+* Active profiles: the active set is a RAM (``acg_ram_1r1w``, one ``acg_trk_prof_t`` word of
+  449 bits per profile, 16 words, NPROF used); COMMIT writes the profile's staging word. The engine reads
+  the active profile of the head buffer's PROFILE field every cycle, and the issue uses the
+  word read in the cycle before: a COMMIT of that profile in that cycle is forwarded, so the
+  issue sees the active set as it stands at the issue cycle, as a combinational read would.
+  A profile never committed reads its reset values (a flag per profile; the RAM has no
+  reset). The PROFILE field of the head is known one cycle before its issue: from loop beat
+  0, taken from the beat itself when it arrives in that cycle.
 * ``acg_prof_lock_t`` has 154 bits (the field widths listed add up to 154).
 * Schedule built (k = cycles after issue): CORDIC inputs early, late, Costas, FLL at
   k = 3 .. 6; divider input at k = 22, D at k = 41; carrier filter k = 24 .. 34; lock request

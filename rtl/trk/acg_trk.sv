@@ -79,6 +79,7 @@ module acg_trk #(
   logic                      [      31:0] cycle_q;
   logic                                   fetch_ready;
   acg_trk_fetch_t                         fetch;
+  logic                      [       3:0] head_prof;
   logic                                   issue;
   logic                      [       2:0] gap_q;
   logic                      [  K_LAST:1] stg_q;
@@ -174,6 +175,7 @@ module acg_trk #(
       .st_rd_data_i  (st_rd_data),
       .fetch_ready_o (fetch_ready),
       .fetch_o       (fetch),
+      .head_prof_o   (head_prof),
       .issue_i       (issue),
       .fifo_nempty_o (fifo_nempty),
       .accept_o      (accept),
@@ -204,8 +206,8 @@ module acg_trk #(
   assign tcfg        = fetch.cfg;
   assign aid         = tcfg.aid_en ? $signed(tcfg.aid_fw) : '0;
   assign hold        = msg.resume | msg.overrun;
-  // Reserved configuration fields.
-  assign unused_rsvd = ^{tcfg.rsvd0, tcfg.rsvd1};
+  // Reserved configuration fields; PROFILE bits above log2(NPROF) (PROFILE mod NPROF).
+  assign unused_rsvd = ^{tcfg.rsvd0, tcfg.rsvd1, head_prof[3:PIDX_W]};
 
   always_comb begin
     st = fetch.state;
@@ -458,7 +460,7 @@ module acg_trk #(
       .rst_ni       (rst_ni),
       .reg_req_i    (reg_req_i),
       .reg_rsp_o    (reg_rsp_o),
-      .prof_sel_i   (PIDX_W'(tcfg.profile)),
+      .prof_sel_i   (PIDX_W'(head_prof)),
       .prof_o       (prof),
       .st_rd_req_o  (st_rd_req_reg),
       .st_rd_addr_o (st_rd_addr_reg),
@@ -518,6 +520,22 @@ module acg_trk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       st_rd_en_fetch |-> !in_flight_q[st_rd_addr_fetch])
   else $error("acg_trk: channel fetched again before its write-back");
+
+  // The profile read in the cycle before an issue is the issued message's profile.
+  logic [PIDX_W-1:0] prof_sel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prof_sel_q <= '0;
+    end else begin
+      prof_sel_q <= PIDX_W'(head_prof);
+    end
+  end
+
+  a_prof_sel :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue |-> (prof_sel_q == PIDX_W'(tcfg.profile)))
+  else $error("acg_trk: profile read before the issue is not the message's profile");
 
   a_issue_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> (stg_q[TRK_II-1:1] == '0))

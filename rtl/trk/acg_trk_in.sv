@@ -47,6 +47,9 @@ module acg_trk_in #(
     // Fetched message to the issue stage
     output logic                                   fetch_ready_o,
     output acg_trk_pkg::acg_trk_fetch_t            fetch_o,
+    // Profile of the head buffer's configuration (valid from its loop beat 0; the profile
+    // read one cycle before the issue)
+    output logic                        [     3:0] head_prof_o,
     input  logic                                   issue_i,
     // Status
     output logic                        [  NL-1:0] fifo_nempty_o,
@@ -126,6 +129,7 @@ module acg_trk_in #(
 
   // Fetch buffers: control and the small fields in flops, the rest in the buffer RAMs
   logic           [         CHAN_ID_W-1:0]      buf_chan_q     [NFB];
+  logic           [                   3:0]      buf_prof_q     [NFB];
   logic           [acg_pkg::SEC_IDX_W-1:0]      buf_sec_len_q  [NFB];
   logic                                         head_rd;
   logic                                         head_ok_q;
@@ -275,6 +279,13 @@ module acg_trk_in #(
         buf_sec_len_q[b] <= cfg_rd_beat_i.data[20:14];
       end
     end
+
+    // PROFILE (loop beat 0 [3:0]), for the profile read before the issue.
+    always_ff @(posedge clk_i) begin
+      if (beat_wr[BR_LOOP0] && (beat_ptr_q == FB_W'(b))) begin
+        buf_prof_q[b] <= cfg_rd_beat_i.data[3:0];
+      end
+    end
   end
 
   // ------------------------------------------------------------------------------------------
@@ -391,6 +402,8 @@ module acg_trk_in #(
   assign fetch_o.sec_code = beat_head[BR_LANE1];
   assign fetch_o.cfg = {beat_head[BR_LOOP1], beat_head[BR_LOOP0]};
   assign fetch_o.state = st_rd;
+  // The loop beat 0 of the head may arrive in the cycle of the profile read.
+  assign head_prof_o = beat_conflict[BR_LOOP0] ? cfg_rd_beat_i.data[3:0] : buf_prof_q[issue_ptr_q];
   assign busy_o = |busy_q;
 
   // Assertions

@@ -3,12 +3,14 @@
 //   the lock, C/N0, synchronization and false-lock parameters. Register writes go to the
 //   staging set and reads return it; a COMMIT write copies the profile's whole staging set
 //   into its active set at one edge, so the engine, which reads a profile at issue, sees
-//   either all old or all new values. Register offsets (relative to the profile's 0x100
+//   either all old or all new values. The active set is a RAM (acg_ram_1r1w, one word per
+//   profile, written at COMMIT); a profile never committed reads its reset values. Register offsets (relative to the profile's 0x100
 //   block): COEF b j at 0x40 b + 4 j, PCTRL 0x80, LOCK_K 0x84, LOCK_L 0x88, CN0_CFG 0x8C,
 //   BS_CFG 0x90, SC_CFG 0x94, SYM_CFG 0x98, FL_CFG 0x9C, FL_THR 0xA0, COMMIT 0xFC (WO).
 // Latency: reg_hit_o and reg_rdata_o are combinational from the access; a write or commit
-//   takes effect at the edge that ends the access cycle. act_o is combinational from
-//   act_sel_i and the active registers.
+//   takes effect at the edge that ends the access cycle. act_o is the active profile
+//   act_sel_i of the previous cycle, as it stands after that cycle's edge (a COMMIT of it in
+//   that cycle is forwarded): the value a combinational read of act_sel_i would give now.
 // Handshakes: reg_access_i is high for one cycle per register access.
 module acg_trk_prof #(
     parameter  int unsigned NPROF  = 8,
@@ -127,15 +129,24 @@ module acg_trk_prof #(
 
   localparam acg_trk_prof_t PROF_RESET = reset_prof();
 
-  acg_trk_prof_t        stage_q    [NPROF];
-  acg_trk_prof_t        active_q   [NPROF];
-  acg_trk_prof_t        sel_stage;
-  logic                 ofs_coef;
-  logic                 ofs_mapped;
-  logic                 is_commit;
-  logic                 do_write;
-  logic                 do_commit;
-  logic          [31:0] new_image;
+  localparam int unsigned PROF_W = $bits(acg_trk_prof_t);
+  // Active set RAM: NPROF words used, padded in depth to a RAM macro (ram_words).
+  localparam int unsigned ACT_WORDS = ram_words(NPROF, PROF_W);
+
+  acg_trk_prof_t             stage_q            [NPROF];
+  logic          [NPROF-1:0] committed_q;
+  logic                      act_conflict;
+  logic                      act_rd_committed_q;
+  logic                      act_fwd_q;
+  acg_trk_prof_t             act_fwd_data_q;
+  acg_trk_prof_t             act_rd;
+  acg_trk_prof_t             sel_stage;
+  logic                      ofs_coef;
+  logic                      ofs_mapped;
+  logic                      is_commit;
+  logic                      do_write;
+  logic                      do_commit;
+  logic          [     31:0] new_image;
 
   // ------------------------------------------------------------------------------------------
   // Decode
@@ -172,14 +183,59 @@ module acg_trk_prof #(
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        active_q[p] <= PROF_RESET;
+        committed_q[p] <= 1'b0;
       end else if (do_commit && (reg_prof_i == PIDX_W'(p))) begin
-        active_q[p] <= stage_q[p];
+        committed_q[p] <= 1'b1;
       end
     end
   end
 
-  assign act_o = active_q[act_sel_i];
+  // ------------------------------------------------------------------------------------------
+  // Active set: read every cycle at act_sel_i. A COMMIT of the profile being read writes the
+  // RAM at the address being read (not allowed by the RAM wrapper): the read is skipped and
+  // the committed word forwarded for one cycle. Until its first COMMIT a profile reads its
+  // reset values (the RAM has no reset).
+  // ------------------------------------------------------------------------------------------
+  assign act_conflict = do_commit && (reg_prof_i == act_sel_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      act_fwd_q          <= 1'b0;
+      act_rd_committed_q <= 1'b0;
+    end else begin
+      act_fwd_q          <= act_conflict;
+      act_rd_committed_q <= committed_q[act_sel_i] || act_conflict;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (act_conflict) begin
+      act_fwd_data_q <= sel_stage;
+    end
+  end
+
+  acg_ram_1r1w #(
+      .WORDS(ACT_WORDS),
+      .WIDTH(PROF_W)
+  ) u_active (
+      .clk_i    (clk_i),
+      .wr_en_i  (do_commit),
+      .wr_addr_i($clog2(ACT_WORDS)'(reg_prof_i)),
+      .wr_data_i(sel_stage),
+      .rd_en_i  (!act_conflict),
+      .rd_addr_i($clog2(ACT_WORDS)'(act_sel_i)),
+      .rd_data_o(act_rd)
+  );
+
+  always_comb begin
+    if (!act_rd_committed_q) begin
+      act_o = PROF_RESET;
+    end else if (act_fwd_q) begin
+      act_o = act_fwd_data_q;
+    end else begin
+      act_o = act_rd;
+    end
+  end
 
   // Assertions
 `ifndef SYNTHESIS

@@ -24,7 +24,7 @@ module acg_trk_regs #(
     // Register port
     input  req_t                                     reg_req_i,
     output rsp_t                                     reg_rsp_o,
-    // Active profile read at issue
+    // Active profile: prof_sel_i read in one cycle, prof_o in the next (acg_trk_prof)
     input  logic                        [PIDX_W-1:0] prof_sel_i,
     output acg_trk_pkg::acg_trk_prof_t               prof_o,
     // Loop state readback through the state RAM read port
