@@ -292,15 +292,25 @@ Missed targets and measured weaknesses
   block, time base, code RAM and sample buffer are under the layout flow's 40,000 cells;
   the lock unit (19,060 flops) and the acquisition engine (23,466 flops) were not part of
   this storage work.
-- Loop engine, smallest configuration: the six slot RAMs and the loop-state RAM are now
-  padded in depth to a RAM macro (32 words, 8 used), which takes their 17,344 bits out of
-  flops (the unit has 19,320 flops now, 31,563 in the earlier run) at the cost of macro
-  words never addressed (seven RAMs of 32 x 46 macro tiles, 51 tiles). Still in flops: the four fetch buffers and the close FIFO (about 7,400 bits, read
-  combinationally at the issue and written in parts as configuration beats arrive) and the
-  CORDIC and filter pipelines. A denser layout (one shared slot RAM) needs a different
-  issue schedule, since the slot words are written and read at cycles that differ by
-  amounts other than multiples of the initiation interval, and the acceptance-to-issue
-  bound of 13 cycles leaves no room for aligning issues; not done.
+- Loop engine, smallest configuration: the six slot RAMs and the loop-state RAM are padded in
+  depth to a RAM macro (32 words, 8 used). The fetch buffers (message, loop state word,
+  configuration beats 9, 13 and 14) are now five RAMs read at the head buffer with beat
+  forwarding, the active loop profiles a RAM read one cycle before the issue with COMMIT
+  forwarding, and the close FIFO and fetch buffers keep only the configuration's fingers. Measured
+  by ``make synth SYN_CFG=small SYN_UNITS=trk SYN_CORES=2`` (the engine alone,
+  ``LOCK_PRESENT = 0``, after synthesis): before 120,910 cells, 19,367 flops, 51 macros (21,065.8
+  um2); after 90,111 cells, 13,619 flops, 85 macros (20,433.0 um2). A generic Yosys synthesis of
+  the engine with its submodules kept (ASAP7 RAM mapping, macros as black boxes) went from 80,216
+  to 67,714 cells and from 19,483 to 14,196 flops; the fetch side (``acg_trk_in``) from 14,677 to
+  897 cells. The price is macro tiles whose words are never addressed: 34 more tiles (the five
+  fetch buffer RAMs and the active profile RAM use 4 of their 8 to 64 words), each RAM also keeps
+  its read word in the wrapper's hold register. Still in flops: the profile staging registers
+  (NPROF x 449 bits), the close FIFO (2 x 538 bits), the CORDIC, divider and filter pipelines. Not
+  done: an iterative divider (three units of one quotient bit a cycle would cover the 19-cycle
+  latency at the 8-cycle interval, about 900 fewer flops), and a denser slot layout (one shared
+  slot RAM needs a different issue schedule: the slot words are written and read at cycles that
+  differ by amounts other than multiples of the initiation interval, and the acceptance-to-issue
+  bound of 13 cycles leaves no room for aligning issues).
 - Main-configuration timing not re-run after the storage changes: the DMA (shared bus-side
   buffer RAM, W queue) and the loop engine (carrier and code result slot RAMs padded to 40
   words, now macros) were last timed by ``make synth`` before them; their README rows are

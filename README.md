@@ -206,7 +206,7 @@ after synthesis, per-unit cells from the Yosys statistics), after these changes:
 |---|---|---|---|
 | acquisition engine | 207,666 | 23,466 | 40 |
 | lock unit | 122,733 | 19,060 | 0 |
-| loop engine | 120,329 | 19,320 | 51 |
+| loop engine (before its fetch-buffer and profile RAMs, below) | 120,329 | 19,320 | 51 |
 | DMA | 56,400 | 10,287 | 14 |
 | front end | 47,395 | 5,697 | 3 |
 | code generator | 43,160 | 2,925 | 0 |
@@ -229,6 +229,16 @@ block, time base, code RAM and sample buffer is under the layout flow's 40,000 c
 acquisition engine is synthesized submodule by submodule in the main configuration (`make
 synth SYN_CFG=main SYN_UNITS=acq_sec`, ...; a repeated one once); its post-integrator, search
 and reader are not yet synthesized, and `acg_top` is not timed whole (doc/known_issues.rst).
+
+The loop engine alone (`make synth SYN_CFG=small SYN_UNITS=trk SYN_CORES=2`, after synthesis,
+lock unit tied off) before and after its fetch buffers and active loop profiles moved into
+RAMs (`acg_ram_1r1w`, padded in depth to a macro) and its close FIFO and fetch buffers kept
+only the configuration's fingers (doc/units/trk.rst):
+
+| loop engine, smallest configuration | cells | flops | RAM macros | area (um2) |
+|---|---|---|---|---|
+| before | 120,910 | 19,367 | 51 | 21,065.8 |
+| after | 90,111 | 13,619 | 85 | 20,433.0 |
 
 Packages: the testbench uses cocotb 2.1, pyuvm 5.0 and cocotbext-axi 0.1.28 from PyPI, as
 named in the requirements.
