@@ -311,10 +311,13 @@ Missed targets and measured weaknesses
   slot RAM needs a different issue schedule: the slot words are written and read at cycles that
   differ by amounts other than multiples of the initiation interval, and the acceptance-to-issue
   bound of 13 cycles leaves no room for aligning issues).
-- Main-configuration timing not re-run after the storage changes: the DMA (shared bus-side
-  buffer RAM, W queue) and the loop engine (carrier and code result slot RAMs padded to 40
-  words, now macros) were last timed by ``make synth`` before them; their README rows are
-  the earlier figures.
+- Main-configuration timing not re-run after the storage changes for the DMA (shared
+  bus-side buffer RAM, W queue): it was last timed by ``make synth`` before them; its README
+  row is the earlier figure. The loop engine was re-timed after its slot, fetch-buffer and
+  profile RAMs (``make synth SYN_CFG=main SYN_UNITS=trk SYN_CORES=2``, floorplan stage, slow
+  corner, data endpoints): 125,063 cells, 18,075 flops, 94 macros, core +421.2 ps, no failing
+  path (before: 202,435 cells, 32,214 flops, 47 macros, core +234 ps). Its 94 macro tiles
+  include words never addressed (padded arrays).
 - make pnr has not been run.
 
 - Acquisition engine timing (``make synth SYN_CFG=main SYN_UNITS=<unit> SYN_CORES=2``, one

@@ -182,7 +182,7 @@ configuration, worst setup slack (total negative slack 0 everywhere):
 | code RAM | 930 | 170 | 4 | core +1,323 |
 | channel unit | 107,251 | 10,282 | 50 | core +285 |
 | scheduler | 298,091 | 36,255 | 0 | core +373 |
-| loop engine (before the RAM padding below) | 202,435 | 32,214 | 47 | core +234 |
+| loop engine | 125,063 | 18,075 | 94 | core +421 |
 | lock unit | 98,710 | 12,904 | 13 | core +708 |
 | job queue | 11,225 | 2,064 | 2 | core +1,140 |
 | DMA (before the shared buffer RAM below) | 62,126 | 10,615 | 24 | core +1,469, bus +1,331, crossings +2,075 |
@@ -233,7 +233,10 @@ and reader are not yet synthesized, and `acg_top` is not timed whole (doc/known_
 The loop engine alone (`make synth SYN_CFG=small SYN_UNITS=trk SYN_CORES=2`, after synthesis,
 lock unit tied off) before and after its fetch buffers and active loop profiles moved into
 RAMs (`acg_ram_1r1w`, padded in depth to a macro) and its close FIFO and fetch buffers kept
-only the configuration's fingers (doc/units/trk.rst):
+only the configuration's fingers (doc/units/trk.rst). In the main configuration (`make synth
+SYN_CFG=main SYN_UNITS=trk SYN_CORES=2`, floorplan stage) the engine went from 202,435 cells,
+32,214 flops, 47 macros and core +234 ps (before the slot RAM padding as well) to 125,063
+cells, 18,075 flops, 94 macros and core +421.2 ps, no failing path.
 
 | loop engine, smallest configuration | cells | flops | RAM macros | area (um2) |
 |---|---|---|---|---|
