@@ -470,6 +470,10 @@ Readings chosen where this chapter or the formats chapter leaves a choice; the R
   and its last record beat. A write to the loop state readback is ignored (OKAY). COMMIT
   copies when written with bit 0 set (byte 0 strobed).
 * What was run on the RTL: Verilator and slang lint and the Yosys elaboration check in both
-  configurations, and simulation of both configurations against a separate Python
-  implementation of these formulas (not part of the repository). No committed test of the
-  engine exists yet.
+  configurations; ``test_trk`` (modules trk_regs, trk_random, trk_burst, trk_aid_ovr,
+  trk_pullin) in both configurations against the reference model (dv/acg_model); at the top
+  level ``test_top_trk`` and, for the lock join, ``test_lock``. After the fetch-buffer and
+  profile RAMs: test_trk in both configurations, test_lock in both, test_top_trk
+  top_trk_l1ca and top_trk_lock in the smallest configuration, all passing with the figures
+  of before (TRK_BURST: close to write-back 1,186 main and 225 smallest, acceptance to
+  write-back of an idle engine 160 and 159). The other test_top_trk cases were not re-run.
