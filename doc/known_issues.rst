@@ -311,6 +311,11 @@ Missed targets and measured weaknesses
   slot RAM needs a different issue schedule: the slot words are written and read at cycles that
   differ by amounts other than multiples of the initiation interval, and the acceptance-to-issue
   bound of 13 cycles leaves no room for aligning issues).
+- Loop engine, 4-state simulation: the active-profile RAM is read every cycle at the head
+  buffer's PROFILE field, a datapath register without reset, so in a simulator with unknown
+  values (Icarus gate-level) the profile read and its committed flag are unknown until the
+  first loop beat arrives; the issue never uses such a read (it waits for the fetch), but no
+  gate-level run has checked it.
 - Main-configuration timing not re-run after the storage changes for the DMA (shared
   bus-side buffer RAM, W queue): it was last timed by ``make synth`` before them; its README
   row is the earlier figure. The loop engine was re-timed after its slot, fetch-buffer and
