@@ -36,18 +36,26 @@ Module             Function
 ================== ==============================================================================
 acg_trk            top: instances, issue control (one issue per 8 cycles), latency counters
 acg_trk_in         close FIFOs, round-robin input arbiter, configuration fetch, state RAM read
+acg_trk_slots      per-message slot RAMs and their slot counters (issue to the last slot read)
 acg_trk_disc       normalization, cross and dot products, CORDIC (``acg_cordic_vec``) and
                    divider (``acg_div``) instances, discriminator outputs
 acg_trk_filt       carrier filter and code filter (time-shared 16 x 17 multipliers)
 acg_trk_out        lock join, FW_next and CODE_STEP_next, write-back, state RAM write, record
 acg_trk_prof       loop profiles (staging and active registers, commit)
-acg_trk_regs       registers
+acg_trk_regs       registers (response stage ``acg_reg_resp``)
 ================== ==============================================================================
 
 Parameters
 ----------
 
-``CFG``, ``req_t``, ``rsp_t``, ``BASE_ADDR`` (20'h9_0000). ``NPROF = (CFG.num_chan >= 64) ? 8
+``CFG``, ``req_t``, ``rsp_t``, ``BASE_ADDR`` (20'h9_0000), ``LOCK_PRESENT`` and the type
+parameters of the other struct ports, each defaulting to its ``acg_pkg`` type: ``close_t``
+(``acg_epoch_close_t``), ``cfg_rd_req_t`` (``acg_cfg_rd_req_t``), ``cfg_beat_t``
+(``acg_ctx_beat_t``), ``nco_wb_t`` (``acg_nco_wb_t``), ``lock_req_t`` (``acg_lock_req_t``),
+``lock_rsp_t`` (``acg_lock_rsp_t``), ``rec_beat_t`` (``acg_rec_beat_t``). The submodules
+take the types of their own ports the same way (``acg_trk_in``, ``acg_trk_filt``,
+``acg_trk_out``, ``acg_trk_regs``); ``close_t`` must have the size of
+``acg_epoch_close_t`` (elaboration check), as the close FIFOs hold that type. ``NPROF = (CFG.num_chan >= 64) ? 8
 : 4`` loop profiles. Elaboration check ``acg_pkg::cfg_ok(CFG)``.
 
 Ports
@@ -134,9 +142,14 @@ loop state     per channel: a (64), v (64), ci (64), previous  128 x 257    8 x 
                prompt I, Q (2 x 32), previous valid (1)        (32,896)     (2,056)      (smallest:
                                                                                          32 words,
                                                                                          8 used)
-profiles       NPROF x (2 banks x 7 x 21 bits + ORDER3 +       8 x 445 x 2  4 x 445 x 2  flops
-               lock fields 150 bits), staging and active
+profiles       NPROF x (2 banks x 7 x 21 bits + ORDER3 +       8 x 445 x 2  4 x 445 x 2  staging: flops;
+               lock fields 150 bits), staging and active                                 active:
+                                                                                         ``acg_ram_1r1w``
 close FIFOs    2 entries x ``acg_epoch_close_t`` per lane      2 x 2 x 766  1 x 2 x 766  flops
+               (fingers at and above ``num_fingers`` unread)
+fetch buffers  4 x (message: 798 main, 538 smallest; state     4 x 1,439    4 x 1,179    ``acg_ram_1r1w``
+               word: 257; beats 9, 13, 14: 384); channel and                             (5 RAMs)
+               secondary code length in flops
 ============== =============================================== ============ ============ ===============
 
 A channel's loop state is read at its fetch and written at I+150. The same channel cannot be
@@ -380,6 +393,11 @@ Readings chosen where this chapter or the formats chapter leaves a choice; the R
   the code filter takes 0 instead of D when DLL_EN = 0.
 * BANK_MODE = 1 acts as BANK_MODE = 0 (automatic selection from ``pess_lock_i``).
 * PROFILE selects profile ``PROFILE mod NPROF`` (its low log2(NPROF) bits).
+* Finger selects: FSEL_P, FSEL_E and FSEL_L select among the configuration's
+  ``num_fingers`` fingers; a select at or above ``num_fingers`` (which the channel unit's
+  configuration check refuses, channel chapter) reads zero sums. The engine therefore keeps
+  only the first ``num_fingers`` fingers' sums and saturation flags of an epoch-close
+  message (the record carries only those, formats chapter).
 * FIRST start value: ``v = sat_32(CAR_FW - aid) << 32``, clamped like the override value.
 * FL_CORR is applied only in an epoch whose lock response has ``false_lock = 1``, and not
   under OVR_CARR, RESUME or OVERRUN.
@@ -394,6 +412,14 @@ Readings chosen where this chapter or the formats chapter leaves a choice; the R
   request has ``overrun = 1`` and ``code_corr = 0``.
 * Lock-derived record fields (BIT_POS, SYM_SOFT, CN0 and the lock, synchronization and symbol
   flags) are copied from the lock response unchanged, whatever their valid flags.
+* Active profiles: the active set is a RAM (``acg_ram_1r1w``, one ``acg_trk_prof_t`` word of
+  449 bits per profile, 16 words, NPROF used); COMMIT writes the profile's staging word. The engine reads
+  the active profile of the head buffer's PROFILE field every cycle, and the issue uses the
+  word read in the cycle before: a COMMIT of that profile in that cycle is forwarded, so the
+  issue sees the active set as it stands at the issue cycle, as a combinational read would.
+  A profile never committed reads its reset values (a flag per profile; the RAM has no
+  reset). The PROFILE field of the head is known one cycle before its issue: from loop beat
+  0, taken from the beat itself when it arrives in that cycle.
 * ``acg_prof_lock_t`` has 154 bits (the field widths listed add up to 154).
 * Schedule built (k = cycles after issue): CORDIC inputs early, late, Costas, FLL at
   k = 3 .. 6; divider input at k = 22, D at k = 41; carrier filter k = 24 .. 34; lock request
@@ -404,6 +430,17 @@ Readings chosen where this chapter or the formats chapter leaves a choice; the R
   unit answers them in request order (the beats carry no channel number); beats are taken by
   index 8, 9, 13, 14. The loop state word is read in the cycle the message leaves its close
   FIFO.
+* Fetch buffer storage: a buffer's message (acceptance time, the first ``num_fingers``
+  fingers, the other fields), its loop state word and its configuration beats 9, 13 and 14
+  are held in five RAMs (``acg_ram_1r1w``, one per write event: allocation, state capture,
+  one per beat index), four words each; the channel number and the secondary code length
+  (beat 8) stay in flops. The buffer next to issue (the head) is read every cycle in which it
+  is in use, except a RAM written at the head's address in that cycle; a beat written to
+  the head is forwarded from a 128-bit register in the next cycle. A message or state write
+  to the head is never its last write (the configuration beats come after both), so the
+  fields are ready in the cycle after the last beat, as with flops: the acceptance-to-issue
+  time is unchanged. After an issue the next buffer is read in the next cycle, well within
+  the 8-cycle initiation interval.
 * In-flight storage: besides the arrays listed under *State*, each in-flight message keeps its
   fields in six slot RAMs (``acg_ram_1r1w``; written at issue or when a filter result is
   ready, each read once at a fixed cycle). SLOTS = min(NCH, 20) slots, as a channel is in
@@ -412,10 +449,12 @@ Readings chosen where this chapter or the formats chapter leaves a choice; the R
   43,340 bits; smallest (4 fingers): 8 x 1,911 = 15,288 bits.
 * RAM depth: the RAM wrapper keeps an array of at most 4,096 bits in flops, so an array
   smaller than that (every slot RAM and the state RAM of the smallest configuration, the
-  carrier and code result slot RAMs of the main configuration) is given the smallest
+  carrier and code result slot RAMs of the main configuration, the five fetch buffer RAMs)
+  is given the smallest
   power-of-two multiple of its depth above that size (``acg_trk_pkg::ram_words``: 32 words
-  smallest, 40 for the two result slot RAMs main) and maps onto a RAM macro; the words past
-  SLOTS (or NCH) are never addressed. This trades macro area for flops and read
+  smallest, 40 for the two result slot RAMs main; fetch buffer RAMs: 8 words for the
+  message, 16 for the state word, 64 for each beat) and maps onto a RAM macro; the words past
+  SLOTS (or NCH, or the four buffers) are never addressed. This trades macro area for flops and read
   multiplexers.
 * RESUME input: the ``resume`` field of the lane's ``acg_epoch_close_t``.
 * ``busy_o`` (power control): TRK_STATUS[0], high while a fetch buffer is in use or a message
@@ -431,6 +470,10 @@ Readings chosen where this chapter or the formats chapter leaves a choice; the R
   and its last record beat. A write to the loop state readback is ignored (OKAY). COMMIT
   copies when written with bit 0 set (byte 0 strobed).
 * What was run on the RTL: Verilator and slang lint and the Yosys elaboration check in both
-  configurations, and simulation of both configurations against a separate Python
-  implementation of these formulas (not part of the repository). No committed test of the
-  engine exists yet.
+  configurations; ``test_trk`` (modules trk_regs, trk_random, trk_burst, trk_aid_ovr,
+  trk_pullin) in both configurations against the reference model (dv/acg_model); at the top
+  level ``test_top_trk`` and, for the lock join, ``test_lock``. After the fetch-buffer and
+  profile RAMs: test_trk in both configurations, test_lock in both, test_top_trk
+  top_trk_l1ca and top_trk_lock in the smallest configuration, all passing with the figures
+  of before (TRK_BURST: close to write-back 1,186 main and 225 smallest, acceptance to
+  write-back of an idle engine 160 and 159). The other test_top_trk cases were not re-run.

@@ -182,7 +182,7 @@ configuration, worst setup slack (total negative slack 0 everywhere):
 | code RAM | 930 | 170 | 4 | core +1,323 |
 | channel unit | 107,251 | 10,282 | 50 | core +285 |
 | scheduler | 298,091 | 36,255 | 0 | core +373 |
-| loop engine (before the RAM padding below) | 202,435 | 32,214 | 47 | core +234 |
+| loop engine | 125,063 | 18,075 | 94 | core +421 |
 | lock unit | 98,710 | 12,904 | 13 | core +708 |
 | job queue | 11,225 | 2,064 | 2 | core +1,140 |
 | DMA (before the shared buffer RAM below) | 62,126 | 10,615 | 24 | core +1,469, bus +1,331, crossings +2,075 |
@@ -206,7 +206,7 @@ after synthesis, per-unit cells from the Yosys statistics), after these changes:
 |---|---|---|---|
 | acquisition engine | 207,666 | 23,466 | 40 |
 | lock unit | 122,733 | 19,060 | 0 |
-| loop engine | 120,329 | 19,320 | 51 |
+| loop engine (before its fetch-buffer and profile RAMs, below) | 120,329 | 19,320 | 51 |
 | DMA | 56,400 | 10,287 | 14 |
 | front end | 47,395 | 5,697 | 3 |
 | code generator | 43,160 | 2,925 | 0 |
@@ -229,6 +229,19 @@ block, time base, code RAM and sample buffer is under the layout flow's 40,000 c
 acquisition engine is synthesized submodule by submodule in the main configuration (`make
 synth SYN_CFG=main SYN_UNITS=acq_sec`, ...; a repeated one once); its post-integrator, search
 and reader are not yet synthesized, and `acg_top` is not timed whole (doc/known_issues.rst).
+
+The loop engine alone (`make synth SYN_CFG=small SYN_UNITS=trk SYN_CORES=2`, after synthesis,
+lock unit tied off) before and after its fetch buffers and active loop profiles moved into
+RAMs (`acg_ram_1r1w`, padded in depth to a macro) and its close FIFO and fetch buffers kept
+only the configuration's fingers (doc/units/trk.rst). In the main configuration (`make synth
+SYN_CFG=main SYN_UNITS=trk SYN_CORES=2`, floorplan stage) the engine went from 202,435 cells,
+32,214 flops, 47 macros and core +234 ps (before the slot RAM padding as well) to 125,063
+cells, 18,075 flops, 94 macros and core +421.2 ps, no failing path.
+
+| loop engine, smallest configuration | cells | flops | RAM macros | area (um2) |
+|---|---|---|---|---|
+| before | 120,910 | 19,367 | 51 | 21,065.8 |
+| after | 90,111 | 13,619 | 85 | 20,433.0 |
 
 Packages: the testbench uses cocotb 2.1, pyuvm 5.0 and cocotbext-axi 0.1.28 from PyPI, as
 named in the requirements.
