@@ -46,6 +46,12 @@ module acg_lock #(
   localparam int unsigned RSP_HOPS = 9;  // c24 .. c95
   localparam int unsigned CN0_OUT = C_CN0 + CN0_LAT;  // 74
   localparam int unsigned CN0_HOPS = 2;  // c82 .. c97
+  // State RAM depths: NCH words are used; an array smaller than a RAM macro is padded in depth
+  // so that it maps onto one (acg_lock_pkg::ram_words).
+  localparam int unsigned ST_WORDS = ram_words(NCH, ST_W);
+  localparam int unsigned ST_AW = $clog2(ST_WORDS);
+  localparam int unsigned AVG_WORDS = ram_words(NCH, AVG_W);
+  localparam int unsigned AVG_AW = $clog2(AVG_WORDS);
 
   if (!cfg_ok(CFG)) begin : g_cfg_check
     $error("acg_lock: invalid configuration");
@@ -147,28 +153,28 @@ module acg_lock #(
   assign avg_rd_addr = avg_rd_en_cn0 ? avg_rd_addr_cn0 : rb_chan;
 
   acg_ram_1r1w #(
-      .WORDS(NCH),
+      .WORDS(ST_WORDS),
       .WIDTH(ST_W)
   ) u_st_ram (
       .clk_i    (clk_i),
       .wr_en_i  (st_wr_en_q),
-      .wr_addr_i(st_wr_addr_q),
+      .wr_addr_i(ST_AW'(st_wr_addr_q)),
       .wr_data_i(st_wr_data_q),
       .rd_en_i  (st_rd_en),
-      .rd_addr_i(st_rd_addr),
+      .rd_addr_i(ST_AW'(st_rd_addr)),
       .rd_data_o(st_rd_data)
   );
 
   acg_ram_1r1w #(
-      .WORDS(NCH),
+      .WORDS(AVG_WORDS),
       .WIDTH(AVG_W)
   ) u_avg_ram (
       .clk_i    (clk_i),
       .wr_en_i  (avg_wr_en),
-      .wr_addr_i(avg_wr_addr),
+      .wr_addr_i(AVG_AW'(avg_wr_addr)),
       .wr_data_i(avg_wr_data),
       .rd_en_i  (avg_rd_en),
-      .rd_addr_i(avg_rd_addr),
+      .rd_addr_i(AVG_AW'(avg_rd_addr)),
       .rd_data_o(avg_rd_data)
   );
 

@@ -3,15 +3,16 @@
 // Function: formats chapter, Bit synchronization. A channel with BS_EN that is neither
 //   synchronized nor failed holds one of BS_CTX contexts (the lowest free one, taken at one
 //   of its epochs; without a free context it waits). Per epoch of a held context: I', Q' =
-//   ssat_16(prompt >>> s), sliding sums SX, SY over the last NB epochs (history RAM), energy
-//   E[k] += (SX^2 + SY^2) >> 16 (energy RAM, usat_32) at every complete window, the running
-//   maximum over the final round of a search (strict >), the decision after NB * BS_WIN
-//   windows with confirmation, BIT_SYNC and the bit position, or BS_FAIL after BS_MAX
-//   searches. A context is released at BIT_SYNC, BS_FAIL, BS_EN cleared, FIRST, or while its
-//   channel is out of RUN; an owner compare (busy and owner channel) finds a channel's context.
+//   ssat_16(prompt >>> s), sliding sums SX, SY over the last NB epochs (history H), energy
+//   E[k] += (SX^2 + SY^2) >> 16 (usat_32) at every complete window (one RAM word {H[k],
+//   E[k]} per entry), the running maximum over the final round of a search (strict >), the
+//   decision after NB * BS_WIN windows with confirmation, BIT_SYNC and the bit position, or
+//   BS_FAIL after BS_MAX searches. A context is released at BIT_SYNC, BS_FAIL, BS_EN
+//   cleared, FIRST, or while its channel is out of RUN; an owner compare (busy and owner
+//   channel) finds a channel's context.
 // Pipeline (r = cycles after valid_i): r0 owner compare, allocation, scale; r1 context,
-//   I', Q', RAM reads; r2 history, SX, SY, history write; r3 squares; r4 energy increment;
-//   r5 E[k]; r6 maximum, decision, context and energy writes, release. Allocation (r0) and
+//   I', Q', RAM read; r2 history, SX, SY; r3 squares; r4 energy increment; r5 E[k]; r6
+//   maximum, decision, context write, history and energy write, release. Allocation (r0) and
 //   release (r6) are 6 cycles apart, so the next request (8 cycles later at the earliest)
 //   sees both.
 // Latency: BS_LAT = 7: valid_o and the results 7 cycles after valid_i, held 8 cycles.
@@ -67,6 +68,10 @@ module acg_lock_bsync #(
   localparam int unsigned SPACE_CHK = (STAGES < LOCK_II - 1) ? STAGES : LOCK_II - 1;
   localparam int unsigned RAM_WORDS = NCTX * BS_ENTRIES;
   localparam int unsigned RAM_A_W = $clog2(RAM_WORDS);
+  // RAM depth: RAM_WORDS words are used; a smaller array than a RAM macro is padded in depth
+  // so that it maps onto one (acg_lock_pkg::ram_words).
+  localparam int unsigned HE_WORDS = ram_words(RAM_WORDS, 2 * BS_E_W);
+  localparam int unsigned HE_AW = $clog2(HE_WORDS);
 
   if ((NCTX < 2) || (NCTX > 16)) begin : g_ctx_check
     $error("acg_lock_bsync: BS_CTX must be 2 .. 16");
@@ -249,19 +254,6 @@ module acg_lock_bsync #(
     end
   end
 
-  acg_ram_1r1w #(
-      .WORDS(RAM_WORDS),
-      .WIDTH(32)
-  ) u_hist (
-      .clk_i    (clk_i),
-      .wr_en_i  (v[2] && active_q),
-      .wr_addr_i({idx_q, cur_q.k}),
-      .wr_data_i({ip_q, qp_q}),
-      .rd_en_i  (rd_en),
-      .rd_addr_i(rd_addr),
-      .rd_data_o(h_rd)
-  );
-
   // ------------------------------------------------------------------------------------------
   // r2: oldest window entry out, newest in; r3, r4: window energy; r5: E[k].
   // ------------------------------------------------------------------------------------------
@@ -316,18 +308,33 @@ module acg_lock_bsync #(
     end
   end
 
+  // History and energy entries share one RAM word {H[k], E[k]}, both written at r6: the
+  // next request reads at its r1, 8 cycles after this one's r1 at the earliest, and reads
+  // another context's words until this channel's next request. I', Q' (registered at r1)
+  // and the read word hold until the next request's r1. Before the first complete window of
+  // a context no energy is computed and the word read is written back; when no word was
+  // read (a new context) that energy is stale, but every E[k] is written by the first NB
+  // windows of a search, before it is counted (w >= NB).
+  logic [2*BS_E_W-1:0] he_rd;
+  logic [  BS_E_W-1:0] e_wr;
+
+  assign e_wr = win_q ? e_new_q : e_rd;
+
   acg_ram_1r1w #(
-      .WORDS(RAM_WORDS),
-      .WIDTH(32)
-  ) u_energy (
+      .WORDS(HE_WORDS),
+      .WIDTH(2 * BS_E_W)
+  ) u_hist_energy (
       .clk_i    (clk_i),
-      .wr_en_i  (v[6] && active_q && win_q),
-      .wr_addr_i({idx_q, cur_q.k}),
-      .wr_data_i(e_new_q),
+      .wr_en_i  (v[6] && active_q),
+      .wr_addr_i(HE_AW'({idx_q, cur_q.k})),
+      .wr_data_i({ip_q, qp_q, e_wr}),
       .rd_en_i  (rd_en),
-      .rd_addr_i(rd_addr),
-      .rd_data_o(e_rd)
+      .rd_addr_i(HE_AW'(rd_addr)),
+      .rd_data_o(he_rd)
   );
+
+  assign h_rd = he_rd[2*BS_E_W-1:BS_E_W];
+  assign e_rd = he_rd[BS_E_W-1:0];
 
   // ------------------------------------------------------------------------------------------
   // r6: running maximum, end of search, decision, context write.

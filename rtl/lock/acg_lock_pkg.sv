@@ -147,6 +147,21 @@ package acg_lock_pkg;
     logic [3:0]             srch;    // searches done
   } acg_lock_bs_ctx_t;
 
+  // RAM depth of an array of `words` words: the RAM wrapper keeps arrays of at most
+  // RAM_FLOP_MAX_BITS bits in flops (acg_ram_1r1w), so a smaller array gets the smallest
+  // power-of-two multiple of its depth above that size and is mapped onto a RAM macro; the
+  // words past its own depth are never addressed.
+  localparam int unsigned RAM_FLOP_MAX_BITS = 4096;
+
+  function automatic int unsigned ram_words(int unsigned words, int unsigned width);
+    int unsigned n;
+    n = words;
+    while ((n * width) <= RAM_FLOP_MAX_BITS) begin
+      n = 2 * n;
+    end
+    return n;
+  endfunction
+
   // Search contexts: 8 in configurations of more than 8 channels, 2 otherwise.
   function automatic int unsigned bs_ctx(int unsigned num_chan);
     return (num_chan > 8) ? 8 : 2;
