@@ -55,6 +55,27 @@ clients: ``CFG.num_lanes`` lanes plus one acquisition port), ``req_t``, ``rsp_t`
 ``BASE_ADDR`` (20'h8_0000). Elaboration checks: ``acg_pkg::cfg_ok(CFG)``, ``code_chips`` a
 multiple of 64.
 
+Every module of the unit takes the structs of its ports as type parameters, defaulting to
+the package types, so that the instances of ``acg_top``, the lane and the acquisition engine
+connect by name without naming them:
+
+================= ============================================================================
+Module            Type parameters (default)
+================= ============================================================================
+acg_codegen       ``state_t`` (``acg_pkg::acg_lane_state_t``), ``cfg_t``
+                  (``acg_pkg::acg_lane_cfg_t``), ``finger_t`` (``acg_pkg::acg_finger_t``),
+                  ``wb_t`` (``acg_codegen_pkg::acg_cg_wb_t``)
+acg_code_ctx      ``state_t``, ``cfg_t``, ``finger_t`` (as above; passed on by acg_codegen)
+acg_code_comb     ``finger_t`` (``acg_pkg::acg_finger_t``)
+acg_code_lfsr     ``lfsr_cfg_t`` (``acg_codegen_pkg::acg_lfsr_cfg_t``)
+acg_code_feed     ``init_t`` (``acg_codegen_pkg::acg_feed_init_t``)
+acg_code_ram      ``req_t``, ``rsp_t`` (``acg_pkg::acg_reg_req_t``, ``acg_pkg::acg_reg_rsp_t``)
+================= ============================================================================
+
+``acg_code_nco`` and ``acg_code_memrd`` have no struct ports. A type given in place of a
+default must have the fields the module reads (the code fields of the lane state and
+configuration, the finger taps, the LFSR configuration fields).
+
 Ports of acg_codegen
 --------------------
 

@@ -8,16 +8,17 @@
 module acg_code_comb
   import acg_codegen_pkg::*;
 #(
-    parameter  acg_pkg::acg_cfg_t CFG = acg_pkg::ACG_CFG_MAIN,
-    localparam int unsigned       L   = CFG.lane_smp,
-    localparam int unsigned       F   = CFG.num_fingers
+    parameter  acg_pkg::acg_cfg_t CFG      = acg_pkg::ACG_CFG_MAIN,
+    parameter  type               finger_t = acg_pkg::acg_finger_t,
+    localparam int unsigned       L        = CFG.lane_smp,
+    localparam int unsigned       F        = CFG.num_fingers
 ) (
     // Delay-line chips: pos_i[n][k] = r[k][n], 1 means -1
-    input  logic                 [L-1:0][NUM_POS-1:0]            pos_i,
+    input  logic        [L-1:0][NUM_POS-1:0]            pos_i,
     // Finger configuration
-    input  acg_pkg::acg_finger_t [F-1:0]                         finger_i,
+    input  finger_t     [F-1:0]                         finger_i,
     // Finger values
-    output logic signed          [F-1:0][      L-1:0][REP_W-1:0] rep_o
+    output logic signed [F-1:0][      L-1:0][REP_W-1:0] rep_o
 );
 
   import acg_pkg::*;

@@ -14,55 +14,58 @@
 module acg_code_ctx
   import acg_codegen_pkg::*;
 #(
-    parameter  acg_pkg::acg_cfg_t CFG    = acg_pkg::ACG_CFG_MAIN,
-    localparam int unsigned       L      = CFG.lane_smp,
-    localparam int unsigned       F      = CFG.num_fingers,
-    localparam int unsigned       ADDR_W = $clog2(CFG.code_slots * CFG.code_chips / MEM_WORD_W),
-    localparam int unsigned       CIW    = acg_pkg::CODE_IDX_W,
-    localparam int unsigned       SIW    = acg_pkg::SEC_IDX_W,
-    localparam int unsigned       EPW    = acg_pkg::EPCHIP_W,
-    localparam int unsigned       NW     = acg_pkg::NCO_W
+    parameter  acg_pkg::acg_cfg_t CFG      = acg_pkg::ACG_CFG_MAIN,
+    parameter  type               state_t  = acg_pkg::acg_lane_state_t,
+    parameter  type               cfg_t    = acg_pkg::acg_lane_cfg_t,
+    parameter  type               finger_t = acg_pkg::acg_finger_t,
+    localparam int unsigned       L        = CFG.lane_smp,
+    localparam int unsigned       F        = CFG.num_fingers,
+    localparam int unsigned       ADDR_W   = $clog2(CFG.code_slots * CFG.code_chips / MEM_WORD_W),
+    localparam int unsigned       CIW      = acg_pkg::CODE_IDX_W,
+    localparam int unsigned       SIW      = acg_pkg::SEC_IDX_W,
+    localparam int unsigned       EPW      = acg_pkg::EPCHIP_W,
+    localparam int unsigned       NW       = acg_pkg::NCO_W
 ) (
     // Clock and reset
-    input logic clk_i,
-    input logic rst_ni,
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
     // Next context to take (held stable by the lane)
-    input logic take_i,
-    input acg_pkg::acg_lane_state_t state_i,
-    input acg_pkg::acg_lane_cfg_t cfg_i,
+    input  logic                                          take_i,
+    input  state_t                                        state_i,
+    input  cfg_t                                          cfg_i,
     // Bank control
-    input logic swap_in_i,
-    input logic swap_out_i,
-    output acg_cg_bank_e bank_o,
+    input  logic                                          swap_in_i,
+    input  logic                                          swap_out_i,
+    output acg_cg_bank_e                                  bank_o,
     // C0: the word entering now belongs to this context
-    input logic c0_adv_i,
-    output logic [L-1:0][STEP_W-1:0] c0_chip_adv_o,
-    output logic [L-1:0][FRAC_TOP_W-1:0] c0_frac_top_o,
-    output logic [L-1:0] c0_sec_chip_o,
-    output logic c0_bnd_o,
-    output logic [STEP_W-1:0] c0_m_o,
-    output logic [STEP_W-1:0] c0_cadv_o,
-    output logic [NW-1:0] c0_cp_frac_o,
-    output logic [CIW-1:0] c0_cp_idx_o,
-    output logic [SIW-1:0] c0_sec_idx_o,
-    output logic [EPW-1:0] c0_ep_chip_o,
+    input  logic                                          c0_adv_i,
+    output logic         [         L-1:0][    STEP_W-1:0] c0_chip_adv_o,
+    output logic         [         L-1:0][FRAC_TOP_W-1:0] c0_frac_top_o,
+    output logic         [         L-1:0]                 c0_sec_chip_o,
+    output logic                                          c0_bnd_o,
+    output logic         [    STEP_W-1:0]                 c0_m_o,
+    output logic         [    STEP_W-1:0]                 c0_cadv_o,
+    output logic         [        NW-1:0]                 c0_cp_frac_o,
+    output logic         [       CIW-1:0]                 c0_cp_idx_o,
+    output logic         [       SIW-1:0]                 c0_sec_idx_o,
+    output logic         [       EPW-1:0]                 c0_ep_chip_o,
     // C1: the word in C1 belongs to this context and advances the window by c1_steps_i
-    input logic c1_adv_i,
-    input logic [STEP_W-1:0] c1_steps_i,
+    input  logic                                          c1_adv_i,
+    input  logic         [    STEP_W-1:0]                 c1_steps_i,
     // Window, LFSR state and configuration used in C1 and C2
-    output logic [WIN_W-1:0] win_o,
-    output logic [1:0][LFSR_W-1:0] lfsr_state_o,
-    output logic [1:0][LFSR_W-1:0] lfsr_cnt_o,
-    output logic [2:0] spacing_o,  // clamped to 0 .. 4
-    output logic boc_en_o,
-    output acg_pkg::acg_finger_t [F-1:0] finger_o,
-    output logic cfg_err_o,
+    output logic         [     WIN_W-1:0]                 win_o,
+    output logic         [           1:0][    LFSR_W-1:0] lfsr_state_o,
+    output logic         [           1:0][    LFSR_W-1:0] lfsr_cnt_o,
+    output logic         [           2:0]                 spacing_o,      // clamped to 0 .. 4
+    output logic                                          boc_en_o,
+    output finger_t      [         F-1:0]                 finger_o,
+    output logic                                          cfg_err_o,
     // Memory-code RAM client of this context's reader
-    output logic mem_req_o,
-    output logic [ADDR_W-1:0] mem_addr_o,
-    input logic mem_gnt_i,
-    input logic mem_rvalid_i,
-    input logic [MEM_WORD_W-1:0] mem_rdata_i
+    output logic                                          mem_req_o,
+    output logic         [    ADDR_W-1:0]                 mem_addr_o,
+    input  logic                                          mem_gnt_i,
+    input  logic                                          mem_rvalid_i,
+    input  logic         [MEM_WORD_W-1:0]                 mem_rdata_i
 );
 
   import acg_pkg::*;
@@ -86,7 +89,7 @@ module acg_code_ctx
   logic                           code_src_q;  // 0 dual LFSR, 1 memory code
   logic          [MEM_SLOT_W-1:0] mem_slot_q;
   acg_lfsr_cfg_t [           1:0] lfsr_cfg_q;
-  acg_finger_t   [         F-1:0] finger_q;
+  finger_t       [         F-1:0] finger_q;
   logic                           cfg_err_q;
   logic                           init_q;  // INIT_PENDING
 

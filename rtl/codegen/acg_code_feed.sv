@@ -15,25 +15,26 @@ module acg_code_feed
   import acg_codegen_pkg::*;
 #(
     parameter  acg_pkg::acg_cfg_t CFG    = acg_pkg::ACG_CFG_MAIN,
+    parameter  type               init_t = acg_codegen_pkg::acg_feed_init_t,
     localparam int unsigned       ADDR_W = $clog2(CFG.code_slots * CFG.code_chips / MEM_WORD_W),
     localparam int unsigned       CIW    = acg_pkg::CODE_IDX_W
 ) (
     // Clock and reset
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
     // Job code and first sample
-    input  logic                            init_valid_i,
-    input  acg_feed_init_t                  init_i,
-    output logic                            ready_o,
+    input  logic                   init_valid_i,
+    input  init_t                  init_i,
+    output logic                   ready_o,
     // Replica samples
-    input  logic                            adv_i,
-    output logic                            chip_o,
+    input  logic                   adv_i,
+    output logic                   chip_o,
     // Memory-code RAM client
-    output logic                            mem_req_o,
-    output logic           [    ADDR_W-1:0] mem_addr_o,
-    input  logic                            mem_gnt_i,
-    input  logic                            mem_rvalid_i,
-    input  logic           [MEM_WORD_W-1:0] mem_rdata_i
+    output logic                   mem_req_o,
+    output logic  [    ADDR_W-1:0] mem_addr_o,
+    input  logic                   mem_gnt_i,
+    input  logic                   mem_rvalid_i,
+    input  logic  [MEM_WORD_W-1:0] mem_rdata_i
 );
 
   if (!acg_pkg::cfg_ok(CFG)) begin : g_cfg_check
@@ -51,24 +52,24 @@ module acg_code_feed
 
   typedef logic [STEP_W-1:0] step_t;
 
-  acg_feed_init_t job_q;
-  feed_e state_q;
-  feed_e state_d;
-  logic [CIW-1:0] ffwd_q;  // chips still to skip
-  logic [SUB_W-1:0] sub_q;  // sample in chip
-  logic chip_end;  // the present sample is the chip's last one
-  logic half;  // second half of the chip
-  logic lfsr_adv;
-  step_t lfsr_steps;
-  step_t ffwd_steps;
-  logic [MAX_STEP-1:0] lfsr_chips;
-  logic [MAX_STEP-1:0] mem_chips;
-  logic [CHIP_CNT_W-1:0] mem_count;
-  logic lfsr_ready;
-  logic mem_en;
-  logic unused_chips;
-  logic [1:0][LFSR_W-1:0] unused_state;
-  logic [1:0][LFSR_W-1:0] unused_cnt;
+  init_t                              job_q;
+  feed_e                              state_q;
+  feed_e                              state_d;
+  logic  [       CIW-1:0]             ffwd_q;  // chips still to skip
+  logic  [     SUB_W-1:0]             sub_q;  // sample in chip
+  logic                               chip_end;  // the present sample is the chip's last one
+  logic                               half;  // second half of the chip
+  logic                               lfsr_adv;
+  step_t                              lfsr_steps;
+  step_t                              ffwd_steps;
+  logic  [  MAX_STEP-1:0]             lfsr_chips;
+  logic  [  MAX_STEP-1:0]             mem_chips;
+  logic  [CHIP_CNT_W-1:0]             mem_count;
+  logic                               lfsr_ready;
+  logic                               mem_en;
+  logic                               unused_chips;
+  logic  [           1:0][LFSR_W-1:0] unused_state;
+  logic  [           1:0][LFSR_W-1:0] unused_cnt;
 
   // ------------------------------------------------------------------------------------------
   // Sequence

@@ -15,33 +15,34 @@
 module acg_code_lfsr
   import acg_codegen_pkg::*;
 #(
-    localparam int unsigned CIW = acg_pkg::CODE_IDX_W
+    parameter  type         lfsr_cfg_t = acg_codegen_pkg::acg_lfsr_cfg_t,
+    localparam int unsigned CIW        = acg_pkg::CODE_IDX_W
 ) (
     // Clock and reset
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
     // Configuration: both registers and the code length
-    input  acg_lfsr_cfg_t [         1:0]             cfg_i,
-    input  logic          [     CIW-1:0]             code_len_i,
+    input  lfsr_cfg_t [         1:0]             cfg_i,
+    input  logic      [     CIW-1:0]             code_len_i,
     // Preparation of the tap rows
-    input  logic                                     prep_i,
-    output logic                                     prep_done_o,
+    input  logic                                 prep_i,
+    output logic                                 prep_done_o,
     // State load from the context (states and counters at the head)
-    input  logic                                     ld_ctx_i,
-    input  logic          [         1:0][LFSR_W-1:0] ld_state_i,
-    input  logic          [         1:0][LFSR_W-1:0] ld_cnt_i,
+    input  logic                                 ld_ctx_i,
+    input  logic      [         1:0][LFSR_W-1:0] ld_state_i,
+    input  logic      [         1:0][LFSR_W-1:0] ld_cnt_i,
     // Head position: code index ld_head_i, or with ld_init_i a restart at code index 0
-    input  logic                                     ld_pos_i,
-    input  logic                                     ld_init_i,
-    input  logic          [     CIW-1:0]             ld_head_i,
+    input  logic                                 ld_pos_i,
+    input  logic                                 ld_init_i,
+    input  logic      [     CIW-1:0]             ld_head_i,
     // Advance by steps_i chips (0 .. 8)
-    input  logic                                     adv_i,
-    input  logic          [  STEP_W-1:0]             steps_i,
+    input  logic                                 adv_i,
+    input  logic      [  STEP_W-1:0]             steps_i,
     // Chips at the head: chips_o[u] is the chip of code index head + u
-    output logic          [MAX_STEP-1:0]             chips_o,
+    output logic      [MAX_STEP-1:0]             chips_o,
     // Present state at the head
-    output logic          [         1:0][LFSR_W-1:0] state_o,
-    output logic          [         1:0][LFSR_W-1:0] cnt_o
+    output logic      [         1:0][LFSR_W-1:0] state_o,
+    output logic      [         1:0][LFSR_W-1:0] cnt_o
 );
 
   typedef logic [LFSR_W-1:0] vec_t;

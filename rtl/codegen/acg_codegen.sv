@@ -17,36 +17,40 @@
 module acg_codegen
   import acg_codegen_pkg::*;
 #(
-    parameter  acg_pkg::acg_cfg_t CFG    = acg_pkg::ACG_CFG_MAIN,
-    localparam int unsigned       L      = CFG.lane_smp,
-    localparam int unsigned       F      = CFG.num_fingers,
-    localparam int unsigned       ADDR_W = $clog2(CFG.code_slots * CFG.code_chips / MEM_WORD_W)
+    parameter  acg_pkg::acg_cfg_t CFG      = acg_pkg::ACG_CFG_MAIN,
+    parameter  type               state_t  = acg_pkg::acg_lane_state_t,
+    parameter  type               cfg_t    = acg_pkg::acg_lane_cfg_t,
+    parameter  type               finger_t = acg_pkg::acg_finger_t,
+    parameter  type               wb_t     = acg_codegen_pkg::acg_cg_wb_t,
+    localparam int unsigned       L        = CFG.lane_smp,
+    localparam int unsigned       F        = CFG.num_fingers,
+    localparam int unsigned       ADDR_W   = $clog2(CFG.code_slots * CFG.code_chips / MEM_WORD_W)
 ) (
     // Clock and reset
-    input  logic                                                        clk_i,
-    input  logic                                                        rst_ni,
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
     // Next context (from the lane's context assembly)
-    input  logic                                                        nxt_valid_i,
-    output logic                                                        nxt_ready_o,
-    input  acg_pkg::acg_lane_state_t                                    nxt_state_i,
-    input  acg_pkg::acg_lane_cfg_t                                      nxt_cfg_i,
+    input  logic                                           nxt_valid_i,
+    output logic                                           nxt_ready_o,
+    input  state_t                                         nxt_state_i,
+    input  cfg_t                                           nxt_cfg_i,
     // Word stream (lockstep with the lane)
-    input  logic                                                        swap_i,
-    input  logic                                                        adv_i,
+    input  logic                                           swap_i,
+    input  logic                                           adv_i,
     // Replica output, 3 cycles after adv_i
-    output logic                                                        rep_valid_o,
-    output logic signed              [         F-1:0][L-1:0][REP_W-1:0] rep_o,
-    output logic                     [         L-1:0]                   mask_o,
-    output logic                                                        close_o,
-    output logic                     [    STEP_W-1:0]                   bpos_o,
+    output logic                                           rep_valid_o,
+    output logic signed [         F-1:0][L-1:0][REP_W-1:0] rep_o,
+    output logic        [         L-1:0]                   mask_o,
+    output logic                                           close_o,
+    output logic        [    STEP_W-1:0]                   bpos_o,
     // End-of-slot state, with rep_valid_o
-    output acg_cg_wb_t                                                  wb_code_o,
+    output wb_t                                            wb_code_o,
     // Memory-code RAM client
-    output logic                                                        mem_req_o,
-    output logic                     [    ADDR_W-1:0]                   mem_addr_o,
-    input  logic                                                        mem_gnt_i,
-    input  logic                                                        mem_rvalid_i,
-    input  logic                     [MEM_WORD_W-1:0]                   mem_rdata_i
+    output logic                                           mem_req_o,
+    output logic        [    ADDR_W-1:0]                   mem_addr_o,
+    input  logic                                           mem_gnt_i,
+    input  logic                                           mem_rvalid_i,
+    input  logic        [MEM_WORD_W-1:0]                   mem_rdata_i
 );
 
   import acg_pkg::*;
@@ -91,7 +95,7 @@ module acg_codegen
   logic         [    1:0][           1:0][    LFSR_W-1:0] b_lfsr_cnt;
   logic         [    1:0][           2:0]                 b_spacing;
   logic         [    1:0]                                 b_boc_en;
-  acg_finger_t  [    1:0][         F-1:0]                 b_finger;
+  finger_t      [    1:0][         F-1:0]                 b_finger;
   logic         [    1:0]                                 b_cfg_err;
   logic         [    1:0]                                 b_mem_req;
   logic         [    1:0][    ADDR_W-1:0]                 b_mem_addr;
@@ -140,14 +144,14 @@ module acg_codegen
   logic         [SIW-1:0]                                 c2_sec_idx_q;
   logic         [EPW-1:0]                                 c2_ep_chip_q;
   logic signed  [  F-1:0][         L-1:0][     REP_W-1:0] c2_rep;
-  acg_cg_wb_t                                             c2_wb;
+  wb_t                                                    c2_wb;
 
   logic                                                   out_valid_q;
   logic signed  [  F-1:0][         L-1:0][     REP_W-1:0] rep_q;
   logic         [  L-1:0]                                 mask_q;
   logic                                                   close_q;
   step_t                                                  bpos_q;
-  acg_cg_wb_t                                             wb_q;
+  wb_t                                                    wb_q;
 
   // ------------------------------------------------------------------------------------------
   // Bank control: take, ready, swap
@@ -205,7 +209,10 @@ module acg_codegen
 
   for (genvar b = 0; b < 2; b++) begin : g_ctx
     acg_code_ctx #(
-        .CFG(CFG)
+        .CFG     (CFG),
+        .state_t (state_t),
+        .cfg_t   (cfg_t),
+        .finger_t(finger_t)
     ) u_ctx (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
@@ -341,7 +348,8 @@ module acg_codegen
   // word's advance applies at the coming one.
   // ------------------------------------------------------------------------------------------
   acg_code_comb #(
-      .CFG(CFG)
+      .CFG     (CFG),
+      .finger_t(finger_t)
   ) u_comb (
       .pos_i   (c2_pos_q),
       .finger_i(b_finger[c2_bank_q]),
