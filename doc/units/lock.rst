@@ -37,8 +37,9 @@ Module             Function
 acg_lock           top: fixed-latency pipeline, state RAM, response
 acg_lock_pll       phase-lock low-pass filters, comparison, counters
 acg_lock_cn0       block sums, power ratio divider, mu accumulation, ratio divider, log table
+acg_lock_div       divider shared by requests: iterative units in turn, acg_div results
 acg_lock_fll       false-lock window sum, scaling, threshold
-acg_lock_bsync     bit-synchronization search contexts (pool), history and energy RAMs
+acg_lock_bsync     bit-synchronization search contexts (pool), history and energy RAM
 acg_lock_ssync     secondary-code history, 128-bit mismatch count, confirmation
 acg_lock_sym       symbol sums and decisions
 acg_lock_regs      registers, lock-change event
@@ -69,16 +70,30 @@ Storage
 Array           Contents                                       main         smallest     cell
 =============== ============================================== ============ ============ ===============
 lock state      per channel: LI, LQ, counters, lock flags;     128 x 512    8 x 512      ``acg_ram_1r1w``
-                C/N0 block and average sums, CN0; false-lock   (65,536)     (4,096)      main; flops
-                sum and count; bit position and search                                   smallest
+                C/N0 block and average sums, CN0; false-lock   (65,536)     (4,096)      (two RAMs,
+                sum and count; bit position and search                                   see below)
                 context; secondary history (128) and counts;
                 symbol sum and count
 search          BS_CTX contexts: SX, SY, shift, epoch count,   8            2            flops
 contexts        search and confirm counts, running maximum
-history RAM     BS_CTX x 32 entries x (I', Q') 32 bits         256 x 32     64 x 32      ``acg_ram_1r1w``
-                                                                                         main; flops
-energy RAM      BS_CTX x 32 entries x 32 bits                  256 x 32     64 x 32      as history
+history and     BS_CTX x 32 entries x {(I', Q') 32 bits,       256 x 64     64 x 64      ``acg_ram_1r1w``
+energy RAM      E[k] 32 bits}
 =============== ============================================== ============ ============ ===============
+
+RAM depth. The RAM wrapper keeps an array of at most 4,096 bits in flops. In the smallest
+configuration each of the unit's arrays is below that size, so each is padded in depth to the
+smallest power-of-two multiple above it (``acg_lock_pkg::ram_words``) and maps onto a RAM
+macro; the padding words are never addressed. Smallest: main state word 16 x 467 (11 macros
+of 32 x 46), C/N0 average word 128 x 45 and history and energy 128 x 64 (one 128 x 64 macro
+each). Main: 128 x 467, 128 x 45 and 256 x 64, not padded.
+
+History and energy share one RAM word per entry, written together at the end of the
+bit-synchronization pipeline (c17): the read is at c12, the next request reads at its own
+c12 (8 cycles later at the earliest) and reads another context's entries until this channel's
+next request. Before a context's first complete window no energy is computed and the word
+read is written back with the new history; a new context reads nothing, so that energy value
+is stale, but every E[k] is written by the first NB windows of a search before it is counted
+(w >= NB), so no result changes.
 
 Search contexts. BS_CTX = 8 (main) or 2 (smallest). A channel with BS_EN that is not yet
 synchronized takes the lowest free context at one of its epochs; if none is free it waits
@@ -142,8 +157,16 @@ Throughput and latency budget
 * The loop engine joins the response at I + 143 of its 150-cycle pipeline, so the lock unit
   adds nothing to the epoch-close to write-back budget beyond the engine's latency (trk
   chapter: 1,188 cycles worst case against 1,500).
-* Divider instances: two ``acg_div`` (power ratio: 33/32 bits, FRAC 10, Q_W 17; mu ratio:
-  17/16 bits, FRAC 16, Q_W 33).
+* Divider instances: two ``acg_lock_div`` (power ratio: 33/32 bits, FRAC 10, Q_W 17; mu
+  ratio: 17/16 bits, FRAC 16, Q_W 33), each with the results and the latency (Q_W + 2) of
+  the pipelined ``acg_div``. Since requests are at least LOCK_II = 8 cycles apart, a divider
+  is built of ceil((Q_W + 1) / 8) iterative units (3 and 5) that take the starts in turn and
+  produce one quotient bit a cycle, and one shared sign and saturation stage, instead of
+  Q_W + 2 pipeline stages (asserted: a start finds its unit free).
+* Squarers: one pair (I and Q, 21-bit signed operands) serves the C/N0 estimator's I'^2,
+  Q'^2 (c7) and SI^2, SQ^2 (c8) and bit synchronization's SX^2, SY^2 (c14). The uses of one
+  request are at distinct cycles and span 7 cycles, less than the request spacing, so those
+  of different requests never meet (checked at elaboration, asserted).
 
 Cover points
 ------------

@@ -64,7 +64,7 @@ module acg_lock #(
       (C_CN0 + CN0_EARLY_LAT > C_MRG) || (C_MRG > C_CN0 + CN0_EARLY_LAT + 7) ||
       (C_PLL + PLL_LAT > C_BS) || (C_BS + 5 > C_REQ2 + 8) || (C_REQ2 + 8 != C_MRG) ||
       (C_BS + BS_LAT != C_SYM) || (C_SYM + SYM_LAT > C_ASM) || (C_ASM > C_MRG + 8) ||
-      (C_WR != C_ASM + 1) ||
+      (C_WR != C_ASM + 1) || (C_BS + 3 - (C_CN0 + 2) >= LOCK_II) ||
       (C_ASM + 8 * (RSP_HOPS - 1) + 1 > LOCK_LAT - 1) ||
       (C_ASM + 8 * (RSP_HOPS - 1) + 8 < LOCK_LAT - 1) ||
       (CN0_OUT + 7 + 8 * (CN0_HOPS - 1) + 1 > LOCK_LAT - 1) ||
@@ -228,22 +228,32 @@ module acg_lock #(
   // ------------------------------------------------------------------------------------------
   // Phase lock (c2 .. c10), false lock (c2 .. c11), secondary code (c4 .. c9), C/N0 (c5 ..).
   // ------------------------------------------------------------------------------------------
-  acg_lock_pll_st_t        pll_st;
-  logic                    pll_opt;
-  logic                    pll_pess;
-  acg_lock_fl_st_t         fl_st;
-  logic                    fl_false;
-  logic             [31:0] fl_corr;
-  acg_lock_ss_st_t         ss_st;
-  logic                    ss_sync;
-  logic                    ss_new;
-  logic                    ss_neg;
-  acg_lock_cn0_st_t        cn0_st;
+  acg_lock_pll_st_t            pll_st;
+  logic                        pll_opt;
+  logic                        pll_pess;
+  acg_lock_fl_st_t             fl_st;
+  logic                        fl_false;
+  logic             [    31:0] fl_corr;
+  acg_lock_ss_st_t             ss_st;
+  logic                        ss_sync;
+  logic                        ss_new;
+  logic                        ss_neg;
+  acg_lock_cn0_st_t            cn0_st;
+  logic                        cn0_sq_use;
+  logic signed      [SI_W-1:0] cn0_sq_i;
+  logic signed      [SI_W-1:0] cn0_sq_q;
+  logic signed      [SI_W-1:0] bs_sq_i;
+  logic signed      [SI_W-1:0] bs_sq_q;
+  logic                        bs_sq_use;
+  logic signed      [SI_W-1:0] sq_op_i;
+  logic signed      [SI_W-1:0] sq_op_q;
+  logic             [SQ_W-1:0] sq_i;
+  logic             [SQ_W-1:0] sq_q;
   // The sub-units' valid outputs: the fixed schedule (v) times every stage; each sub-unit
   // checks its own schedule.
-  logic             [ 6:0] unused_valid;
-  logic                    cn0_valid_out;
-  logic             [15:0] cn0_out;
+  logic             [     6:0] unused_valid;
+  logic                        cn0_valid_out;
+  logic             [    15:0] cn0_out;
 
   acg_lock_pll u_pll (
       .clk_i   (clk_i),
@@ -325,6 +335,11 @@ module acg_lock #(
       .m_i          (req_q.prof.cn0_m),
       .log2k_i      (req_q.prof.cn0_log2k),
       .ofs_i        (req_q.prof.cn0_ofs),
+      .sq_use_o     (cn0_sq_use),
+      .sq_i_o       (cn0_sq_i),
+      .sq_q_o       (cn0_sq_q),
+      .sq_i_i       (sq_i),
+      .sq_q_i       (sq_q),
       .valid_e_o    (unused_valid[3]),
       .st_o         (cn0_st),
       .avg_rd_en_o  (avg_rd_en_cn0),
@@ -487,6 +502,11 @@ module acg_lock #(
       .win_i       (req2_q.bs_win),
       .confirm_i   (req2_q.bs_confirm),
       .max_i       (req2_q.bs_max),
+      .sq_use_o    (bs_sq_use),
+      .sq_i_o      (bs_sq_i),
+      .sq_q_o      (bs_sq_q),
+      .sq_i_i      (sq_i),
+      .sq_q_i      (sq_q),
       .valid_o     (unused_valid[5]),
       .bit_sync_o  (bs_sync),
       .bs_fail_o   (bs_fail),
@@ -496,6 +516,14 @@ module acg_lock #(
       .reg_chan_i  (rb_chan),
       .reg_search_o(rb_search)
   );
+
+  // Shared squarers: the C/N0 estimator's I'^2, Q'^2 (c7) and SI^2, SQ^2 (c8), and bit
+  // synchronization's SX^2, SY^2 (c14). Uses of one request are at distinct cycles, and those
+  // of requests 8 or more cycles apart cannot meet (the uses span less than LOCK_II cycles).
+  assign sq_op_i = bs_sq_use ? bs_sq_i : cn0_sq_i;
+  assign sq_op_q = bs_sq_use ? bs_sq_q : cn0_sq_q;
+  assign sq_i    = SQ_W'(sq_op_i * sq_op_i);
+  assign sq_q    = SQ_W'(sq_op_q * sq_op_q);
 
   acg_lock_sym u_sym (
       .clk_i      (clk_i),
@@ -769,6 +797,10 @@ module acg_lock #(
   a_rsp_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lock_rsp_o.valid == v[LOCK_LAT])
   else $error("acg_lock: response not exactly LOCK_LAT cycles after the request");
+
+  a_squarer_one_user :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(cn0_sq_use && bs_sq_use))
+  else $error("acg_lock: shared squarers used by two stages in one cycle");
 
   a_no_rd_wr_conflict :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -26,39 +26,45 @@ module acg_lock_bsync #(
     localparam int unsigned       CTX_W = $clog2(NCTX)
 ) (
     // Clock and reset
-    input  logic            clk_i,
-    input  logic            rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // Channels in RUN
-    input  logic [ NCH-1:0] run_i,
+    input logic [NCH-1:0] run_i,
     // Start and inputs
-    input  logic            valid_i,
-    input  logic            update_i,
-    input  logic            first_i,
-    input  logic            bs_en_i,
-    input  logic [CH_W-1:0] chan_i,
-    input  logic            bit_sync_i,   // flags before this epoch (0 at FIRST)
-    input  logic            bs_fail_i,
-    input  logic [     4:0] bit_pos_i,    // bit position of the previous epoch
-    input  logic [    31:0] i_p_i,
-    input  logic [    31:0] q_p_i,
-    input  logic [    31:0] abs_i_i,
-    input  logic [    31:0] abs_q_i,
-    input  logic [    30:0] li_sh_i,      // LI >> 8, LQ >> 8 after this epoch's update
-    input  logic [    30:0] lq_sh_i,
-    input  logic [     4:0] nb_i,         // BS_EPOCHS
-    input  logic [     6:0] win_i,        // BS_WIN
-    input  logic [     2:0] confirm_i,    // BS_CONFIRM
-    input  logic [     3:0] max_i,        // BS_MAX
+    input logic valid_i,
+    input logic update_i,
+    input logic first_i,
+    input logic bs_en_i,
+    input logic [CH_W-1:0] chan_i,
+    input logic bit_sync_i,  // flags before this epoch (0 at FIRST)
+    input logic bs_fail_i,
+    input logic [4:0] bit_pos_i,  // bit position of the previous epoch
+    input logic [31:0] i_p_i,
+    input logic [31:0] q_p_i,
+    input logic [31:0] abs_i_i,
+    input logic [31:0] abs_q_i,
+    input logic [30:0] li_sh_i,  // LI >> 8, LQ >> 8 after this epoch's update
+    input logic [30:0] lq_sh_i,
+    input logic [4:0] nb_i,  // BS_EPOCHS
+    input logic [6:0] win_i,  // BS_WIN
+    input logic [2:0] confirm_i,  // BS_CONFIRM
+    input logic [3:0] max_i,  // BS_MAX
+    // Shared squarers (caller): SX, SY at r3, squares back
+    output logic sq_use_o,
+    output logic signed [acg_lock_pkg::SI_W-1:0] sq_i_o,
+    output logic signed [acg_lock_pkg::SI_W-1:0] sq_q_o,
+    input logic [acg_lock_pkg::SQ_W-1:0] sq_i_i,
+    input logic [acg_lock_pkg::SQ_W-1:0] sq_q_i,
     // Results (held for 8 cycles from valid_o)
-    output logic            valid_o,
-    output logic            bit_sync_o,
-    output logic            bs_fail_o,
-    output logic [     4:0] bit_pos_o,    // bit position of this epoch (0 unless synced)
-    output logic            bs_new_o,     // BIT_SYNC declared at this epoch
+    output logic valid_o,
+    output logic bit_sync_o,
+    output logic bs_fail_o,
+    output logic [4:0] bit_pos_o,  // bit position of this epoch (0 unless synced)
+    output logic bs_new_o,  // BIT_SYNC declared at this epoch
     // Status: contexts in use; whether a channel holds a context (register readback)
     output logic [NCTX-1:0] busy_o,
-    input  logic [CH_W-1:0] reg_chan_i,
-    output logic            reg_search_o
+    input logic [CH_W-1:0] reg_chan_i,
+    output logic reg_search_o
 );
 
   import acg_lock_pkg::*;
@@ -263,8 +269,8 @@ module acg_lock_bsync #(
   logic signed [  SI_W-1:0] sy_new_q;
   logic        [BS_E_W-1:0] e_old_q;
   logic                     win_q;
-  logic        [      40:0] sxx_q;
-  logic        [      40:0] syy_q;
+  logic        [  SQ_W-1:0] sxx_q;
+  logic        [  SQ_W-1:0] syy_q;
   logic        [      25:0] en_q;
   logic        [BS_E_W-1:0] e_new_q;
   logic        [      41:0] sq_sum;
@@ -286,11 +292,14 @@ module acg_lock_bsync #(
 
   always_ff @(posedge clk_i) begin
     if (v[3]) begin
-      sxx_q <= 41'(sx_new_q * sx_new_q);
-      syy_q <= 41'(sy_new_q * sy_new_q);
+      sxx_q <= sq_i_i;
+      syy_q <= sq_q_i;
     end
   end
 
+  assign sq_use_o     = v[3];
+  assign sq_i_o       = sx_new_q;
+  assign sq_q_o       = sy_new_q;
   assign sq_sum       = 42'(sxx_q) + 42'(syy_q);
   assign unused_sq_lo = sq_sum[15:0];
 

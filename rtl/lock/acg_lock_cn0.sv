@@ -40,6 +40,12 @@ module acg_lock_cn0 #(
     input  logic                           [     4:0] m_i,
     input  logic                           [     2:0] log2k_i,
     input  logic                           [    15:0] ofs_i,
+    // Shared squarers (caller): operands at r2 (I', Q') and r3 (SI, SQ), squares back
+    output logic                                      sq_use_o,
+    output logic signed                    [SI_W-1:0] sq_i_o,
+    output logic signed                    [SI_W-1:0] sq_q_o,
+    input  logic                           [SQ_W-1:0] sq_i_i,
+    input  logic                           [SQ_W-1:0] sq_q_i,
     // Block state after this epoch
     output logic                                      valid_e_o,
     output acg_lock_pkg::acg_lock_cn0_st_t            st_o,
@@ -240,8 +246,9 @@ module acg_lock_cn0 #(
   logic                   blk_end;
   logic        [WB_W-1:0] wb_q;
   logic                   blk_end_q;
-  logic        [    40:0] si2_q;
-  logic        [    40:0] sq2_q;
+  logic        [SQ_W-1:0] si2_q;
+  logic        [SQ_W-1:0] sq2_q;
+  logic                   unused_sq_hi;  // I'^2, Q'^2 at r2 fit 31 bits
 
   assign s_use = start_q ? s_new_q : st_i.s;
 
@@ -257,20 +264,26 @@ module acg_lock_cn0 #(
     if (v[2]) begin
       si_new_q <= (start_q ? '0 : st_i.si) + SI_W'(ip_q);
       sq_new_q <= (start_q ? '0 : st_i.sq) + SI_W'(qp_q);
-      ii_q     <= 31'(ip_q * ip_q);
-      qq_q     <= 31'(qp_q * qp_q);
+      ii_q     <= 31'(sq_i_i);
+      qq_q     <= 31'(sq_q_i);
     end
   end
 
-  assign wb_new  = (start_q ? '0 : st_i.wb) + WB_W'(ii_q) + WB_W'(qq_q);
-  assign blk_end = active_q && ((6'(pos_this_q) + 6'd1) >= 6'(ctl_q[0].m));
+  // The caller's squarers: I'^2, Q'^2 (at most 2^30) at r2, SI^2, SQ^2 (at most 2^40) at r3.
+  assign sq_use_o     = v[2] || v[3];
+  assign sq_i_o       = v[3] ? si_new_q : SI_W'(ip_q);
+  assign sq_q_o       = v[3] ? sq_new_q : SI_W'(qp_q);
+  assign unused_sq_hi = ^{sq_i_i[SQ_W-1:31], sq_q_i[SQ_W-1:31]};
+
+  assign wb_new       = (start_q ? '0 : st_i.wb) + WB_W'(ii_q) + WB_W'(qq_q);
+  assign blk_end      = active_q && ((6'(pos_this_q) + 6'd1) >= 6'(ctl_q[0].m));
 
   always_ff @(posedge clk_i) begin
     if (v[3]) begin
       wb_q      <= wb_new;
       blk_end_q <= blk_end;
-      si2_q     <= 41'(si_new_q * si_new_q);
-      sq2_q     <= 41'(sq_new_q * sq_new_q);
+      si2_q     <= sq_i_i;
+      sq2_q     <= sq_q_i;
       if (active_q) begin
         st_o.pos <= blk_end ? '0 : pos_this_q + 5'd1;
         st_o.s   <= s_use_q;

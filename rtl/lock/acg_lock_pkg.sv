@@ -44,6 +44,7 @@ package acg_lock_pkg;
   localparam int unsigned LF_W = 39;
   localparam int unsigned CNT_W = 8;  // lock counters
   localparam int unsigned SI_W = 21;  // C/N0 block sums of I', Q'
+  localparam int unsigned SQ_W = 2 * SI_W - 1;  // square of an SI_W-bit signed value
   // WB holds at most 30 epochs of I'^2 + Q'^2 <= 2 * 32767^2 before a block ends: < 2^36.
   localparam int unsigned WB_W = 36;
   localparam int unsigned NB_W = 42;
