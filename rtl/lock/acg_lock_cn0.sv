@@ -20,46 +20,46 @@ module acg_lock_cn0 #(
     localparam int unsigned       CH_W = $clog2(CFG.num_chan)
 ) (
     // Clock and reset
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // Start and inputs
-    input  logic                                      valid_i,
-    input  logic                                      update_i,
-    input  logic                                      first_i,
-    input  logic                                      cn0_en_i,
-    input  logic                           [CH_W-1:0] chan_i,
-    input  acg_lock_pkg::acg_lock_cn0_st_t            st_i,
-    input  logic                                      cn0_valid_i,
-    input  logic                           [    30:0] li_sh_i,        // LI >> 8, before
-    input  logic                           [    30:0] lq_sh_i,
-    input  logic                           [    31:0] abs_i_i,
-    input  logic                           [    31:0] abs_q_i,
-    input  logic                           [    31:0] i_p_i,
-    input  logic                           [    31:0] q_p_i,
-    input  logic                                      bs_align_i,
-    input  logic                           [     4:0] m_i,
-    input  logic                           [     2:0] log2k_i,
-    input  logic                           [    15:0] ofs_i,
+    input logic valid_i,
+    input logic update_i,
+    input logic first_i,
+    input logic cn0_en_i,
+    input logic [CH_W-1:0] chan_i,
+    input acg_lock_pkg::acg_lock_cn0_st_t st_i,
+    input logic cn0_valid_i,
+    input logic [30:0] li_sh_i,  // LI >> 8, before
+    input logic [30:0] lq_sh_i,
+    input logic [31:0] abs_i_i,
+    input logic [31:0] abs_q_i,
+    input logic [31:0] i_p_i,
+    input logic [31:0] q_p_i,
+    input logic bs_align_i,
+    input logic [4:0] m_i,
+    input logic [2:0] log2k_i,
+    input logic [15:0] ofs_i,
     // Shared squarers (caller): operands at r2 (I', Q') and r3 (SI, SQ), squares back
-    output logic                                      sq_use_o,
-    output logic signed                    [SI_W-1:0] sq_i_o,
-    output logic signed                    [SI_W-1:0] sq_q_o,
-    input  logic                           [SQ_W-1:0] sq_i_i,
-    input  logic                           [SQ_W-1:0] sq_q_i,
+    output logic sq_use_o,
+    output logic signed [acg_lock_pkg::SI_W-1:0] sq_i_o,
+    output logic signed [acg_lock_pkg::SI_W-1:0] sq_q_o,
+    input logic [acg_lock_pkg::SQ_W-1:0] sq_i_i,
+    input logic [acg_lock_pkg::SQ_W-1:0] sq_q_i,
     // Block state after this epoch
-    output logic                                      valid_e_o,
-    output acg_lock_pkg::acg_lock_cn0_st_t            st_o,
+    output logic valid_e_o,
+    output acg_lock_pkg::acg_lock_cn0_st_t st_o,
     // Average word RAM (read data one cycle after the read)
-    output logic                                      avg_rd_en_o,
-    output logic                           [CH_W-1:0] avg_rd_addr_o,
-    input  acg_lock_pkg::acg_lock_avg_t               avg_rd_data_i,
-    output logic                                      avg_wr_en_o,
-    output logic                           [CH_W-1:0] avg_wr_addr_o,
-    output acg_lock_pkg::acg_lock_avg_t               avg_wr_data_o,
+    output logic avg_rd_en_o,
+    output logic [CH_W-1:0] avg_rd_addr_o,
+    input acg_lock_pkg::acg_lock_avg_t avg_rd_data_i,
+    output logic avg_wr_en_o,
+    output logic [CH_W-1:0] avg_wr_addr_o,
+    output acg_lock_pkg::acg_lock_avg_t avg_wr_data_o,
     // C/N0 after this epoch
-    output logic                                      valid_o,
-    output logic                                      cn0_valid_o,
-    output logic                           [    15:0] cn0_o
+    output logic valid_o,
+    output logic cn0_valid_o,
+    output logic [15:0] cn0_o
 );
 
   import acg_lock_pkg::*;
