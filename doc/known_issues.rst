@@ -121,7 +121,32 @@ Missed targets and measured weaknesses
   allow (LI/LQ 39 bits, WB 36, MU_SUM 22), one shared counter for C_OPT/C_PESS and six lock
   flags in per-channel flops (896 flops main); the split state costs a ninth 64-bit macro
   tile in the main configuration. The fill count of the secondary search assumes SEC_LEN does
-  not change during a search.
+  not change during a search. In the smallest configuration the state RAMs are padded in
+  depth to reach a RAM macro (main word 16 x 467 on eleven 32 x 46 macros, half of their
+  words unused; C/N0 average word and the bit-synchronization history and energy on one
+  128 x 64 macro each, 8 and 64 of 128 words used).
+- Lock unit, smallest configuration, size (``make synth SYN_CFG=small SYN_UNITS=lock
+  SYN_STAGE=1_synth``, the unit alone, after synthesis): 62,003 cells, 8,450 flops, 13 RAM
+  macros after the storage and sharing changes, against 121,706 cells, 19,139 flops and no
+  macro before them; still above the 40,000 cells of a whole-design layout, so the unit goes
+  through the unit-by-unit flow. What remains is pipeline and arithmetic (estimated from the
+  RTL, not broken down by the flow, which flattens the unit): the request, state and merge
+  registers held between stages (several hundred bits each), the response and C/N0 hop
+  registers that carry fields over the fixed 96-cycle latency, the 128-bit secondary-code registers, and the multipliers of the phase-lock filters (six
+  K1 products and three K2 products), the false-lock detector and the dB scaling. Not done:
+  sharing the phase-lock Q filter's K1 products with the K2 products (they are 4 cycles apart
+  in one request), and the hop registers in a RAM.
+- Lock unit, main configuration (``make synth SYN_CFG=main SYN_UNITS=lock SYN_CORES=2``,
+  floorplan stage, slow corner): 78,019 cells, 10,391 flops, 11 macros, core worst setup slack
+  +558.5 ps (minimum period 1,885 ps), against 98,710 cells, 12,904 flops, 13 macros and
+  +707.8 ps before the changes. The worst path is now the shared squarer: the C/N0 stage
+  valid selects the operand into the 21 x 21 square of SI. The same report lists a hold
+  check of -2.0 ps at the C/N0 average RAM macro's data input (min path, ideal clocks, before
+  placement and hold repair).
+- ``acg_lock_div`` (the C/N0 dividers as iterative units) is checked through the lock tests
+  only (CN0 bit-exact against the model in every lock test of both configurations, which
+  exercise the power-ratio and mu-ratio divisions); it has no
+  test of its own against ``acg_div`` over random operands, saturation or a zero divisor.
 - Lock unit, top level: the closed-loop lock test (top_trk_lock) runs a 32-chip test code at
   10.23 Mchip/s with 5-epoch data bits and 66 dB-Hz, not 1 ms L1 C/A epochs at 45 and 35
   dB-Hz; its 2 dB C/N0 check has 0.6 to 0.7 dB to spare after the front end's 1.2 dB (main)
@@ -249,11 +274,18 @@ Missed targets and measured weaknesses
   four record ports are never back-pressured and can present four beats in one cycle, which
   one shared RAM write port cannot take. The read queues and crossings (common FIFOs, 6,192
   flops) stay in flops.
-- Code generator, smallest configuration: a generic Yosys synthesis gave about 52,000 cells;
-  the smallest configuration as a whole will need the unit-by-unit layout flow. Its storage
-  was not redesigned: it holds two context banks only (active and next), has no RAM array,
-  and its cells are the LFSR fast-forward, NCO and window logic of both banks, so holding
-  less per bank is a logic change that has not been made.
+- Code generator, smallest configuration: not reduced. ``make synth SYN_CFG=small`` (``acg_top``
+  whole) gave 43,160 cells and 2,925 flops, no macro; a generic Yosys synthesis of
+  ``acg_codegen`` alone (``synth``, smallest configuration, no technology mapping) gives
+  34,329 cells and 2,932 flops, of which per context bank (two banks) the dual LFSR with its
+  multi-step advance and fast-forward 7,046 cells (324 flops), the code NCO 3,748 (200) and
+  the memory reader 2,508 (227), and the finger combiner 2,432. The generator holds no array:
+  its cells are the logic of two complete banks, since the next bank prepares (LFSR
+  fast-forward, NCO start, memory prefill) while the active one runs, and both compute C0 so
+  that ``swap_i`` only selects results. Sharing that logic between the banks (one bank with
+  the advance logic and a register-only next bank, or one LFSR per generator and a memory
+  reader per bank) changes the preparation schedule and the swap path and has not been done.
+  The struct ports of the ``acg_code*`` modules are type parameters now (no logic change).
 - Results DMA, smallest configuration: ring 0 alone with 16-beat bursts reaches 84.3%
   write-data utilization (test_dma), close to the 80% target, because a 16-beat staging
   accepts a record only when empty.
@@ -269,7 +301,8 @@ Missed targets and measured weaknesses
   per clock: fe sample +8,641.8 ps, core +1,625.8 ps, crossings +1,747.6 ps; timebase
   sample +9,387.1 ps; sbuf core +909.0 ps; lane core +589.6 ps, its code generator
   +554.7 ps; code_ram core +1,322.9 ps; chan core +285.4 ps; sched core +372.7 ps; trk core
-  +233.5 ps; lock core +707.8 ps; jobq core +1,139.5 ps; dma core +1,469.2 ps, bus
+  +233.5 ps; lock core +707.8 ps (+558.5 ps after its storage and sharing changes, below);
+  jobq core +1,139.5 ps; dma core +1,469.2 ps, bus
   +1,331.4 ps, crossings +2,074.9 ps; regs sample
   +9,544.1 ps, core +1,723.3 ps, bus +1,690.1 ps, crossings +2,264.5 ps. Before the
   channel unit's host RAM requests were registered its worst slack was -1,109.1 ps (total
