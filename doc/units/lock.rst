@@ -167,6 +167,10 @@ Throughput and latency budget
   Q'^2 (c7) and SI^2, SQ^2 (c8) and bit synchronization's SX^2, SY^2 (c14). The uses of one
   request are at distinct cycles and span 7 cycles, less than the request spacing, so those
   of different requests never meet (checked at elaboration, asserted).
+* Phase-lock multipliers: the I filter has its own three K1 partial products (r1 of
+  ``acg_lock_pll``, c3); the Q filter's three K1 partial products (c3) and the three K2
+  partial products of LI_new (c7) share three multipliers (16 x 16 unsigned, 16 x 16
+  unsigned, 17 x 13 signed), 4 cycles apart in a request (asserted).
 
 Cover points
 ------------

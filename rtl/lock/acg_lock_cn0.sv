@@ -612,6 +612,68 @@ module acg_lock_cn0 #(
       !a_q[HA_R].ceil |-> (r_quo >= 33'sd2) && (r_quo[32] == 1'b0))
   else $error("acg_lock_cn0: mu ratio out of range");
 
+  // Reference dividers: the pipelined acg_div on the same operands gives the results of the
+  // shared dividers, in the same cycle.
+  logic               ref_np_valid;
+  logic signed [16:0] ref_np_quo;
+  logic               ref_np_sat;
+  logic               ref_np_dz;
+  logic               ref_r_valid;
+  logic signed [32:0] ref_r_quo;
+  logic               ref_r_sat;
+  logic               ref_r_dz;
+  logic        [ 1:0] unused_ref_tag;
+
+  acg_div #(
+      .NUM_W(33),
+      .DEN_W(32),
+      .Q_W  (17),
+      .FRAC (10)
+  ) u_ref_div_np (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (v[R_DIV1]),
+      .num_i        ({1'b0, num_q}),
+      .den_i        (den_q),
+      .tag_i        (1'b0),
+      .valid_o      (ref_np_valid),
+      .quo_o        (ref_np_quo),
+      .sat_o        (ref_np_sat),
+      .div_by_zero_o(ref_np_dz),
+      .tag_o        (unused_ref_tag[0])
+  );
+
+  acg_div #(
+      .NUM_W(17),
+      .DEN_W(16),
+      .Q_W  (33),
+      .FRAC (16)
+  ) u_ref_div_r (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (v[R_DIV2]),
+      .num_i        (go_q ? num2_q : '0),
+      .den_i        (go_q ? den2_q : 16'd1),
+      .tag_i        (1'b0),
+      .valid_o      (ref_r_valid),
+      .quo_o        (ref_r_quo),
+      .sat_o        (ref_r_sat),
+      .div_by_zero_o(ref_r_dz),
+      .tag_o        (unused_ref_tag[1])
+  );
+
+  a_div_np_ref :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (np_valid == ref_np_valid) && (!np_valid ||
+      ((np_quo == ref_np_quo) && (unused_div_flags[1:0] == {ref_np_dz, ref_np_sat}))))
+  else $error("acg_lock_cn0: power ratio differs from acg_div");
+
+  a_div_r_ref :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (r_valid == ref_r_valid) && (!r_valid ||
+      ((r_quo == ref_r_quo) && (unused_div_flags[3:2] == {ref_r_dz, ref_r_sat}))))
+  else $error("acg_lock_cn0: mu ratio differs from acg_div");
+
   // Cover points
   cp_cn0_floor :
   cover property (@(posedge clk_i) disable iff (!rst_ni) v[R_MU] && avg_end_q && mu_floor);

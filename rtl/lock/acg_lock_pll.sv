@@ -5,7 +5,7 @@
 //   outputs repeat the inputs.
 // Pipeline (r = cycles after valid_i): r0 (|I| << 8) - LI; r1 K1 partial products (16 x 14);
 //   r2, r3 their sum and >>> 16; r4 LI_new; r5 K2 partial products; r6 A; r7 compare,
-//   counters and flags.
+//   counters and flags. The Q lane's K1 products and the K2 products share three multipliers.
 // Latency: PLL_LAT = 8: valid_o and the results 8 cycles after valid_i, held 8 cycles.
 // Handshakes: valid only, at most one start per 8 cycles; st_i is held for cycles r0 .. r7,
 //   the other inputs for r0 .. r6 (update_i, opt_i, pess_i, lo_i, lp_i are taken at r0).
@@ -97,6 +97,33 @@ module acg_lock_pll (
   end
 
   // ------------------------------------------------------------------------------------------
+  // Shared multipliers: the Q lane's K1 products at r1 and the K2 products at r5. The two uses
+  // of a request are 4 cycles apart and requests are at least 8 apart, so they never meet.
+  // The Q lane's operands: K1 (16 bits unsigned) by the 14-bit low and middle parts and the
+  // signed 13-bit high part of its difference; the K2 operands: LI_new [15:0], [31:16] and
+  // [38:32] (at most 2^23 as a product, positive).
+  // ------------------------------------------------------------------------------------------
+  logic        [15:0] mul_k;
+  logic        [15:0] m0_b;
+  logic        [15:0] m1_b;
+  logic signed [12:0] m2_b;
+  logic        [31:0] m0;
+  logic        [31:0] m1;
+  logic signed [29:0] m2;
+  logic        [ 1:0] unused_m01_hi;  // K1 by 14 bits fits 30 bits
+  logic        [ 6:0] unused_m2_hi;  // K2 by 7 bits fits 23 bits
+
+  assign mul_k         = v[5] ? k2_i : k1_i;
+  assign m0_b          = v[5] ? lf_new_q[0][15:0] : {2'b00, diff_q[1][13:0]};
+  assign m1_b          = v[5] ? lf_new_q[0][31:16] : {2'b00, diff_q[1][27:14]};
+  assign m2_b          = v[5] ? $signed({6'd0, lf_new_q[0][38:32]}) : diff_q[1][40:28];
+  assign m0            = mul_k * m0_b;
+  assign m1            = mul_k * m1_b;
+  assign m2            = 30'($signed({1'b0, mul_k}) * m2_b);
+  assign unused_m01_hi = m0[31:30] ^ m1[31:30];
+  assign unused_m2_hi  = m2[29:23];
+
+  // ------------------------------------------------------------------------------------------
   // r0 .. r4: low-pass filters. diff = hi * 2^28 + mid * 2^14 + lo (hi signed, 13 bits);
   // K1 * diff = pp_hi * 2^28 + pp_mid * 2^14 + pp_lo; >>> 16 keeps bits 16 and up.
   // ------------------------------------------------------------------------------------------
@@ -109,11 +136,23 @@ module acg_lock_pll (
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (v[1]) begin
-        pp_lo_q[c]  <= k1_i * diff_q[c][13:0];
-        pp_mid_q[c] <= k1_i * diff_q[c][27:14];
-        pp_hi_q[c]  <= 30'($signed({1'b0, k1_i}) * $signed(diff_q[c][40:28]));
+    // The I lane has its own K1 products; the Q lane's come from the multipliers that it
+    // shares with the K2 products (r1 and r5 of a request).
+    if (c == 0) begin : g_own
+      always_ff @(posedge clk_i) begin
+        if (v[1]) begin
+          pp_lo_q[c]  <= k1_i * diff_q[c][13:0];
+          pp_mid_q[c] <= k1_i * diff_q[c][27:14];
+          pp_hi_q[c]  <= 30'($signed({1'b0, k1_i}) * $signed(diff_q[c][40:28]));
+        end
+      end
+    end else begin : g_shared
+      always_ff @(posedge clk_i) begin
+        if (v[1]) begin
+          pp_lo_q[c]  <= m0[29:0];
+          pp_mid_q[c] <= m1[29:0];
+          pp_hi_q[c]  <= m2;
+        end
       end
     end
 
@@ -144,14 +183,14 @@ module acg_lock_pll (
   // r5, r6: A = (K2 * LI_new) >> 16 = pa1 + (pa2 << 16) + (pa0 >> 16), LI_new split into
   // [15:0], [31:16], [38:32].
   // ------------------------------------------------------------------------------------------
-  assign pa0           = k2_i * lf_new_q[0][15:0];
+  assign pa0           = m0;
   assign unused_pa0_lo = pa0[15:0];
 
   always_ff @(posedge clk_i) begin
     if (v[5]) begin
       pa0_hi_q <= pa0[31:16];
-      pa1_q    <= k2_i * lf_new_q[0][31:16];
-      pa2_q    <= k2_i * lf_new_q[0][38:32];
+      pa1_q    <= m1;
+      pa2_q    <= 23'(m2);
     end
   end
 
@@ -228,6 +267,10 @@ module acg_lock_pll (
       43'(1) <<< LF_W
   )))
   else $error("acg_lock_pll: LI or LQ out of range");
+
+  a_shared_mul_one_user :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(v[1] && v[5]))
+  else $error("acg_lock_pll: shared multipliers used at r1 and r5 in one cycle");
 
   a_pess_implies_opt :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> (!pess_o || opt_o))
