@@ -126,27 +126,30 @@ Missed targets and measured weaknesses
   words unused; C/N0 average word and the bit-synchronization history and energy on one
   128 x 64 macro each, 8 and 64 of 128 words used).
 - Lock unit, smallest configuration, size (``make synth SYN_CFG=small SYN_UNITS=lock
-  SYN_STAGE=1_synth``, the unit alone, after synthesis): 62,003 cells, 8,450 flops, 13 RAM
-  macros after the storage and sharing changes, against 121,706 cells, 19,139 flops and no
-  macro before them; still above the 40,000 cells of a whole-design layout, so the unit goes
+  SYN_STAGE=1_synth``, the unit alone, after synthesis): 59,140 cells, 8,450 flops, 13 RAM
+  macros after the storage and sharing changes (62,003 cells before the phase-lock
+  multipliers were shared), against 121,706 cells, 19,139 flops and no macro before them; still above the 40,000 cells of a whole-design layout, so the unit goes
   through the unit-by-unit flow. What remains is pipeline and arithmetic (estimated from the
   RTL, not broken down by the flow, which flattens the unit): the request, state and merge
   registers held between stages (several hundred bits each), the response and C/N0 hop
-  registers that carry fields over the fixed 96-cycle latency, the 128-bit secondary-code registers, and the multipliers of the phase-lock filters (six
-  K1 products and three K2 products), the false-lock detector and the dB scaling. Not done:
-  sharing the phase-lock Q filter's K1 products with the K2 products (they are 4 cycles apart
-  in one request), and the hop registers in a RAM.
+  registers that carry fields over the fixed 96-cycle latency, the 128-bit secondary-code
+  registers, and the multipliers of the phase-lock filters (six K1 products, three of them
+  shared with the three K2 products), the false-lock detector and the dB scaling. Not done:
+  the hop registers in a RAM.
 - Lock unit, main configuration (``make synth SYN_CFG=main SYN_UNITS=lock SYN_CORES=2``,
-  floorplan stage, slow corner): 78,019 cells, 10,391 flops, 11 macros, core worst setup slack
-  +558.5 ps (minimum period 1,885 ps), against 98,710 cells, 12,904 flops, 13 macros and
-  +707.8 ps before the changes. The worst path is now the shared squarer: the C/N0 stage
-  valid selects the operand into the 21 x 21 square of SI. The same report lists a hold
+  floorplan stage, slow corner): 76,009 cells, 10,391 flops, 11 macros, core worst setup slack
+  +784.2 ps (minimum period 1,660 ps), against 98,710 cells, 12,904 flops, 13 macros and
+  +707.8 ps before the changes (a run before the phase-lock multipliers were shared gave
+  78,019 cells and +558.5 ps: the figure moves with synthesis). The worst path is the shared
+  squarer: the C/N0 stage valid selects the operand into the 21 x 21 square of bit
+  synchronization's SY. The same report lists a hold
   check of -2.0 ps at the C/N0 average RAM macro's data input (min path, ideal clocks, before
   placement and hold repair).
-- ``acg_lock_div`` (the C/N0 dividers as iterative units) is checked through the lock tests
-  only (CN0 bit-exact against the model in every lock test of both configurations, which
-  exercise the power-ratio and mu-ratio divisions); it has no
-  test of its own against ``acg_div`` over random operands, saturation or a zero divisor.
+- ``acg_lock_div`` (the C/N0 dividers as iterative units) is checked only on the operands that
+  the lock tests produce: in simulation a pipelined ``acg_div`` beside each divider gets the
+  same operands and an assertion compares quotient and flags at every result (all lock tests
+  of both configurations pass with it, and CN0 stays bit-exact against the model). There is
+  no test of its own over random operands, saturation or a zero divisor.
 - Lock unit, top level: the closed-loop lock test (top_trk_lock) runs a 32-chip test code at
   10.23 Mchip/s with 5-epoch data bits and 66 dB-Hz, not 1 ms L1 C/A epochs at 45 and 35
   dB-Hz; its 2 dB C/N0 check has 0.6 to 0.7 dB to spare after the front end's 1.2 dB (main)
@@ -301,7 +304,7 @@ Missed targets and measured weaknesses
   per clock: fe sample +8,641.8 ps, core +1,625.8 ps, crossings +1,747.6 ps; timebase
   sample +9,387.1 ps; sbuf core +909.0 ps; lane core +589.6 ps, its code generator
   +554.7 ps; code_ram core +1,322.9 ps; chan core +285.4 ps; sched core +372.7 ps; trk core
-  +233.5 ps; lock core +707.8 ps (+558.5 ps after its storage and sharing changes, below);
+  +233.5 ps; lock core +707.8 ps (+784.2 ps after its storage and sharing changes, below);
   jobq core +1,139.5 ps; dma core +1,469.2 ps, bus
   +1,331.4 ps, crossings +2,074.9 ps; regs sample
   +9,544.1 ps, core +1,723.3 ps, bus +1,690.1 ps, crossings +2,264.5 ps. Before the

@@ -183,7 +183,7 @@ configuration, worst setup slack (total negative slack 0 everywhere):
 | channel unit | 107,251 | 10,282 | 50 | core +285 |
 | scheduler | 298,091 | 36,255 | 0 | core +373 |
 | loop engine (before the RAM padding below) | 202,435 | 32,214 | 47 | core +234 |
-| lock unit (after the storage and sharing changes below; before: 98,710 cells, 12,904 flops, 13 macros, core +708) | 78,019 | 10,391 | 11 | core +559 |
+| lock unit (after the storage and sharing changes below; before: 98,710 cells, 12,904 flops, 13 macros, core +708) | 76,009 | 10,391 | 11 | core +784 |
 | job queue | 11,225 | 2,064 | 2 | core +1,140 |
 | DMA (before the shared buffer RAM below) | 62,126 | 10,615 | 24 | core +1,469, bus +1,331, crossings +2,075 |
 | register block | 3,741 | 926 | 0 | sample +9,544, core +1,723, bus +1,690, crossings +2,265 |
@@ -225,12 +225,13 @@ The lock unit alone in the smallest configuration (`make synth SYN_CFG=small SYN
 SYN_STAGE=1_synth`, after synthesis), before and after its storage and sharing changes (state
 and C/N0 average RAMs padded in depth to a RAM macro, bit-synchronization history and energy
 in one RAM word, the two C/N0 dividers built of iterative units taken in turn, one pair of
-squarers shared by the C/N0 estimator and bit synchronization; doc/units/lock.rst):
+squarers shared by the C/N0 estimator and bit synchronization, the phase-lock Q filter's
+multipliers shared with the K2 products; doc/units/lock.rst):
 
 | lock unit, smallest configuration | cells | flops | RAM macros |
 |---|---|---|---|
 | before | 121,706 | 19,139 | 0 |
-| after | 62,003 | 8,450 | 13 |
+| after | 59,140 | 8,450 | 13 |
 
 The same changes in the main configuration are in the first table (`make synth SYN_CFG=main
 SYN_UNITS=lock`). The code generator is not reduced (doc/known_issues.rst).
