@@ -2,8 +2,8 @@
 // Function: formats chapter, C/N0 estimator: block scale s at block position 0 (from LI, LQ
 //   before this epoch and |I_P|, |Q_P|), I' = ssat_16(I_P >>> s), block sums SI, SQ, WB; at
 //   block position M - 1: NB = SI^2 + SQ^2, normalization by t, NP = div(NB >> t, WB >> t)
-//   (acg_div, FRAC 10, 0 for a zero denominator), MU_SUM += NP; after K = 2^LOG2K blocks
-//   mu = MU_SUM >> LOG2K and CN0 = cn0(mu) (floor and ceiling, mu ratio acg_div FRAC 16,
+//   (acg_lock_div, FRAC 10, 0 for a zero denominator), MU_SUM += NP; after K = 2^LOG2K blocks
+//   mu = MU_SUM >> LOG2K and CN0 = cn0(mu) (floor and ceiling, mu ratio acg_lock_div FRAC 16,
 //   log2 table, dB scaling, CN0_OFS, usat_16), CN0_VALID. Runs with CN0_EN and update_i.
 //   A waiting block (CN0_POS_WAIT, after bit synchronization) starts at the first epoch with
 //   bit position 0 (bs_align_i). The average word (MU_SUM, block count, CN0) is read from the
@@ -20,40 +20,46 @@ module acg_lock_cn0 #(
     localparam int unsigned       CH_W = $clog2(CFG.num_chan)
 ) (
     // Clock and reset
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // Start and inputs
-    input  logic                                      valid_i,
-    input  logic                                      update_i,
-    input  logic                                      first_i,
-    input  logic                                      cn0_en_i,
-    input  logic                           [CH_W-1:0] chan_i,
-    input  acg_lock_pkg::acg_lock_cn0_st_t            st_i,
-    input  logic                                      cn0_valid_i,
-    input  logic                           [    30:0] li_sh_i,        // LI >> 8, before
-    input  logic                           [    30:0] lq_sh_i,
-    input  logic                           [    31:0] abs_i_i,
-    input  logic                           [    31:0] abs_q_i,
-    input  logic                           [    31:0] i_p_i,
-    input  logic                           [    31:0] q_p_i,
-    input  logic                                      bs_align_i,
-    input  logic                           [     4:0] m_i,
-    input  logic                           [     2:0] log2k_i,
-    input  logic                           [    15:0] ofs_i,
+    input logic valid_i,
+    input logic update_i,
+    input logic first_i,
+    input logic cn0_en_i,
+    input logic [CH_W-1:0] chan_i,
+    input acg_lock_pkg::acg_lock_cn0_st_t st_i,
+    input logic cn0_valid_i,
+    input logic [30:0] li_sh_i,  // LI >> 8, before
+    input logic [30:0] lq_sh_i,
+    input logic [31:0] abs_i_i,
+    input logic [31:0] abs_q_i,
+    input logic [31:0] i_p_i,
+    input logic [31:0] q_p_i,
+    input logic bs_align_i,
+    input logic [4:0] m_i,
+    input logic [2:0] log2k_i,
+    input logic [15:0] ofs_i,
+    // Shared squarers (caller): operands at r2 (I', Q') and r3 (SI, SQ), squares back
+    output logic sq_use_o,
+    output logic signed [acg_lock_pkg::SI_W-1:0] sq_i_o,
+    output logic signed [acg_lock_pkg::SI_W-1:0] sq_q_o,
+    input logic [acg_lock_pkg::SQ_W-1:0] sq_i_i,
+    input logic [acg_lock_pkg::SQ_W-1:0] sq_q_i,
     // Block state after this epoch
-    output logic                                      valid_e_o,
-    output acg_lock_pkg::acg_lock_cn0_st_t            st_o,
+    output logic valid_e_o,
+    output acg_lock_pkg::acg_lock_cn0_st_t st_o,
     // Average word RAM (read data one cycle after the read)
-    output logic                                      avg_rd_en_o,
-    output logic                           [CH_W-1:0] avg_rd_addr_o,
-    input  acg_lock_pkg::acg_lock_avg_t               avg_rd_data_i,
-    output logic                                      avg_wr_en_o,
-    output logic                           [CH_W-1:0] avg_wr_addr_o,
-    output acg_lock_pkg::acg_lock_avg_t               avg_wr_data_o,
+    output logic avg_rd_en_o,
+    output logic [CH_W-1:0] avg_rd_addr_o,
+    input acg_lock_pkg::acg_lock_avg_t avg_rd_data_i,
+    output logic avg_wr_en_o,
+    output logic [CH_W-1:0] avg_wr_addr_o,
+    output acg_lock_pkg::acg_lock_avg_t avg_wr_data_o,
     // C/N0 after this epoch
-    output logic                                      valid_o,
-    output logic                                      cn0_valid_o,
-    output logic                           [    15:0] cn0_o
+    output logic valid_o,
+    output logic cn0_valid_o,
+    output logic [15:0] cn0_o
 );
 
   import acg_lock_pkg::*;
@@ -111,7 +117,7 @@ module acg_lock_cn0 #(
   // Zero-input flags of the leading-zero counts (a zero input gives the largest count, which
   // the formulas use as is) and the divider flags (the operands are guarded).
   logic [     2:0] unused_lzc_empty;
-  logic [     5:0] unused_div_flags;
+  logic [     3:0] unused_div_flags;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -240,8 +246,9 @@ module acg_lock_cn0 #(
   logic                   blk_end;
   logic        [WB_W-1:0] wb_q;
   logic                   blk_end_q;
-  logic        [    40:0] si2_q;
-  logic        [    40:0] sq2_q;
+  logic        [SQ_W-1:0] si2_q;
+  logic        [SQ_W-1:0] sq2_q;
+  logic                   unused_sq_hi;  // I'^2, Q'^2 at r2 fit 31 bits
 
   assign s_use = start_q ? s_new_q : st_i.s;
 
@@ -257,20 +264,26 @@ module acg_lock_cn0 #(
     if (v[2]) begin
       si_new_q <= (start_q ? '0 : st_i.si) + SI_W'(ip_q);
       sq_new_q <= (start_q ? '0 : st_i.sq) + SI_W'(qp_q);
-      ii_q     <= 31'(ip_q * ip_q);
-      qq_q     <= 31'(qp_q * qp_q);
+      ii_q     <= 31'(sq_i_i);
+      qq_q     <= 31'(sq_q_i);
     end
   end
 
-  assign wb_new  = (start_q ? '0 : st_i.wb) + WB_W'(ii_q) + WB_W'(qq_q);
-  assign blk_end = active_q && ((6'(pos_this_q) + 6'd1) >= 6'(ctl_q[0].m));
+  // The caller's squarers: I'^2, Q'^2 (at most 2^30) at r2, SI^2, SQ^2 (at most 2^40) at r3.
+  assign sq_use_o     = v[2] || v[3];
+  assign sq_i_o       = v[3] ? si_new_q : SI_W'(ip_q);
+  assign sq_q_o       = v[3] ? sq_new_q : SI_W'(qp_q);
+  assign unused_sq_hi = ^{sq_i_i[SQ_W-1:31], sq_q_i[SQ_W-1:31]};
+
+  assign wb_new       = (start_q ? '0 : st_i.wb) + WB_W'(ii_q) + WB_W'(qq_q);
+  assign blk_end      = active_q && ((6'(pos_this_q) + 6'd1) >= 6'(ctl_q[0].m));
 
   always_ff @(posedge clk_i) begin
     if (v[3]) begin
       wb_q      <= wb_new;
       blk_end_q <= blk_end;
-      si2_q     <= 41'(si_new_q * si_new_q);
-      sq2_q     <= 41'(sq_new_q * sq_new_q);
+      si2_q     <= sq_i_i;
+      sq2_q     <= sq_q_i;
       if (active_q) begin
         st_o.pos <= blk_end ? '0 : pos_this_q + 5'd1;
         st_o.s   <= s_use_q;
@@ -335,23 +348,22 @@ module acg_lock_cn0 #(
   logic               np_valid;
   logic signed [16:0] np_quo;
 
-  acg_div #(
+  acg_lock_div #(
       .NUM_W(33),
       .DEN_W(32),
       .Q_W  (17),
-      .FRAC (10)
+      .FRAC (10),
+      .II   (LOCK_II)
   ) u_div_np (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .valid_i      (v[R_DIV1]),
       .num_i        ({1'b0, num_q}),
       .den_i        (den_q),
-      .tag_i        (1'b0),
       .valid_o      (np_valid),
       .quo_o        (np_quo),
       .sat_o        (unused_div_flags[0]),
-      .div_by_zero_o(unused_div_flags[1]),
-      .tag_o        (unused_div_flags[2])
+      .div_by_zero_o(unused_div_flags[1])
   );
 
   // ------------------------------------------------------------------------------------------
@@ -432,23 +444,22 @@ module acg_lock_cn0 #(
   logic               r_valid;
   logic signed [32:0] r_quo;
 
-  acg_div #(
+  acg_lock_div #(
       .NUM_W(17),
       .DEN_W(16),
       .Q_W  (33),
-      .FRAC (16)
+      .FRAC (16),
+      .II   (LOCK_II)
   ) u_div_r (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .valid_i      (v[R_DIV2]),
       .num_i        (go_q ? num2_q : '0),
       .den_i        (go_q ? den2_q : 16'd1),
-      .tag_i        (1'b0),
       .valid_o      (r_valid),
       .quo_o        (r_quo),
-      .sat_o        (unused_div_flags[3]),
-      .div_by_zero_o(unused_div_flags[4]),
-      .tag_o        (unused_div_flags[5])
+      .sat_o        (unused_div_flags[2]),
+      .div_by_zero_o(unused_div_flags[3])
   );
 
   // ------------------------------------------------------------------------------------------
@@ -600,6 +611,68 @@ module acg_lock_cn0 #(
       v[R_R] && a_q[HA_R].avg_end && !a_q[HA_R].floor &&
       !a_q[HA_R].ceil |-> (r_quo >= 33'sd2) && (r_quo[32] == 1'b0))
   else $error("acg_lock_cn0: mu ratio out of range");
+
+  // Reference dividers: the pipelined acg_div on the same operands gives the results of the
+  // shared dividers, in the same cycle.
+  logic               ref_np_valid;
+  logic signed [16:0] ref_np_quo;
+  logic               ref_np_sat;
+  logic               ref_np_dz;
+  logic               ref_r_valid;
+  logic signed [32:0] ref_r_quo;
+  logic               ref_r_sat;
+  logic               ref_r_dz;
+  logic        [ 1:0] unused_ref_tag;
+
+  acg_div #(
+      .NUM_W(33),
+      .DEN_W(32),
+      .Q_W  (17),
+      .FRAC (10)
+  ) u_ref_div_np (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (v[R_DIV1]),
+      .num_i        ({1'b0, num_q}),
+      .den_i        (den_q),
+      .tag_i        (1'b0),
+      .valid_o      (ref_np_valid),
+      .quo_o        (ref_np_quo),
+      .sat_o        (ref_np_sat),
+      .div_by_zero_o(ref_np_dz),
+      .tag_o        (unused_ref_tag[0])
+  );
+
+  acg_div #(
+      .NUM_W(17),
+      .DEN_W(16),
+      .Q_W  (33),
+      .FRAC (16)
+  ) u_ref_div_r (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (v[R_DIV2]),
+      .num_i        (go_q ? num2_q : '0),
+      .den_i        (go_q ? den2_q : 16'd1),
+      .tag_i        (1'b0),
+      .valid_o      (ref_r_valid),
+      .quo_o        (ref_r_quo),
+      .sat_o        (ref_r_sat),
+      .div_by_zero_o(ref_r_dz),
+      .tag_o        (unused_ref_tag[1])
+  );
+
+  a_div_np_ref :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (np_valid == ref_np_valid) && (!np_valid ||
+      ((np_quo == ref_np_quo) && (unused_div_flags[1:0] == {ref_np_dz, ref_np_sat}))))
+  else $error("acg_lock_cn0: power ratio differs from acg_div");
+
+  a_div_r_ref :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (r_valid == ref_r_valid) && (!r_valid ||
+      ((r_quo == ref_r_quo) && (unused_div_flags[3:2] == {ref_r_dz, ref_r_sat}))))
+  else $error("acg_lock_cn0: mu ratio differs from acg_div");
 
   // Cover points
   cp_cn0_floor :
