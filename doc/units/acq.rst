@@ -46,7 +46,9 @@ Function
 * For a confirmed peak with handover: the most recent code epoch start of the peak that is
   still in the buffer, tracked incrementally as the writer advances, with the peak's carrier
   word and the aided code step, for the job queue's handover request.
-* Optional correlation-map dump on ring 2.
+* Optional correlation-map dump on ring 2, read from a pass buffer by a dump unit beside the
+  search (section *Map dump* below): the last search pass's dump runs after the job's result,
+  while the next job computes into the other pass buffer.
 
 Modules
 -------
@@ -70,12 +72,21 @@ acg_acq_sec          one section: N products of a 4-bit sample by a replica sign
 acg_acq_bin          bin phases ``beta * theta1`` and the S x B rotations with the 64-entry table
 acg_acq_pi           post-integrator: per section two parity banks per pass buffer (main), the
                      read-modify-write pipeline, the search read port
+acg_acq_post         post-integrator, pass search and map dump, and the pass-buffer read port
+                     they share (the search first)
 acg_acq_peak         pass search: per-section top-eight and noise sums over valid cells, merge
-                     into the job's list in two levels (four group lists, main); map-dump
-                     record beats
+                     into the job's list in two levels (four group lists, main); its own
+                     map-dump mode is not used (the engine's search commands never set it)
+acg_acq_dump         map dump of one search pass: reads one section's words, four (one record)
+                     every 1 + B cycles, section after section, pausing while the search holds
+                     the read port
+acg_acq_map          map-dump records: 1 + B beats per four words
 acg_acq_ho           three handover trackers (epoch start of the candidate phases)
-acg_acq_ctl          job checks, pass sequencing, verification dwell, result, cycle counters,
-                     abort and overrun
+acg_acq_ctl          job acceptance and settings latch, job sequence, verification dwell,
+                     handover selection, result, cycle counters, abort and overrun
+acg_acq_pseq         (in acg_acq_ctl) pass and search sequencing: pass buffers, the pass
+                     bookkeeping, the search passes' window and carrier recurrences, the pass
+                     and search commands
 acg_acq_jset         (in acg_acq_ctl) job checks, derived sizes (LC, DS, NW, G N, pass count),
                      N mod LC and G N mod LC, the MP mod LC count
 acg_acq_pcmd         (in acg_acq_ctl) pass-command builder: section feeder starts, one section
@@ -105,8 +116,12 @@ Internal interfaces (``rtl/acq/acg_acq_pkg.sv``):
   last block of a coherent interval, first and last interval of the pass, pass buffer.
 * Post-integrator to search: ``pi_done`` (the pass buffer's last write is done); the search
   reads a pass buffer word by word (one word of B cells a cycle per section, all sections at
-  once; with the map dump one section's words, four every 1 + B cycles) while the other pass
-  buffer computes (main), or after the pass (smallest, both buffers in one bank).
+  once) while the other pass buffer computes (main), or after the pass (smallest, both buffers
+  in one bank). The map dump reads the same port (one section's words, four every 1 + B
+  cycles) in the cycles the search leaves free.
+* Map dump to control: ``dump_busy`` and the dump's pass buffer ``dump_pbuf`` (no pass is
+  issued into it while busy; into no buffer while busy with shared banks); to the registers:
+  ``dump_busy`` and ``dump_done`` (one cycle, with the dump's JOB_ID and PASS).
 
 Control
 -------
@@ -120,7 +135,9 @@ cycle, with a conditional subtraction) while the first pass runs. Beside them th
 ``N div LC`` and ``G N div LC`` modulo SL (SEC_LEN, 1 without SEC_EN) come from the restoring
 steps' quotient bits, and ``floor(MP / LC) mod SL`` from the MP count's wraps.
 
-Passes. Pass p (``p = d NW + w``) uses pass buffer ``p mod 2``. The pass-command builder
+Passes. Pass p (``p = d NW + w``) uses pass buffer ``P0 xor (p mod 2)``, where ``P0`` is the
+buffer after the previous job's last search pass (0 after reset), so a job starts in the buffer
+that the previous job's last map dump does not read. The pass-command builder
 (``acg_acq_pcmd``) forms each section's first replica sample ``(PHASE_START + W + r N) mod LC``
 one section a cycle (``u = u_prev + (N mod LC)``, one conditional subtraction) while the
 previous pass computes, and holds the command; the window start advances by ``G N mod LC`` and
@@ -131,8 +148,9 @@ SL`` plus one if its start wraps (one conditional subtraction of SL each); the v
 pass's index is that of ``PHASE_START + ph - 1`` (SEC_START - 1, SEC_START or SEC_START + 1
 modulo SL) plus ``floor(MP / LC) mod SL`` plus the wrap of U0. A pass is issued as soon
 as the datapath is ready and its buffer is free: with ``split_pbuf`` the search of pass p - 2
-is done (the search of pass p - 1 may run), otherwise every earlier search is done, so a search
-never overlaps a computation. The search of a pass is issued when its ``pi_done`` has come and
+is done (the search of pass p - 1 may run) and no dump reads the buffer, otherwise every
+earlier search is done and no dump runs, so a search or a dump never overlaps a computation of
+the same banks. The search of a pass is issued when its ``pi_done`` has come and
 the previous search is done. The control asserts that no computation into a buffer overlaps
 its search.
 
@@ -168,9 +186,10 @@ Cycle counters. CYC_BUSY counts the job's cycles with ``pi.valid`` (BLOCKS x N f
 job, asserted); CYC_WAIT the cycles with the reader's ``wait``; CYC_JOB the cycles after the
 accepting cycle up to the cycle before the result, less CYC_WAIT.
 
-Settings read during a job. ACQ_GRP_L2, ACQ_SEC_CODE and ACQ_CAR_AID are read while the job
-runs (pass commands, the result, HO_STEP); software writes them only while ACQ_STATUS.BUSY is
-0. One secondary code serves every code group of a job.
+Settings latched per job. ACQ_GRP_L2, ACQ_SEC_CODE and ACQ_CAR_AID are latched in the cycle
+that accepts a job; the job's pass commands, its result and HO_STEP use the latched values, so
+software may write them for the next job while a job runs. One secondary code serves every
+code group of a job.
 
 Ports
 -----
@@ -243,12 +262,10 @@ Throughput and busy budget
   40,920 compute cycles and about 570 overhead cycles: 98.6% busy. Example, GPS L5, SPC = 2,
   a 2,048-phase window per pass, 2 ms of data per pass, 10 passes: 409,200 compute cycles
   and about 10 x (1,283 + 128) + 310 = 14,420 overhead cycles: 96.6% busy.
-* Map dump: a search pass with MAP_DUMP reads one section's words, four (one record) every
-  1 + B cycles, the rate at which a record's 1 + B beats leave on ring 2: S (N / 4) (1 + B)
-  = 4,608 cycles a pass (main; 160 smallest) instead of N. It overlaps the next pass's
-  computation when that pass computes for at least that long (36 blocks of 128, main); the
-  last pass's dump is exposed once per job. Records that find ring 2's staging full are
-  dropped whole and counted by the DMA; the engine never waits.
+* Map dump: see *Map dump* below. It is off the busy path: the search of a pass with
+  MAP_DUMP scans at its full rate (N cycles) and the dump of the pass follows from the pass
+  buffer, overlapping the next pass's computation or, for the last pass, the job's end and the
+  next job.
 * Data of all passes of a job must stay in the buffer (the sample buffer holds 3.2 ms at
   20.46 Msps and 16 ms at 4.092 Msps in the main configuration); a job whose samples are
   overwritten ends with status 6.
@@ -257,6 +274,41 @@ Throughput and busy budget
   pass cannot overlap the next pass's computation (every bank is busy every cycle with the
   read-modify-write), so a pass ends with a search of 2 x 64 x 4 entries; the 90% target is
   the main configuration's.
+
+Map dump
+--------
+
+A search pass of a job with MAP_DUMP sends S N / 4 records on ring 2 (formats chapter,
+correlation-map dump). When the search of the pass is accepted, ``acg_acq_dump`` takes the pass
+buffer and reads it one section's words at a time, four (one record) every 1 + B cycles, the
+rate at which a record's 1 + B beats leave: S (N / 4) (1 + B) = 4,608 cycles a pass (main; 160
+smallest). The search has the read port first: while it reads (its scan, N + 3 cycles) the
+dump pauses, and records never come closer than 1 + B cycles. Ordering and hazards:
+
+* The search of a pass with MAP_DUMP waits while the previous pass's dump runs (one dump at a
+  time); the verification search, and any search without MAP_DUMP, runs during a dump.
+* No pass is issued into the pass buffer being dumped (main), or into any buffer while a dump
+  runs (smallest: both pass buffers share the banks). A dump always completes; abort and
+  overrun do not stop it (it only reads its own buffer, which nothing writes).
+* The job's result does not wait for the last search pass's dump. With ``split_pbuf`` that
+  dump runs during the verification pass and after the result; the next job is accepted at
+  once and computes its first pass into the other buffer (``P0`` above). With shared banks
+  (smallest) the verification pass, or the next job's first pass, waits for the dump.
+* Order the host sees for a job with MAP_DUMP (main): the result record on ring 1 and the
+  job-done interrupt come from the result; the last pass's last map record leaves the engine
+  later: the dump starts after the search's scan (N + 3 cycles) and takes S (N / 4) (1 + B)
+  cycles, while the search's merge and the final computations take about 215 cycles without
+  verification, so the last record leaves about 4,400 cycles after the result (main; later if
+  searches of the next job hold the read port; with verification the dump runs beside the
+  verification pass). Software knows that a job's dump is
+  complete when ACQ_MAP_DONE shows the job's JOB_ID with PASS equal to its last search pass
+  (or a later dump): every record of the job has then been offered to ring 2's staging, which
+  takes or drops whole records (the DMA counts the drops) and never stalls the engine; the
+  records taken are in ring 2 once the DMA's write index covers them. ACQ_STATUS.MAP is 1
+  while a dump runs.
+* A dump overlaps the next pass's computation completely when that pass computes for at least
+  S (N / 4) (1 + B) cycles (36 blocks of 128, main); with shorter passes the next pass's
+  search waits for the dump.
 
 Registers
 ---------
@@ -268,13 +320,16 @@ Offset Name           Type Reset       Fields
 ====== ============== ==== =========== ==========================================================
 0x000  ACQ_INFO       RO   see fields  [4:0] S - 1, [15:8] log2 N, [19:16] B - 1
 0x004  ACQ_STATUS     RO   0           [0] BUSY, [1] WAIT (reader waits for the writer), [2]
-                                       SEARCH, [3] VERIFY, [15:8] pass last issued, [23:16]
-                                       JOB_ID (both 0 while idle)
+                                       SEARCH, [3] VERIFY, [4] MAP (a map dump runs, possibly
+                                       of the last finished job), [15:8] pass last issued,
+                                       [23:16] JOB_ID (both 0 while idle)
 0x008  ACQ_CAR_AID    RW   174309      [23:0] CAR_AID for HO_STEP (formats chapter)
 0x010  ACQ_JOBS       RO   0           jobs finished (wraps)
 0x014  ACQ_CYC_BUSY   RO   0           CYC_BUSY of the last job
 0x018  ACQ_CYC_JOB    RO   0           CYC_JOB of the last job
 0x01C  ACQ_CYC_WAIT   RO   0           CYC_WAIT of the last job
+0x024  ACQ_MAP_DONE   RO   0           [15:0] pass dumps completed (wraps), [23:16] JOB_ID and
+                                       [31:24] PASS of the last completed dump
 0x040  ACQ_SEC_CODE w RW   0           at 0x040 + 4 w, w = 0 .. 3: secondary-code chips 32 w ..
                                        32 w + 31 (chip k is bit k; formats chapter, secondary
                                        code)

@@ -7,7 +7,9 @@ AcqTestBase plays the engine's neighbours one core cycle at a time:
   sample-buffer model (acg_model.sbuf.BandModel), which gives the writer's index W in any cycle;
 - job queue: offers one job (valid/ready, fields stable until accepted), pulses abort_i on
   request, takes the result (valid only);
-- DMA ring 2: takes the correlation-map beats (valid only) and splits them into records;
+- DMA ring 2: takes the correlation-map beats (valid only) and splits them into records; a
+  record belongs to the job named by its header's JOB_ID: the last pass's dump of a job runs on
+  after the job's result, into the next job;
 - host: the engine's register port and the code RAM's host window (memory codes).
 Every result is compared with the job model (acg_model.acq) run on the samples the test wrote:
 status, SAT, NC_SAT, START_SIDX, NOISE, the best peak with CAR_FW and RATIO, the top-eight list,
@@ -64,6 +66,7 @@ class JobRun:
     rd_cmds: list = field(default_factory=list)  # (cycle, start, words)
     overrun_words: int = 0
     abort_cycle: int = None
+    map_last_cycle: int = None  # cycle of the last map beat seen
     w_accept: int = None  # wstat wr_sidx of the job's band in the accepting cycle
 
     def map_records(self):
@@ -108,6 +111,8 @@ class AcqTestBase(AcgTestBase):
         self.sec_code = 0
         self.cycle = -1
         self.cur = None  # JobRun in flight
+        self.prev_run = None  # the job before it (its map dump may still run)
+        self.map_run = None  # JobRun of the map record being received
         self.offer = None
         self.abort_at = None
         self.stray_map = 0
@@ -223,16 +228,51 @@ class AcqTestBase(AcgTestBase):
                 int(d.sbdata_overrun_o.value) and run is not None:
             run.overrun_words += 1
         if int(d.map_valid_o.value):
-            if run is None:
+            data, last = int(d.map_data_o.value), int(d.map_last_o.value)
+            if self.map_run is None:
+                self.map_run = self._map_owner((data >> 16) & 0xFF)
+            if self.map_run is None:
                 self.stray_map += 1
             else:
-                run.map_beats.append((int(d.map_data_o.value), int(d.map_last_o.value)))
+                self.map_run.map_beats.append((data, last))
+                self.map_run.map_last_cycle = cyc
+            if last:
+                self.map_run = None
         if int(d.res_valid_o.value):
             if run is None or run.res is not None:
                 self.stray_res += 1
             else:
                 run.res = self._read_result()
                 run.result_cycle = cyc
+
+    def _map_owner(self, job_id):
+        """The run a map record with this JOB_ID belongs to: the previous job while its dump
+        is not complete, else the current job."""
+        for r in (self.prev_run, self.cur):
+            if r is not None and r.job.map_dump and r.job.job_id == job_id and \
+                    len(r.map_records()) < self.dump_records(r.job):
+                return r
+        return None
+
+    def dump_records(self, job):
+        """Map records of a job's search passes (S N / 4 a pass)."""
+        if am.check_job(job, self.hw):
+            return 0
+        gn = (1 << job.group) * self.N
+        return -(-job.phase_count // gn) * job.dop_passes * self.S * self.N // 4
+
+    async def wait_dump(self, run, limit=None):
+        """Wait until the map records of a finished job's search passes have all arrived (the
+        last pass's dump runs after the result); returns False at the limit."""
+        want = self.dump_records(run.job)
+        if limit is None:
+            limit = 2 * want * (1 + self.B) + 2000
+        t0 = self.cycle
+        while len(run.map_records()) < want:
+            await RisingEdge(self.dut.clk_i)
+            if self.cycle - t0 > limit:
+                return False
+        return True
 
     def _drive_job(self, job):
         d = self.dut
@@ -383,14 +423,17 @@ class AcqTestBase(AcgTestBase):
         dump = passes * self.S * self.N // 4 * (1 + self.B) if job.map_dump else 0
         return 20000 + 8 * cyc + 2 * dump
 
-    async def run_job(self, job, abort_after=None, limit=None):
+    async def run_job(self, job, abort_after=None, limit=None, wait_map=True):
         """Offer a job, wait for its result; abort_after: pulse abort_i that many cycles after
-        the acceptance. Returns the JobRun (res None if no result came within the limit)."""
+        the acceptance; wait_map: with MAP_DUMP also wait for the last pass's dump, which
+        runs after the result. Returns the JobRun (res None if no result came within the
+        limit)."""
         if limit is None:
             limit = self.JOB_LIMIT if self.JOB_LIMIT is not None else self.job_limit(job)
         while self.cur is not None and self.cur.res is None:
             await RisingEdge(self.dut.clk_i)
         run = JobRun(job=job)
+        self.prev_run = self.cur
         self.cur = None
         self.offer = run
         t0 = self.cycle
@@ -409,6 +452,8 @@ class AcqTestBase(AcgTestBase):
                 return run
         # a few cycles for stray beats after the result
         await self.cycles(4)
+        if wait_map and job.map_dump and run.res["status"] in (am.ST_NONE, am.ST_DETECTED, am.ST_CONFIRMED):
+            await self.wait_dump(run)
         return run
 
     def expect(self, run, start_sidx=None):

@@ -67,6 +67,8 @@ ACQ_JOBS = 0x010
 ACQ_CYC_BUSY = 0x014
 ACQ_CYC_JOB = 0x018
 ACQ_CYC_WAIT = 0x01C
+ACQ_MAP_DONE = 0x024  # [15:0] pass dumps completed, [23:16] JOB_ID, [31:24] PASS of the last
+ACQ_STATUS_MAP = 1 << 4  # ACQ_STATUS: a map dump runs
 ACQ_GRP_L2 = 0x100  # + 4 g, 1 <= g < S
 ACQ_SEC_CODE = 0x040  # + 4 w, w = 0 .. 3: secondary-code bits 32 w .. 32 w + 31
 

@@ -1,7 +1,7 @@
 // acg_acq: group-correlator acquisition engine (acquisition chapter; formats chapter, section
 //   Acquisition engine).
 // Function: datapath (reader, data block, code chain, sections, Doppler bins: acg_acq_dp),
-//   post-integrator and pass search (acg_acq_post), control (acg_acq_ctl), handover trackers
+//   post-integrator, pass search and map dump (acg_acq_post), control (acg_acq_ctl), handover trackers
 //   (acg_acq_ho) and the engine registers (acg_acq_regs). A job from the job queue runs its
 //   search passes over the band's samples from the job's start sample, then the optional
 //   verification dwell, and ends with one result.
@@ -94,6 +94,11 @@ module acg_acq #(
   logic                                                sat;
   logic                                                nc_sat;
   logic                                                post_abort;
+  logic                                                dump_busy;
+  logic                                                dump_pbuf;
+  logic                                                dump_done;
+  logic            [        7:0]                       dump_job;
+  logic            [        7:0]                       dump_pass;
   // Control <-> handover trackers
   logic                                                ho_start;
   logic            [     SW-1:0]                       ho_sv;
@@ -176,6 +181,11 @@ module acg_acq #(
       .sat_o       (sat),
       .nc_sat_o    (nc_sat),
       .map_o       (map_o),
+      .dump_busy_o (dump_busy),
+      .dump_pbuf_o (dump_pbuf),
+      .dump_done_o (dump_done),
+      .dump_job_o  (dump_job),
+      .dump_pass_o (dump_pass),
       .abort_i     (post_abort)
   );
 
@@ -219,6 +229,8 @@ module acg_acq #(
       .sat_i         (sat),
       .nc_sat_i      (nc_sat),
       .post_abort_o  (post_abort),
+      .dump_busy_i   (dump_busy),
+      .dump_pbuf_i   (dump_pbuf),
       .ho_start_o    (ho_start),
       .ho_sv_o       (ho_sv),
       .ho_ci_o       (ho_ci),
@@ -290,6 +302,10 @@ module acg_acq #(
       .verify_i     (st_verify),
       .pass_i       (st_pass),
       .job_id_i     (st_job_id),
+      .dump_busy_i  (dump_busy),
+      .dump_done_i  (dump_done),
+      .dump_job_i   (dump_job),
+      .dump_pass_i  (dump_pass),
       .done_i       (res_valid_o),
       .cyc_busy_i   (cyc_busy),
       .cyc_job_i    (cyc_job),

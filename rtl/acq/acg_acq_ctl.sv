@@ -61,6 +61,8 @@ module acg_acq_ctl #(
     input  logic                                           sat_i,
     input  logic                                           nc_sat_i,
     output logic                                           post_abort_o,
+    input  logic                                           dump_busy_i,
+    input  logic                                           dump_pbuf_i,
     // Handover trackers
     output logic                                           ho_start_o,
     output logic                         [ SW-1:0]         ho_sv_o,
@@ -193,10 +195,21 @@ module acg_acq_ctl #(
 
   assign job_ready_o = (state_q == J_IDLE);
 
+  // The settings registers the job reads (pass commands, the result, HO_STEP) are latched
+  // with the job, so software may write them for the next job while this one runs.
+  logic [ 23:0]       car_aid_q;
+  logic [S-1:0][13:0] grp_l2_init_q;
+  logic [S-1:0][13:0] grp_l2_out_q;
+  logic [127:0]       sec_code_q;
+
   always_ff @(posedge clk_i) begin
     if (job_valid_i && job_ready_o) begin
-      job_q        <= job_i;
-      start_sidx_q <= job_i.start_now ? wr_job_band : job_i.start_sidx;
+      job_q         <= job_i;
+      start_sidx_q  <= job_i.start_now ? wr_job_band : job_i.start_sidx;
+      car_aid_q     <= car_aid_i;
+      grp_l2_init_q <= grp_l2_init_i;
+      grp_l2_out_q  <= grp_l2_out_i;
+      sec_code_q    <= sec_code_i;
     end
   end
 
@@ -246,267 +259,79 @@ module acg_acq_ctl #(
   );
 
   // ------------------------------------------------------------------------------------------
-  // Pass bookkeeping: n_iss passes issued, n_pid last writes done, n_sst searches started,
-  // n_sdn searches done. Pass p uses pass buffer p mod 2.
+  // Pass and search sequencing (acg_acq_pseq)
   // ------------------------------------------------------------------------------------------
-  pcnt_t             n_iss_q;
-  pcnt_t             n_pid_q;
-  pcnt_t             n_sst_q;
-  pcnt_t             n_sdn_q;
-  logic              srch_busy_q;
-  logic              pass_acc;
-  logic              srch_acc;
-  logic              issue_ok;
-  logic              pi_last;
-  logic  [      1:0] pi_out_q;  // passes whose last partial correlation went out, write not done
-  logic              pass0_done_q;
-  logic  [   SW-1:0] sv_q;  // reader end state of the first pass
-  logic  [NCO_W-1:0] resv_q;
-  logic              in_pass_phase;
-
-  assign in_pass_phase = (state_q == J_RUN) || (state_q == J_VRUN);
-  assign pass_acc = pass_valid_o && pass_ready_i;
-  assign srch_acc = srch_valid_o && srch_ready_i;
-  assign pi_last = pi_i.valid && pi_i.coh_last && pi_i.nc_last && (pi_i.j == $bits(pi_i.j)'(N - 1));
-
-  // The control counts partial-correlation cycles and the passes' last beats only.
-  logic unused_pi;
-  assign unused_pi = ^{pi_i.coh_first, pi_i.nc_first, pi_i.pbuf};
-
-  // A held pass command is offered only in a cycle in which the datapath is ready (ready does
-  // not depend on valid), so it is accepted at once and an abort or an overrun never has to
-  // withdraw an offered command (the datapath requires an offered command to stay).
-  // The next pass may go when its buffer is free: with split pass buffers the search of pass
-  // p - 2 is done; otherwise every earlier search is done (no search overlaps a computation).
-  if (split_pbuf(CFG)) begin : g_split
-    assign issue_ok = (n_iss_q < pcnt_t'(2)) || (n_sdn_q + pcnt_t'(1) >= n_iss_q);
-  end else begin : g_shared
-    assign issue_ok = (n_sdn_q == n_iss_q);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      n_iss_q      <= '0;
-      n_pid_q      <= '0;
-      n_sst_q      <= '0;
-      n_sdn_q      <= '0;
-      srch_busy_q  <= 1'b0;
-      pass0_done_q <= 1'b0;
-    end else if (job_valid_i && job_ready_o) begin
-      n_iss_q      <= '0;
-      n_pid_q      <= '0;
-      n_sst_q      <= '0;
-      n_sdn_q      <= '0;
-      srch_busy_q  <= 1'b0;
-      pass0_done_q <= 1'b0;
-    end else if (abort_evt || overrun_evt) begin
-      srch_busy_q <= 1'b0;
-    end else if (active && (state_q != J_DRAIN)) begin
-      if (pass_acc) begin
-        n_iss_q <= n_iss_q + 1'b1;
-      end
-      if (pi_done_i) begin
-        n_pid_q <= n_pid_q + 1'b1;
-      end
-      if (srch_acc) begin
-        n_sst_q     <= n_sst_q + 1'b1;
-        srch_busy_q <= 1'b1;
-      end else if (srch_done_i) begin
-        n_sdn_q     <= n_sdn_q + 1'b1;
-        srch_busy_q <= 1'b0;
-      end
-      if (pass_done_i) begin
-        pass0_done_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (active && pass_done_i && !pass0_done_q) begin
-      sv_q   <= rd_end_i.next_sidx;
-      resv_q <= rd_end_i.res;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pi_out_q <= '0;
-    end else if (pi_last && !pi_done_i) begin
-      pi_out_q <= pi_out_q + 1'b1;
-    end else if (!pi_last && pi_done_i && (pi_out_q != '0)) begin
-      pi_out_q <= pi_out_q - 1'b1;
-    end
-  end
-
-  // ------------------------------------------------------------------------------------------
-  // Pass commands (acg_acq_pcmd): search passes in order, then the verification pass
-  // ------------------------------------------------------------------------------------------
-  logic                      pb_start;
-  logic                      pb_verify;
-  ph_t                       pb_ws;
-  logic          [      6:0] pb_wss;
-  logic          [   SW-1:0] pb_sidx;
-  logic          [NCO_W-1:0] pb_res0;
-  logic          [NCO_W-1:0] pb_fw;
-  logic                      pb_pbuf;
-  logic          [      3:0] pb_gbest;
-  logic                      pb_ready;
-  pcnt_t                     b_cnt_q;  // search passes built
-  logic          [ NW_W-1:0] b_w_q;  // window of the next search pass
-  ph_t                       b_ws_q;  // its first replica sample, (PHASE_START + W) mod LC
-  logic          [      6:0] b_wss_q;  // its secondary index
-  logic          [      7:0] b_wss_sum;
-  logic          [      6:0] u0_sec;
-  logic          [NCO_W-1:0] b_fw_q;  // its carrier word
-  logic          [   LC_W:0] b_ws_sum;
+  logic                      pass_acc;
+  pcnt_t                     n_sdn_q;
+  logic                      srch_busy_q;
+  logic                      pi_empty;
+  logic          [   SW-1:0] sv_q;  // reader end state of the first pass
+  logic          [NCO_W-1:0] resv_q;
+  logic          [      7:0] cur_pass_q;
   logic                      vp_start;
   ph_t                       u0_q;
+  logic          [      6:0] u0_sec;
   logic          [NCO_W-1:0] fwv_q;
   acg_acq_peak_t             lst0_q;
 
-  assign b_ws_sum = (LC_W + 1)'(b_ws_q) + (LC_W + 1)'(gnmod);
-  // Every term below SL: one conditional subtraction. The sum with the window start's wrap
-  // added is formed beside the one without, and the wrap selects.
-  logic [6:0] b_wss_nowrap;
-  logic [6:0] b_wss_wrap;
-
-  assign b_wss_sum    = 8'(b_wss_q) + 8'(gnq);
-  assign b_wss_nowrap = (b_wss_sum >= sl) ? 7'(b_wss_sum - sl) : 7'(b_wss_sum);
-  assign b_wss_wrap   = (b_wss_sum + 8'd1 >= sl) ? 7'(b_wss_sum + 8'd1 - sl) : 7'(b_wss_sum + 8'd1);
-
-  always_comb begin
-    pb_start  = 1'b0;
-    pb_verify = 1'b0;
-    pb_ws     = b_ws_q;
-    pb_wss    = b_wss_q;
-    pb_sidx   = start_sidx_q;
-    pb_res0   = '0;
-    pb_fw     = b_fw_q;
-    pb_pbuf   = b_cnt_q[0];
-    pb_gbest  = '0;
-    if (vp_start) begin
-      pb_start  = 1'b1;
-      pb_verify = 1'b1;
-      pb_ws     = u0_q;
-      pb_wss    = u0_sec;
-      pb_sidx   = sv_q;
-      pb_res0   = resv_q;
-      pb_fw     = fwv_q;
-      pb_pbuf   = npass[0];
-      pb_gbest  = lst0_q.section;
-    end else if ((state_q == J_RUN) && pb_ready && (b_cnt_q < npass) && !pass_valid_o) begin
-      pb_start = 1'b1;
-    end
-  end
-
-  acg_acq_pcmd #(
+  acg_acq_pseq #(
       .CFG  (CFG),
       .job_t(job_t)
-  ) u_pcmd (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .job_i        (job_q),
-      .ds_i         (ds),
-      .lc_i         (lc),
-      .nmod_i       (nmod),
-      .rmask_i      (rmask),
-      .grp_l2_init_i(grp_l2_init_i),
-      .grp_l2_out_i (grp_l2_out_i),
-      .sec_code_i   (sec_code_i),
-      .sl_i         (sl),
-      .nq_i         (nq),
-      .start_i      (pb_start),
-      .verify_i     (pb_verify),
-      .ws_i         (pb_ws),
-      .wss_i        (pb_wss),
-      .start_sidx_i (pb_sidx),
-      .res0_i       (pb_res0),
-      .fw_i         (pb_fw),
-      .pbuf_i       (pb_pbuf),
-      .gbest_i      (pb_gbest),
-      .flush_i      (abort_evt || overrun_evt || !active),
-      .idle_o       (pb_ready),
-      .cmd_valid_o  (pass_valid_o),
-      .issue_ok_i   (issue_ok && in_pass_phase && !abort_evt && !overrun_evt && pass_ready_i),
-      .cmd_ready_i  (pass_ready_i),
-      .cmd_o        (pass_o)
+  ) u_pseq (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .job_start_i    (job_valid_i && job_ready_o),
+      .job_i          (job_q),
+      .start_sidx_i   (start_sidx_q),
+      .grp_l2_init_i  (grp_l2_init_q),
+      .grp_l2_out_i   (grp_l2_out_q),
+      .sec_code_i     (sec_code_q),
+      .lc             (lc),
+      .ds             (ds),
+      .nw             (nw),
+      .gn             (gn),
+      .rmask          (rmask),
+      .npass          (npass),
+      .nmod           (nmod),
+      .gnmod          (gnmod),
+      .sl             (sl),
+      .sstart         (sstart),
+      .nq             (nq),
+      .gnq            (gnq),
+      .bstep          (bstep),
+      .chk2_i         (state_q == J_CHECK2),
+      .run_i          (state_q == J_RUN),
+      .vrun_i         (state_q == J_VRUN),
+      .active_i       (active),
+      .count_i        (active && (state_q != J_DRAIN)),
+      .flush_i        (abort_evt || overrun_evt),
+      .vp_start_i     (vp_start),
+      .u0_i           (u0_q),
+      .u0_sec_i       (u0_sec),
+      .fwv_i          (fwv_q),
+      .best_phase_i   (lst0_q.phase),
+      .best_section_i (lst0_q.section),
+      .pass_valid_o   (pass_valid_o),
+      .pass_ready_i   (pass_ready_i),
+      .pass_o         (pass_o),
+      .pass_done_i    (pass_done_i),
+      .rd_end_i       (rd_end_i),
+      .pi_i           (pi_i),
+      .pi_done_i      (pi_done_i),
+      .srch_valid_o   (srch_valid_o),
+      .srch_ready_i   (srch_ready_i),
+      .srch_o         (srch_o),
+      .srch_done_i    (srch_done_i),
+      .dump_busy_i    (dump_busy_i),
+      .dump_pbuf_i    (dump_pbuf_i),
+      .pass_acc_o     (pass_acc),
+      .srch_done_cnt_o(n_sdn_q),
+      .srch_busy_o    (srch_busy_q),
+      .pi_empty_o     (pi_empty),
+      .sv_o           (sv_q),
+      .resv_o         (resv_q),
+      .cur_pass_o     (cur_pass_q)
   );
-
-  // Window and carrier word of the next search pass.
-  always_ff @(posedge clk_i) begin
-    if (state_q == J_CHECK2) begin
-      b_cnt_q <= '0;
-      b_w_q   <= '0;
-      b_ws_q  <= job_q.phase_start;
-      b_wss_q <= sstart;
-      b_fw_q  <= job_q.dop_centre;
-    end else if (pb_start && !pb_verify) begin
-      b_cnt_q <= b_cnt_q + 1'b1;
-      if (b_w_q + 1'b1 == nw) begin
-        b_w_q   <= '0;
-        b_ws_q  <= job_q.phase_start;
-        b_wss_q <= sstart;
-        b_fw_q  <= b_fw_q + bstep;
-      end else begin
-        b_w_q <= b_w_q + 1'b1;
-        b_ws_q <= (b_ws_sum >= (LC_W + 1)'(lc)) ? LC_W'(b_ws_sum - (LC_W + 1)'(lc)) :
-            LC_W'(b_ws_sum);
-        b_wss_q <= (b_ws_sum >= (LC_W + 1)'(lc)) ? b_wss_wrap : b_wss_nowrap;
-      end
-    end
-  end
-
-  logic [7:0] cur_pass_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cur_pass_q <= '0;
-    end else if (job_valid_i && job_ready_o) begin
-      cur_pass_q <= '0;
-    end else if (pass_acc) begin
-      cur_pass_q <= n_iss_q[7:0];
-    end
-  end
-
-  // ------------------------------------------------------------------------------------------
-  // Searches: in pass order, each once its pass's last write is done
-  // ------------------------------------------------------------------------------------------
-  logic [    NW_W-1:0] s_w_q;
-  logic [ACQ_PH_W-1:0] s_win_q;
-  logic                s_verify;
-
-  assign s_verify = (n_sst_q == npass);
-  assign srch_valid_o = in_pass_phase && !srch_busy_q && (n_sst_q < n_pid_q) && !abort_evt &&
-      !overrun_evt;
-
-  always_comb begin
-    srch_o             = '0;
-    srch_o.pbuf        = n_sst_q[0];
-    srch_o.pass        = n_sst_q[7:0];
-    srch_o.win         = s_verify ? (lst0_q.phase - 1'b1) : s_win_q;
-    srch_o.group       = s_verify ? 3'(LOG2S) : job_q.group;
-    srch_o.phase_count = (ACQ_PH_W + 1)'(job_q.phase_count);
-    srch_o.verify      = s_verify;
-    srch_o.first       = (n_sst_q == '0);
-    srch_o.map_dump    = job_q.map_dump && !s_verify;
-    srch_o.job_id      = job_q.job_id;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == J_CHECK2) begin
-      s_w_q   <= '0;
-      s_win_q <= '0;
-    end else if (srch_acc && !s_verify) begin
-      if (s_w_q + 1'b1 == nw) begin
-        s_w_q   <= '0;
-        s_win_q <= '0;
-      end else begin
-        s_w_q   <= s_w_q + 1'b1;
-        s_win_q <= s_win_q + ACQ_PH_W'(gn);
-      end
-    end
-  end
-
   // ------------------------------------------------------------------------------------------
   // Final computations (acg_acq_fin): NOISE, RATIO, carrier words, verification start phases,
   // HO_STEP
@@ -566,7 +391,7 @@ module acg_acq_ctl #(
       .nw_i       (nw),
       .mp_i       (mp),
       .resv_i     (resv_q),
-      .car_aid_i  (car_aid_i),
+      .car_aid_i  (car_aid_q),
       .sl_i       (sl),
       .sstart_i   (sstart),
       .mpq_i      (mpq),
@@ -645,7 +470,7 @@ module acg_acq_ctl #(
   // ------------------------------------------------------------------------------------------
   logic drained;
 
-  assign drained = pass_ready_i && (pi_out_q == '0) && !pi_last && srch_ready_i && !fin_busy;
+  assign drained = pass_ready_i && pi_empty && srch_ready_i && !fin_busy;
 
   always_comb begin
     state_d = state_q;
@@ -811,8 +636,8 @@ module acg_acq_ctl #(
     l2_out_res  = job_q.l2_out;
     for (int unsigned g = 1; g < S; g++) begin
       if (!job_q.code_src && (32'(g_res) == g)) begin
-        l2_init_res = grp_l2_init_i[g];
-        l2_out_res  = grp_l2_out_i[g];
+        l2_init_res = grp_l2_init_q[g];
+        l2_out_res  = grp_l2_out_q[g];
       end
     end
   end
@@ -866,61 +691,9 @@ module acg_acq_ctl #(
       (job_valid_i && job_ready_o) |-> (state_q == J_IDLE))
   else $error("acg_acq_ctl: job accepted while busy");
 
-  a_pass_offer_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_valid_o |-> pass_ready_i)
-  else $error("acg_acq_ctl: pass command offered while the datapath is busy");
-
   a_res_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) res_valid_o |=> !res_valid_o)
   else $error("acg_acq_ctl: result valid for more than one cycle");
-
-  a_srch_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_evt || overrun_evt)
-      (srch_valid_o && !srch_ready_i) |=> (srch_valid_o && $stable(
-      srch_o
-  )))
-  else $error("acg_acq_ctl: search command withdrawn or changed before it was accepted");
-
-  a_srch_done_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (srch_done_i && active && (state_q != J_DRAIN)) |-> srch_busy_q)
-  else $error("acg_acq_ctl: search done without a search");
-
-  a_pi_done_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pi_done_i |-> (pi_out_q != '0))
-  else $error("acg_acq_ctl: last write done without a last partial correlation");
-
-  a_pi_out_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pi_out_q <= 2'd2)
-  else $error("acg_acq_ctl: more than two passes in the post-integrator");
-
-  // A search of pass buffer X never overlaps a computation into X; with shared pass buffers a
-  // search never overlaps any computation. Passes n_pid .. n_iss - 1 are computing.
-  if (split_pbuf(CFG)) begin : g_chk_split
-    logic srch_pbuf_q;  // pass buffer of the running search
-
-    always_ff @(posedge clk_i) begin
-      if (srch_acc) begin
-        srch_pbuf_q <= n_sst_q[0];
-      end
-    end
-
-    a_buffer_conflict :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (active && srch_busy_q && (n_iss_q > n_pid_q)) |->
-        ((n_iss_q == n_pid_q + 1'b1) && (n_pid_q[0] != srch_pbuf_q)))
-    else $error("acg_acq_ctl: a search overlaps a computation into its pass buffer");
-  end else begin : g_chk_shared
-    a_buffer_conflict :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(active && srch_busy_q && (n_iss_q > n_pid_q)))
-    else $error("acg_acq_ctl: a search overlaps a computation with shared pass buffers");
-  end
-
-  a_issue_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      active |-> ((n_sdn_q <= n_sst_q) && (n_sst_q <= n_pid_q) && (n_pid_q <= n_iss_q)))
-  else $error("acg_acq_ctl: pass bookkeeping out of order");
 
   // Every block of a pass is N cycles of partial correlations.
   a_busy_blocks :

@@ -1,18 +1,20 @@
-// acg_acq_post: post-integrator and pass search of the acquisition engine.
+// acg_acq_post: post-integrator, pass search and map dump of the acquisition engine.
 // Function: acg_acq_pi (coherent and non-coherent integration of the datapath's rotated
-//   partial correlations into the pass buffers, formats chapter, section Acquisition engine)
-//   and acg_acq_peak (search of a pass buffer: top-eight lists per bin, section and job, noise
-//   sum and count over the valid cells, verification candidates, correlation-map records).
-//   With split_pbuf the search of one pass buffer runs while the other one computes;
-//   otherwise the two share every bank and the control keeps searches and computations
-//   apart. SAT and NC_SAT collect the flags of every pass searched since the last search with
-//   first = 1.
-// Latency: pi_done_o 7 cycles after the pass's last beat; srch_done_o N + 8 B + 8 S + 7
-//   cycles after the cycle that accepts the search (S N B + 8 B + 8 S + 7 with the map dump,
-//   8 to verify).
+//   partial correlations into the pass buffers, formats chapter, section Acquisition engine),
+//   acg_acq_peak (search of a pass buffer: top-eight lists per bin, section and job, noise
+//   sum and count over the valid cells, verification candidates) and acg_acq_dump (the
+//   correlation-map records of a search pass with MAP_DUMP, read from the pass buffer after
+//   its search has taken it; the search has the read port first). With split_pbuf the search
+//   or the dump of one pass buffer runs while the other one computes; otherwise the two
+//   share every bank and the control keeps searches and dumps apart from computations. SAT
+//   and NC_SAT collect the flags of every pass searched since the last search with first = 1.
+// Latency: pi_done_o 7 cycles after the pass's last beat; srch_done_o N + 8 B + 8 S / 4 + 41
+//   cycles (main) after the cycle that accepts the search, 8 to verify; a dump S (N / 4)
+//   (1 + B) cycles plus the cycles the searches hold the read port.
 // Handshakes: pi_i valid only (N consecutive beats a block, phase j in a cycle of parity
-//   j mod 2); srch_valid_i / srch_ready_o (ready while idle); srch_done_o and pi_done_o one
-//   cycle; map_o valid only, a record's beats back to back; abort_i stops a search.
+//   j mod 2); srch_valid_i / srch_ready_o (ready while the search is idle and, for a search
+//   with MAP_DUMP, no dump runs); srch_done_o, pi_done_o and dump_done_o one cycle; map_o
+//   valid only, a record's beats back to back; abort_i stops a search (not a dump).
 module acg_acq_post #(
     parameter  acg_pkg::acg_cfg_t CFG = acg_pkg::ACG_CFG_MAIN,
     localparam int unsigned       S   = CFG.acq_sections,
@@ -38,8 +40,13 @@ module acg_acq_post #(
     output acg_pkg::acg_acq_peak_t                                                 vbest_o,
     output logic                                                                   sat_o,
     output logic                                                                   nc_sat_o,
-    // Correlation-map dump records (DMA ring 2)
+    // Correlation-map dump records (DMA ring 2) and the dump's state
     output acg_pkg::acg_rec_beat_t                                                 map_o,
+    output logic                                                                   dump_busy_o,
+    output logic                                                                   dump_pbuf_o,
+    output logic                                                                   dump_done_o,
+    output logic                       [                 7:0]                      dump_job_o,
+    output logic                       [                 7:0]                      dump_pass_o,
     // Abort of a running search
     input  logic                                                                   abort_i
 );
@@ -53,13 +60,26 @@ module acg_acq_post #(
     $error("acg_acq_post: invalid configuration");
   end
 
-  logic                              rd_act;
-  logic                              rd;
-  logic                              rd_pbuf;
-  logic [J_W-1:0]                    rd_j;
-  logic [  S-1:0][B-1:0][CELL_W-1:0] rd_word;
-  logic [    1:0]                    pb_sat;
-  logic [    1:0]                    pb_nc_sat;
+  logic                                       rd_act;
+  logic                                       rd;
+  logic                                       rd_pbuf;
+  logic          [J_W-1:0]                    rd_j;
+  logic                                       pk_act;
+  logic                                       pk_rd;
+  logic                                       pk_pbuf;
+  logic          [J_W-1:0]                    pk_j;
+  logic                                       pk_ready;
+  acg_acq_srch_t                              pk_srch;
+  acg_rec_beat_t                              pk_map;
+  logic                                       dp_act;
+  logic                                       dp_rd;
+  logic                                       dp_pbuf;
+  logic          [J_W-1:0]                    dp_j;
+  logic                                       dump_cmd;
+  logic                                       dump_srch;  // the offered search has a map dump
+  logic          [  S-1:0][B-1:0][CELL_W-1:0] rd_word;
+  logic          [    1:0]                    pb_sat;
+  logic          [    1:0]                    pb_nc_sat;
 
   acg_acq_pi #(
       .CFG(CFG)
@@ -78,20 +98,33 @@ module acg_acq_post #(
       .srch_word_o(rd_word)
   );
 
+  // The search scans a pass buffer at its full rate (all sections at once); the map dump is
+  // the dump unit's, so the search command goes to the search without MAP_DUMP. A search
+  // with MAP_DUMP waits while a dump runs (one dump at a time); any other search may run
+  // during a dump, which then pauses.
+  always_comb begin
+    pk_srch          = srch_i;
+    pk_srch.map_dump = 1'b0;
+  end
+
+  assign dump_srch    = srch_i.map_dump && !srch_i.verify;
+  assign srch_ready_o = pk_ready && !(dump_srch && dump_busy_o);
+  assign dump_cmd     = srch_valid_i && srch_ready_o && !abort_i && dump_srch;
+
   acg_acq_peak #(
       .CFG(CFG)
   ) u_peak (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .srch_valid_i(srch_valid_i),
-      .srch_ready_o(srch_ready_o),
-      .srch_i      (srch_i),
+      .srch_valid_i(srch_valid_i && srch_ready_o),
+      .srch_ready_o(pk_ready),
+      .srch_i      (pk_srch),
       .srch_done_o (srch_done_o),
       .abort_i     (abort_i),
-      .rd_act_o    (rd_act),
-      .rd_o        (rd),
-      .rd_pbuf_o   (rd_pbuf),
-      .rd_j_o      (rd_j),
+      .rd_act_o    (pk_act),
+      .rd_o        (pk_rd),
+      .rd_pbuf_o   (pk_pbuf),
+      .rd_j_o      (pk_j),
       .rd_word_i   (rd_word),
       .pb_sat_i    (pb_sat),
       .pb_nc_sat_i (pb_nc_sat),
@@ -101,8 +134,41 @@ module acg_acq_post #(
       .vbest_o     (vbest_o),
       .sat_o       (sat_o),
       .nc_sat_o    (nc_sat_o),
-      .map_o       (map_o)
+      .map_o       (pk_map)
   );
+
+  // Without MAP_DUMP in its commands the search sends no map beat.
+  logic unused_pk_map;
+  assign unused_pk_map = ^pk_map;
+
+  acg_acq_dump #(
+      .CFG(CFG)
+  ) u_dump (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cmd_valid_i(dump_cmd),
+      .cmd_i      (srch_i),
+      .busy_o     (dump_busy_o),
+      .pbuf_o     (dump_pbuf_o),
+      .active_o   (dp_act),
+      .done_o     (dump_done_o),
+      .done_job_o (dump_job_o),
+      .done_pass_o(dump_pass_o),
+      .hold_i     (pk_act),
+      .rd_o       (dp_rd),
+      .rd_pbuf_o  (dp_pbuf),
+      .rd_j_o     (dp_j),
+      .rd_word_i  (rd_word),
+      .map_o      (map_o)
+  );
+
+  // Read port of the pass buffers: the search while it is active, else the dump. The dump
+  // reads only while the search is inactive, and the search's read data is taken while it is
+  // still active, so neither replaces the other's held read data.
+  assign rd_act  = pk_act || dp_act;
+  assign rd      = pk_act ? pk_rd : dp_rd;
+  assign rd_pbuf = pk_act ? pk_pbuf : dp_pbuf;
+  assign rd_j    = pk_act ? pk_j : dp_j;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -138,6 +204,19 @@ module acg_acq_post #(
         pb_busy_q[pi_i.pbuf] <= 1'b1;
       end
     end
+  end
+
+  // No beat of the pass buffer being dumped enters the post-integrator (any beat with shared
+  // banks): the control issues no pass into it until the dump's last read.
+  if (split_pbuf(CFG)) begin : g_dump_chk_split
+    a_dump_vs_compute :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (dump_busy_o && pi_i.valid) |-> (pi_i.pbuf != dump_pbuf_o))
+    else $error("acg_acq_post: a computation into the pass buffer being dumped");
+  end else begin : g_dump_chk_shared
+    a_dump_vs_compute :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(dump_busy_o && pi_i.valid))
+    else $error("acg_acq_post: a computation while a dump reads the shared banks");
   end
 
   a_srch_after_pass :

@@ -1,6 +1,7 @@
 // acg_acq_regs: registers of the acquisition engine (core domain, acquisition chapter).
 // Function: decodes BASE_ADDR .. BASE_ADDR + 0x7FFF: ACQ_INFO, ACQ_STATUS, ACQ_CAR_AID (RW,
-//   reset 174309), ACQ_JOBS, ACQ_CYC_BUSY, ACQ_CYC_JOB, ACQ_CYC_WAIT and ACQ_GRP_L2 g at
+//   reset 174309), ACQ_JOBS, ACQ_CYC_BUSY, ACQ_CYC_JOB, ACQ_CYC_WAIT, ACQ_MAP_DONE (pass dumps
+//   completed, JOB_ID and PASS of the last one) and ACQ_GRP_L2 g at
 //   0x100 + 4 g for 1 <= g < S (RW), ACQ_SEC_CODE w at 0x040 + 4 w for w = 0 .. 3 (RW,
 //   secondary-code bits 32 w .. 32 w + 31). Any other offset answers err = 1 and changes nothing; a
 //   write to an RO register is ignored and answers OKAY; wstrb acts per byte. Keeps the job
@@ -33,6 +34,11 @@ module acg_acq_regs #(
     input  logic               verify_i,
     input  logic [  7:0]       pass_i,
     input  logic [  7:0]       job_id_i,
+    // Map dump: running, and the completion of a pass's dump
+    input  logic               dump_busy_i,
+    input  logic               dump_done_i,
+    input  logic [  7:0]       dump_job_i,
+    input  logic [  7:0]       dump_pass_i,
     // Result issued, with the job's cycle counters
     input  logic               done_i,
     input  logic [ 31:0]       cyc_busy_i,
@@ -50,6 +56,7 @@ module acg_acq_regs #(
   localparam logic [SPAN_W-1:0] R_CYC_BUSY = 15'h014;
   localparam logic [SPAN_W-1:0] R_CYC_JOB = 15'h018;
   localparam logic [SPAN_W-1:0] R_CYC_WAIT = 15'h01C;
+  localparam logic [SPAN_W-1:0] R_MAP_DONE = 15'h024;
   localparam logic [SPAN_W-1:0] R_GRP_L2 = 15'h100;
   localparam logic [SPAN_W-1:0] R_SEC_CODE = 15'h040;
   localparam int unsigned SEC_WORDS = 4;
@@ -86,13 +93,18 @@ module acg_acq_regs #(
   logic [         31:0]       cyc_job_q;
   logic [         31:0]       cyc_wait_q;
   logic                       unused_wdata;
+  logic [         15:0]       map_cnt_q;
+  logic [          7:0]       map_job_q;
+  logic [          7:0]       map_pass_q;
 
   // ------------------------------------------------------------------------------------------
   // Decode
   // ------------------------------------------------------------------------------------------
-  assign in_range   = (reg_req_i.addr[REG_ADDR_W-1:SPAN_W] == BASE_ADDR[REG_ADDR_W-1:SPAN_W]);
-  assign offset     = {reg_req_i.addr[SPAN_W-1:2], 2'b00};
-  assign status_val = {8'd0, job_id_i, pass_i, 4'd0, verify_i, search_i, wait_i, busy_i};
+  assign in_range = (reg_req_i.addr[REG_ADDR_W-1:SPAN_W] == BASE_ADDR[REG_ADDR_W-1:SPAN_W]);
+  assign offset = {reg_req_i.addr[SPAN_W-1:2], 2'b00};
+  assign status_val = {
+    8'd0, job_id_i, pass_i, 3'd0, dump_busy_i, verify_i, search_i, wait_i, busy_i
+  };
 
   always_comb begin
     mapped     = 1'b0;
@@ -130,6 +142,10 @@ module acg_acq_regs #(
         R_CYC_WAIT: begin
           mapped   = 1'b1;
           rd_value = cyc_wait_q;
+        end
+        R_MAP_DONE: begin
+          mapped   = 1'b1;
+          rd_value = {map_pass_q, map_job_q, map_cnt_q};
         end
         default: ;
       endcase
@@ -239,6 +255,19 @@ module acg_acq_regs #(
       cyc_busy_q <= cyc_busy_i;
       cyc_job_q  <= cyc_job_i;
       cyc_wait_q <= cyc_wait_i;
+    end
+  end
+
+  // Map dumps completed (wraps), with the JOB_ID and PASS of the last one.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      map_cnt_q  <= '0;
+      map_job_q  <= '0;
+      map_pass_q <= '0;
+    end else if (dump_done_i) begin
+      map_cnt_q  <= map_cnt_q + 16'd1;
+      map_job_q  <= dump_job_i;
+      map_pass_q <= dump_pass_i;
     end
   end
 

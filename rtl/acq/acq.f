@@ -12,9 +12,11 @@ rtl/acq/acg_acq_pi.sv
 rtl/acq/acg_acq_top8.sv
 rtl/acq/acg_acq_peak.sv
 rtl/acq/acg_acq_map.sv
+rtl/acq/acg_acq_dump.sv
 rtl/acq/acg_acq_post.sv
 rtl/acq/acg_acq_jset.sv
 rtl/acq/acg_acq_pcmd.sv
+rtl/acq/acg_acq_pseq.sv
 rtl/acq/acg_acq_fin.sv
 rtl/acq/acg_acq_ho.sv
 rtl/acq/acg_acq_ctl.sv
