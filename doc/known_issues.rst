@@ -139,17 +139,22 @@ Missed targets and measured weaknesses
   scan counted apart (the chapter now lists both). Busy measured on prebuffered dwells only:
   92.9% on 64 blocks and 98.0% on 240 blocks (15 ms of 4.092 Msps data: the sample buffer
   holds 16 ms, so a 20 ms dwell runs only real-time bound, with waits), test_acq.
-- Acquisition map dump: a dump pass reads S (N / 4) (1 + B) = 4,608 cycles (main) at the
-  ring-2 record rate, one beat a cycle, so any ring-2 stall drops records; the last search
-  pass's dump is exposed once per job: a 2-pass, 48-block C/A job with MAP_DUMP measured
-  76.3% busy (main, 89.6% smallest; acq_map_full), below the 90% target. Ring-2 staging full
-  is tested at the unit with the DMA's acg_dma_stage in the bench (1,024 records, 328
-  dropped and counted, main), not at the top level.
+- Acquisition map dump: a dump reads S (N / 4) (1 + B) = 4,608 cycles (main) at the ring-2
+  record rate, one beat a cycle, so any ring-2 stall drops records. The dump is off the busy
+  path, but it still costs a job time where it cannot overlap: passes shorter than a dump (36
+  blocks of 128, main) make the next pass's search wait for it, a job accepted during the
+  previous job's last dump waits before its second pass (main) or its first pass (smallest,
+  shared banks), and in the smallest configuration the verification pass waits for the last
+  dump (160 cycles). The acg_acq_peak map-dump mode is no longer used by the engine (its
+  logic is still in the module). No interrupt marks a dump's completion (software polls
+  ACQ_MAP_DONE or reads ring 2); sw/acg_regs.h does not yet list ACQ_MAP_DONE and
+  ACQ_STATUS.MAP. Ring-2 staging full is tested at the unit with the DMA's acg_dma_stage in
+  the bench, not at the top level.
 - Acquisition engine: the sample-buffer port has no stream cancel; after a pass ends or is
   aborted its open stream is drained, and with a decimation step that is not a power of two
   the last stream can reach up to about 6% past the last needed word: if the writer stops
-  there, the next pass waits until it writes again. ACQ_GRP_L2 and ACQ_CAR_AID are read during
-  a job and must be written only while the engine is idle. The handover trackers process 8
+  there, the next pass waits until it writes again. The per-job latch of ACQ_GRP_L2,
+  ACQ_SEC_CODE and ACQ_CAR_AID is not tested with a write during a job. The handover trackers process 8
   samples a cycle, so the result can wait up to about 8,192 cycles (main) when the writer is
   far ahead at the verification start. The integrate-and-dump sums are exact for dumps of up
   to about 800,000 input samples. NC_SAT is modelled but not tested (it needs about 100,000

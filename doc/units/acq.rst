@@ -357,7 +357,7 @@ Status
 ------
 
 Built: every module of the table. ``acg_acq`` with its control (``acg_acq_ctl``,
-``acg_acq_jset``, ``acg_acq_pcmd``, ``acg_acq_fin``), trackers (``acg_acq_ho``) and registers
+``acg_acq_jset``, ``acg_acq_pseq``, ``acg_acq_pcmd``, ``acg_acq_fin``), trackers (``acg_acq_ho``) and registers
 (``acg_acq_regs``) lints with Verilator ``-Wall`` and slang and elaborates in Yosys (no latch,
 loop, undriven or multiply driven net) on both configurations with ``acg_acq`` as the top; the
 only Verilator warnings left there are one on ``split_pbuf`` in the package and the
@@ -365,19 +365,30 @@ code-generator package's parameters that this top does not use. ``acg_acq_ho`` h
 beyond the internal interface list, ``pos_o`` (the first sample the trackers have not
 processed), which the control needs to wait for the trackers.
 
-Tested (``test_acq``, 17 modules: registers, descriptor errors, C/A, E1, L5, code groups,
+Tested (``test_acq``, 18 modules: registers, descriptor errors, C/A, E1, L5, code groups,
 straddled peaks, bin edge, verification and handover, saturation, waiting for the writer,
 overrun, abort, measurement, secondary code, long-dwell measurement, map dump with ring-2
-staging full; the engine with ``acg_sbuf``, ``acg_code_ram`` and the DMA's ring-2 staging
-``acg_dma_stage``, compared bit for bit with the model; the model self-checks of
-``test_acq``, including a per-cell evaluation with the secondary code, pass): all 17 pass on
-both configurations. The secondary-code test fails with the wipe-off removed from the RTL
-(checked once by hand). Measured (compute-bound C/A pass, SPC 2, one window): main 2,048
-partial correlations per busy cycle; 64 blocks: CYC_BUSY 8,192 of CYC_JOB 8,822, busy 92.9%;
-240 blocks (15 ms of 4.092 Msps data): 30,720 of 31,350, busy 98.0% (target at least 90%);
-smallest 128 per busy cycle, busy 93.5% and 96.4% (120 blocks). With MAP_DUMP (two 48-block
-passes and the verification): main 76.3% busy, 328 of 1,024 records dropped at a staging whose
-drain stopped for 3,000 cycles; smallest 89.6%, 24 of 64 dropped.
+staging full, settings written during a job; the engine with ``acg_sbuf``, ``acg_code_ram``
+and the DMA's ring-2 staging ``acg_dma_stage``, compared bit for bit with the model; the model
+self-checks of ``test_acq``, including a per-cell evaluation with the secondary code). Before
+the map dump moved to ``acg_acq_dump`` all 17 earlier modules passed on both configurations;
+the runs after it are listed in the known issues (test time). The secondary-code test fails
+with the wipe-off removed from the RTL (checked once by hand, before the change). Measured
+(compute-bound C/A pass, SPC 2, one window, before the change): main 2,048 partial
+correlations per busy cycle; 64 blocks: CYC_BUSY 8,192 of CYC_JOB 8,822, busy 92.9%; 240
+blocks (15 ms of 4.092 Msps data): 30,720 of 31,350, busy 98.0% (target at least 90%);
+smallest 128 per busy cycle, busy 93.5% and 96.4% (120 blocks). With MAP_DUMP (acq_map_full,
+48-block passes): before the change main 76.3% busy (two passes and the verification); with
+the dump off the busy path main 93.6% (CYC_BUSY 18,432 of CYC_JOB 19,686; 328 of 1,024 records
+of that job dropped at a staging whose drain stopped for 3,000 cycles), smallest 90.0% (two
+passes and the verification) and 89.7% (two passes without verification, the last record 38
+cycles after the result, the next job accepted 5 cycles after the result).
+
+Top level (``test_top_acq``, case ``top_acq_busy``): one compute-bound job through the job
+queue's descriptor ring with its samples buffered first (64 blocks, GPS C/A code at a test
+chip rate of 10.225 Mcps on a 20.46 Msps band, SPC 2), the ring-1 record bit-exact against the
+models: smallest 128 partial correlations per busy cycle, CYC_BUSY 4,096 of CYC_JOB 4,422,
+busy 92.6%, no wait.
 
 Synthesis (``make synth SYN_CFG=main``, floorplan-stage timing): the engine's submodules are
 make synth units, a repeated one once (one section ``acg_acq_sec``, one section's bin

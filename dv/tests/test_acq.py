@@ -45,6 +45,7 @@ ACQ_TESTS = [
     "acq.acq_sec",
     "acq.acq_meas_long",
     "acq.acq_map_full",
+    "acq.acq_latch",
 ]
 
 

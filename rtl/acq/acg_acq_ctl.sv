@@ -1,15 +1,13 @@
 // acg_acq_ctl: control of the group-correlator acquisition engine (formats chapter, section
 //   Acquisition engine; acquisition chapter).
-// Function: accepts a job while idle, latches its start sample and makes the job checks
-//   (STATUS 7 at once). Sequences the NW x DOP_PASSES search passes (p = d NW + w), each
-//   built by acg_acq_pcmd and issued to the datapath as soon as it is idle and the pass
-//   buffer is free; issues the search of each pass when its last post-integrator write is
-//   done. A computation into a pass buffer never overlaps a search of it, and with
-//   split_pbuf(CFG) = 0 a search never overlaps any computation. Counts MP mod LC and keeps
-//   the reader end state of the first pass. After the last search: NOISE and RATIO (acg_div),
-//   detection, the verification pass and its confirmation, the handover start values from
-//   acg_acq_ho, HO_STEP, the result. Abort and overrun drain the datapath and the search, then
-//   report STATUS 5 or 6.
+// Function: accepts a job while idle, latches its start sample and the settings registers
+//   it reads (ACQ_GRP_L2, ACQ_SEC_CODE, ACQ_CAR_AID) and makes the job checks (STATUS 7 at
+//   once). The NW x DOP_PASSES search passes (p = d NW + w) and the verification pass are
+//   built, issued and searched by acg_acq_pseq (pass buffers, map-dump interlock). Counts MP
+//   mod LC. After the last search: NOISE and RATIO (acg_div), detection, the verification
+//   pass and its confirmation, the handover start values from acg_acq_ho, HO_STEP, the
+//   result. Abort and overrun drain the datapath and the search, then report STATUS 5 or 6;
+//   the result never waits for a map dump.
 // Latency: job checks 2 cycles; per-job modulo set-up 7 cycles (main); NOISE and RATIO 35
 //   cycles each; the result 1 cycle after the last step.
 // Handshakes: job_valid_i / job_ready_o (ready while idle); pass and search valid/ready with

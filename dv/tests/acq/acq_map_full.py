@@ -1,16 +1,18 @@
-"""Correlation-map dump off the job's busy path, with ring-2 staging full: a GPS L1 C/A job
+"""Correlation-map dump off the job's busy path, with ring-2 staging full. A GPS L1 C/A job
 with MAP_DUMP over two Doppler passes and the verification dwell, its map beats taken by the
 DMA's ring-2 staging (acg_dma_stage, as in the DMA) whose drain stops for STALL cycles from the
-first beat, then at once a second job without MAP_DUMP while the first job's last dump still
-runs. Records that find the staging full are dropped whole and counted. Checked: both jobs'
-results and every map record on the engine's port bit-exact against the model (the engine
-never waits for the dump); in the main configuration (split pass buffers) the first job's last
-map record leaves after its result and after the second job was accepted; ACQ_MAP_DONE then counts the two pass dumps with the first job's
-JOB_ID and last search pass; at least one record dropped; the records out of the staging are
-whole model records, in order, and their count plus the staging's drop count is the number of
-records; the jobs' status is the model's. Prints ACQ_MEAS with both jobs' busy fractions
-(search passes of 48 blocks; the dump of a pass takes S N / 4 records of 1 + B cycles), checked
-against 90% in the main configuration."""
+first beat; then the same search with MAP_DUMP and without verification, whose last pass's
+dump runs after its result, and at once a short job without MAP_DUMP that is accepted while
+that dump runs. Records that find the staging full are dropped whole and counted. Checked: the
+three jobs' results and every map record on the engine's port bit-exact against the model (the
+engine never waits for the dump); the second job's last map record leaves after its result
+and after the third job was accepted; ACQ_MAP_DONE then counts the four pass dumps with the
+second job's JOB_ID and last pass, ACQ_STATUS.MAP is 0; at least one record dropped; the
+records out of the staging are whole model records, in order, and their count plus the
+staging's drop count is the number of records; the first job's status is the model's and its
+satellite's. Prints ACQ_MEAS with the two map-dump jobs' busy fractions (search passes of 48
+blocks; the dump of a pass takes S N / 4 records of 1 + B cycles), checked against 90% in the
+main configuration."""
 
 import pyuvm
 
@@ -63,40 +65,51 @@ class AcqMapFull(AcqTestBase):
         await self.wait_written()
         self.st_stall = STALL[self.cfg_name]
         self.st_stall_armed = True
-        run = await self.run_job(job, wait_map=False)
+        run = await self.run_job(job)
         if run.res is None:
             self.error("map dump job: no result")
             return
-        # the next job starts while the first job's last dump runs
+        # A second job with MAP_DUMP and without verification: its last pass's dump runs
+        # after its result, and a third job (no dump) is accepted while it runs.
         job2 = ca_job(9, FS, job_id=0x72, log2_spc=1, group=job.group, dop_step=job.dop_step,
                       coh=job.coh, noncoh=job.noncoh, dop_passes=2, det_thr=3 * 256,
-                      conf_thr=0, verify_en=0, map_dump=0, start_sidx=job.start_sidx)
+                      conf_thr=0, verify_en=0, map_dump=1, start_sidx=job.start_sidx)
         job2.phase_start, job2.phase_count, job2.rq_shift = \
             job.phase_start, job.phase_count, job.rq_shift
-        run2 = await self.run_job(job2)
-        if not await self.wait_dump(run):
-            self.error(f"map dump: {len(run.map_records())} records within the time limit, "
-                       f"expected {self.dump_records(job)}")
-        exp = self.check(run, name="map dump, staging full")
-        exp2 = self.check(run2, name="job after the map-dump job")
-        if exp is None or exp2 is None or run2.res is None:
+        job3 = ca_job(9, FS, job_id=0x73, log2_spc=1, group=job.group, dop_step=job.dop_step,
+                      coh=job.coh, noncoh=1, dop_passes=1, det_thr=3 * 256, conf_thr=0,
+                      verify_en=0, map_dump=0, start_sidx=job.start_sidx)
+        job3.phase_start, job3.phase_count, job3.rq_shift = \
+            job.phase_start, job.phase_count, job.rq_shift
+        run2 = await self.run_job(job2, wait_map=False)
+        if run2.res is None:
+            self.error("second map dump job: no result")
             return
-        # With split pass buffers (main) the last pass's dump runs beside the verification
-        # pass and after the result; with shared banks the verification pass waits for it.
-        if run.map_last_cycle is None:
-            self.error("map dump: no map beat")
-        elif main and run.map_last_cycle <= run.result_cycle:
-            self.error(f"map dump: last map beat in cycle {run.map_last_cycle}, not after the "
-                       f"result in cycle {run.result_cycle} (the last dump is on the busy path)")
-        elif main and run2.accept_cycle >= run.map_last_cycle:
-            self.error(f"map dump: the next job was accepted in cycle {run2.accept_cycle}, "
-                       f"after the last map beat in cycle {run.map_last_cycle}")
+        run3 = await self.run_job(job3)
+        if not await self.wait_dump(run2):
+            self.error(f"map dump: {len(run2.map_records())} records of the second job within "
+                       f"the time limit, expected {self.dump_records(job2)}")
+        exp = self.check(run, name="map dump, staging full")
+        exp2 = self.check(run2, name="map dump without verification")
+        exp3 = self.check(run3, name="job during the last dump")
+        if exp is None or exp2 is None or exp3 is None or run3.res is None:
+            return
+        if run2.map_last_cycle is None:
+            self.error("second map dump job: no map beat")
+        elif run2.map_last_cycle <= run2.result_cycle:
+            self.error(f"map dump: last map beat in cycle {run2.map_last_cycle}, not after the "
+                       f"result in cycle {run2.result_cycle} (the last dump is on the busy "
+                       f"path)")
+        elif run3.accept_cycle >= run2.map_last_cycle:
+            self.error(f"map dump: the next job was accepted in cycle {run3.accept_cycle}, "
+                       f"after the last map beat in cycle {run2.map_last_cycle}")
         await self.cycles(4)
         md = await self.rd(am.ACQ_BASE + am.ACQ_MAP_DONE)
-        want_md = (job.dop_passes << 0) | (job.job_id << 16) | ((job.dop_passes - 1) << 24)
+        ndump = job.dop_passes + job2.dop_passes
+        want_md = ndump | (job2.job_id << 16) | ((job2.dop_passes - 1) << 24)
         if md != want_md:
-            self.error(f"ACQ_MAP_DONE 0x{md:08x}, expected 0x{want_md:08x} (two pass dumps, "
-                       f"JOB_ID 0x{job.job_id:02x}, last pass {job.dop_passes - 1})")
+            self.error(f"ACQ_MAP_DONE 0x{md:08x}, expected 0x{want_md:08x} ({ndump} pass dumps, "
+                       f"JOB_ID 0x{job2.job_id:02x}, last pass {job2.dop_passes - 1})")
         st = await self.rd(am.ACQ_BASE + am.ACQ_STATUS)
         if st & am.ACQ_STATUS_MAP:
             self.error(f"ACQ_STATUS 0x{st:08x}: MAP set after the last dump")
@@ -113,17 +126,18 @@ class AcqMapFull(AcqTestBase):
         await self.cycles(8)
         recs, partial = split_records(self.st_beats)
         drops = int(self.dut.st_drops_o.value)
-        total = len(exp.map_records)
+        exp_recs = exp.map_records + exp2.map_records
+        total = len(exp_recs)
         if partial:
             self.error(f"staging output ends inside a record ({len(partial)} beats)")
         if drops == 0:
             self.error("no record dropped: the staging never filled (the test misses its case)")
         if len(recs) + drops != total:
-            self.error(f"{len(recs)} records out of the staging and {drops} dropped, the job "
+            self.error(f"{len(recs)} records out of the staging and {drops} dropped, the jobs "
                        f"sent {total}")
         k = 0
         for r in recs:
-            while k < total and exp.map_records[k] != r:
+            while k < total and exp_recs[k] != r:
                 k += 1
             if k == total:
                 self.error(f"staging record 0x{r[0]:032x} is not the next model record")
@@ -136,13 +150,15 @@ class AcqMapFull(AcqTestBase):
         frac2 = busy2 / cjob2 if cjob2 else 0.0
         self.logger.info(
             f"ACQ_MEAS {self.cfg_name}: map dump, GPS C/A SPC 2, {job.phase_count} phases, "
-            f"2 Doppler passes and the verification of {job.coh * job.noncoh} blocks of {N}: "
-            f"{total} records, {drops} dropped at the full staging, CYC_BUSY {busy}, CYC_JOB "
-            f"{cjob}, busy {100 * frac:.1f}%; last map beat {run.map_last_cycle - run.result_cycle}"
-            f" cycles after the result; next job (2 passes, no dump) CYC_BUSY {busy2}, CYC_JOB "
-            f"{cjob2}, busy {100 * frac2:.1f}%")
+            f"passes of {job.coh * job.noncoh} blocks of {N}: {total} records, {drops} dropped "
+            f"at the full staging; 2 Doppler passes and the verification: CYC_BUSY {busy}, "
+            f"CYC_JOB {cjob}, busy {100 * frac:.1f}%; 2 Doppler passes without verification: "
+            f"CYC_BUSY {busy2}, CYC_JOB {cjob2}, busy {100 * frac2:.1f}%, last map beat "
+            f"{run2.map_last_cycle - run2.result_cycle} cycles after the result, next job "
+            f"accepted {run3.accept_cycle - run2.result_cycle} cycles after the result")
         if main:
-            for name, f in (("map-dump job", frac), ("next job", frac2)):
+            for name, f in (("map dump with verification", frac),
+                            ("map dump without verification", frac2)):
                 if f < BUSY_MIN:
                     self.error(f"{name}: busy {100 * f:.1f}% below the "
                                f"{100 * BUSY_MIN:.0f}% target")
