@@ -177,10 +177,23 @@ Missed targets and measured weaknesses
   main), 24 (top_ho_l1ca smallest), 14 (top_ho_race) and 12 (top_ho_multi smallest), and
   top_load_close 30 (main) and 5 (smallest) minutes; the main cases of test_top_ho and
   top_load_close are in ``make test-long``.
-- Top-level acquisition tests: test_top_acq checks search jobs through the register window
+- Top-level acquisition tests: top_acq_peaks checks search jobs through the register window
   and ring 1 bit-exactly on both configurations with 0.25 ms dwells (one Doppler pass, no
-  verification, no map dump); its busy fraction (27% main) is dominated by the fixed
-  per-job overheads of a 2-block job and is not the target measurement (test_acq).
+  verification, no map dump); its busy fraction (27% main) is dominated by the fixed per-job
+  overheads of a 2-block job. The target measurement is top_acq_busy (one 64-block job,
+  samples buffered: main 2,048 partial correlations per busy cycle and 92.8% busy). Its
+  partial correlations per busy cycle come from BLOCKS and CYC_BUSY of the record, not from a
+  probe of the sections' active cycles; its signal is a C/A code at a test chip rate of
+  10.225 Mcps (one band sample per decimated sample), not a GPS signal. top_acq_busy main
+  took 45 minutes to build and about 8 minutes to run on a machine loaded about five times
+  over. No top-level test uses MAP_DUMP.
+- Acquisition engine, runs after the map dump moved off the busy path (acg_acq_dump, the
+  pass-buffer alternation, the settings latch and the acg_acq_pseq split): test_acq all 18
+  modules and the model self-checks on the smallest configuration, acq_map_full and acq_latch
+  on the main one, test_top_acq (top_acq_peaks smallest, top_acq_busy both), make lint and
+  make elab on both configurations pass. Not rerun: test_top_ho (top_ho_l1ca) and
+  test_top_acq top_acq_peaks main; test_jobq's sources do not include the engine. The other
+  test_acq main modules are listed as run in the report of this change only if they finished.
 - Top-level handover (test_top_ho): top_ho_l1ca runs on both configurations (the job is one code
   group of 128 taps, 256-sample coherent intervals; on the main configuration the satellites'
   Doppler and the bin step are 2 kHz, since 8 bins of 8 kHz alias over its 128-sample blocks);

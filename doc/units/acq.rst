@@ -298,9 +298,9 @@ dump pauses, and records never come closer than 1 + B cycles. Ordering and hazar
   job-done interrupt come from the result; the last pass's last map record leaves the engine
   later: the dump starts after the search's scan (N + 3 cycles) and takes S (N / 4) (1 + B)
   cycles, while the search's merge and the final computations take about 215 cycles without
-  verification, so the last record leaves about 4,400 cycles after the result (main; later if
-  searches of the next job hold the read port; with verification the dump runs beside the
-  verification pass). Software knows that a job's dump is
+  verification, so the last record leaves about 4,500 cycles after the result (4,537
+  measured, main; later if searches of the next job hold the read port; with verification the
+  dump runs beside the verification pass). Software knows that a job's dump is
   complete when ACQ_MAP_DONE shows the job's JOB_ID with PASS equal to its last search pass
   (or a later dump): every record of the job has then been offered to ring 2's staging, which
   takes or drops whole records (the DMA counts the drops) and never stalls the engine; the
@@ -379,16 +379,18 @@ correlations per busy cycle; 64 blocks: CYC_BUSY 8,192 of CYC_JOB 8,822, busy 92
 blocks (15 ms of 4.092 Msps data): 30,720 of 31,350, busy 98.0% (target at least 90%);
 smallest 128 per busy cycle, busy 93.5% and 96.4% (120 blocks). With MAP_DUMP (acq_map_full,
 48-block passes): before the change main 76.3% busy (two passes and the verification); with
-the dump off the busy path main 93.6% (CYC_BUSY 18,432 of CYC_JOB 19,686; 328 of 1,024 records
-of that job dropped at a staging whose drain stopped for 3,000 cycles), smallest 90.0% (two
-passes and the verification) and 89.7% (two passes without verification, the last record 38
-cycles after the result, the next job accepted 5 cycles after the result).
+the dump off the busy path main 93.6% with the verification (CYC_BUSY 18,432 of CYC_JOB
+19,686) and 93.3% without it (12,288 of 13,174, the same CYC_JOB as the search without
+MAP_DUMP; its last record 4,537 cycles after the result, the next job accepted 5 cycles after
+the result); 328 of 2,048 records dropped at a staging whose drain stopped for 3,000 cycles;
+smallest 90.0% and 89.7% (the last record 38 cycles after the result).
 
 Top level (``test_top_acq``, case ``top_acq_busy``): one compute-bound job through the job
 queue's descriptor ring with its samples buffered first (64 blocks, GPS C/A code at a test
 chip rate of 10.225 Mcps on a 20.46 Msps band, SPC 2), the ring-1 record bit-exact against the
-models: smallest 128 partial correlations per busy cycle, CYC_BUSY 4,096 of CYC_JOB 4,422,
-busy 92.6%, no wait.
+models: main 2,048 partial correlations per busy cycle, CYC_BUSY 8,192 of CYC_JOB 8,823, busy
+92.8% (targets 2,048 and at least 90%); smallest 128 per busy cycle, CYC_BUSY 4,096 of CYC_JOB
+4,422, busy 92.6%; no wait.
 
 Synthesis (``make synth SYN_CFG=main``, floorplan-stage timing): the engine's submodules are
 make synth units, a repeated one once (one section ``acg_acq_sec``, one section's bin

@@ -268,7 +268,7 @@ class AcqTestBase(AcgTestBase):
         if limit is None:
             limit = 2 * want * (1 + self.B) + 2000
         t0 = self.cycle
-        while len(run.map_records()) < want:
+        while sum(last for _, last in run.map_beats) < want:  # whole records only
             await RisingEdge(self.dut.clk_i)
             if self.cycle - t0 > limit:
                 return False
