@@ -188,12 +188,16 @@ Missed targets and measured weaknesses
   took 45 minutes to build and about 8 minutes to run on a machine loaded about five times
   over. No top-level test uses MAP_DUMP.
 - Acquisition engine, runs after the map dump moved off the busy path (acg_acq_dump, the
-  pass-buffer alternation, the settings latch and the acg_acq_pseq split): test_acq all 18
-  modules and the model self-checks on the smallest configuration, acq_map_full and acq_latch
-  on the main one, test_top_acq (top_acq_peaks smallest, top_acq_busy both), make lint and
-  make elab on both configurations pass. Not rerun: test_top_ho (top_ho_l1ca) and
-  test_top_acq top_acq_peaks main; test_jobq's sources do not include the engine. The other
-  test_acq main modules are listed as run in the report of this change only if they finished.
+  pass-buffer alternation, the settings latch and the acg_acq_pseq split): test_acq's 18
+  modules on both configurations, the model self-checks, test_top_acq (top_acq_peaks
+  smallest, top_acq_busy both), make lint and make elab on both configurations pass; the
+  test_acq main modules took 4 minutes with two workers; test_top_ho top_ho_l1ca passes on
+  the smallest configuration. top_acq_busy main ran on a model built before two later edits
+  that do not change the main configuration's logic (the dump-versus-compute assertion of
+  acg_acq_post split into one per pass-buffer organization, the control's header comment).
+  Not rerun: top_acq_peaks main and the main cases of test_top_ho (a main top-level rebuild
+  takes about 45 minutes on the loaded machine); test_jobq's sources do not include the
+  engine.
 - Top-level handover (test_top_ho): top_ho_l1ca runs on both configurations (the job is one code
   group of 128 taps, 256-sample coherent intervals; on the main configuration the satellites'
   Doppler and the bin step are 2 kHz, since 8 bins of 8 kHz alias over its 128-sample blocks);

@@ -370,11 +370,10 @@ straddled peaks, bin edge, verification and handover, saturation, waiting for th
 overrun, abort, measurement, secondary code, long-dwell measurement, map dump with ring-2
 staging full, settings written during a job; the engine with ``acg_sbuf``, ``acg_code_ram``
 and the DMA's ring-2 staging ``acg_dma_stage``, compared bit for bit with the model; the model
-self-checks of ``test_acq``, including a per-cell evaluation with the secondary code). Before
-the map dump moved to ``acg_acq_dump`` all 17 earlier modules passed on both configurations;
-the runs after it are listed in the known issues (test time). The secondary-code test fails
+self-checks of ``test_acq``, including a per-cell evaluation with the secondary code): all 18
+pass on both configurations with the map dump in ``acg_acq_dump``. The secondary-code test fails
 with the wipe-off removed from the RTL (checked once by hand, before the change). Measured
-(compute-bound C/A pass, SPC 2, one window, before the change): main 2,048 partial
+(compute-bound C/A pass, SPC 2, one window): main 2,048 partial
 correlations per busy cycle; 64 blocks: CYC_BUSY 8,192 of CYC_JOB 8,822, busy 92.9%; 240
 blocks (15 ms of 4.092 Msps data): 30,720 of 31,350, busy 98.0% (target at least 90%);
 smallest 128 per busy cycle, busy 93.5% and 96.4% (120 blocks). With MAP_DUMP (acq_map_full,
