@@ -167,17 +167,22 @@ Missed targets and measured weaknesses
   scan counted apart (the chapter now lists both). Busy measured on prebuffered dwells only:
   92.9% on 64 blocks and 98.0% on 240 blocks (15 ms of 4.092 Msps data: the sample buffer
   holds 16 ms, so a 20 ms dwell runs only real-time bound, with waits), test_acq.
-- Acquisition map dump: a dump pass reads S (N / 4) (1 + B) = 4,608 cycles (main) at the
-  ring-2 record rate, one beat a cycle, so any ring-2 stall drops records; the last search
-  pass's dump is exposed once per job: a 2-pass, 48-block C/A job with MAP_DUMP measured
-  76.3% busy (main, 89.6% smallest; acq_map_full), below the 90% target. Ring-2 staging full
-  is tested at the unit with the DMA's acg_dma_stage in the bench (1,024 records, 328
-  dropped and counted, main), not at the top level.
+- Acquisition map dump: a dump reads S (N / 4) (1 + B) = 4,608 cycles (main) at the ring-2
+  record rate, one beat a cycle, so any ring-2 stall drops records. The dump is off the busy
+  path, but it still costs a job time where it cannot overlap: passes shorter than a dump (36
+  blocks of 128, main) make the next pass's search wait for it, a job accepted during the
+  previous job's last dump waits before its second pass (main) or its first pass (smallest,
+  shared banks), and in the smallest configuration the verification pass waits for the last
+  dump (160 cycles). The acg_acq_peak map-dump mode is no longer used by the engine (its
+  logic is still in the module). No interrupt marks a dump's completion (software polls
+  ACQ_MAP_DONE or reads ring 2); sw/acg_regs.h does not yet list ACQ_MAP_DONE and
+  ACQ_STATUS.MAP. Ring-2 staging full is tested at the unit with the DMA's acg_dma_stage in
+  the bench, not at the top level.
 - Acquisition engine: the sample-buffer port has no stream cancel; after a pass ends or is
   aborted its open stream is drained, and with a decimation step that is not a power of two
   the last stream can reach up to about 6% past the last needed word: if the writer stops
-  there, the next pass waits until it writes again. ACQ_GRP_L2 and ACQ_CAR_AID are read during
-  a job and must be written only while the engine is idle. The handover trackers process 8
+  there, the next pass waits until it writes again. The per-job latch of ACQ_GRP_L2,
+  ACQ_SEC_CODE and ACQ_CAR_AID is not tested with a write during a job. The handover trackers process 8
   samples a cycle, so the result can wait up to about 8,192 cycles (main) when the writer is
   far ahead at the verification start. The integrate-and-dump sums are exact for dumps of up
   to about 800,000 input samples. NC_SAT is modelled but not tested (it needs about 100,000
@@ -200,10 +205,27 @@ Missed targets and measured weaknesses
   main), 24 (top_ho_l1ca smallest), 14 (top_ho_race) and 12 (top_ho_multi smallest), and
   top_load_close 30 (main) and 5 (smallest) minutes; the main cases of test_top_ho and
   top_load_close are in ``make test-long``.
-- Top-level acquisition tests: test_top_acq checks search jobs through the register window
+- Top-level acquisition tests: top_acq_peaks checks search jobs through the register window
   and ring 1 bit-exactly on both configurations with 0.25 ms dwells (one Doppler pass, no
-  verification, no map dump); its busy fraction (27% main) is dominated by the fixed
-  per-job overheads of a 2-block job and is not the target measurement (test_acq).
+  verification, no map dump); its busy fraction (27% main) is dominated by the fixed per-job
+  overheads of a 2-block job. The target measurement is top_acq_busy (one 64-block job,
+  samples buffered: main 2,048 partial correlations per busy cycle and 92.8% busy). Its
+  partial correlations per busy cycle come from BLOCKS and CYC_BUSY of the record, not from a
+  probe of the sections' active cycles; its signal is a C/A code at a test chip rate of
+  10.225 Mcps (one band sample per decimated sample), not a GPS signal. top_acq_busy main
+  took 45 minutes to build and about 8 minutes to run on a machine loaded about five times
+  over. No top-level test uses MAP_DUMP.
+- Acquisition engine, runs after the map dump moved off the busy path (acg_acq_dump, the
+  pass-buffer alternation, the settings latch and the acg_acq_pseq split): test_acq's 18
+  modules on both configurations, the model self-checks, test_top_acq (top_acq_peaks
+  smallest, top_acq_busy both), make lint and make elab on both configurations pass; the
+  test_acq main modules took 4 minutes with two workers; test_top_ho top_ho_l1ca passes on
+  the smallest configuration. top_acq_busy main ran on a model built before two later edits
+  that do not change the main configuration's logic (the dump-versus-compute assertion of
+  acg_acq_post split into one per pass-buffer organization, the control's header comment).
+  Not rerun: top_acq_peaks main and the main cases of test_top_ho (a main top-level rebuild
+  takes about 45 minutes on the loaded machine); test_jobq's sources do not include the
+  engine.
 - Top-level handover (test_top_ho): top_ho_l1ca runs on both configurations (the job is one code
   group of 128 taps, 256-sample coherent intervals; on the main configuration the satellites'
   Doppler and the bin step are 2 kHz, since 8 bins of 8 kHz alias over its 128-sample blocks);
