@@ -175,8 +175,7 @@ Missed targets and measured weaknesses
   shared banks), and in the smallest configuration the verification pass waits for the last
   dump (160 cycles). The acg_acq_peak map-dump mode is no longer used by the engine (its
   logic is still in the module). No interrupt marks a dump's completion (software polls
-  ACQ_MAP_DONE or reads ring 2); sw/acg_regs.h does not yet list ACQ_MAP_DONE and
-  ACQ_STATUS.MAP. Ring-2 staging full is tested at the unit with the DMA's acg_dma_stage in
+  ACQ_MAP_DONE or reads ring 2). Ring-2 staging full is tested at the unit with the DMA's acg_dma_stage in
   the bench, not at the top level.
 - Acquisition engine: the sample-buffer port has no stream cancel; after a pass ends or is
   aborted its open stream is drained, and with a decimation step that is not a power of two

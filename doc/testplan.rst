@@ -245,11 +245,15 @@ protocol checkers bound).
    applied in INIT, every channel's STATUS, FREE_MASK and the handover counters against the
    arbiter model (cp_handover_vs_release at the top level, TOP_HO_RACE).
 
-``test_top_acq`` (not yet built; configurations: main, small)
-   acquisition job through the job queue with handover: peak found and confirmed, result record
-   against the model, channel started, first prompt accumulation within one epoch plus
-   200 cycles of confirmation (cp_handover_latency); a host release racing the handover
-   (cp_handover_vs_release); engine busy at least 90% (main)
+``test_top_acq`` (built; configurations: main, small; one case per module and configuration)
+   top_acq_peaks: a composite signal of several satellites plus noise searched by one job
+   written into the job queue's descriptor ring; the ring-1 result record bit-exact against
+   the engine and job-queue models. top_acq_busy: the signal buffered first, then one
+   compute-bound 64-block job whose samples are already buffered; its result record against
+   the model, partial correlations per busy cycle (from the record's block count and
+   CYC_BUSY) against 2,048 and the busy fraction CYC_BUSY / CYC_JOB against 90% (main). The
+   handover with its latency (cp_handover_latency) and the release race
+   (cp_handover_vs_release) are test_top_ho's.
 
 ``test_top_lock`` (not yet built; configurations: main, small)
    lock, C/N0 and bit sync on tracked signals: lock flags, C/N0 within tolerance of the model's

@@ -1023,6 +1023,8 @@
 #define ACG_ACQ_STATUS_SEARCH_MASK     0x00000004u
 #define ACG_ACQ_STATUS_VERIFY_SHIFT    3u
 #define ACG_ACQ_STATUS_VERIFY_MASK     0x00000008u
+#define ACG_ACQ_STATUS_MAP_SHIFT       4u
+#define ACG_ACQ_STATUS_MAP_MASK        0x00000010u
 #define ACG_ACQ_STATUS_PASS_SHIFT      8u
 #define ACG_ACQ_STATUS_PASS_MASK       0x0000FF00u
 #define ACG_ACQ_STATUS_JOB_ID_SHIFT    16u
@@ -1041,6 +1043,16 @@
 #define ACG_ACQ_CYC_JOB_RESET    0x00000000u
 #define ACG_ACQ_CYC_WAIT         0x01Cu /* RO */
 #define ACG_ACQ_CYC_WAIT_RESET   0x00000000u
+
+/* Map dumps: a job's dump is complete once MAP_DONE shows its JOB_ID with its last pass */
+#define ACG_ACQ_MAP_DONE               0x024u /* RO */
+#define ACG_ACQ_MAP_DONE_RESET         0x00000000u
+#define ACG_ACQ_MAP_DONE_COUNT_SHIFT   0u
+#define ACG_ACQ_MAP_DONE_COUNT_MASK    0x0000FFFFu
+#define ACG_ACQ_MAP_DONE_JOB_ID_SHIFT  16u
+#define ACG_ACQ_MAP_DONE_JOB_ID_MASK   0x00FF0000u
+#define ACG_ACQ_MAP_DONE_PASS_SHIFT    24u
+#define ACG_ACQ_MAP_DONE_PASS_MASK     0xFF000000u
 
 /* Code group g (1 <= g < sections): LFSR 2 INIT and OUT of dual-LFSR jobs */
 #define ACG_ACQ_SEC_CODE(w)            (0x040u + 4u * (uint32_t)(w)) /* RW (w = 0 .. 3) */

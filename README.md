@@ -153,7 +153,8 @@ end under "Measured figures"). Targets are the requirements'.
 | acquisition partial correlations per busy cycle | 2,048 (main) | 2,048 / 128 | test_acq |
 | acquisition engine busy, C/A, SPC 2, samples buffered, 64-block pass (a shortened dwell) | at least 90% (main) | 92.9% / 93.5% | test_acq |
 | acquisition engine busy, as above, 240 blocks (15 ms) / 120 blocks | at least 90% (main) | 98.0% / 96.4% | test_acq (acq_meas_long) |
-| acquisition engine busy with the map dump, two 48-block passes and the verification | at least 90% (main) | 76.3% / 89.6% | test_acq (acq_map_full) |
+| acquisition engine busy with the map dump, two 48-block passes and the verification | at least 90% (main) | 93.6% / 90.0% | test_acq (acq_map_full) |
+| acquisition at the top level, one 64-block job through the job queue, samples buffered: partial correlations per busy cycle, busy | 2,048 and at least 90% (main) | 2,048, 92.8% / 128, 92.6% | test_top_acq (top_acq_busy) |
 | job queue: engine result to handover request | at most 4 cycles | 1 / 1 | test_jobq |
 | confirmation to the handed-over channel's first prompt accumulation | one epoch plus 200 cycles | 187 / 183 cycles (epoch 13,200) | test_top_ho (main in make test-long) |
 | Q-Channel accept of an idle block, QREQn low to QACCEPTn low (bus cycles) | none stated (about 30 in the power chapter) | 29 to 30 / 29 to 30 | test_regs |
