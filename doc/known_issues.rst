@@ -239,9 +239,22 @@ Missed targets and measured weaknesses
 - Lane: a 16-word slot hides the next context load only when the channel unit answers in the
   next cycle; with the real channel unit's first beat two cycles after the request a 16-word
   slot can still cost one cycle (measured only in a private run, not in the committed test).
-- Channel unit: the 26-cycle load bound under host traffic is measured for loads without a
-  commit (test_chan_traffic); loads with a commit were checked only by a random search of a
-  cycle model, and engine configuration reads can still delay a load past the bound.
+- Channel unit: the 26-cycle load bound holds for loads with a commit against the other
+  lane's load with a commit, host reads and engine configuration reads (test_chan,
+  chan_load_commit: worst 25 cycles main, 18 smallest); the engine reads now wait behind the
+  loads. The sweep covers the other lane's load at offsets -20 .. +20 cycles and host read
+  streams at four start phases (eight in the smallest), not every host access mix (shadow
+  writes, state writes and commands are left out: they take no read port from a load), and
+  no propagate requests (below the loads on every port).
+- Channel unit: a load that meets an INIT (START, UPDATE outside RUN, handover) waits for it,
+  up to its 24 cycles, past the 26-cycle bound; not measured.
+- Channel unit: an engine configuration read waits behind the loads, so the loop-engine
+  chapter's "answered within 12 cycles" holds only without load traffic: measured worst 20
+  cycles (main, chan_load_commit); with loads back to back on every lane (a unit-test pattern)
+  it has no bound of its own.
+- Channel unit: the storage table's sharing of one RAM between the state and configuration
+  arrays in configurations of at most 16 channels is not built; the smallest configuration
+  has two RAMs (64 x 128 and 128 x 128) like the main one.
 - Results DMA, smallest configuration: the beat stores are RAM macros now (generic Yosys
   synthesis of the DMA alone with the ASAP7 mapping: 33,445 cells, 10,345 flops, 14 macros,
   against 79,586 cells and 27,043 flops before). The core staging stays one RAM per ring,

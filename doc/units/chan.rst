@@ -37,14 +37,18 @@ Modules
 ================== ==============================================================================
 Module             Function
 ================== ==============================================================================
-acg_chan           top: RAMs, port arbitration, instances
+acg_chan           top: RAMs, engine configuration read sequencer, per-channel flags, event
+                   multiplexer, instances
+acg_chan_arb       RAM port arbitration (Port arbitration, below): host priority and wait
+                   count, load age, the four RAM ports' multiplexers
 acg_chan_own       ownership arbiter: per-channel owner, run state and generation; free pool
                    with lowest-free priority encoder; one operation a cycle
 acg_chan_ld        context loader: lane load queue, epoch-start apply (commit copy, NCO
-                   shadow), beat streaming; engine configuration reads
+                   shadow), beat streaming
 acg_chan_wb        write-back acceptance, boundary capture, update-pending capture
 acg_chan_init      start and handover initialization sequencer (state and configuration writes)
-acg_chan_regs      channel windows, global block, templates, host RAM access
+acg_chan_regs      channel windows, global block, templates, host RAM access; answers through
+                   acg_reg_resp (a command in the arbiter's cycle)
 acg_chan_prop      propagate requests of the power controller: state and configuration reads,
                    pipelined advance of the NCO phases across an idle gap, state write-back
 ================== ==============================================================================
@@ -52,8 +56,13 @@ acg_chan_prop      propagate requests of the power controller: state and configu
 Parameters
 ----------
 
-``CFG``; ``req_t``, ``rsp_t`` (register port); ``BASE_ADDR`` (20'h4_0000); derived
-``NCH = CFG.num_chan``, ``TPL = (NCH >= 64) ? 4 : 2`` templates.
+``CFG``; the request and response structs of the ports as type parameters, each defaulting
+to the ``acg_pkg`` type of the same name with the ``acg_`` prefix: ``ctx_req_t``,
+``ctx_beat_t``, ``ctx_wb_t``, ``cfg_rd_req_t``, ``nco_wb_t``, ``chan_ev_t``, ``ho_req_t``,
+``ho_rsp_t``, ``prop_req_t``; ``req_t``, ``rsp_t`` (register port); ``BASE_ADDR``
+(20'h4_0000); derived ``NCH = CFG.num_chan``, ``TPL = (NCH >= 64) ? 4 : 2`` templates. Every
+``acg_chan_*`` submodule takes the types of its own ports the same way, and ``acg_chan``
+passes its own down by name.
 
 Ports
 -----
@@ -134,13 +143,26 @@ beat b at ``8 NCH + 8 (NCH k + c) + b``: 192 x 128 in the smallest configuration
 arbitration below applies to that RAM's two ports; loads then read their 12 beats one per
 cycle from the one read port.
 
-Port arbitration. State RAM read port: lane loads (round robin between lanes), propagate
-reads, host reads. State RAM write port: lane write-backs (round robin), initialization,
-propagate writes, host writes. Config RAM read port: lane loads and engine reads (round
-robin), propagate reads, host reads. Config RAM write port:
-commit copies, initialization, host shadow writes. A host request is served at least every
-fourth cycle in which it waits, so a host access is answered within 8 cycles plus its own
-access time.
+Port arbitration. Each RAM port is granted every cycle to the first requester in this order
+(*forced host*: the host's register access has waited ``HOST_WAIT_MAX`` cycles in all, 6 with
+two or more lanes, 3 with one; cycles of INIT and of the reset fill are not counted):
+
+================== ==========================================================================
+Port               Order
+================== ==========================================================================
+state read         initialization, forced host, loads (oldest first), propagate, host
+state write        initialization, forced host, write-backs, propagate, host
+config read        initialization, forced host, loads with their commit reads (oldest
+                   first), engine configuration reads, propagate, host
+config write       commit copies (never wait), initialization, host shadow writes
+================== ==========================================================================
+
+A host read also waits in a cycle in which a writer asks for the same word. The engine
+configuration reads take the configuration read port only in a cycle in which no load (and
+no initialization or forced host access) asks for it, so they never delay a load, with or
+without a commit; they are not in a round robin with the loads. A load's bound therefore
+counts only the other lane's load and the host (below, Throughput and latency). A
+host access is answered within 8 cycles plus INIT and its own access time (Clarifications).
 
 Channel states
 --------------
@@ -481,12 +503,35 @@ cycles plus INIT and its own RAM access.
 Throughput and latency
 ----------------------
 
-Context load: 12 beats (7 state, 5 lane configuration); with a commit 7 more configuration
-reads and 7 writes: at most 19 cycles without contention, 26 with the other lane's load and
-the host interleaved. Write-back: 7 beats. Engine configuration read: 4 beats, answered
-within 12 cycles. Per slot on each RAM: at most 19 reads and 7 writes, against slots of at
-least 16 cycles that overlap loads; RAM port load at the target (about 450 slots per lane per
-ms): below 5%.
+Context load: 12 reads (7 state words, 5 lane-configuration words) and 12 beats; at an epoch
+start 14 reads (loop words 5 and 6 with the NCO shadow first); with a commit the same 14
+reads come from the shadow bank and the 7 words are written into the active bank in the
+cycles after their reads (the commit copy, which never waits). Load time, from the cycle in
+which the request is accepted to the cycle of its last beat, both counted: 15 cycles without
+contention (17 at an epoch start or with a commit), at most 19 alone, and at most 26 with the
+other lane's load (with or without a commit) and the host interleaved, whatever the engine
+configuration reads do (they never take a port from a load, above). Cycles of INIT (a START,
+an UPDATE outside RUN, a handover) are not counted: the initialization sequencer takes the
+ports first and a load waits for it. Write-back: 7 beats.
+
+Engine configuration read: 4 reads and 4 beats. From the request's acceptance to the last
+beat it takes 7 cycles when no load reads configuration words, plus one cycle for each
+configuration read of a load and each forced host read granted while it waits: with both
+lanes' loads in progress, each carrying a commit, that is at most 14 + 2 cycles more. A lane
+starts one load per slot; with loads back to back on every lane (a test pattern, not an
+operating one) the engine read has no bound of its own. The loop engine's budget (epoch
+close to NCO write-back) is 1,500 cycles.
+
+Measured by ``test_chan`` (module ``chan_load_commit``, line CHAN_LOAD_COMMIT): a load with a
+commit landed against the other lane's load with a commit at every offset -20 .. +20 cycles,
+host reads back to back (configuration RAM, state RAM or alternating, four start phases)
+and engine reads requested in every cycle: main 492 rounds, worst load 25 cycles (commit
+loads 17 .. 25), worst engine read 20 cycles; smallest (one lane, eight host phases) 24
+rounds, worst load 18 cycles, worst engine read 13 cycles. ``test_chan_traffic`` measures
+loads without a commit (Clarifications).
+
+Per slot on each RAM: at most 14 reads and 7 writes, against slots of at least 16 cycles that
+overlap loads; RAM port load at the target (about 450 slots per lane per ms): below 5%.
 
 Assertions
 ----------
@@ -546,7 +591,7 @@ Readings chosen where the text above leaves a choice:
   ``acg_chan_ev_t``, ``acg_ho_req_t`` and ``acg_ho_rsp_t`` are in ``acg_pkg`` (shared with the
   lane, the scheduler and the loop engine); ``acg_chan_pkg`` keeps the unit's own types.
 * Modules. ``acg_chan_ld`` is one loader per lane; the loop engine's configuration reads are a
-  small sequencer in ``acg_chan``.
+  small sequencer in ``acg_chan``; the port arbitration is ``acg_chan_arb``.
 * Same-cycle rule. A CMD register access is answered in the cycle the arbiter applies it;
   UPD_PENDING is set at the end of that cycle. The boundary capture takes UPD_PENDING as
   registered at the start of its cycle, so an UPDATE answered in the capture cycle is applied at
@@ -569,24 +614,23 @@ Readings chosen where the text above leaves a choice:
   mark set sets STATUS.OVERRUN.
 * A STOPPING channel completes no earlier than 4 cycles after its CHEV_STOP left the unit, so
   ``sched_idle_i`` already reflects the event.
-* Port priority: see the header of ``acg_chan``. Between the lanes the older load (accepted
+* Port priority: see the header of ``acg_chan_arb``. Between the lanes the older load (accepted
   first; the lower lane in the same cycle) goes first on both read ports, so a younger load
   reads its state beats while the older one reads its configuration beats instead of the two
-  alternating beat by beat; the engine's configuration reads alternate with the loads (round
-  robin between the engine and the loads). A host RAM access takes a port that no load or
+  alternating beat by beat; the engine's configuration reads come after the loads (Port
+  arbitration). A host RAM access takes a port that no load or
   engine read asks for, and goes ahead of them only once its register access has waited 6
   cycles in all, 3 with a single lane (its reads and writes together; cycles of INIT and the
-  reset fill, in which host accesses wait, are not counted). This replaces "served at least
-  every fourth cycle in which it waits" in the port arbitration paragraph. The host bound
+  reset fill, in which host accesses wait, are not counted). The host bound
   stays 8 cycles per access: 6, plus at most one cycle per word read while a write-back or
   commit copy writes that word (asserted); a shadow write also waits behind commit copies,
   which never wait. Taking a port from a load only after those waiting cycles keeps a context
   load within 26 cycles with the other lane's load and the host interleaved; the engine's
-  reads (4 per epoch close) come on top. Measured by ``test_chan_traffic`` (loads without a
+  reads (4 per epoch close) wait behind the loads and add nothing. Measured by ``test_chan_traffic`` (loads without a
   commit), main: 15 cycles alone, 22 with both lanes, 23 with the host interleaved (22 with
   the stimulus before RESUME was added to the state layout), host worst access 10 cycles
-  against 4 uncontended. Loads with a commit (14 reads) are not measured
-  under contention.
+  against 4 uncontended. Loads with a commit (14 reads and 7 copy writes) under contention:
+  ``chan_load_commit`` (Throughput and latency).
 * The NCO shadow uses ``acg_ram_1r1w`` in both configurations; the wrapper keeps arrays of at
   most 4,096 bits (the smallest configuration's 8 x 66) in flops.
 * Load order: state beats 0 .. 6, then configuration beats 8 .. 12. At an epoch start the loader

@@ -8,7 +8,9 @@ register answer, context beat, write-back acceptance and handover is known exact
   of 7 beats in order, random or full ready; the cycle in which beat 0 of a closing
   write-back is accepted is the boundary capture (model.boundary_capture), applied before
   the register answers of the same cycle (UPD_PENDING as registered at the start of it);
-- loop engine: NCO write-backs (valid only);
+- loop engine: NCO write-backs (valid only) and configuration reads (valid/ready, one at a
+  time from a queue; the 4 beats checked against the model's active bank as it stands at
+  the request's acceptance, so a test keeps commits of the channel out of a read's window);
 - scheduler: sched_idle_i (all ones unless a test holds a channel busy) and the channel
   events, recorded;
 - job queue: handover requests and results.
@@ -41,6 +43,7 @@ HO_LAYOUT = [("l2_short", 14), ("l2_init", 14), ("l2_out", 14), ("l2_fb", 14),
              ("tpl", 2), ("job_id", 8)]
 HORSP_LAYOUT = [("job_id", 8), ("gen", 4), ("chan", 7), ("ok", 1), ("valid", 1)]
 CREQ_W, BEAT_W, WB_W = 11, 134, 145
+ENG_IDX = [8, 9, 13, 14]  # engine configuration read beats: active words 0, 1, 5, 6
 # State fields defined after START or a handover (the others are the code generator's and
 # the RAM holds whatever was there before).
 START_FIELDS = ["next_sidx", "car_phase", "car_fw", "gen", "ep_start", "init_pending", "first",
@@ -75,6 +78,18 @@ class Load:
     first_cycle: int = -1
     last_cycle: int = -1
     applied: bool = False
+    at: int = 0  # first cycle in which the request is driven
+
+
+@dataclass
+class EngRead:
+    chan: int
+    at: int = 0  # first cycle in which the request is driven
+    acc_cycle: int = -1
+    exp: list = None
+    beats: list = field(default_factory=list)
+    last_cycle: int = -1
+    done: Event = field(default_factory=Event)
 
 
 @dataclass
@@ -110,6 +125,9 @@ class ChanTestBase(AcgTestBase):
         self.loads_done = []
         self.wb_q = [[] for _ in range(self.nl)]
         self.nco_q = []
+        self.er_q = []  # engine configuration reads to drive
+        self.er_open = []  # accepted, beats pending
+        self.er_done = []
         self.ho_q = []
         self.ho_rsp = []
         self.ho_acc = []  # (cycle, req)
@@ -291,10 +309,26 @@ class ChanTestBase(AcgTestBase):
                        f"{res['exp']}")
 
     # ---------------------------------------------------------------- lane traffic helpers
-    def load(self, lane, c, fields=None):
-        ld = Load(chan=c, gen=self.model.ch[c].gen, req_cycle=self.cycle, fields=fields)
+    def load(self, lane, c, fields=None, at=0):
+        ld = Load(chan=c, gen=self.model.ch[c].gen, req_cycle=max(self.cycle, at),
+                  fields=fields, at=at)
         self.ld_q[lane].append(ld)
         return ld
+
+    def engine_read(self, c, at=0):
+        er = EngRead(chan=c, at=at)
+        self.er_q.append(er)
+        return er
+
+    def check_engine_read(self, er):
+        idxs = [i for i, _ in er.beats]
+        if idxs != ENG_IDX:
+            self.error(f"engine read chan {er.chan}: beat indices {idxs}, expected {ENG_IDX}")
+            return
+        for (i, got), exp in zip(er.beats, er.exp):
+            if got != exp:
+                self.error(f"engine read chan {er.chan} beat {i}: 0x{got:032x}, expected "
+                           f"0x{exp:032x}")
 
     def write_back(self, lane, c, state, closed=0, overrun=0, at=0, gen=None):
         g = self.model.ch[c].gen if gen is None else gen
@@ -377,7 +411,7 @@ class ChanTestBase(AcgTestBase):
             wbv = 0
             wb = 0
             for l in range(self.nl):
-                if self.ld_q[l]:
+                if self.ld_q[l] and self.ld_q[l][0].at <= t:
                     ld = self.ld_q[l][0]
                     creq_v |= 1 << l
                     creq |= pack(CTX_REQ_LAYOUT, chan=ld.chan, gen=ld.gen) << (CREQ_W * l)
@@ -396,6 +430,9 @@ class ChanTestBase(AcgTestBase):
             nco = self.nco_q.pop(0) if self.nco_q else None
             d.nco_wb_i.value = pack(NCOWB_LAYOUT, valid=1, **nco) if nco else 0
             d.sched_idle_i.value = self.idle_mask
+            er = self.er_q[0] if self.er_q and self.er_q[0].at <= t else None
+            d.cfg_rd_valid_i.value = int(er is not None)
+            d.cfg_rd_i.value = er.chan if er is not None else 0
             ho = self.ho_q[0] if self.ho_q else None
             d.ho_valid_i.value = int(ho is not None and ho.get("at", 0) <= t)
             if ho is not None:
@@ -443,6 +480,24 @@ class ChanTestBase(AcgTestBase):
                     if applied:
                         self.hit("cp_commit_applied")
                     self.ld_open[l].append(ld)
+            eb = unpack(BEAT_LAYOUT, int(d.cfg_rd_beat_o.value))
+            if eb["valid"]:
+                if not self.er_open:
+                    self.error(f"cycle {t}: engine configuration beat without a request")
+                else:
+                    e0 = self.er_open[0]
+                    e0.beats.append((eb["idx"], eb["data"]))
+                    if eb["last"]:
+                        e0.last_cycle = t
+                        self.er_open.pop(0)
+                        self.check_engine_read(e0)
+                        self.er_done.append(e0)
+                        e0.done.set()
+            if er is not None and int(d.cfg_rd_ready_o.value):
+                self.er_q.pop(0)
+                er.acc_cycle = t
+                er.exp = self.model.engine_read(er.chan)
+                self.er_open.append(er)
             if nco:
                 self.model.nco_wb(nco["chan"], nco["gen"], nco["car_fw"], nco["code_step"],
                                   nco["phase_flip"], nco["sec_reset"], nco["no_update"])

@@ -366,3 +366,9 @@ class ChanModel:
                 ch.nco.valid = False
             st = st_put(st, "ep_start", 0)
         return st, ch.active & ((1 << 640) - 1), applied, refused
+
+    def engine_read(self, c):
+        """Loop engine configuration read: the active bank's words 0, 1 (lane) and 5, 6
+        (loop), as beats 8, 9, 13 and 14."""
+        act = self.ch[c].active
+        return [get(act, BEAT_W * w, BEAT_W) for w in (0, 1, 5, 6)]

@@ -139,6 +139,7 @@ _FIGURE_TAGS = (
     "TOP_HO_RACE",
     "TOP_LOAD_CLOSE",
     "TOP_PERF_MEAS",
+    "CHAN_LOAD_COMMIT",
 )
 
 

@@ -3,7 +3,8 @@ runs each cocotb test module of dv/tests/chan/ as its own pytest case on that on
 build (fixed seeds, random
 initial state, assertions on). Loads, write-backs, register answers and handovers are
 checked against acg_model.chan; the traffic module prints the measured host wait and load
-times (line CHAN_TRAFFIC)."""
+times (line CHAN_TRAFFIC), the commit-load module the worst load time with a commit against
+the other lane's load, host reads and engine reads (line CHAN_LOAD_COMMIT)."""
 
 import sys
 from pathlib import Path
@@ -19,6 +20,7 @@ CHAN_TESTS = [
     "chan_shadow",
     "chan_own",
     "chan_prop",
+    "chan_load_commit",
 ]
 
 

@@ -3,62 +3,66 @@
 //   1 shadow, word 8 (NCH k + c) + b) and NCO shadow RAM, all through acg_ram_1r1w; per-lane
 //   context loaders (acg_chan_ld), write-back acceptance (acg_chan_wb), initialization
 //   sequencer (acg_chan_init), ownership arbiter (acg_chan_own), host access (acg_chan_regs),
-//   the power controller's propagate requests (acg_chan_prop) and the loop engine's
-//   configuration reads. Arbitrates every RAM port each cycle:
-//     state read:   init, host (forced), loaders (oldest load first), propagate, host
-//     state write:  init, host (forced), write-back, propagate, host
-//     config read:  init, host (forced), loaders (oldest first) and engine (round robin),
-//                   propagate, host
-//     config write: commit copy, init, host
-//   The host is forced once its register access has waited HOST_WAIT_MAX cycles in all.
-//   A host read of the word being written in the same cycle waits one cycle.
+//   the power controller's propagate requests (acg_chan_prop), the RAM port arbitration
+//   (acg_chan_arb: loads, and their commits, ahead of the engine's configuration reads), the
+//   loop engine's configuration read sequencer, the per-channel EP_START, NCO-valid and
+//   shadow-check flags, and the event multiplexer to the scheduler.
 // Latency: context beats two cycles after each granted read; see the submodules.
 // Handshakes: ctx_req, wb, cfg_rd, ho, prop valid/ready; ctx_beat, cfg_rd_beat, nco_wb,
 //   chan_ev, ho_rsp, prop_err valid only; register port as acg_pkg.
 module acg_chan #(
-    parameter  acg_pkg::acg_cfg_t                           CFG       = acg_pkg::ACG_CFG_MAIN,
-    parameter  type                                         req_t     = acg_pkg::acg_reg_req_t,
-    parameter  type                                         rsp_t     = acg_pkg::acg_reg_rsp_t,
-    parameter  logic              [acg_pkg::REG_ADDR_W-1:0] BASE_ADDR = 20'h4_0000,
-    localparam int unsigned                                 NCH       = CFG.num_chan,
-    localparam int unsigned                                 NL        = CFG.num_lanes
+    parameter acg_pkg::acg_cfg_t CFG = acg_pkg::ACG_CFG_MAIN,
+    parameter type ctx_req_t = acg_pkg::acg_ctx_req_t,
+    parameter type ctx_beat_t = acg_pkg::acg_ctx_beat_t,
+    parameter type ctx_wb_t = acg_pkg::acg_ctx_wb_t,
+    parameter type cfg_rd_req_t = acg_pkg::acg_cfg_rd_req_t,
+    parameter type nco_wb_t = acg_pkg::acg_nco_wb_t,
+    parameter type chan_ev_t = acg_pkg::acg_chan_ev_t,
+    parameter type ho_req_t = acg_pkg::acg_ho_req_t,
+    parameter type ho_rsp_t = acg_pkg::acg_ho_rsp_t,
+    parameter type prop_req_t = acg_pkg::acg_prop_req_t,
+    parameter type req_t = acg_pkg::acg_reg_req_t,
+    parameter type rsp_t = acg_pkg::acg_reg_rsp_t,
+    parameter logic [acg_pkg::REG_ADDR_W-1:0] BASE_ADDR = 20'h4_0000,
+    localparam int unsigned NCH = CFG.num_chan,
+    localparam int unsigned NL = CFG.num_lanes
 ) (
     // Clock and reset
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
     // Lane context ports, one per lane
-    input  logic                     [ NL-1:0] ctx_req_valid_i,
-    output logic                     [ NL-1:0] ctx_req_ready_o,
-    input  acg_pkg::acg_ctx_req_t    [ NL-1:0] ctx_req_i,
-    output acg_pkg::acg_ctx_beat_t   [ NL-1:0] ctx_beat_o,
-    input  logic                     [ NL-1:0] wb_valid_i,
-    output logic                     [ NL-1:0] wb_ready_o,
-    input  acg_pkg::acg_ctx_wb_t     [ NL-1:0] wb_i,
+    input  logic        [ NL-1:0] ctx_req_valid_i,
+    output logic        [ NL-1:0] ctx_req_ready_o,
+    input  ctx_req_t    [ NL-1:0] ctx_req_i,
+    output ctx_beat_t   [ NL-1:0] ctx_beat_o,
+    input  logic        [ NL-1:0] wb_valid_i,
+    output logic        [ NL-1:0] wb_ready_o,
+    input  ctx_wb_t     [ NL-1:0] wb_i,
     // Loop engine
-    input  logic                               cfg_rd_valid_i,
-    output logic                               cfg_rd_ready_o,
-    input  acg_pkg::acg_cfg_rd_req_t           cfg_rd_i,
-    output acg_pkg::acg_ctx_beat_t             cfg_rd_beat_o,
-    input  acg_pkg::acg_nco_wb_t               nco_wb_i,
+    input  logic                  cfg_rd_valid_i,
+    output logic                  cfg_rd_ready_o,
+    input  cfg_rd_req_t           cfg_rd_i,
+    output ctx_beat_t             cfg_rd_beat_o,
+    input  nco_wb_t               nco_wb_i,
     // Scheduler
-    output acg_pkg::acg_chan_ev_t              chan_ev_o,
-    input  logic                     [NCH-1:0] sched_idle_i,
+    output chan_ev_t              chan_ev_o,
+    input  logic        [NCH-1:0] sched_idle_i,
     // Handover (job queue)
-    input  logic                               ho_valid_i,
-    output logic                               ho_ready_o,
-    input  acg_pkg::acg_ho_req_t               ho_i,
-    output acg_pkg::acg_ho_rsp_t               ho_rsp_o,
+    input  logic                  ho_valid_i,
+    output logic                  ho_ready_o,
+    input  ho_req_t               ho_i,
+    output ho_rsp_t               ho_rsp_o,
     // Register port
-    input  req_t                               reg_req_i,
-    output rsp_t                               reg_rsp_o,
+    input  req_t                  reg_req_i,
+    output rsp_t                  reg_rsp_o,
     // Power control: propagate requests
-    input  logic                               prop_valid_i,
-    output logic                               prop_ready_o,
-    input  acg_pkg::acg_prop_req_t             prop_i,
-    output logic                               prop_busy_o,
-    output logic                               prop_err_o,
+    input  logic                  prop_valid_i,
+    output logic                  prop_ready_o,
+    input  prop_req_t             prop_i,
+    output logic                  prop_busy_o,
+    output logic                  prop_err_o,
     // Status
-    output logic                     [NCH-1:0] run_o
+    output logic        [NCH-1:0] run_o
 );
 
   import acg_pkg::*;
@@ -70,13 +74,6 @@ module acg_chan #(
   localparam int unsigned CAW = IDXW + 4;
   localparam int unsigned NCOW = 2 * NCO_W + 2;
   localparam int unsigned TPL = (NCH >= 64) ? 4 : 2;
-  localparam int unsigned NRR = 2;  // configuration-read round robin: loaders, engine
-  localparam int unsigned RR_LD = 0;
-  localparam int unsigned RR_ER = 1;
-  // Host waiting cycles per register access (outside INIT) before it goes ahead of the loads.
-  // One lane: a load alone has slack for a host read every fourth cycle.
-  localparam int unsigned HOST_WAIT_MAX = (NL > 1) ? 6 : 3;
-  localparam int unsigned HWW = $clog2(HOST_WAIT_MAX + 1);
   localparam logic [CHK_W-1:0] CHK_RST = 4'b0011;
 
   if (!acg_pkg::cfg_ok(CFG)) begin : g_cfg_check
@@ -90,161 +87,150 @@ module acg_chan #(
   // Signals
   // ------------------------------------------------------------------------------------------
   // RAM ports
-  logic                                         st_rd_en;
-  logic           [        SAW-1:0]             st_rd_addr;
-  logic           [         BW-1:0]             st_rd_data;
-  logic                                         st_wr_en;
-  logic           [        SAW-1:0]             st_wr_addr;
-  logic           [         BW-1:0]             st_wr_data;
-  logic                                         cf_rd_en;
-  logic           [        CAW-1:0]             cf_rd_addr;
-  logic           [         BW-1:0]             cf_rd_data;
-  logic                                         cf_wr_en;
-  logic           [        CAW-1:0]             cf_wr_addr;
-  logic           [         BW-1:0]             cf_wr_data;
-  logic                                         nco_rd_en;
-  logic           [       IDXW-1:0]             nco_rd_addr;
-  logic           [       NCOW-1:0]             nco_rd_data;
-  logic                                         nco_wr_en;
+  logic                                   st_rd_en;
+  logic           [  SAW-1:0]             st_rd_addr;
+  logic           [   BW-1:0]             st_rd_data;
+  logic                                   st_wr_en;
+  logic           [  SAW-1:0]             st_wr_addr;
+  logic           [   BW-1:0]             st_wr_data;
+  logic                                   cf_rd_en;
+  logic           [  CAW-1:0]             cf_rd_addr;
+  logic           [   BW-1:0]             cf_rd_data;
+  logic                                   cf_wr_en;
+  logic           [  CAW-1:0]             cf_wr_addr;
+  logic           [   BW-1:0]             cf_wr_data;
+  logic                                   nco_rd_en;
+  logic           [ IDXW-1:0]             nco_rd_addr;
+  logic           [ NCOW-1:0]             nco_rd_data;
+  logic                                   nco_wr_en;
   // Loaders
-  logic           [         NL-1:0]             ld_st_req;
-  logic           [         NL-1:0][   SAW-1:0] ld_st_addr;
-  logic           [         NL-1:0]             ld_st_gnt;
-  logic           [         NL-1:0]             ld_cf_req;
-  logic           [         NL-1:0][   CAW-1:0] ld_cf_addr;
-  logic           [         NL-1:0]             ld_cf_nco;
-  logic           [         NL-1:0]             ld_cf_gnt;
-  logic           [         NL-1:0]             ld_cw_req;
-  logic           [         NL-1:0][   CAW-1:0] ld_cw_addr;
-  logic           [         NL-1:0][    BW-1:0] ld_cw_data;
-  logic           [         NL-1:0]             ld_acc;
-  logic           [         NL-1:0][  IDXW-1:0] ld_acc_chan;
-  logic           [         NL-1:0]             ld_apply_clr;
-  logic           [         NL-1:0][  IDXW-1:0] ld_apply_chan;
-  logic           [         NL-1:0]             ld_apply_err;
-  logic           [         NL-1:0]             ld_ev_valid;
-  acg_chan_ev_t   [         NL-1:0]             ld_ev;
-  logic           [         NL-1:0]             ld_ev_ready;
+  logic           [   NL-1:0]             ld_st_req;
+  logic           [   NL-1:0][   SAW-1:0] ld_st_addr;
+  logic           [   NL-1:0]             ld_st_gnt;
+  logic           [   NL-1:0]             ld_cf_req;
+  logic           [   NL-1:0][   CAW-1:0] ld_cf_addr;
+  logic           [   NL-1:0]             ld_cf_nco;
+  logic           [   NL-1:0]             ld_cf_gnt;
+  logic           [   NL-1:0]             ld_cw_req;
+  logic           [   NL-1:0][   CAW-1:0] ld_cw_addr;
+  logic           [   NL-1:0][    BW-1:0] ld_cw_data;
+  logic           [   NL-1:0]             ld_acc;
+  logic           [   NL-1:0][  IDXW-1:0] ld_acc_chan;
+  logic           [   NL-1:0]             ld_apply_clr;
+  logic           [   NL-1:0][  IDXW-1:0] ld_apply_chan;
+  logic           [   NL-1:0]             ld_apply_err;
+  logic           [   NL-1:0]             ld_ev_valid;
+  chan_ev_t       [   NL-1:0]             ld_ev;
+  logic           [   NL-1:0]             ld_ev_ready;
   // Write-back
-  logic                                         wb_wr_req;
-  logic           [        SAW-1:0]             wb_wr_addr;
-  logic           [         BW-1:0]             wb_wr_data;
-  logic                                         wb_wr_gnt;
-  logic                                         cap_valid;
-  logic           [       IDXW-1:0]             cap_chan;
-  logic                                         ovr_valid;
-  logic           [       IDXW-1:0]             ovr_chan;
+  logic                                   wb_wr_req;
+  logic           [  SAW-1:0]             wb_wr_addr;
+  logic           [   BW-1:0]             wb_wr_data;
+  logic                                   wb_wr_gnt;
+  logic                                   cap_valid;
+  logic           [ IDXW-1:0]             cap_chan;
+  logic                                   ovr_valid;
+  logic           [ IDXW-1:0]             ovr_chan;
   // Initialization
-  logic                                         in_st_rd_req;
-  logic           [        SAW-1:0]             in_st_rd_addr;
-  logic                                         in_st_wr_req;
-  logic           [        SAW-1:0]             in_st_wr_addr;
-  logic           [         BW-1:0]             in_st_wr_data;
-  logic                                         in_cf_rd_req;
-  logic           [        CAW-1:0]             in_cf_rd_addr;
-  logic                                         in_cf_wr_req;
-  logic           [        CAW-1:0]             in_cf_wr_addr;
-  logic           [         BW-1:0]             in_cf_wr_data;
-  logic                                         in_cf_wr_gnt;
-  logic                                         init_busy;
-  logic                                         init_rst_busy;
-  logic                                         init_req;
-  acg_init_kind_e                               init_kind;
-  logic           [       IDXW-1:0]             init_chan;
-  logic           [      GEN_W-1:0]             init_gen;
-  logic                                         init_done;
-  acg_chan_ev_t                                 init_ev;
-  logic                                         init_done_ack;
-  logic                                         in_chk_wr;
-  logic           [       IDXW-1:0]             in_chk_chan;
-  logic           [      CHK_W-1:0]             in_chk;
+  logic                                   in_st_rd_req;
+  logic           [  SAW-1:0]             in_st_rd_addr;
+  logic                                   in_st_wr_req;
+  logic           [  SAW-1:0]             in_st_wr_addr;
+  logic           [   BW-1:0]             in_st_wr_data;
+  logic                                   in_cf_rd_req;
+  logic           [  CAW-1:0]             in_cf_rd_addr;
+  logic                                   in_cf_wr_req;
+  logic           [  CAW-1:0]             in_cf_wr_addr;
+  logic           [   BW-1:0]             in_cf_wr_data;
+  logic                                   in_cf_wr_gnt;
+  logic                                   init_busy;
+  logic                                   init_rst_busy;
+  logic                                   init_req;
+  acg_init_kind_e                         init_kind;
+  logic           [ IDXW-1:0]             init_chan;
+  logic           [GEN_W-1:0]             init_gen;
+  logic                                   init_done;
+  chan_ev_t                               init_ev;
+  logic                                   init_done_ack;
+  logic                                   in_chk_wr;
+  logic           [ IDXW-1:0]             in_chk_chan;
+  logic           [CHK_W-1:0]             in_chk;
   // Host
-  logic                                         h_st_rd_req;
-  logic           [        SAW-1:0]             h_st_rd_addr;
-  logic                                         h_st_rd_gnt;
-  logic                                         h_st_wr_req;
-  logic           [        SAW-1:0]             h_st_wr_addr;
-  logic           [         BW-1:0]             h_st_wr_data;
-  logic                                         h_st_wr_gnt;
-  logic                                         h_cf_rd_req;
-  logic           [        CAW-1:0]             h_cf_rd_addr;
-  logic                                         h_cf_rd_gnt;
-  logic                                         h_cf_wr_req;
-  logic           [        CAW-1:0]             h_cf_wr_addr;
-  logic           [         BW-1:0]             h_cf_wr_data;
-  logic                                         h_cf_wr_gnt;
-  logic           [        HWW-1:0]             h_wait_q;
-  logic                                         h_waiting;
-  logic                                         h_force;
-  logic                                         h_busy;
-  logic                                         h_chk_wr;
-  logic           [       IDXW-1:0]             h_chk_chan;
-  logic           [      CHK_W-1:0]             h_chk_mask;
-  logic           [      CHK_W-1:0]             h_chk;
-  logic                                         op_valid;
-  logic           [       IDXW-1:0]             op_chan;
-  acg_chan_cmd_e                                op_cmd;
-  logic                                         op_done;
-  logic                                         op_err;
-  logic                                         w1c_valid;
-  logic           [       IDXW-1:0]             w1c_chan;
-  logic           [            3:0]             w1c_mask;
-  logic                                         shadow_err;
-  logic           [       IDXW-1:0]             shadow_err_chan;
-  logic                                         ho_en;
-  logic           [        TPL-1:0][BANK_W-1:0] tpl;
+  logic                                   h_st_rd_req;
+  logic           [  SAW-1:0]             h_st_rd_addr;
+  logic                                   h_st_rd_gnt;
+  logic                                   h_st_wr_req;
+  logic           [  SAW-1:0]             h_st_wr_addr;
+  logic           [   BW-1:0]             h_st_wr_data;
+  logic                                   h_st_wr_gnt;
+  logic                                   h_cf_rd_req;
+  logic           [  CAW-1:0]             h_cf_rd_addr;
+  logic                                   h_cf_rd_gnt;
+  logic                                   h_cf_wr_req;
+  logic           [  CAW-1:0]             h_cf_wr_addr;
+  logic           [   BW-1:0]             h_cf_wr_data;
+  logic                                   h_cf_wr_gnt;
+  logic                                   h_busy;
+  logic                                   h_chk_wr;
+  logic           [ IDXW-1:0]             h_chk_chan;
+  logic           [CHK_W-1:0]             h_chk_mask;
+  logic           [CHK_W-1:0]             h_chk;
+  logic                                   op_valid;
+  logic           [ IDXW-1:0]             op_chan;
+  acg_chan_cmd_e                          op_cmd;
+  logic                                   op_done;
+  logic                                   op_err;
+  logic                                   w1c_valid;
+  logic           [ IDXW-1:0]             w1c_chan;
+  logic           [      3:0]             w1c_mask;
+  logic                                   shadow_err;
+  logic           [ IDXW-1:0]             shadow_err_chan;
+  logic                                   ho_en;
+  logic           [  TPL-1:0][BANK_W-1:0] tpl;
   // Ownership
-  acg_chan_st_e   [        NCH-1:0]             st;
-  logic           [        NCH-1:0][       1:0] owner;
-  logic           [        NCH-1:0][ GEN_W-1:0] gen;
-  logic           [        NCH-1:0]             upd_pending;
-  logic           [        NCH-1:0]             apply;
-  logic           [        NCH-1:0][       3:0] sticky;
-  logic           [        NCH-1:0]             free;
-  logic           [           31:0]             ho_count;
-  logic           [           31:0]             ho_fail;
-  logic                                         own_ev_valid;
-  acg_chan_ev_t                                 own_ev;
-  logic                                         own_ev_ready;
+  acg_chan_st_e   [  NCH-1:0]             st;
+  logic           [  NCH-1:0][       1:0] owner;
+  logic           [  NCH-1:0][ GEN_W-1:0] gen;
+  logic           [  NCH-1:0]             upd_pending;
+  logic           [  NCH-1:0]             apply;
+  logic           [  NCH-1:0][       3:0] sticky;
+  logic           [  NCH-1:0]             free;
+  logic           [     31:0]             ho_count;
+  logic           [     31:0]             ho_fail;
+  logic                                   own_ev_valid;
+  chan_ev_t                               own_ev;
+  logic                                   own_ev_ready;
   // Per-channel flags
-  logic           [        NCH-1:0]             ep_start_q;
-  logic           [        NCH-1:0]             nco_vld_q;
-  logic           [        NCH-1:0][ CHK_W-1:0] chk_q;
-  logic           [        NCH-1:0]             shadow_ok;
+  logic           [  NCH-1:0]             ep_start_q;
+  logic           [  NCH-1:0]             nco_vld_q;
+  logic           [  NCH-1:0][ CHK_W-1:0] chk_q;
+  logic           [  NCH-1:0]             shadow_ok;
   // Engine configuration reads
-  logic                                         er_busy_q;
-  logic           [       IDXW-1:0]             er_chan_q;
-  logic           [            1:0]             er_step_q;
-  logic                                         er_req;
-  logic                                         er_gnt;
-  logic                                         er_rd_q;
-  logic           [            1:0]             er_rd_step_q;
-  acg_ctx_beat_t                                er_beat_q;
+  logic                                   er_busy_q;
+  logic           [ IDXW-1:0]             er_chan_q;
+  logic           [      1:0]             er_step_q;
+  logic                                   er_req;
+  logic           [  CAW-1:0]             er_addr;
+  logic                                   er_gnt;
+  logic                                   er_rd_q;
+  logic           [      1:0]             er_rd_step_q;
+  ctx_beat_t                              er_beat_q;
   // Arbitration
-  logic           [        NRR-1:0]             cf_rr_req;
-  logic           [        NRR-1:0]             cf_rr_gnt;
-  logic           [$clog2(NRR)-1:0]             unused_cf_rr_idx;
-  logic           [         NL-1:0][    NL-1:0] older;
-  logic           [         NL-1:0]             st_first;
-  logic           [         NL-1:0]             cf_first;
-  logic                                         h_st_rd_ok;
-  logic                                         h_cf_rd_ok;
-  logic                                         h_cf_rd_hit;
-  acg_chan_ev_t                                 chan_ev_q;
+  chan_ev_t                               chan_ev_q;
   // Propagation
-  logic                                         pr_st_rd_req;
-  logic           [        SAW-1:0]             pr_st_rd_addr;
-  logic                                         pr_st_rd_gnt;
-  logic                                         pr_cf_rd_req;
-  logic           [        CAW-1:0]             pr_cf_rd_addr;
-  logic                                         pr_cf_rd_gnt;
-  logic                                         pr_wr_req;
-  logic           [        SAW-1:0]             pr_wr_addr;
-  logic           [         BW-1:0]             pr_wr_data;
-  logic                                         pr_wr_gnt;
-  logic                                         pr_ev_valid;
-  acg_chan_ev_t                                 pr_ev;
-  logic                                         pr_ev_ready;
+  logic                                   pr_st_rd_req;
+  logic           [  SAW-1:0]             pr_st_rd_addr;
+  logic                                   pr_st_rd_gnt;
+  logic                                   pr_cf_rd_req;
+  logic           [  CAW-1:0]             pr_cf_rd_addr;
+  logic                                   pr_cf_rd_gnt;
+  logic                                   pr_wr_req;
+  logic           [  SAW-1:0]             pr_wr_addr;
+  logic           [   BW-1:0]             pr_wr_data;
+  logic                                   pr_wr_gnt;
+  logic                                   pr_ev_valid;
+  chan_ev_t                               pr_ev;
+  logic                                   pr_ev_ready;
 
   // ------------------------------------------------------------------------------------------
   // RAMs
@@ -297,237 +283,87 @@ module acg_chan #(
       ((st[IDXW'(nco_wb_i.chan)] == CH_RUN) || (st[IDXW'(nco_wb_i.chan)] == CH_STOPPING));
 
   // ------------------------------------------------------------------------------------------
-  // Host priority. A host RAM access takes a port that no load (or engine read) asks for; it
-  // goes ahead of them only once its register access has waited HOST_WAIT_MAX cycles in all
-  // (the count restarts with every access and stops during INIT). Taking a port from a load
-  // delays that load and the younger ones by at most a cycle, and the host does so only after
-  // HOST_WAIT_MAX waiting cycles of an access; a load's bound then holds with the other lane's
-  // load and the host interleaved. The host waits at most HOST_WAIT_MAX cycles plus INIT, plus
-  // a cycle per word read while that word is written (and commit copies, for a shadow write).
+  // RAM port arbitration
   // ------------------------------------------------------------------------------------------
-  assign h_waiting = (h_st_rd_req && !h_st_rd_gnt) || (h_st_wr_req && !h_st_wr_gnt) ||
-      (h_cf_rd_req && !h_cf_rd_gnt) || (h_cf_wr_req && !h_cf_wr_gnt);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      h_wait_q <= '0;
-    end else if (!h_busy) begin
-      h_wait_q <= '0;
-    end else if (h_waiting && !init_busy && !h_force) begin
-      h_wait_q <= h_wait_q + HWW'(1);
-    end
-  end
-
-  assign h_force = (h_wait_q == HWW'(HOST_WAIT_MAX));
-
-  // ------------------------------------------------------------------------------------------
-  // Load age: older[k][l] when loader k accepted its current load before loader l (the lower
-  // index on the same cycle). Every acceptance of l sets both bits of each pair with l, so the
-  // relation is a strict order among the loaders with a load in progress.
-  // ------------------------------------------------------------------------------------------
-  for (genvar k = 0; k < NL; k++) begin : g_age_row
-    for (genvar l = 0; l < NL; l++) begin : g_age_col
-      if (k == l) begin : g_diag
-        assign older[k][l] = 1'b0;
-      end else begin : g_pair
-        logic older_q;
-        always_ff @(posedge clk_i or negedge rst_ni) begin
-          if (!rst_ni) begin
-            older_q <= 1'b0;
-          end else if (ld_acc[k] && ld_acc[l]) begin
-            older_q <= (k < l);
-          end else if (ld_acc[l]) begin
-            older_q <= 1'b1;
-          end else if (ld_acc[k]) begin
-            older_q <= 1'b0;
-          end
-        end
-        assign older[k][l] = older_q;
-      end
-    end
-  end
-
-  // Oldest load first: a loader wins a read port when no older load asks for the same port.
-  // The younger load then reads its other phase in parallel on the other port (state beats
-  // against configuration beats), so two loads overlap instead of alternating beat by beat.
-  always_comb begin
-    st_first = ld_st_req;
-    cf_first = ld_cf_req;
-    for (int unsigned l = 0; l < NL; l++) begin
-      for (int unsigned k = 0; k < NL; k++) begin
-        if (older[k][l] && ld_st_req[k]) begin
-          st_first[l] = 1'b0;
-        end
-        if (older[k][l] && ld_cf_req[k]) begin
-          cf_first[l] = 1'b0;
-        end
-      end
-    end
-  end
-
-  // ------------------------------------------------------------------------------------------
-  // State RAM write port: init, forced host, write-back, propagate, host
-  // ------------------------------------------------------------------------------------------
-  always_comb begin
-    wb_wr_gnt   = 1'b0;
-    h_st_wr_gnt = 1'b0;
-    pr_wr_gnt   = 1'b0;
-    st_wr_en    = 1'b0;
-    st_wr_addr  = in_st_wr_addr;
-    st_wr_data  = in_st_wr_data;
-    if (in_st_wr_req) begin
-      st_wr_en = 1'b1;
-    end else if (h_st_wr_req && (h_force || (!wb_wr_req && !pr_wr_req))) begin
-      st_wr_en    = 1'b1;
-      h_st_wr_gnt = 1'b1;
-      st_wr_addr  = h_st_wr_addr;
-      st_wr_data  = h_st_wr_data;
-    end else if (wb_wr_req) begin
-      st_wr_en   = 1'b1;
-      wb_wr_gnt  = 1'b1;
-      st_wr_addr = wb_wr_addr;
-      st_wr_data = wb_wr_data;
-    end else if (pr_wr_req) begin
-      st_wr_en   = 1'b1;
-      pr_wr_gnt  = 1'b1;
-      st_wr_addr = pr_wr_addr;
-      st_wr_data = pr_wr_data;
-    end
-  end
-
-  // ------------------------------------------------------------------------------------------
-  // State RAM read port: init, forced host, loaders (oldest first), propagate, host
-  // ------------------------------------------------------------------------------------------
-  assign h_st_rd_ok = h_st_rd_req && !(st_wr_en && (st_wr_addr == h_st_rd_addr));
-
-  always_comb begin
-    ld_st_gnt    = '0;
-    h_st_rd_gnt  = 1'b0;
-    pr_st_rd_gnt = 1'b0;
-    st_rd_en     = 1'b0;
-    st_rd_addr   = in_st_rd_addr;
-    if (in_st_rd_req) begin
-      st_rd_en = 1'b1;
-    end else if (h_st_rd_ok && (h_force || ((ld_st_req == '0) && !pr_st_rd_req))) begin
-      st_rd_en    = 1'b1;
-      h_st_rd_gnt = 1'b1;
-      st_rd_addr  = h_st_rd_addr;
-    end else if (ld_st_req != '0) begin
-      st_rd_en  = 1'b1;
-      ld_st_gnt = st_first;
-      for (int unsigned l = 0; l < NL; l++) begin
-        if (st_first[l]) begin
-          st_rd_addr = ld_st_addr[l];
-        end
-      end
-    end else if (pr_st_rd_req) begin
-      st_rd_en     = 1'b1;
-      pr_st_rd_gnt = 1'b1;
-      st_rd_addr   = pr_st_rd_addr;
-    end
-  end
-
-  // ------------------------------------------------------------------------------------------
-  // Configuration RAM write port: commit copy (never waits), init, host
-  // ------------------------------------------------------------------------------------------
-  always_comb begin
-    in_cf_wr_gnt = 1'b0;
-    h_cf_wr_gnt  = 1'b0;
-    cf_wr_en     = 1'b0;
-    cf_wr_addr   = in_cf_wr_addr;
-    cf_wr_data   = in_cf_wr_data;
-    if (ld_cw_req != '0) begin
-      cf_wr_en = 1'b1;
-      for (int unsigned l = 0; l < NL; l++) begin
-        if (ld_cw_req[l]) begin
-          cf_wr_addr = ld_cw_addr[l];
-          cf_wr_data = ld_cw_data[l];
-        end
-      end
-    end else if (in_cf_wr_req) begin
-      cf_wr_en     = 1'b1;
-      in_cf_wr_gnt = 1'b1;
-    end else if (h_cf_wr_req) begin
-      cf_wr_en    = 1'b1;
-      h_cf_wr_gnt = 1'b1;
-      cf_wr_addr  = h_cf_wr_addr;
-      cf_wr_data  = h_cf_wr_data;
-    end
-  end
-
-  // ------------------------------------------------------------------------------------------
-  // Configuration RAM read port: init, forced host, loaders (oldest first) and engine (round
-  // robin between the two), host. The NCO shadow is read with a loader's word-5 read.
-  // ------------------------------------------------------------------------------------------
-  // A host read waits while a writer of the same cycle requests its address. The address is
-  // compared per write source, not after the write-port multiplexer, whose output fans out to
-  // every macro tile: a writer that loses the write port in that cycle also holds the read
-  // back (one cycle, never an early read). The host's own write is never requested together
-  // with its read.
-  always_comb begin
-    h_cf_rd_hit = in_cf_wr_req && (in_cf_wr_addr == h_cf_rd_addr);
-    for (int unsigned l = 0; l < NL; l++) begin
-      if (ld_cw_req[l] && (ld_cw_addr[l] == h_cf_rd_addr)) begin
-        h_cf_rd_hit = 1'b1;
-      end
-    end
-  end
-
-  assign h_cf_rd_ok       = h_cf_rd_req && !h_cf_rd_hit;
-  assign cf_rr_req[RR_LD] = (ld_cf_req != '0);
-  assign cf_rr_req[RR_ER] = er_req;
-
-  acg_arb_rr #(
-      .N(NRR)
-  ) u_cf_rr (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (cf_rr_req),
-      .ack_i    ((ld_cf_gnt != '0) || er_gnt),
-      .gnt_o    (cf_rr_gnt),
-      .gnt_idx_o(unused_cf_rr_idx)
+  acg_chan_arb #(
+      .CFG(CFG)
+  ) u_arb (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .in_st_rd_req_i (in_st_rd_req),
+      .in_st_rd_addr_i(in_st_rd_addr),
+      .in_st_wr_req_i (in_st_wr_req),
+      .in_st_wr_addr_i(in_st_wr_addr),
+      .in_st_wr_data_i(in_st_wr_data),
+      .in_cf_rd_req_i (in_cf_rd_req),
+      .in_cf_rd_addr_i(in_cf_rd_addr),
+      .in_cf_wr_req_i (in_cf_wr_req),
+      .in_cf_wr_addr_i(in_cf_wr_addr),
+      .in_cf_wr_data_i(in_cf_wr_data),
+      .in_cf_wr_gnt_o (in_cf_wr_gnt),
+      .init_busy_i    (init_busy),
+      .h_busy_i       (h_busy),
+      .h_st_rd_req_i  (h_st_rd_req),
+      .h_st_rd_addr_i (h_st_rd_addr),
+      .h_st_rd_gnt_o  (h_st_rd_gnt),
+      .h_st_wr_req_i  (h_st_wr_req),
+      .h_st_wr_addr_i (h_st_wr_addr),
+      .h_st_wr_data_i (h_st_wr_data),
+      .h_st_wr_gnt_o  (h_st_wr_gnt),
+      .h_cf_rd_req_i  (h_cf_rd_req),
+      .h_cf_rd_addr_i (h_cf_rd_addr),
+      .h_cf_rd_gnt_o  (h_cf_rd_gnt),
+      .h_cf_wr_req_i  (h_cf_wr_req),
+      .h_cf_wr_addr_i (h_cf_wr_addr),
+      .h_cf_wr_data_i (h_cf_wr_data),
+      .h_cf_wr_gnt_o  (h_cf_wr_gnt),
+      .ld_acc_i       (ld_acc),
+      .ld_st_req_i    (ld_st_req),
+      .ld_st_addr_i   (ld_st_addr),
+      .ld_st_gnt_o    (ld_st_gnt),
+      .ld_cf_req_i    (ld_cf_req),
+      .ld_cf_addr_i   (ld_cf_addr),
+      .ld_cf_nco_i    (ld_cf_nco),
+      .ld_cf_gnt_o    (ld_cf_gnt),
+      .ld_cw_req_i    (ld_cw_req),
+      .ld_cw_addr_i   (ld_cw_addr),
+      .ld_cw_data_i   (ld_cw_data),
+      .wb_wr_req_i    (wb_wr_req),
+      .wb_wr_addr_i   (wb_wr_addr),
+      .wb_wr_data_i   (wb_wr_data),
+      .wb_wr_gnt_o    (wb_wr_gnt),
+      .er_req_i       (er_req),
+      .er_addr_i      (er_addr),
+      .er_gnt_o       (er_gnt),
+      .pr_st_rd_req_i (pr_st_rd_req),
+      .pr_st_rd_addr_i(pr_st_rd_addr),
+      .pr_st_rd_gnt_o (pr_st_rd_gnt),
+      .pr_cf_rd_req_i (pr_cf_rd_req),
+      .pr_cf_rd_addr_i(pr_cf_rd_addr),
+      .pr_cf_rd_gnt_o (pr_cf_rd_gnt),
+      .pr_wr_req_i    (pr_wr_req),
+      .pr_wr_addr_i   (pr_wr_addr),
+      .pr_wr_data_i   (pr_wr_data),
+      .pr_wr_gnt_o    (pr_wr_gnt),
+      .st_rd_en_o     (st_rd_en),
+      .st_rd_addr_o   (st_rd_addr),
+      .st_wr_en_o     (st_wr_en),
+      .st_wr_addr_o   (st_wr_addr),
+      .st_wr_data_o   (st_wr_data),
+      .cf_rd_en_o     (cf_rd_en),
+      .cf_rd_addr_o   (cf_rd_addr),
+      .cf_wr_en_o     (cf_wr_en),
+      .cf_wr_addr_o   (cf_wr_addr),
+      .cf_wr_data_o   (cf_wr_data),
+      .nco_rd_en_o    (nco_rd_en),
+      .nco_rd_addr_o  (nco_rd_addr)
   );
-
-  always_comb begin
-    ld_cf_gnt    = '0;
-    er_gnt       = 1'b0;
-    h_cf_rd_gnt  = 1'b0;
-    pr_cf_rd_gnt = 1'b0;
-    cf_rd_en     = 1'b0;
-    cf_rd_addr   = in_cf_rd_addr;
-    nco_rd_en    = 1'b0;
-    nco_rd_addr  = '0;
-    if (in_cf_rd_req) begin
-      cf_rd_en = 1'b1;
-    end else if (h_cf_rd_ok && (h_force || ((cf_rr_req == '0) && !pr_cf_rd_req))) begin
-      cf_rd_en    = 1'b1;
-      h_cf_rd_gnt = 1'b1;
-      cf_rd_addr  = h_cf_rd_addr;
-    end else if (cf_rr_req != '0) begin
-      cf_rd_en = 1'b1;
-      er_gnt   = cf_rr_gnt[RR_ER];
-      if (cf_rr_gnt[RR_ER]) begin
-        cf_rd_addr = {1'b0, er_chan_q, (er_step_q[1] ? 3'd5 : 3'd0) + 3'(er_step_q[0])};
-      end
-      for (int unsigned l = 0; l < NL; l++) begin
-        if (cf_rr_gnt[RR_LD] && cf_first[l]) begin
-          ld_cf_gnt[l] = 1'b1;
-          cf_rd_addr   = ld_cf_addr[l];
-          nco_rd_en    = ld_cf_nco[l];
-          nco_rd_addr  = ld_cf_addr[l][3+:IDXW];
-        end
-      end
-    end else if (pr_cf_rd_req) begin
-      cf_rd_en     = 1'b1;
-      pr_cf_rd_gnt = 1'b1;
-      cf_rd_addr   = pr_cf_rd_addr;
-    end
-  end
 
   // ------------------------------------------------------------------------------------------
   // Loop engine configuration reads: active words 0, 1, 5, 6 as beats 8, 9, 13, 14
   // ------------------------------------------------------------------------------------------
   assign er_req         = er_busy_q;
+  assign er_addr        = {1'b0, er_chan_q, (er_step_q[1] ? 3'd5 : 3'd0) + 3'(er_step_q[0])};
   assign cfg_rd_ready_o = !er_busy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -647,7 +483,10 @@ module acg_chan #(
   // ------------------------------------------------------------------------------------------
   for (genvar l = 0; l < NL; l++) begin : g_ld
     acg_chan_ld #(
-        .CFG(CFG)
+        .CFG(CFG),
+        .ctx_req_t(ctx_req_t),
+        .ctx_beat_t(ctx_beat_t),
+        .chan_ev_t(chan_ev_t)
     ) u_ld (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
@@ -685,7 +524,9 @@ module acg_chan #(
   end
 
   acg_chan_prop #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .chan_ev_t(chan_ev_t),
+      .prop_req_t(prop_req_t)
   ) u_prop (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -714,7 +555,8 @@ module acg_chan #(
   );
 
   acg_chan_wb #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .ctx_wb_t(ctx_wb_t)
   ) u_wb (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -734,7 +576,9 @@ module acg_chan #(
   );
 
   acg_chan_init #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .chan_ev_t(chan_ev_t),
+      .ho_req_t(ho_req_t)
   ) u_init (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -771,7 +615,9 @@ module acg_chan #(
   );
 
   acg_chan_own #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .chan_ev_t(chan_ev_t),
+      .ho_rsp_t(ho_rsp_t)
   ) u_own (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -881,68 +727,11 @@ module acg_chan #(
 
   // Assertions
 `ifndef SYNTHESIS
-  a_copy_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ld_cw_req))
-  else $error("acg_chan: two commit copy writes in one cycle");
-
-  a_init_cf_wr_not_blocked_twice :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (in_cf_wr_req && !in_cf_wr_gnt) |=> in_cf_wr_gnt)
-  else $error("acg_chan: initialization write waited more than one cycle");
-
-  a_cf_rr_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(cf_rr_gnt))
-  else $error("acg_chan: configuration read grant not one-hot");
-
-  a_ld_st_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ld_st_gnt))
-  else $error("acg_chan: state read grant not one-hot");
-
-  a_ld_cf_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ld_cf_gnt))
-  else $error("acg_chan: configuration read grant to two loaders");
-
   a_ev_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {own_ev_ready, ld_ev_ready, pr_ev_ready}
   ))
   else $error("acg_chan: two events taken in one cycle");
-
-  // A waiting host access is served within 8 cycles outside initialization.
-  logic [3:0] h_wait_cnt_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      h_wait_cnt_q <= '0;
-    end else if (((h_st_rd_req && !h_st_rd_gnt) || (h_st_wr_req && !h_st_wr_gnt) ||
-                  (h_cf_rd_req && !h_cf_rd_gnt) || (h_cf_wr_req && !h_cf_wr_gnt)) &&
-                 !init_busy) begin
-      h_wait_cnt_q <= h_wait_cnt_q + 4'd1;
-    end else begin
-      h_wait_cnt_q <= '0;
-    end
-  end
-
-  a_host_progress :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) h_wait_cnt_q < 4'd8)
-  else $error("acg_chan: host RAM access waited 8 cycles");
-
-  // Per register access, outside INIT: at most HOST_WAIT_MAX waiting cycles on the read ports
-  // and the state write port, plus one per word read while a write to the same word goes on.
-  logic [3:0] h_acc_wait_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      h_acc_wait_q <= '0;
-    end else if (!h_busy) begin
-      h_acc_wait_q <= '0;
-    end else if (((h_st_rd_req && !h_st_rd_gnt) || (h_st_wr_req && !h_st_wr_gnt) ||
-                  (h_cf_rd_req && !h_cf_rd_gnt)) && !init_busy && (h_acc_wait_q != 4'hF)) begin
-      h_acc_wait_q <= h_acc_wait_q + 4'd1;
-    end
-  end
-
-  a_host_access_wait :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) h_acc_wait_q <= 4'(HOST_WAIT_MAX + 2))
-  else $error("acg_chan: host register access waited more than its bound");
 
   for (genvar l = 0; l < NL; l++) begin : g_lane_chk
     a_no_load_while_wb :

@@ -13,13 +13,15 @@
 //   granted (the unit gives this sequencer priority, so at most 16 cycles).
 // Handshakes: req_i accepted when busy_o is low; done_o held until done_ack_i.
 module acg_chan_init #(
-    parameter  acg_pkg::acg_cfg_t CFG  = acg_pkg::ACG_CFG_MAIN,
-    localparam int unsigned       NCH  = CFG.num_chan,
-    localparam int unsigned       IDXW = (NCH > 1) ? $clog2(NCH) : 1,
-    localparam int unsigned       GW   = acg_pkg::GEN_W,
-    localparam int unsigned       BW   = acg_pkg::CTX_BEAT_W,
-    localparam int unsigned       SAW  = IDXW + 3,
-    localparam int unsigned       CAW  = IDXW + 4
+    parameter  acg_pkg::acg_cfg_t CFG       = acg_pkg::ACG_CFG_MAIN,
+    parameter  type               chan_ev_t = acg_pkg::acg_chan_ev_t,
+    parameter  type               ho_req_t  = acg_pkg::acg_ho_req_t,
+    localparam int unsigned       NCH       = CFG.num_chan,
+    localparam int unsigned       IDXW      = (NCH > 1) ? $clog2(NCH) : 1,
+    localparam int unsigned       GW        = acg_pkg::GEN_W,
+    localparam int unsigned       BW        = acg_pkg::CTX_BEAT_W,
+    localparam int unsigned       SAW       = IDXW + 3,
+    localparam int unsigned       CAW       = IDXW + 4
 ) (
     // Clock and reset
     input  logic                                                    clk_i,
@@ -29,12 +31,12 @@ module acg_chan_init #(
     input  acg_chan_pkg::acg_init_kind_e                            kind_i,
     input  logic                         [                IDXW-1:0] chan_i,
     input  logic                         [                  GW-1:0] gen_i,
-    input  acg_pkg::acg_ho_req_t                                    ho_i,
+    input  ho_req_t                                                 ho_i,
     input  logic                         [acg_chan_pkg::BANK_W-1:0] tpl_i,
     output logic                                                    busy_o,
     output logic                                                    rst_busy_o,
     output logic                                                    done_o,
-    output acg_pkg::acg_chan_ev_t                                   done_ev_o,
+    output chan_ev_t                                                done_ev_o,
     input  logic                                                    done_ack_i,
     // Shadow check flags of a handover's new shadow bank
     output logic                                                    chk_wr_o,
@@ -84,8 +86,8 @@ module acg_chan_init #(
   logic            [     BW-1:0] st_beat_q;
   logic            [     BW-1:0] cf_beat_q;
   logic            [ BANK_W-1:0] hbank_q;
-  acg_ho_req_t                   ho_q;
-  acg_chan_ev_t                  ev_q;
+  ho_req_t                       ho_q;
+  chan_ev_t                      ev_q;
   logic            [  CHK_W-1:0] chk_q;
   // Step control
   logic                          need_st_rd;

@@ -13,54 +13,57 @@
 // Handshakes: ctx_req_valid_i / ctx_req_ready_o; beats valid only; RAM reads request/grant;
 //   the copy write is always granted (it has priority); ev_valid_o / ev_ready_i.
 module acg_chan_ld #(
-    parameter  acg_pkg::acg_cfg_t CFG  = acg_pkg::ACG_CFG_MAIN,
-    localparam int unsigned       NCH  = CFG.num_chan,
-    localparam int unsigned       IDXW = (NCH > 1) ? $clog2(NCH) : 1,
-    localparam int unsigned       BW   = acg_pkg::CTX_BEAT_W,
-    localparam int unsigned       SAW  = IDXW + 3,
-    localparam int unsigned       CAW  = IDXW + 4,
-    localparam int unsigned       NCOW = 2 * acg_pkg::NCO_W + 2
+    parameter  acg_pkg::acg_cfg_t CFG        = acg_pkg::ACG_CFG_MAIN,
+    parameter  type               ctx_req_t  = acg_pkg::acg_ctx_req_t,
+    parameter  type               ctx_beat_t = acg_pkg::acg_ctx_beat_t,
+    parameter  type               chan_ev_t  = acg_pkg::acg_chan_ev_t,
+    localparam int unsigned       NCH        = CFG.num_chan,
+    localparam int unsigned       IDXW       = (NCH > 1) ? $clog2(NCH) : 1,
+    localparam int unsigned       BW         = acg_pkg::CTX_BEAT_W,
+    localparam int unsigned       SAW        = IDXW + 3,
+    localparam int unsigned       CAW        = IDXW + 4,
+    localparam int unsigned       NCOW       = 2 * acg_pkg::NCO_W + 2
 ) (
     // Clock and reset
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
     // Lane context port
-    input  logic                              ctx_req_valid_i,
-    output logic                              ctx_req_ready_o,
-    input  acg_pkg::acg_ctx_req_t             ctx_req_i,
-    output acg_pkg::acg_ctx_beat_t            ctx_beat_o,
+    input  logic                 ctx_req_valid_i,
+    output logic                 ctx_req_ready_o,
+    input  ctx_req_t             ctx_req_i,
+    output ctx_beat_t            ctx_beat_o,
     // Per-channel flags
-    input  logic                   [ NCH-1:0] ep_start_i,
-    input  logic                   [ NCH-1:0] apply_i,
-    input  logic                   [ NCH-1:0] shadow_ok_i,
-    input  logic                   [ NCH-1:0] nco_valid_i,
-    input  logic                              init_busy_i,
+    input  logic      [ NCH-1:0] ep_start_i,
+    input  logic      [ NCH-1:0] apply_i,
+    input  logic      [ NCH-1:0] shadow_ok_i,
+    input  logic      [ NCH-1:0] nco_valid_i,
+    input  logic                 init_busy_i,
     // Load accepted: the EP_START mirror and the NCO shadow valid bit are consumed
-    output logic                              acc_o,
-    output logic                   [IDXW-1:0] acc_chan_o,
+    output logic                 acc_o,
+    output logic      [IDXW-1:0] acc_chan_o,
     // Commit result
-    output logic                              apply_clr_o,
-    output logic                   [IDXW-1:0] apply_chan_o,
-    output logic                              apply_err_o,
+    output logic                 apply_clr_o,
+    output logic      [IDXW-1:0] apply_chan_o,
+    output logic                 apply_err_o,
     // CHEV_EPS event
-    output logic                              ev_valid_o,
-    output acg_pkg::acg_chan_ev_t             ev_o,
-    input  logic                              ev_ready_i,
+    output logic                 ev_valid_o,
+    output chan_ev_t             ev_o,
+    input  logic                 ev_ready_i,
     // State RAM read
-    output logic                              st_rd_req_o,
-    output logic                   [ SAW-1:0] st_rd_addr_o,
-    input  logic                              st_rd_gnt_i,
-    input  logic                   [  BW-1:0] st_rd_data_i,
+    output logic                 st_rd_req_o,
+    output logic      [ SAW-1:0] st_rd_addr_o,
+    input  logic                 st_rd_gnt_i,
+    input  logic      [  BW-1:0] st_rd_data_i,
     // Configuration RAM read (with the NCO shadow read in the word-5 step) and copy write
-    output logic                              cf_rd_req_o,
-    output logic                   [ CAW-1:0] cf_rd_addr_o,
-    output logic                              cf_rd_nco_o,
-    input  logic                              cf_rd_gnt_i,
-    input  logic                   [  BW-1:0] cf_rd_data_i,
-    input  logic                   [NCOW-1:0] nco_rd_data_i,
-    output logic                              cf_wr_req_o,
-    output logic                   [ CAW-1:0] cf_wr_addr_o,
-    output logic                   [  BW-1:0] cf_wr_data_o
+    output logic                 cf_rd_req_o,
+    output logic      [ CAW-1:0] cf_rd_addr_o,
+    output logic                 cf_rd_nco_o,
+    input  logic                 cf_rd_gnt_i,
+    input  logic      [  BW-1:0] cf_rd_data_i,
+    input  logic      [NCOW-1:0] nco_rd_data_i,
+    output logic                 cf_wr_req_o,
+    output logic      [ CAW-1:0] cf_wr_addr_o,
+    output logic      [  BW-1:0] cf_wr_data_o
 );
 
   import acg_pkg::*;
@@ -77,35 +80,35 @@ module acg_chan_ld #(
     $error("acg_chan_ld: invalid configuration");
   end
 
-  logic                      busy_q;
-  logic          [ IDXW-1:0] chan_q;
-  logic          [GEN_W-1:0] gen_q;
-  logic                      ep_q;
-  logic                      ap_q;
-  logic                      apok_q;
-  logic                      nco_ok_q;
-  logic          [      3:0] step_q;
-  logic                      rd_vld_q;
-  logic          [      3:0] rd_step_q;
-  logic                      fin_q;
-  logic                      ovr_carr_q;
-  logic                      ovr_code_q;
-  logic          [NCO_W-1:0] carr_host_q;
-  logic          [NCO_W-1:0] code_host_q;
-  logic          [ NCOW-1:0] nco_q;
-  acg_ctx_beat_t             beat_q;
-  logic                      ev_full_q;
-  acg_chan_ev_t              ev_q;
-  logic                      step_is_st;
-  logic                      step_gnt;
-  logic                      accept;
-  logic          [      2:0] word;
-  logic          [      2:0] rd_word;
-  acg_ctx_beat_t             beat_d;
-  logic          [NCO_W-1:0] nco_car_fw;
-  logic          [NCO_W-1:0] nco_code_step;
-  logic                      nco_flip;
-  logic                      nco_sec_reset;
+  logic                  busy_q;
+  logic      [ IDXW-1:0] chan_q;
+  logic      [GEN_W-1:0] gen_q;
+  logic                  ep_q;
+  logic                  ap_q;
+  logic                  apok_q;
+  logic                  nco_ok_q;
+  logic      [      3:0] step_q;
+  logic                  rd_vld_q;
+  logic      [      3:0] rd_step_q;
+  logic                  fin_q;
+  logic                  ovr_carr_q;
+  logic                  ovr_code_q;
+  logic      [NCO_W-1:0] carr_host_q;
+  logic      [NCO_W-1:0] code_host_q;
+  logic      [ NCOW-1:0] nco_q;
+  ctx_beat_t             beat_q;
+  logic                  ev_full_q;
+  chan_ev_t              ev_q;
+  logic                  step_is_st;
+  logic                  step_gnt;
+  logic                  accept;
+  logic      [      2:0] word;
+  logic      [      2:0] rd_word;
+  ctx_beat_t             beat_d;
+  logic      [NCO_W-1:0] nco_car_fw;
+  logic      [NCO_W-1:0] nco_code_step;
+  logic                  nco_flip;
+  logic                  nco_sec_reset;
 
   // ------------------------------------------------------------------------------------------
   // Acceptance and step requests

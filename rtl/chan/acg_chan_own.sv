@@ -13,11 +13,13 @@
 //   one cycle (the initialization sequencer is idle when it is raised); init_done_i held until
 //   init_done_ack_o; ev_valid_o / ev_ready_i.
 module acg_chan_own #(
-    parameter  acg_pkg::acg_cfg_t CFG  = acg_pkg::ACG_CFG_MAIN,
-    localparam int unsigned       NCH  = CFG.num_chan,
-    localparam int unsigned       NL   = CFG.num_lanes,
-    localparam int unsigned       IDXW = (NCH > 1) ? $clog2(NCH) : 1,
-    localparam int unsigned       GW   = acg_pkg::GEN_W
+    parameter  acg_pkg::acg_cfg_t CFG       = acg_pkg::ACG_CFG_MAIN,
+    parameter  type               chan_ev_t = acg_pkg::acg_chan_ev_t,
+    parameter  type               ho_rsp_t  = acg_pkg::acg_ho_rsp_t,
+    localparam int unsigned       NCH       = CFG.num_chan,
+    localparam int unsigned       NL        = CFG.num_lanes,
+    localparam int unsigned       IDXW      = (NCH > 1) ? $clog2(NCH) : 1,
+    localparam int unsigned       GW        = acg_pkg::GEN_W
 ) (
     // Clock and reset
     input  logic                                              clk_i,
@@ -34,7 +36,7 @@ module acg_chan_own #(
     input  logic                         [     7:0]           ho_job_i,
     input  logic                                              ho_en_i,
     input  logic                                              ho_block_i,
-    output acg_pkg::acg_ho_rsp_t                              ho_rsp_o,
+    output ho_rsp_t                                           ho_rsp_o,
     // Initialization sequencer
     input  logic                                              init_busy_i,
     output logic                                              init_req_o,
@@ -42,12 +44,12 @@ module acg_chan_own #(
     output logic                         [IDXW-1:0]           init_chan_o,
     output logic                         [  GW-1:0]           init_gen_o,
     input  logic                                              init_done_i,
-    input  acg_pkg::acg_chan_ev_t                             init_ev_i,
+    input  chan_ev_t                                          init_ev_i,
     output logic                                              init_done_ack_o,
     // Scheduler status and events
     input  logic                         [ NCH-1:0]           sched_idle_i,
     output logic                                              ev_valid_o,
-    output acg_pkg::acg_chan_ev_t                             ev_o,
+    output chan_ev_t                                          ev_o,
     input  logic                                              ev_ready_i,
     // Configuration check of each shadow bank
     input  logic                         [ NCH-1:0]           shadow_ok_i,
@@ -117,7 +119,7 @@ module acg_chan_own #(
   logic         [ NCH-1:0]         stop_cand_q;
   logic         [ NCH-1:0]         ovr_cand_q;
   logic                            ev_full_q;
-  acg_chan_ev_t                    ev_q;
+  chan_ev_t                        ev_q;
   logic         [     2:0]         guard_q;
 
   // Operation of this cycle
@@ -138,7 +140,7 @@ module acg_chan_own #(
   logic         ho_apply;
   logic         ho_ok;
   logic         ev_push;
-  acg_chan_ev_t ev_new;
+  chan_ev_t     ev_new;
   acg_chan_st_e op_st;
   logic         op_ok_cfg;
 

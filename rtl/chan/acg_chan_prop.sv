@@ -15,12 +15,14 @@
 //   in RUN is accepted and dropped; the writes are dropped if at the first write the channel
 //   is no longer in RUN of the generation it was read with.
 module acg_chan_prop #(
-    parameter  acg_pkg::acg_cfg_t CFG  = acg_pkg::ACG_CFG_MAIN,
-    localparam int unsigned       NCH  = CFG.num_chan,
-    localparam int unsigned       IDXW = (NCH > 1) ? $clog2(NCH) : 1,
-    localparam int unsigned       SAW  = IDXW + 3,
-    localparam int unsigned       CAW  = IDXW + 4,
-    localparam int unsigned       BW   = acg_pkg::CTX_BEAT_W
+    parameter  acg_pkg::acg_cfg_t CFG        = acg_pkg::ACG_CFG_MAIN,
+    parameter  type               chan_ev_t  = acg_pkg::acg_chan_ev_t,
+    parameter  type               prop_req_t = acg_pkg::acg_prop_req_t,
+    localparam int unsigned       NCH        = CFG.num_chan,
+    localparam int unsigned       IDXW       = (NCH > 1) ? $clog2(NCH) : 1,
+    localparam int unsigned       SAW        = IDXW + 3,
+    localparam int unsigned       CAW        = IDXW + 4,
+    localparam int unsigned       BW         = acg_pkg::CTX_BEAT_W
 ) (
     // Clock and reset
     input  logic                                      clk_i,
@@ -28,7 +30,7 @@ module acg_chan_prop #(
     // Propagate requests (power controller)
     input  logic                                      prop_valid_i,
     output logic                                      prop_ready_o,
-    input  acg_pkg::acg_prop_req_t                    prop_i,
+    input  prop_req_t                                 prop_i,
     output logic                                      busy_o,
     output logic                                      err_o,
     // Channel ownership state
@@ -51,7 +53,7 @@ module acg_chan_prop #(
     input  logic                                      st_wr_gnt_i,
     // CHEV_PROP event to the scheduler
     output logic                                      ev_valid_o,
-    output acg_pkg::acg_chan_ev_t                     ev_o,
+    output chan_ev_t                                  ev_o,
     input  logic                                      ev_ready_i
 );
 
@@ -425,8 +427,8 @@ module acg_chan_prop #(
   // ------------------------------------------------------------------------------------------
   // Event and status
   // ------------------------------------------------------------------------------------------
-  acg_chan_ev_t ev_q;
-  logic         err_q;
+  chan_ev_t ev_q;
+  logic     err_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -8,9 +8,11 @@
 //   and OVERRUN. Keeps the per-channel shadow check flags current. Unmapped offsets and
 //   windows of channels that do not exist answer err = 1.
 // Latency: flop registers 2 cycles; a RAM field 3 to 5 cycles plus the wait for the RAM port
-//   (served at least every fourth waiting cycle); a command is answered in the cycle the
-//   ownership arbiter applies it. Accesses wait while the initialization sequencer runs.
-// Handshakes: acg_pkg register port; RAM ports request/grant; op_valid_o until op_done_i.
+//   (acg_chan_arb: ahead of the loads after 6 waiting cycles, 3 with one lane); a command is
+//   answered in the cycle the ownership arbiter applies it. Accesses wait while the
+//   initialization sequencer runs.
+// Handshakes: acg_pkg register port, answered through acg_reg_resp (a command in the
+//   arbiter's cycle); RAM ports request/grant; op_valid_o until op_done_i.
 module acg_chan_regs #(
     parameter  acg_pkg::acg_cfg_t                           CFG       = acg_pkg::ACG_CFG_MAIN,
     parameter  type                                         req_t     = acg_pkg::acg_reg_req_t,
@@ -120,8 +122,11 @@ module acg_chan_regs #(
   logic                                   widx_q;
   logic           [   BW-1:0]             d0_q;
   logic           [   BW-1:0]             d1_q;
-  logic                                   rsp_err_q;
-  logic           [     31:0]             rsp_rdata_q;
+  logic                                   rsp_go;
+  logic                                   rsp_mapped;
+  logic           [     31:0]             rsp_value;
+  logic                                   unused_rsp_access;
+  rsp_t                                   rsp;
   logic           [  NCH-1:0]             rd_active_q;
   logic                                   ho_en_q;
   logic           [  TPL-1:0][BANK_W-1:0] tpl_q;
@@ -341,23 +346,15 @@ module acg_chan_regs #(
   // ------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hst_q       <= H_IDLE;
-      widx_q      <= 1'b0;
-      rsp_err_q   <= 1'b0;
-      rsp_rdata_q <= '0;
+      hst_q  <= H_IDLE;
+      widx_q <= 1'b0;
     end else begin
       case (hst_q)
         H_IDLE: begin
-          widx_q      <= 1'b0;
-          rsp_err_q   <= 1'b0;
-          rsp_rdata_q <= '0;
+          widx_q <= 1'b0;
           if (reg_req_i.valid && !init_busy_i) begin
-            if ((kind == K_ERR) || refuse) begin
-              rsp_err_q <= 1'b1;
-              hst_q     <= H_RSP;
-            end else if (kind == K_FLOP) begin
-              rsp_rdata_q <= wr ? '0 : flop_rdata;
-              hst_q       <= H_RSP;
+            if ((kind == K_ERR) || refuse || (kind == K_FLOP)) begin
+              hst_q <= H_RSP;
             end else if (kind == K_CMD) begin
               hst_q <= cmd_none ? H_RSP : H_CMD;
             end else begin
@@ -399,9 +396,6 @@ module acg_chan_regs #(
         end
         default: hst_q <= H_IDLE;
       endcase
-      if ((hst_q == H_CAP) && word_last && !wr) begin
-        rsp_rdata_q <= field_rd;
-      end
     end
   end
 
@@ -416,11 +410,39 @@ module acg_chan_regs #(
     end
   end
 
+  // Response. Every answer but a command's is registered in acg_reg_resp, offered in the
+  // cycle the sequencer moves to H_RSP: a refused or unmapped access (err), a flop register,
+  // a command without a set bit, the last word of a RAM read (the field) or write. A command
+  // is answered in the cycle the arbiter applies it (op_done_i), which the same-cycle rule of
+  // the shadow update depends on; that answer bypasses the registered stage.
+  assign rsp_go = ((hst_q == H_IDLE) && reg_req_i.valid && !init_busy_i &&
+                   ((kind == K_ERR) || refuse || (kind == K_FLOP) ||
+                    ((kind == K_CMD) && cmd_none))) ||
+      ((hst_q == H_CAP) && word_last && !wr) ||
+      ((hst_q == H_WR) && (st_wr_gnt_i || cf_wr_gnt_i) && word_last);
+  assign rsp_mapped = !((hst_q == H_IDLE) && ((kind == K_ERR) || refuse));
+  assign rsp_value = (hst_q == H_IDLE) ? flop_rdata : field_rd;
+
+  acg_reg_resp #(
+      .rsp_t(rsp_t)
+  ) u_resp (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_valid_i(rsp_go),
+      .req_write_i(wr),
+      .reg_rsp_o  (rsp),
+      .mapped_i   (rsp_mapped),
+      .rd_value_i (rsp_value),
+      .access_o   (unused_rsp_access)
+  );
+
   always_comb begin
-    reg_rsp_o       = '0;
-    reg_rsp_o.ready = (hst_q == H_RSP) || ((hst_q == H_CMD) && op_done_i);
-    reg_rsp_o.rdata = (hst_q == H_CMD) ? '0 : rsp_rdata_q;
-    reg_rsp_o.err   = (hst_q == H_CMD) ? op_err_i : rsp_err_q;
+    reg_rsp_o = rsp;
+    if (hst_q == H_CMD) begin
+      reg_rsp_o.ready = op_done_i;
+      reg_rsp_o.rdata = '0;
+      reg_rsp_o.err   = op_err_i;
+    end
   end
 
   assign busy_o     = (hst_q != H_IDLE);

@@ -9,12 +9,13 @@
 //   beat (no beat is accepted in that cycle).
 // Handshakes: wb_valid_i / wb_ready_o per lane; the state write port is request/grant.
 module acg_chan_wb #(
-    parameter  acg_pkg::acg_cfg_t CFG  = acg_pkg::ACG_CFG_MAIN,
-    localparam int unsigned       NCH  = CFG.num_chan,
-    localparam int unsigned       NL   = CFG.num_lanes,
-    localparam int unsigned       IDXW = (NCH > 1) ? $clog2(NCH) : 1,
-    localparam int unsigned       BW   = acg_pkg::CTX_BEAT_W,
-    localparam int unsigned       SAW  = IDXW + 3
+    parameter  acg_pkg::acg_cfg_t CFG      = acg_pkg::ACG_CFG_MAIN,
+    parameter  type               ctx_wb_t = acg_pkg::acg_ctx_wb_t,
+    localparam int unsigned       NCH      = CFG.num_chan,
+    localparam int unsigned       NL       = CFG.num_lanes,
+    localparam int unsigned       IDXW     = (NCH > 1) ? $clog2(NCH) : 1,
+    localparam int unsigned       BW       = acg_pkg::CTX_BEAT_W,
+    localparam int unsigned       SAW      = IDXW + 3
 ) (
     // Clock and reset
     input  logic                                                      clk_i,
@@ -22,7 +23,7 @@ module acg_chan_wb #(
     // Lane write-back beats
     input  logic                       [  NL-1:0]                     wb_valid_i,
     output logic                       [  NL-1:0]                     wb_ready_o,
-    input  acg_pkg::acg_ctx_wb_t       [  NL-1:0]                     wb_i,
+    input  ctx_wb_t                    [  NL-1:0]                     wb_i,
     // Channel state and generation
     input  acg_chan_pkg::acg_chan_st_e [ NCH-1:0]                     st_i,
     input  logic                       [ NCH-1:0][acg_pkg::GEN_W-1:0] gen_i,
@@ -47,16 +48,16 @@ module acg_chan_wb #(
     $error("acg_chan_wb: invalid configuration");
   end
 
-  logic        [    NL-1:0]             sel;
-  logic        [    LW-1:0]             sel_idx;
-  acg_ctx_wb_t                          beat;
-  logic        [  IDXW-1:0]             chan;
-  logic                                 live;
-  logic                                 take;
-  logic        [    NL-1:0][SIDX_W-1:0] tag_q;
-  logic                                 tag_pend_q;
-  logic        [  IDXW-1:0]             tag_chan_q;
-  logic        [SIDX_W-1:0]             tag_val_q;
+  logic    [    NL-1:0]             sel;
+  logic    [    LW-1:0]             sel_idx;
+  ctx_wb_t                          beat;
+  logic    [  IDXW-1:0]             chan;
+  logic                             live;
+  logic                             take;
+  logic    [    NL-1:0][SIDX_W-1:0] tag_q;
+  logic                             tag_pend_q;
+  logic    [  IDXW-1:0]             tag_chan_q;
+  logic    [SIDX_W-1:0]             tag_val_q;
 
   // ------------------------------------------------------------------------------------------
   // Lane selection

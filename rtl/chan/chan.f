@@ -6,4 +6,5 @@ rtl/chan/acg_chan_ld.sv
 rtl/chan/acg_chan_wb.sv
 rtl/chan/acg_chan_regs.sv
 rtl/chan/acg_chan_prop.sv
+rtl/chan/acg_chan_arb.sv
 rtl/chan/acg_chan.sv
