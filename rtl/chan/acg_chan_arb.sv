@@ -396,13 +396,15 @@ module acg_chan_arb #(
   // Per register access, outside INIT: at most HOST_WAIT_MAX waiting cycles on the read ports
   // and the state write port, plus one per word read while a write to the same word goes on.
   logic [3:0] h_acc_wait_q;
+  logic       h_rd_st_wr_wait;
+  assign h_rd_st_wr_wait = (h_st_rd_req_i && !h_st_rd_gnt_o) ||
+      (h_st_wr_req_i && !h_st_wr_gnt_o) || (h_cf_rd_req_i && !h_cf_rd_gnt_o);
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       h_acc_wait_q <= '0;
     end else if (!h_busy_i) begin
       h_acc_wait_q <= '0;
-    end else if (((h_st_rd_req_i && !h_st_rd_gnt_o) || (h_st_wr_req_i && !h_st_wr_gnt_o) ||
-                  (h_cf_rd_req_i && !h_cf_rd_gnt_o)) && !init_busy_i && (h_acc_wait_q != 4'hF)) begin
+    end else if (h_rd_st_wr_wait && !init_busy_i && (h_acc_wait_q != 4'hF)) begin
       h_acc_wait_q <= h_acc_wait_q + 4'd1;
     end
   end
