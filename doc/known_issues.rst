@@ -245,7 +245,8 @@ Missed targets and measured weaknesses
   loads. The sweep covers the other lane's load at offsets -20 .. +20 cycles and host read
   streams at four start phases (eight in the smallest), not every host access mix (shadow
   writes, state writes and commands are left out: they take no read port from a load), and
-  no propagate requests (below the loads on every port).
+  no propagate requests (below the loads on every port). The main case takes about 110 s
+  (492 rounds, about 95,000 cycles through the Python cycle loop of the environment).
 - Channel unit: a load that meets an INIT (START, UPDATE outside RUN, handover) waits for it,
   up to its 24 cycles, past the 26-cycle bound; not measured.
 - Channel unit: an engine configuration read waits behind the loads, so the loop-engine
