@@ -120,7 +120,11 @@ Unit tests
    release, handover, handover racing a release and a claim in the same and adjacent cycles
    (cp_handover_vs_release, cp_handover_vs_claim), no free channel; stale-generation write-backs
    dropped; host accesses against full context traffic (wait bound); RAM contents against a
-   model of the state and banks
+   model of the state and banks; module chan_load_commit: a load carrying a commit landed
+   against the other lane's commit load at every offset of a -20 .. +20-cycle window, with
+   back-to-back host reads and an engine configuration read requested every cycle, every
+   load's time against the 26-cycle bound and its beats, the engine reads' beats, the host
+   reads and the committed banks against ``acg_model.chan`` (CHAN_LOAD_COMMIT)
 
 ``test_chan`` module ``chan_prop`` (built; configurations: main, small)
    propagate requests of the power controller against the power chapter's formulas computed

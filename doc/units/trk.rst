@@ -89,7 +89,9 @@ Pipeline
 --------
 
 Fetch (before issue, overlapped with the previous messages): the arbiter takes the head of a
-close FIFO, requests the configuration read (answered within 12 cycles) and reads the loop
+close FIFO, requests the configuration read (answered within 12 cycles while no lane load reads
+configuration words; loads go first at the channel unit, 20 cycles measured with loads
+interleaved, channel chapter) and reads the loop
 state RAM (1 cycle). Issue at cycle I when the fetch is complete and at least 8 cycles have
 passed since the previous issue. From issue the pipeline has fixed latency and never stalls:
 
