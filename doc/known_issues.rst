@@ -63,20 +63,9 @@ Failing tests
 
 - test_top_pwr, state of the runs on the integrated design (CI pre-check on a clean clone,
   ``make test``, smallest configuration and the main-configuration idle quiesce and test-mode
-  cases): every case passes but top_pwr_qch_deny (next item). Its main-configuration cases
-  other than those two run in ``make test-long`` and were run on main only for top_pwr_duty,
-  against the power controller before its integration.
-- top_pwr_qch_deny (smallest configuration; kept in the suite as an expected failure,
-  xfail): the time-out denial passes (denied 12 bus cycles after QREQn low, no epoch lost since
-  a gap of 0 reference epochs releases without a propagation), but the ring-full request is
-  accepted 29 bus cycles after QREQn low instead of denied. Reading of the scheduler (not
-  yet confirmed by a probe): a channel is "in the middle of an epoch" only while its slot runs;
-  with 64-sample epochs and SLOT_MIN above an epoch, a channel waits at its boundary until the
-  whole next epoch is buffered and then closes it in one short slot, so a request raised
-  between slots parks at once and no record arrives during it; the accept is then what the
-  power chapter specifies and the test's timing assumption is wrong. The test needs a request
-  that lands during a slot (or a staged record) to reach the ring-full denial; until then that
-  denial is tested at the register level only (test_regs regs_qch_job).
+  cases): every case passed but top_pwr_qch_deny, whose ring-full request now lands in the
+  cycle after a slot of the channel opens and is denied (RING_FULL; passes in the smallest
+  configuration). Its main-configuration cases other than those two run in ``make test-long``.
 
 Missed targets and measured weaknesses
 --------------------------------------
@@ -91,7 +80,14 @@ Missed targets and measured weaknesses
   record was dropped too, so its DROPS, SAMPLES and RECORDS fields were not compared (the
   test then checks SNAP_DROP and the DMA's DROP.STAGE only); a snapshot overrun by a start
   index more than the buffer behind the writer is not tested (it needs a stream longer than
-  the buffer).
+  the buffer). The ring-full denial (top_pwr_qch_deny) is reached only with the
+  record of a slot that opens just before the request (the park waits for the slot's end;
+  the DMA's full_drop_o seen in Q_REQUEST, 212 core cycles after the slot opened, smallest
+  configuration); a request that finds only the loop engine's record in flight, or a record
+  in the DMA's core staging, is not tested. A request between slots (400 bus cycles after an
+  EPOCH_CNT read) finds the scheduler parked-idle (no slot open, the channel's OPEN flag
+  clear), the loop engine not busy and the DMA idle (read-only probes), so nothing can be
+  dropped during it and it is accepted, as the power chapter specifies.
 
 - Slots back to back at the top level: the architecture runs consecutive slots with no idle
   cycle; the lane adds none (test_lane) and a read port now delivers back-to-back streams

@@ -231,7 +231,7 @@ protocol checkers bound).
    engine result to first prompt accumulation against one epoch plus 200 cycles
    (cp_handover_latency, TOP_HO_MEAS). ``top_ho_multi`` (main, small): composite signal of
    three satellites, three queued jobs handed over to three channels (lowest free each time),
-   all tracking bit-exact. ``top_ho_race`` (small): host RELEASE of the channel the handover
+   all tracking bit-exact. ``top_ho_race`` (main, small): host RELEASE of the channel the handover
    will claim (lowest FREE) and of an IDLE channel when none is free, the release's arrival
    swept one cycle at a time over -3 .. +3 cycles of the handover request, job re-run per
    point: one winner, the result record (STATUS 3 or 4, NO_FREE_CHANNEL), the release never
@@ -271,7 +271,11 @@ protocol checkers bound).
    (committed, dropped, lost in the failed and later bursts), QACCEPTn, then restart and
    tracking across the gap (cp_quiesce_errored_burst);
    ``top_pwr_qch_deny``: denial by QCH_TMO and by a full ring, the channel running as before
-   each denial (no RESUME, bit-exact with no gap);
+   each denial (no RESUME, bit-exact with no gap); the ring-full request is raised in the
+   cycle after the scheduler opens a slot of the channel (read-only probe), so that the park
+   waits for the slot's end and its record reaches the full ring during Q_REQUEST (the DMA's
+   full_drop_o seen in Q_REQUEST); a request between slots finds the channel at its boundary
+   and nothing staged, and is accepted (power chapter), so it cannot show this denial;
    ``top_pwr_duty``: duty-cycled idle R = 6, G = 3 on two channels, several periods, RESUME
    spacing and every record bit-exact (cp_duty_idle_resume);
    ``top_pwr_cg``: CG_EN under traffic: the gated unit's register answer, tracking unaffected,

@@ -11,6 +11,7 @@ Registers are addressed by the names of the register map and the power chapter."
 
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.utils import get_sim_time
 
 from acg_env import top_pwr_stim as ps
 from acg_env.acq_stim import ca_job, fw_of
@@ -92,6 +93,84 @@ class QchMonitor:
     def last(self, name):
         ev = self.events[name]
         return ev[-1] if ev else (None, None)
+
+
+class QuiesceProbe:
+    """Read-only probes of the quiesce path below u_top (design nets, never written): the
+    scheduler's park request and acknowledge, one channel's slot-open and open-epoch flags
+    (scheduler chapter, Park: OPEN set by a slot end that did not close an epoch), the loop
+    engine's busy_o (core clock); the Q-Channel device state, the DMA's idle_o and full_drop_o
+    (bus clock). Keeps (time in ps, name, value) at every change. A missing net fails the
+    test: the check cannot run without it."""
+
+    CORE = {"park": "sched_park", "parked": "sched_parked", "trk_busy": "trk_busy"}
+    BUS = {"dma_idle": "dma_idle", "full_drop": "dma_full_drop"}
+
+    def __init__(self, dut, chan):
+        top = dut.u_top
+        self.dut = dut
+        self.chan = chan
+        try:
+            self.core = {k: getattr(top, v) for k, v in self.CORE.items()}
+            self.bus = {k: getattr(top, v) for k, v in self.BUS.items()}
+            self.core["slot_open"] = top.u_sched.slot_open_q
+            self.core["open"] = top.u_sched.open_q
+            self.bus["qch_state"] = top.u_regs.u_qch.state_q
+        except AttributeError as exc:
+            raise AssertionError(f"quiesce probe: net not found below u_top ({exc})") from exc
+        self.events = []
+        self.now = {}
+        self._tasks = [cocotb.start_soon(self._run(dut.clk_core, self.core)),
+                       cocotb.start_soon(self._run(dut.clk_bus, self.bus))]
+
+    def _value(self, name, h):
+        try:
+            v = int(h.value)
+        except ValueError:
+            return -1
+        if name in ("slot_open", "open"):
+            v = (v >> self.chan) & 1
+        return v
+
+    async def _run(self, clk, nets):
+        while True:
+            await RisingEdge(clk)
+            await ReadOnly()
+            t = get_sim_time("ps")
+            for name, h in nets.items():
+                v = self._value(name, h)
+                if self.now.get(name) != v:
+                    self.now[name] = v
+                    self.events.append((t, name, v))
+
+    async def wait_rise(self, name, limit, clk=None):
+        """Wait (cycles of clk, core by default) for a rise of a probed flag; returns the
+        cycles waited or None at the limit."""
+        clk = clk or self.dut.clk_core
+        nets = self.core if name in self.core else self.bus
+        last = self._value(name, nets[name])
+        for n in range(limit):
+            await RisingEdge(clk)
+            await ReadOnly()
+            v = self._value(name, nets[name])
+            if v == 1 and last == 0:
+                return n + 1
+            last = v
+        return None
+
+    def since(self, t0, name=None):
+        return [e for e in self.events if e[0] >= t0 and (name is None or e[1] == name)]
+
+    def drops_in_state(self, t0, state):
+        """full_drop_o pulses after t0 seen in a bus cycle with the device in state."""
+        cur = None
+        out = []
+        for t, n, v in sorted(self.since(0), key=lambda e: (e[0], e[1] != "qch_state")):
+            if n == "qch_state":
+                cur = v
+            elif n == "full_drop" and v == 1 and t >= t0 and cur == state:
+                out.append(t)
+        return out
 
 
 class TopPwrTestBase(TopTrkTestBase):

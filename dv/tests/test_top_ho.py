@@ -23,7 +23,7 @@ MODULES = [
     ("top_ho.top_ho_l1ca", ["main", "small"]),
     ("top_ho.top_ho_realtime", ["small"]),
     ("top_ho.top_ho_multi", ["main", "small"]),
-    ("top_ho.top_ho_race", ["small"]),
+    ("top_ho.top_ho_race", ["main", "small"]),
 ]
 CASES = [(m, c) for m, cfgs in MODULES for c in cfgs]
 

@@ -38,9 +38,7 @@ MODULES = [
     ("top_pwr.top_pwr_reset_snap", BOTH),
 ]
 # Failing cases kept in the suite, each with its line in doc/known_issues.rst (Failing tests).
-KNOWN_FAILING = {
-    "top_pwr.top_pwr_qch_deny": "ring-full request accepted instead of denied (known issues)",
-}
+KNOWN_FAILING = {}
 CASES = [pytest.param(m, c, id=f"{m.split('.')[-1]}-{c}",
                       marks=[pytest.mark.xfail(reason=KNOWN_FAILING[m], strict=False)]
                       if m in KNOWN_FAILING else [])
