@@ -7,6 +7,7 @@ alignment, figure tag and further checks; the checks are those of top_load_full.
 import time
 
 import cocotb
+from cocotb.triggers import Timer
 from cocotb.utils import get_sim_time
 
 from acg_env import top_load_stim as ls
@@ -38,6 +39,8 @@ class TopLoadCase(TopLoadTestBase):
     TAG = "TOP_LOAD_MEAS"
     # records each channel may lack at the end of the stream (boundary words still in flight)
     LAG = 3
+    # Simulated time between progress lines (long runs), None for none.
+    PROGRESS_US = None
 
     def build_bands(self):
         name = self.cfg_name
@@ -58,8 +61,20 @@ class TopLoadCase(TopLoadTestBase):
         """Hook: further checks and figures of a subclass; returns text for the line."""
         return ""
 
+    async def progress(self, t_start):
+        """Log simulated time, wall time and the lane closes seen so far, every PROGRESS_US
+        of simulated time (a long run's log shows how far it got)."""
+        step = self.PROGRESS_US * 1_000_000
+        while True:
+            await Timer(step, unit="ps")
+            self.logger.info(f"progress: simulated {get_sim_time('ps') // 1_000_000} us, "
+                             f"wall {time.time() - t_start:.0f} s, "
+                             f"{len(self.lat_mon.lat)} epoch closes written back")
+
     async def body(self):
         self.require_tracking()
+        if self.PROGRESS_US:
+            cocotb.start_soon(self.progress(time.time()))
         cfg = self.cfg
         name = self.cfg_name
         self.slot_mon = LaneSlotMonitor(self.dut, self.lanes)

@@ -40,6 +40,7 @@ class TopLoadPerf(TopLoadCase):
     CA_CHIPS = ls.PERF_CA_CHIPS
     LAG = 1
     TAG = "TOP_PERF_MEAS"
+    PROGRESS_US = 100
 
     def models(self, bands, plist):
         path = os.environ.get("ACG_PERF_MODEL")
