@@ -65,7 +65,9 @@ Failing tests
   ``make test``, smallest configuration and the main-configuration idle quiesce and test-mode
   cases): every case passed but top_pwr_qch_deny, whose ring-full request now lands in the
   cycle after a slot of the channel opens and is denied (RING_FULL; passes in the smallest
-  configuration). Its main-configuration cases other than those two run in ``make test-long``.
+  configuration). Its main-configuration cases other than those two run in ``make test-long``;
+  each was run once on the main configuration with read-only design visibility, one or two at
+  a time on a loaded machine, and each passed (wall times in the test-time line below).
 
 Missed targets and measured weaknesses
 --------------------------------------
@@ -167,7 +169,17 @@ Missed targets and measured weaknesses
   On a machine loaded about four times over, test_top_ho's cases took 70 minutes (top_ho_l1ca
   main), 24 (top_ho_l1ca smallest), 14 (top_ho_race) and 12 (top_ho_multi smallest), and
   top_load_close 30 (main) and 5 (smallest) minutes; the main cases of test_top_ho and
-  top_load_close are in ``make test-long``.
+  top_load_close are in ``make test-long``. With read-only design visibility, one run each of
+  the ``make test-long`` cases and top_ho_race on the main configuration (model built, two or
+  three simulations at a time on a machine shared by eight engineers, pytest wall time):
+  top_pwr_duty 3.2 minutes (simulation 178 s), top_pwr_qch_track 1.2, top_pwr_qch_job 3.1,
+  top_pwr_qch_err 2.2, top_pwr_qch_deny 5.4, top_pwr_cg 1.6, top_pwr_reset_qch 1.2,
+  top_pwr_reset_duty 1.4, top_pwr_reset_snap 1.9, top_snap_host 1.6, top_snap_trig 2.4,
+  top_snap_stop 0.9, top_snap_drop 0.9; top_ho_l1ca 14.3, top_ho_multi 8.9, top_ho_race
+  5.7; top_load_close 3.9; perf_top_load main 85 (model 37 with two workers, simulation 47).
+  Every one passed. The main model's build took about 46 minutes under that load (14:55 to
+  15:41). top_ho_race's main case is listed in test_top_ho.py but not in ``_LONG_CASES``
+  (dv/tests/conftest.py), so ``make test`` runs it until that list names it.
 - Top-level acquisition tests: test_top_acq checks search jobs through the register window
   and ring 1 bit-exactly on both configurations with 0.25 ms dwells (one Doppler pass, no
   verification, no map dump); its busy fraction (27% main) is dominated by the fixed
@@ -176,15 +188,15 @@ Missed targets and measured weaknesses
   group of 128 taps, 256-sample coherent intervals; on the main configuration the satellites'
   Doppler and the bin step are 2 kHz, since 8 bins of 8 kHz alias over its 128-sample blocks);
   top_ho_realtime runs in the smallest configuration only. Measured from the engine's result to
-  the new channel's first prompt accumulation: 187 core cycles (main) and 183 (smallest) against
-  one epoch (13,200 cycles) plus 200. The composite case top_ho_multi (three satellites, three
-  queued jobs, three handed-over channels): passes in the smallest configuration (channels 0, 2
-  and 3 by the lowest-free rule, 17, 20 and 18 records bit-exact, 183 cycles from each result to
-  the first prompt accumulation); the main-configuration case is in make test but its only run
-  was stopped unfinished at 671 us of about 1 ms simulated (the deadline; it had passed the
-  three ring-1 records, the handover answers and the three channels' active configurations
-  without an error, the ring-0 record comparison had not run). The race of a host RELEASE with
-  the handover (top_ho_race) runs in the smallest configuration only: 26 points after a
+  the new channel's first prompt accumulation: 201 core cycles in the last main run (187 in an
+  earlier one) and 183 (smallest) against one epoch (13,200 cycles) plus 200. The composite
+  case top_ho_multi (three satellites, three queued jobs, three handed-over channels): passes
+  on both configurations (channels 0, 2 and 3 by the lowest-free rule, 17, 20 and 18 records
+  bit-exact; from each result to the first prompt accumulation 183 cycles smallest, 191, 201
+  and 187 main; main run in make test-long). The race of a host RELEASE with
+  the handover (top_ho_race) passes on both configurations; main (one run): 16 points, every
+  offset -3 .. +3 in both scenarios with the same winners as below, 17 ring-1 records
+  bit-exact, 1,992 cycles from submission to the handover request. Smallest: 26 points after a
   calibration run reached every arrival offset -3 .. +3 cycles of the release at the channel
   unit from the handover request in both scenarios, with one winner each time: releasing the
   lowest FREE channel, a release at -3 .. -1 is served first (no effect) and at 0 .. +3 the
@@ -193,17 +205,21 @@ Missed targets and measured weaknesses
   handover is refused (STATUS 4, NO_FREE_CHANNEL) before the release; a release reaching the
   arbiter in the cycle of the handover request is served first; 27 ring-1 records bit-exact,
   every channel's STATUS, FREE_MASK and the handover counters as the arbiter model after each
-  point. The main configuration is not run (each NO_FREE point claims and releases all 128
-  channels). The race is swept against the cycle the release enters the channel unit's register
-  port; a release of the channel in INIT reaches the arbiter only after INIT (17 cycles after
-  the handover), so at the arbiter the offsets +2 .. +16 do not occur for that case.
-- Tracking capacity with 1 ms epochs (perf_top_load, make perf): built, not run to the end. The
-  model of the main case takes about 45 minutes of Python alone (42 s per 1 ms L5 channel, 7.5 s
-  per C/A channel, measured) and the simulation about 4.5 ms of the whole block, several hours
-  at the main configuration's measured speed (test_top_ho's main case, 0.9 ms, took 70 minutes);
-  only the smallest case's model precomputation was run (8 channels, 5 or 6 epochs each, 289 s
-  with two workers). The 1 ms-epoch capacity targets (no overrun, lane busy at most 50%, records
-  bit-exact over at least three epochs) are therefore not yet measured at the top level.
+  point (smallest configuration). The race is swept against the cycle the release enters the
+  channel unit's register port; a release of the channel in INIT reaches the arbiter only
+  after INIT (17 cycles after the handover), so at the arbiter the offsets +2 .. +16 do not
+  occur for that case.
+- Tracking capacity with 1 ms epochs (perf_top_load, make perf): the smallest configuration's
+  case passes (8 C/A channels at 4.092 Msps, 5.1 ms simulated, 41 records bit-exact, 5 or 6
+  per channel; lane busy 2.07%, no overrun, no drop, close to write-back at most 159 cycles,
+  ring-0 W utilization 100%; 48 minutes on a loaded machine with two model workers, 46 of them
+  simulation). The main case (the capacity target itself: 64 L5 channels at 20.46 Msps and 64
+  C/A channels at 4.092 Msps) passed in its one run (``PERF_WORKERS=2``): 644 records
+  bit-exact, 5 or 6 per channel, over 5.37 ms simulated; lane busy 24.42% and 24.46% (target
+  at most 50%) over a window of 1,343,731 core cycles; no overrun, no drop, no stall; close
+  to write-back at most 169 cycles; ring-0 W utilization 100% (330 bursts); back-to-back slot
+  idle cycles mean 0.09 and 0.22 (at most 1 and 4). 85 minutes on a loaded machine (model 37,
+  simulation 47), so it stays in make perf. One seed, one run each.
 - All channels closing in the same window at the top level (top_load_close): passes on both
   configurations, every channel started at the same sample on satellites at the same code phase
   within the epoch. Main: 128 channels, the closes of each epoch over all channels within 1,519
