@@ -32,26 +32,14 @@ _RUN_TIME = (
     ("-main]", 200),
 )
 _DEFAULT_TIME = {"top": 150, "unit": 60}
-# Whole-block cases of the main configuration that take tens of minutes each; they run in
-# `make test-long` (ACG_TEST_LONG=1 selects only these), not in `make test`, so that the test
-# target stays within the CI's time. Each has its smallest-configuration case in make test.
+# Whole-block cases of the main configuration that take 6 to 15 minutes each (the handover
+# cases: their jobs search before any channel tracks); they run in `make test-long`
+# (ACG_TEST_LONG=1 selects only these), not in `make test`, so that the test target stays
+# within the CI's time. Each has its smallest-configuration case in make test.
 _LONG_CASES = (
     "test_top_ho[top_ho_l1ca-main]",
     "test_top_ho[top_ho_multi-main]",
-    "test_top_load[top_load_close-main]",
-    "test_top_pwr[top_pwr_cg-main]",
-    "test_top_pwr[top_pwr_duty-main]",
-    "test_top_pwr[top_pwr_qch_deny-main]",
-    "test_top_pwr[top_pwr_qch_err-main]",
-    "test_top_pwr[top_pwr_qch_job-main]",
-    "test_top_pwr[top_pwr_qch_track-main]",
-    "test_top_pwr[top_pwr_reset_duty-main]",
-    "test_top_pwr[top_pwr_reset_qch-main]",
-    "test_top_pwr[top_pwr_reset_snap-main]",
-    "test_top_pwr[top_snap_drop-main]",
-    "test_top_pwr[top_snap_host-main]",
-    "test_top_pwr[top_snap_stop-main]",
-    "test_top_pwr[top_snap_trig-main]",
+    "test_top_ho[top_ho_race-main]",
 )
 _TOP_FILES = ("test_top_", "test_regs.py")
 
