@@ -309,8 +309,11 @@ Synthesis
 
 * ``make synth`` (``SYN_CFG=main``): each unit on its own, with the parameters ``acg_top``
   gives it and a repeated unit once (``SYN_UNITS``, default ``fe timebase sbuf lane code_ram
-  chan sched trk lock jobq dma regs``; the lane includes its code generator, reported as its
-  own unit), through synthesis and floorplan-stage timing (before placement: ideal clocks, no
+  chan sched trk lock jobq dma regs pwr_core`` and the acquisition engine's submodules
+  ``acq_sec acq_rot acq_pi acq_peak acq_rd acq_code acq_ctl acq_ho acq_blk``; the lane
+  includes its code generator, reported as its own unit; ``pwr_core`` is the core-domain
+  power controller that ``acg_top`` places beside the register block), through synthesis and
+  floorplan-stage timing (before placement: ideal clocks, no
   wire parasitics, no buffering of high-fanout nets yet). It prints per unit the cells,
   flops and RAM macros and, per unit and clock, the worst and total negative setup slack at
   the slow corner (WC). Only data endpoints count: resets are not buffered before placement,
@@ -327,6 +330,17 @@ Synthesis
 A unit synthesized alone has input and output delays of 20% of its clock period on every
 port, as ``acg_top`` has on its ports; paths that cross a unit boundary inside ``acg_top``
 are timed only in pieces that way.
+
+The sample buffer and the DMA are synthesized in a harness (``syn/rtl``, not part of the
+design file lists) that adds what ``acg_top`` puts around them: ``acg_syn_sbuf`` is the
+sample buffer on its gated core clock with snapshot capture on its last read port (on the
+free-running clock, as in ``acg_top``), ``acg_syn_dma`` the DMA with its core and bus clocks
+gated. With ``ACG_ASAP7`` each ``acg_clock_gate`` is the ASAP7 integrated clock-gate cell
+ICGx1_ASAP7_75t_R, so the flow times its enable (a setup check at the cell, on the clock it
+gates) and the gated clock reaches the unit's flops through it (ideal before clock-tree
+synthesis). The enables are harness ports with the 20% input delay of their clock; in
+``acg_top`` they come from the register block's CG_EN logic (synchronized CG_EN bits ORed
+with the reset hold; the DMA's core-side enable is the core-domain copy of its bit).
 
 Every exception of the SDC and its reason:
 

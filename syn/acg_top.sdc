@@ -21,7 +21,7 @@ set period(clk_bus)  $clk_bus_period
 set unit_clk clk_core
 if {$design in {acg_fe acg_timebase}} {
   set unit_clk clk_smp
-} elseif {$design in {acg_dma acg_regs}} {
+} elseif {$design in {acg_dma acg_syn_dma acg_regs}} {
   set unit_clk clk_bus
 }
 foreach {port clk} [list clk_smp_i clk_smp clk_core_i clk_core core_clk_i clk_core \
@@ -70,9 +70,12 @@ if {$design eq "acg_top"} {
   if {$design eq "acg_fe"} {
     acg_in clk_core {core_rst_ni word_ready_i}
     acg_out clk_core {word_valid_o word_o*}
-  } elseif {$design eq "acg_dma"} {
-    acg_in clk_core {rst_core_ni rec_i*}
-    acg_out clk_core {rec_drop_evt_o}
+  } elseif {$design in {acg_dma acg_syn_dma}} {
+    acg_in clk_core {rst_core_ni rec_i* cg_core_en_i}
+    acg_out clk_core {rec_drop_evt_o stage_drop_o*}
+  } elseif {$design eq "acg_syn_sbuf"} {
+    # Snapshot capture's sample-domain inputs (the time base's capture value)
+    acg_in clk_smp {rst_smp_ni cap_valid_i cap_time_i*}
   } elseif {$design eq "acg_regs"} {
     acg_in clk_smp {rst_smp_ni smp_reg_rsp_i* irq_evt_smp_i*}
     acg_out clk_smp {smp_reg_req_o*}
@@ -84,6 +87,8 @@ if {$design eq "acg_top"} {
     acg_out clk_core [get_ports cg_en_o*]
     acg_out clk_smp [get_ports {cg_en_o[0]}]
     acg_out clk_bus [get_ports "cg_en_o\[$cg_last\]"]
+    # The DMA's core-side clock-gate enable (core-domain copy of its CG_EN bit)
+    acg_out clk_core {cg_dma_core_o}
   }
 }
 

@@ -2,7 +2,10 @@
 # Used by the repository Makefile's synth target as DESIGN_CONFIG. SYN_CFG selects the
 # shipped configuration (main or small) through the ACG_CFG define, as the elab target does;
 # SYN_UNIT selects what is synthesized: top (acg_top, the whole block) or one unit, built
-# with the parameters acg_top gives it (a repeated unit once: lane 0, one front end).
+# with the parameters acg_top gives it (a repeated unit once: lane 0, one front end). The
+# sample buffer and the DMA are synthesized in a harness (syn/rtl) that adds what acg_top
+# puts around them: their clock gates (the ASAP7 ICG cell) and, for the sample buffer,
+# snapshot capture on its read port.
 
 SYN_CFG  ?= main
 SYN_UNIT ?= top
@@ -14,7 +17,7 @@ ACG_LANES := $(if $(filter small,$(SYN_CFG)),1,2)
 ACG_TOP_top      := acg_top
 ACG_TOP_fe       := acg_fe
 ACG_TOP_timebase := acg_timebase
-ACG_TOP_sbuf     := acg_sbuf
+ACG_TOP_sbuf     := acg_syn_sbuf
 ACG_TOP_lane     := acg_lane
 ACG_TOP_code_ram := acg_code_ram
 ACG_TOP_chan     := acg_chan
@@ -22,8 +25,9 @@ ACG_TOP_sched    := acg_sched
 ACG_TOP_trk      := acg_trk
 ACG_TOP_lock     := acg_lock
 ACG_TOP_jobq     := acg_jobq
-ACG_TOP_dma      := acg_dma
+ACG_TOP_dma      := acg_syn_dma
 ACG_TOP_regs     := acg_regs
+ACG_TOP_pwr_core := acg_pwr_core
 ACG_TOP_acq      := acg_acq
 ACG_TOP_acq_sec  := acg_acq_sec
 ACG_TOP_acq_bin  := acg_acq_bin
@@ -35,6 +39,7 @@ ACG_TOP_acq_code := acg_acq_code
 ACG_TOP_acq_ctl  := acg_acq_ctl
 ACG_TOP_acq_ho   := acg_acq_ho
 ACG_TOP_acq_blk  := acg_acq_blk
+ACG_TOP_acq_top8 := acg_acq_top8
 ACG_PAR_fe       := CFG $(ACG_CFG_NAME)
 ACG_PAR_sbuf     := CFG $(ACG_CFG_NAME)
 ACG_PAR_lane     := CFG $(ACG_CFG_NAME) LANE 0
@@ -46,6 +51,7 @@ ACG_PAR_lock     := CFG $(ACG_CFG_NAME)
 ACG_PAR_jobq     := CFG $(ACG_CFG_NAME)
 ACG_PAR_dma      := CFG $(ACG_CFG_NAME)
 ACG_PAR_regs     := CFG $(ACG_CFG_NAME)
+ACG_PAR_pwr_core := CFG $(ACG_CFG_NAME)
 ACG_PAR_acq      := CFG $(ACG_CFG_NAME)
 ACG_PAR_acq_sec  := CFG $(ACG_CFG_NAME)
 ACG_PAR_acq_bin  := CFG $(ACG_CFG_NAME)
@@ -57,6 +63,10 @@ ACG_PAR_acq_code := CFG $(ACG_CFG_NAME)
 ACG_PAR_acq_ctl  := CFG $(ACG_CFG_NAME)
 ACG_PAR_acq_ho   := CFG $(ACG_CFG_NAME)
 ACG_PAR_acq_blk  := CFG $(ACG_CFG_NAME)
+# The search's sorted list at the widest key (group and job lists: MAG, pass, group, phase,
+# bin), the list of which the search holds 149 (128 bin lists of 48-bit keys in the main
+# configuration)
+ACG_PAR_acq_top8 := KEY_W 63
 
 ifeq ($(ACG_TOP_$(SYN_UNIT)),)
   $(error SYN_UNIT=$(SYN_UNIT) is not a unit of syn/config.mk)
@@ -64,7 +74,7 @@ endif
 
 export PLATFORM        = asap7
 export DESIGN_NAME     = $(ACG_TOP_$(SYN_UNIT))
-export DESIGN_NICKNAME = $(DESIGN_NAME)_$(SYN_CFG)
+export DESIGN_NICKNAME = acg_$(SYN_UNIT)_$(SYN_CFG)
 ifneq ($(ACG_PAR_$(SYN_UNIT)),)
   export VERILOG_TOP_PARAMS = $(ACG_PAR_$(SYN_UNIT))
 endif
@@ -76,7 +86,7 @@ endif
 ACG_F_top      := rtl/top/acg_top.f
 ACG_F_fe       := rtl/common/common.f rtl/fe/fe.f
 ACG_F_timebase := $(ACG_F_fe)
-ACG_F_sbuf     := rtl/common/common.f rtl/sbuf/sbuf.f
+ACG_F_sbuf     := rtl/common/common.f rtl/sbuf/sbuf.f syn/rtl/syn_sbuf.f
 ACG_F_lane     := rtl/common/common.f rtl/codegen/codegen.f rtl/lane/lane.f
 ACG_F_code_ram := rtl/common/common.f rtl/codegen/codegen.f
 ACG_F_chan     := rtl/common/common.f rtl/chan/chan.f
@@ -84,8 +94,10 @@ ACG_F_sched    := rtl/common/common.f rtl/sched/sched.f
 ACG_F_trk      := rtl/common/common.f rtl/trk/trk.f
 ACG_F_lock     := rtl/common/common.f rtl/lock/lock.f
 ACG_F_jobq     := rtl/common/common.f rtl/jobq/jobq.f
-ACG_F_dma      := rtl/common/common.f rtl/dma/dma.f
+ACG_F_dma      := rtl/common/common.f rtl/dma/dma.f syn/rtl/syn_dma.f
 ACG_F_regs     := rtl/common/common.f rtl/regs/regs.f
+# The core-domain power controller (instantiated by acg_top beside the register block)
+ACG_F_pwr_core := $(ACG_F_regs)
 # The acquisition engine and its submodules (the main configuration's engine is synthesized
 # also submodule by submodule, a repeated one once: one section, the bin mixer...).
 ACG_F_acq      := rtl/common/common.f rtl/codegen/codegen.f rtl/acq/acq.f
@@ -99,6 +111,7 @@ ACG_F_acq_code := $(ACG_F_acq)
 ACG_F_acq_ctl  := $(ACG_F_acq)
 ACG_F_acq_ho   := $(ACG_F_acq)
 ACG_F_acq_blk  := $(ACG_F_acq)
+ACG_F_acq_top8 := $(ACG_F_acq)
 
 # (The flow expands every variable once, also this function without an argument.)
 acg_flist = $(if $(1),$(foreach w,$(filter-out -f,$(shell sed -e '/^[[:space:]]*\/\//d' \

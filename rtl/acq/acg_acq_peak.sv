@@ -78,7 +78,7 @@ module acg_acq_peak #(
   localparam int unsigned GCNT_W = SCNT_W + $clog2(SPG);
   localparam int unsigned M_W = $clog2(TOP * GL);  // job merge index {group, entry}
   localparam int unsigned VJ_MAX = 2;  // verification: j 0 .. 2
-  localparam logic [B-1:0] VBIN_MASK = B'(7) << (B / 2 - 1);  // verification: beta -1 .. 1
+  localparam int unsigned VB_LO = B / 2 - 1;  // verification: bins of beta -1 .. 1 from here
 
   if (!cfg_ok(CFG)) begin : g_cfg_check
     $error("acg_acq_peak: invalid configuration");
@@ -406,32 +406,46 @@ module acg_acq_peak #(
 
   // ------------------------------------------------------------------------------------------
   // Verification winner: in scan order (j, then b ascending) a strictly larger MAG replaces,
-  // so equal MAG keeps the lower j, then the lower beta.
+  // so equal MAG keeps the lower j, then the lower beta. The three candidates of a word are
+  // compared with each other and with the kept best all at once (one compare level instead
+  // of a chain of three): of m0, m1, m2 (beta -1, 0, 1) m2 wins when larger than the winner
+  // of m0 and m1, m1 when larger than m0 and not beaten by m2, m0 otherwise.
   // ------------------------------------------------------------------------------------------
   logic             vb_v_q;
   logic [ NC_W-1:0] vb_mag_q;
   logic [ PH_W-1:0] vb_ph_q;
   logic [      7:0] vb_bin_q;
   logic [      7:0] vb_pass_q;
-  logic             vw_v;  // best candidate of the word at p2
-  logic [ NC_W-1:0] vw_mag;
+  logic [ NC_W-1:0] vw_mag;  // best candidate of the word at p2
   logic [LOG2B-1:0] vw_b;
+  logic             vw_up;  // it is larger than the kept best
   logic             vb_upd;
 
   always_comb begin
-    vw_v   = 1'b0;
-    vw_mag = '0;
-    vw_b   = '0;
-    for (int b = 0; b < B; b++) begin
-      if (VBIN_MASK[b] && (!vw_v || (c_mag_q[0][b] > vw_mag))) begin
-        vw_v   = 1'b1;
-        vw_mag = c_mag_q[0][b];
-        vw_b   = LOG2B'(b);
-      end
-    end
+    logic [NC_W-1:0] m0;
+    logic [NC_W-1:0] m1;
+    logic [NC_W-1:0] m2;
+    logic            g10;  // m1 > m0
+    logic            g20;  // m2 > m0
+    logic            g21;  // m2 > m1
+    logic            w0;  // one-hot winner
+    logic            w1;
+    logic            w2;
+    m0     = c_mag_q[0][VB_LO];
+    m1     = c_mag_q[0][VB_LO+1];
+    m2     = c_mag_q[0][VB_LO+2];
+    g10    = (m1 > m0);
+    g20    = (m2 > m0);
+    g21    = (m2 > m1);
+    w2     = g10 ? g21 : g20;
+    w1     = g10 && !g21;
+    w0     = !g10 && !g20;
+    vw_mag = ({NC_W{w0}} & m0) | ({NC_W{w1}} & m1) | ({NC_W{w2}} & m2);
+    vw_b   = LOG2B'(VB_LO) + LOG2B'({w2, w1});
+    vw_up  = (w0 && (m0 > vb_mag_q)) || (w1 && (m1 > vb_mag_q)) || (w2 && (m2 > vb_mag_q));
   end
 
-  assign vb_upd = p2_v_q && p2_vv_q && vw_v && (!vb_v_q || (vw_mag > vb_mag_q));
+  assign vb_upd = p2_v_q && p2_vv_q && (!vb_v_q || vw_up);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
