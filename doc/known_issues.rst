@@ -25,8 +25,15 @@ Features not yet built
   scheduler (software gates a lane only while parked or with no channel running); records
   presented to a gated DMA are lost uncounted.
 - Clock gates: simulated with the behavioural ``acg_clock_gate`` (falling-edge enable flop
-  and AND); no synthesis or timing run has included the gate cells yet (clock-tree and enable
-  timing unmeasured).
+  and AND), never with the ASAP7 ICG cell's model. The ICG cell (ICGx1_ASAP7_75t_R with
+  ``ACG_ASAP7``) is synthesized and timed only in the sample-buffer and DMA harnesses of
+  ``make synth`` (syn/rtl): its enable as a clock-gating setup check from a harness port with
+  a 20% input delay (sample buffer +1,900.4 ps, DMA core side +1,900.4 ps, bus side
+  +1,945.2 ps), the gated clock ideal (one ICGx1 drives 6,437 clock pins in the sample
+  buffer, 7,079 and 3,441 in the DMA: clock-tree synthesis must buffer behind it). The gates of the front
+  ends, lanes, acquisition engine, job queue and loop engine are not timed; the insertion
+  delay and skew through any gate (clock-tree synthesis) and the enable path from the
+  register block's CG_EN flops through the register demultiplexing are not measured.
 - Duty-cycled idle and quiesce: unit-level tests in ``test_pwr`` (scheduler, lanes, writer,
   loop engine and channel unit played by the test) and ``chan_prop`` (propagation
   arithmetic); register-level quiesce tests in test_regs. ``test_sched`` (module
@@ -225,9 +232,6 @@ Missed targets and measured weaknesses
   both the lane's 0.98 and a background share above 1/160 with margin (sample-buffer chapter,
   read priorities); a share that grows when a background port lags its writer (from the word
   distance the port already keeps) is not built.
-- Sample buffer and snapshot capture: synthesis timing not re-run after the read priorities
-  (port order multiplexers around each bank arbiter) and snapshot capture were added; the
-  last figure (+186 ps at the floorplan stage) predates them.
 - Sample buffer: the background ports' guarantee (0.051 to 0.058 words a cycle in the main
   configuration, 0.0034 to 0.0039 in the smallest) is a worst-case bound from the ageing
   limit; in the main configuration they measure 0.83 to 1.0 words a cycle, but only the bound
@@ -263,15 +267,19 @@ Missed targets and measured weaknesses
   common reset release, until the destination domain is seen alive.
 - ``acg_ram_1r1w``'s same-address assertion is not disabled by reset (the wrapper has no
   reset input), so a testbench must hold the clock or the enables quiet until reset acts.
-- Timing (``make synth``, main configuration, each unit synthesized alone with 20% port
-  delays, floorplan stage before placement, slow corner, data endpoints): no unit fails
-  setup at the stated clocks, so no unit has a failing-path line here. Worst setup slack
-  per clock: fe sample +8,641.8 ps, core +1,625.8 ps, crossings +1,747.6 ps; timebase
-  sample +9,387.1 ps; sbuf core +909.0 ps; lane core +589.6 ps, its code generator
-  +554.7 ps; code_ram core +1,322.9 ps; chan core +285.4 ps; sched core +372.7 ps; trk core
-  +233.5 ps; lock core +707.8 ps; jobq core +1,139.5 ps; dma core +1,469.2 ps, bus
-  +1,331.4 ps, crossings +2,074.9 ps; regs sample
-  +9,544.1 ps, core +1,723.3 ps, bus +1,690.1 ps, crossings +2,264.5 ps. Before the
+- Timing (``make synth SYN_CFG=main SYN_UNITS=<unit>``, each unit synthesized alone with
+  20% port delays, floorplan stage before placement, slow corner, data endpoints): no unit
+  that was run fails setup at the stated clocks, so no unit has a failing-path line here.
+  Worst setup slack per clock: fe sample +8,641.8 ps, core +1,625.8 ps, crossings
+  +1,747.6 ps; timebase sample +9,387.1 ps; sbuf (harness with snapshot capture and the
+  clock gate) sample +9,464.1 ps, core +608.4 ps, crossings +1,361.7 ps, gate enable
+  +1,900.4 ps; lane core +589.6 ps, its code generator +554.7 ps; code_ram core +1,322.9 ps;
+  chan core +285.4 ps; sched core +372.7 ps; trk core +233.5 ps; lock core +707.8 ps; jobq
+  core +1,139.5 ps; dma (harness with its two clock gates, after the shared bus-side buffer
+  RAM and the W queue) core +1,492.9 ps, bus +1,251.4 ps, crossings +2,020.2 ps, gate
+  enables +1,900.4 ps and +1,945.2 ps; regs
+  (with the Q-Channel controller) sample +9,544.1 ps, core +1,696.9 ps, bus +1,525.1 ps,
+  crossings +1,854.9 ps; pwr_core core +1,262.7 ps. Before the
   channel unit's host RAM requests were registered its worst slack was -1,109.1 ps (total
   -168,818.2 ps over 300 endpoints: the host decode ran into the configuration RAM read
   address, which fans out to 32 macro tiles).
@@ -301,14 +309,23 @@ Missed targets and measured weaknesses
   issue schedule, since the slot words are written and read at cycles that differ by
   amounts other than multiples of the initiation interval, and the acceptance-to-issue
   bound of 13 cycles leaves no room for aligning issues; not done.
-- Main-configuration timing not re-run after the storage changes: the DMA (shared bus-side
-  buffer RAM, W queue) and the loop engine (carrier and code result slot RAMs padded to 40
-  words, now macros) were last timed by ``make synth`` before them; their README rows are
-  the earlier figures.
+- Main-configuration timing not re-run after the storage changes for the loop engine
+  (carrier and code result slot RAMs padded to 40 words, now macros): it was last timed by
+  ``make synth`` before them; its README row is the earlier figure.
+- A path across a unit boundary is timed in two pieces, each against a 20% port delay: the
+  sample buffer's worst core path (+608.4 ps) runs from lane 0's reader state
+  (``g_rd[0].u_reader.left_q``) through the read-port arbitration to ``cmd_ready_o[2]``, the
+  acquisition reader's command ready, which arrives 1,346.8 ps into the cycle; its other
+  half, in ``acg_acq_rd`` from ``sb_cmd_ready_i``, is timed from 488.8 ps only. The sum of
+  the two pieces is not measured.
 - make pnr has not been run.
 
 - Acquisition engine timing (``make synth SYN_CFG=main SYN_UNITS=<unit> SYN_CORES=2``, one
-  submodule at a time, floorplan stage, slow corner): one section (acq_sec) 9,103 cells, 247
+  submodule at a time, floorplan stage, slow corner): the input reader (acq_rd) 33,815 cells,
+  2,689 flops, core +592.6 ps; one sorted list of the search at the widest key (acq_top8,
+  ``acg_acq_top8`` with KEY_W 63, the list of which the search holds 149: 128 bin lists of
+  48-bit keys, 16 section lists, 4 group lists and the job list) 4,440 cells, 512 flops,
+  core +1,329.5 ps; one section (acq_sec) 9,103 cells, 247
   flops, core +1,178.4 ps; one section's bin rotations (acq_rot) 22,816 cells, 800 flops,
   core +932.2 ps; the code chain (acq_code: 16 feeders, holding registers, secondary
   wipe-off) 168,747 cells, 14,120 flops, core +812.9 ps; the control (acq_ctl, with the
@@ -318,9 +335,19 @@ Missed targets and measured weaknesses
   what was run.
   The whole engine was not run (about 16 x 32,000 cells for the sections and rotations
   alone; the bin mixer as one unit spent over an hour in technology mapping on the shared
-  machine and was stopped, hence acq_rot). Not run for lack of time: the post-integrator
-  (stopped in technology mapping after 5 minutes to let smaller units through), the search
-  and the reader, so their paths at 409.2 MHz are unchecked.
+  machine and was stopped, hence acq_rot).
+- Acquisition search (acq_peak) not timed: its run (``make synth SYN_CFG=main
+  SYN_UNITS=acq_peak SYN_CORES=2``) was stopped after 37 minutes of Yosys, 16 of them in
+  technology mapping (ABC) on a machine loaded about five times over, at 3.6 GB, to let the
+  other units through. Only its sorted list is timed (acq_top8 above); its bin and group
+  merge multiplexers (64 and 32 entries of each section's or group's lists), sums, map dump
+  and verification winner are not. The verification winner (best of the three candidate
+  cells of a word against the kept best) was changed from a chain of three 32-bit compares
+  to one level of six parallel compares, by the 409.2 MHz budget alone, without a measured
+  failing path (test_acq passes on both configurations). Splitting the search for
+  synthesis (one section's lists and sums as a module) is not done.
+- Acquisition post-integrator (acq_pi) not timed: not run (stopped in technology mapping
+  after 5 minutes in an earlier session; no slot on the shared machine in this one).
 
 Software header against the RTL
 -------------------------------

@@ -49,7 +49,7 @@ Both are defined in `rtl/common/acg_pkg.sv` (`ACG_CFG_MAIN`, `ACG_CFG_SMALL`). T
 | doc | specification (reStructuredText): architecture, formats, units, registers, integration, test plan, known issues |
 | lint | Verilator waivers, slang flags, Verible format settings, Yosys elaboration script |
 | sw | register header `acg_regs.h` and a small C driver (`acg_drv.h`, `acg_drv.c`) |
-| syn | SDC, OpenROAD flow settings, synthesis report scripts |
+| syn | SDC, OpenROAD flow settings, synthesis report scripts, synthesis harnesses (syn/rtl) |
 
 ## Build and test
 
@@ -169,30 +169,39 @@ the end; see doc/known_issues.rst). The top-level load in `make test` runs 32 us
 `make synth` (SYN_CFG=main or small) runs the stock OpenROAD flow on ASAP7 from one config.mk
 and one SDC (syn/). The main configuration is synthesized unit by unit (a repeated unit once)
 to floorplan-stage timing at the slow corner, data endpoints only, before placement; the
-smallest configuration is synthesized whole for its area. Measured by `make synth`, main
-configuration, worst setup slack (total negative slack 0 everywhere):
+smallest configuration is synthesized whole for its area. Each row was measured by
+`make synth SYN_CFG=main SYN_UNITS=<unit>` (the unit name in the first column), worst setup
+slack per clock (total negative slack 0 everywhere). The sample buffer and the DMA run in a
+harness (syn/rtl) with their ASAP7 clock-gate cells, the sample buffer also with snapshot
+capture; the clock-gate enable is a clock-gating setup check of the ICG cell.
 
-| unit | cells | flops | RAM macros | worst setup slack (ps) |
+| unit (SYN_UNITS) | cells | flops | RAM macros | worst setup slack (ps) |
 |---|---|---|---|---|
-| front end (one of four) | 53,410 | 4,167 | 11 | sample +8,642, core +1,626, crossings +1,748 |
-| time base | 1,134 | 197 | 0 | sample +9,387 |
-| sample buffer | 51,217 | 6,351 | 32 | core +909 |
-| lane (one of two) | 70,519 | 6,138 | 0 | core +590 |
-| its code generator | 65,673 | 3,591 | 0 | core +555 |
-| code RAM | 930 | 170 | 4 | core +1,323 |
-| channel unit | 107,251 | 10,282 | 50 | core +285 |
-| scheduler | 298,091 | 36,255 | 0 | core +373 |
-| loop engine (before the RAM padding below) | 202,435 | 32,214 | 47 | core +234 |
-| lock unit | 98,710 | 12,904 | 13 | core +708 |
-| job queue | 11,225 | 2,064 | 2 | core +1,140 |
-| DMA (before the shared buffer RAM below) | 62,126 | 10,615 | 24 | core +1,469, bus +1,331, crossings +2,075 |
-| register block | 3,741 | 926 | 0 | sample +9,544, core +1,723, bus +1,690, crossings +2,265 |
-| acquisition: one section (of 16) | 9,103 | 247 | 0 | core +1,178 |
-| acquisition: one section's bin rotations (of 16) | 22,816 | 800 | 0 | core +932 |
-| acquisition: code chain (16 feeders, holding registers, secondary wipe-off) | 168,747 | 14,120 | 0 | core +813 |
-| acquisition: control (job checks, pass commands, final steps) | 48,480 | 5,816 | 0 | core +806 |
-| acquisition: data block | 10,783 | 2,293 | 0 | core +1,162 |
-| acquisition: handover trackers | 13,379 | 730 | 0 | core +832 |
+| front end, one of four (fe) | 53,410 | 4,167 | 11 | sample +8,642, core +1,626, crossings +1,748 |
+| time base (timebase) | 1,134 | 197 | 0 | sample +9,387 |
+| sample buffer, snapshot capture, clock gate (sbuf) | 67,611 | 8,171 | 32 | sample +9,464, core +608, crossings +1,362; gate enable +1,900 |
+| lane, one of two (lane) | 70,519 | 6,138 | 0 | core +590 |
+| its code generator (lane) | 65,673 | 3,591 | 0 | core +555 |
+| code RAM (code_ram) | 930 | 170 | 4 | core +1,323 |
+| channel unit (chan; before the propagation datapath) | 107,251 | 10,282 | 50 | core +285 |
+| scheduler (sched; before the park terms) | 298,091 | 36,255 | 0 | core +373 |
+| loop engine (trk; before the RAM padding below) | 202,435 | 32,214 | 47 | core +234 |
+| lock unit (lock) | 98,710 | 12,904 | 13 | core +708 |
+| job queue (jobq) | 11,225 | 2,064 | 2 | core +1,140 |
+| DMA with its two clock gates (dma) | 61,953 | 10,490 | 14 | core +1,493, bus +1,251, crossings +2,020; gate enables core +1,900, bus +1,945 |
+| register block with the Q-Channel controller (regs) | 4,585 | 1,057 | 0 | sample +9,544, core +1,697, bus +1,525, crossings +1,855 |
+| core-domain power controller (pwr_core) | 3,270 | 364 | 0 | core +1,263 |
+| acquisition: one section, of 16 (acq_sec) | 9,103 | 247 | 0 | core +1,178 |
+| acquisition: one section's bin rotations, of 16 (acq_rot) | 22,816 | 800 | 0 | core +932 |
+| acquisition: code chain, 16 feeders, holding registers, secondary wipe-off (acq_code) | 168,747 | 14,120 | 0 | core +813 |
+| acquisition: control, job checks, pass commands, final steps (acq_ctl) | 48,480 | 5,816 | 0 | core +806 |
+| acquisition: data block (acq_blk) | 10,783 | 2,293 | 0 | core +1,162 |
+| acquisition: handover trackers (acq_ho) | 13,379 | 730 | 0 | core +832 |
+| acquisition: input reader (acq_rd) | 33,815 | 2,689 | 0 | core +593 |
+| acquisition: one sorted list of the search, 63-bit key, of 149 (acq_top8) | 4,440 | 512 | 0 | core +1,330 |
+
+The search (acq_peak) and the post-integrator (acq_pi) have no figure: a run of the search
+was stopped in technology mapping (doc/known_issues.rst). `acg_top` is not timed whole.
 
 Storage of the smallest configuration: the RAM wrapper keeps arrays of at most 4,096 bits in
 flops, which made most of that configuration's cells. The DMA's bus-side buffers now share one
@@ -227,8 +236,7 @@ acquisition engine and the job queue in `acg_top`; its loop engine had 184,704 c
 cells and 27,043 flops to 33,445 and 10,345 (doc/units/dma.rst). No unit but the register
 block, time base, code RAM and sample buffer is under the layout flow's 40,000 cells yet. The
 acquisition engine is synthesized submodule by submodule in the main configuration (`make
-synth SYN_CFG=main SYN_UNITS=acq_sec`, ...; a repeated one once); its post-integrator, search
-and reader are not yet synthesized, and `acg_top` is not timed whole (doc/known_issues.rst).
+synth SYN_CFG=main SYN_UNITS=acq_sec`, ...; a repeated one once).
 
 Packages: the testbench uses cocotb 2.1, pyuvm 5.0 and cocotbext-axi 0.1.28 from PyPI, as
 named in the requirements.
