@@ -61,9 +61,12 @@ Features not yet built
   parking: a duty-cycle park then waits, and a quiesce can only be denied on QCH_TMO.
 - The quiesce gap is measured on the reference band of PWR_REF and PWR_REF_EPS, which must
   be programmed (with a running writer) even when the duty cycle is off.
-- ``make synth`` has not been run with the power-control logic (``acg_pwr_core``,
-  ``acg_chan_prop``, the scheduler's park terms, the Q-Channel sequence): its timing at
-  409.2 MHz is not measured.
+- Power-control timing (``make synth SYN_CFG=main SYN_UNITS=<unit>``): the core-domain
+  power controller (pwr_core, 3,270 cells, 364 flops) meets core +1,262.7 ps and the register
+  block with the Q-Channel controller (regs) meets every clock (known-issues timing line);
+  the channel unit with ``acg_chan_prop`` fails (-547.1 ps, its own line). The scheduler's
+  park terms are not timed: the scheduler was not re-run (its last run took 1 h 44 min in
+  Yosys).
 
 Failing tests
 -------------
@@ -268,21 +271,32 @@ Missed targets and measured weaknesses
 - ``acg_ram_1r1w``'s same-address assertion is not disabled by reset (the wrapper has no
   reset input), so a testbench must hold the clock or the enables quiet until reset acts.
 - Timing (``make synth SYN_CFG=main SYN_UNITS=<unit>``, each unit synthesized alone with
-  20% port delays, floorplan stage before placement, slow corner, data endpoints): no unit
-  that was run fails setup at the stated clocks, so no unit has a failing-path line here.
-  Worst setup slack per clock: fe sample +8,641.8 ps, core +1,625.8 ps, crossings
+  20% port delays, floorplan stage before placement, slow corner, data endpoints): the
+  channel unit fails (its own line below); every other unit that was run meets setup at the
+  stated clocks. Worst setup slack per clock: fe sample +8,641.8 ps, core +1,625.8 ps, crossings
   +1,747.6 ps; timebase sample +9,387.1 ps; sbuf (harness with snapshot capture and the
   clock gate) sample +9,464.1 ps, core +608.4 ps, crossings +1,361.7 ps, gate enable
   +1,900.4 ps; lane core +589.6 ps, its code generator +554.7 ps; code_ram core +1,322.9 ps;
-  chan core +285.4 ps; sched core +372.7 ps; trk core +233.5 ps; lock core +707.8 ps; jobq
+  chan see below; sched core +372.7 ps (before the park terms); trk core +233.5 ps; lock core +707.8 ps; jobq
   core +1,139.5 ps; dma (harness with its two clock gates, after the shared bus-side buffer
   RAM and the W queue) core +1,492.9 ps, bus +1,251.4 ps, crossings +2,020.2 ps, gate
   enables +1,900.4 ps and +1,945.2 ps; regs
   (with the Q-Channel controller) sample +9,544.1 ps, core +1,696.9 ps, bus +1,525.1 ps,
-  crossings +1,854.9 ps; pwr_core core +1,262.7 ps. Before the
-  channel unit's host RAM requests were registered its worst slack was -1,109.1 ps (total
-  -168,818.2 ps over 300 endpoints: the host decode ran into the configuration RAM read
-  address, which fans out to 32 macro tiles).
+  crossings +1,854.9 ps; pwr_core core +1,262.7 ps.
+- Channel unit fails timing at 409.2 MHz (``make synth SYN_CFG=main SYN_UNITS=chan``, with
+  the propagation datapath ``acg_chan_prop``, which the netlist holds as ``u_prop``):
+  130,451 cells, 11,890 flops, 50 macros; core worst -547.1 ps, total -30,961.5 ps over 80
+  endpoints, all of them read-address pins of the channel state RAM (``u_state_ram``, 16
+  fakeregfile_128x64 tiles). Worst path: from ``wb_valid_i[0]`` (a lane's write-back
+  request, input port, 20% delay) through the state RAM's read-address selection to
+  ``u_state_ram...g_bank[0].g_slice[0]...u_macro/raddr_in[1]``, -547.1 ps; from the
+  propagation datapath's channel register ``u_prop.c_chan_q[1]`` (register to macro, inside
+  the unit) to the same pins -147.5 ps. The last two gates drive 16 and 17 tile pins
+  unbuffered (528 ps and 772 ps of the path at the floorplan stage). The unit's earlier
+  figure (+285.4 ps) predates the propagation datapath. Before the channel unit's host RAM
+  requests were registered its worst slack was -1,109.1 ps (total -168,818.2 ps over 300
+  endpoints: the host decode ran into the configuration RAM read address, which fans out to
+  32 macro tiles).
 - Timing not measured as a whole: no run times ``acg_top`` whole, so paths that cross unit
   boundaries inside ``acg_top`` are timed only in pieces, each side against a 20% port
   delay. Floorplan-stage timing has no wire parasitics and no buffering of high-fanout nets

@@ -171,7 +171,7 @@ and one SDC (syn/). The main configuration is synthesized unit by unit (a repeat
 to floorplan-stage timing at the slow corner, data endpoints only, before placement; the
 smallest configuration is synthesized whole for its area. Each row was measured by
 `make synth SYN_CFG=main SYN_UNITS=<unit>` (the unit name in the first column), worst setup
-slack per clock (total negative slack 0 everywhere). The sample buffer and the DMA run in a
+slack per clock (total negative slack 0 except where stated). The sample buffer and the DMA run in a
 harness (syn/rtl) with their ASAP7 clock-gate cells, the sample buffer also with snapshot
 capture; the clock-gate enable is a clock-gating setup check of the ICG cell.
 
@@ -183,7 +183,7 @@ capture; the clock-gate enable is a clock-gating setup check of the ICG cell.
 | lane, one of two (lane) | 70,519 | 6,138 | 0 | core +590 |
 | its code generator (lane) | 65,673 | 3,591 | 0 | core +555 |
 | code RAM (code_ram) | 930 | 170 | 4 | core +1,323 |
-| channel unit (chan; before the propagation datapath) | 107,251 | 10,282 | 50 | core +285 |
+| channel unit with the propagation datapath (chan) | 130,451 | 11,890 | 50 | core -547 (total -30,961 over 80 endpoints: fails) |
 | scheduler (sched; before the park terms) | 298,091 | 36,255 | 0 | core +373 |
 | loop engine (trk; before the RAM padding below) | 202,435 | 32,214 | 47 | core +234 |
 | lock unit (lock) | 98,710 | 12,904 | 13 | core +708 |
@@ -200,8 +200,9 @@ capture; the clock-gate enable is a clock-gating setup check of the ICG cell.
 | acquisition: input reader (acq_rd) | 33,815 | 2,689 | 0 | core +593 |
 | acquisition: one sorted list of the search, 63-bit key, of 149 (acq_top8) | 4,440 | 512 | 0 | core +1,330 |
 
-The search (acq_peak) and the post-integrator (acq_pi) have no figure: a run of the search
-was stopped in technology mapping (doc/known_issues.rst). `acg_top` is not timed whole.
+The channel unit fails at 409.2 MHz on the state RAM's read address (failing paths in
+doc/known_issues.rst). The search (acq_peak) and the post-integrator (acq_pi) have no figure:
+a run of the search was stopped in technology mapping. `acg_top` is not timed whole.
 
 Storage of the smallest configuration: the RAM wrapper keeps arrays of at most 4,096 bits in
 flops, which made most of that configuration's cells. The DMA's bus-side buffers now share one
