@@ -360,8 +360,11 @@ Missed targets and measured weaknesses
   to one level of six parallel compares, by the 409.2 MHz budget alone, without a measured
   failing path (test_acq passes on both configurations). Splitting the search for
   synthesis (one section's lists and sums as a module) is not done.
-- Acquisition post-integrator (acq_pi) not timed: not run (stopped in technology mapping
-  after 5 minutes in an earlier session; no slot on the shared machine in this one).
+- Acquisition post-integrator (acq_pi) not timed: its run (``make synth SYN_CFG=main
+  SYN_UNITS=acq_pi SYN_CORES=2``) was stopped after 21 minutes of Yosys, 17 of them in
+  technology mapping (ABC, unfinished), at the end of the working time; an earlier run was
+  stopped after 5 minutes. Its read-modify-write paths (RAM read data through the bank
+  select, the 17-bit saturating additions, magnitude and non-coherent sum) are unchecked.
 
 Software header against the RTL
 -------------------------------
