@@ -335,7 +335,7 @@ issues for what fails): common cells, front end and time base, sample buffer, co
 with the memory-code RAM, correlator lanes, channel unit, scheduler, loop engine, results
 DMA (rings 0 to 3), registers with the interrupt controller and the Q-Channel device, the
 unit clock gates, the core power controller (duty-cycled idle and the core side of the
-quiesce), lock unit, acquisition engine, job queue and handover, and snapshot capture. Not
-built: the lane idle gating (power chapter). The reference model covers the sample path, the
+quiesce, with the parked lane gating), the lane idle gating, lock unit, acquisition engine,
+job queue and handover, and snapshot capture. The reference model covers the sample path, the
 code generator, the lane, the channel unit, the scheduler, the loop engine, the lock unit, the
 acquisition engine, the job queue, the power controller's propagation and snapshot capture.

@@ -18,12 +18,23 @@ Features not yet built
   (``quiesce_core``); ``acg_pwr_core`` answers ``quiesce_done``, ``work_pending`` and
   ``job_running`` from core flops, synchronized in the register block. The job queue aborts
   its running job on ``quiesce_abort`` (QCH_CTRL.ABORT) as a host abort would.
-- Power: the lane idle gating of the power chapter (the lane's datapath registers after stage
-  1 on an ``acg_clock_gate`` enabled only while a word or a context transfer is in the
-  pipeline) is not built, and the lane and code-generator clocks are not gated by
-  ``parked_o``; only the unit gates of CG_EN exist. A gated lane is not skipped by the
-  scheduler (software gates a lane only while parked or with no channel running); records
-  presented to a gated DMA are lost uncounted.
+- Power: lane idle gating covers stages 2 to 5 only (``acg_lane_wipe``, the table and stage-4
+  registers of ``acg_lane_mix``, ``acg_lane_acc``); the context registers of
+  ``acg_lane_ctx`` and ``acg_lane_load`` (next, active and write-back contexts, about 2,400
+  flops), stage 1 and the code generator stay on the lane clock while a lane is clocked (they
+  hold by their enables: clock-tree power only). Records presented to a gated DMA are lost
+  uncounted.
+- Power: the lane gate enable is ``(CG_EN.LANE and lane_clk_en) or active_o or
+  grant_valid``; ``active_o`` is logic of lane flops (including the code generator's
+  ``mem_req_o``), not a single flop: its setup to the gate cell's low phase is not timed
+  (no synthesis run with it).
+- Power: the release of the parked lane gating (lane clocked one cycle before the first grant
+  after the park can be offered) is checked at the unit level (``pwr_seq``: ``lane_clk_en_o``
+  rises with the fall of ``park_o``); at the top level it is covered only by the duty-cycle
+  and quiesce tests passing with the gate in place, not measured there.
+- Power: a lane gated by CG_EN is skipped by the scheduler; the two-lane case (the other lane
+  serves every channel) is tested in the scheduler unit test (``sched_lane_en``, main) but
+  not at the top level; ``top_pwr_lane_skip`` runs the smallest configuration only.
 - Clock gates: simulated with the behavioural ``acg_clock_gate`` (falling-edge enable flop
   and AND); no synthesis or timing run has included the gate cells yet (clock-tree and enable
   timing unmeasured).
@@ -87,7 +98,7 @@ Missed targets and measured weaknesses
   tag of a snapshot start uses SEG_TIME read from the sample buffer, not an independent time
   base model; a stopped capture whose last received word is the first of a beat is modelled
   with its record opened and padded (the chapter presents a record's header with its first
-  beat's two words); lane idle gating has no probe; in the one run of top_snap_drop the end
+  beat's two words); in the one run of top_snap_drop the end
   record was dropped too, so its DROPS, SAMPLES and RECORDS fields were not compared (the
   test then checks SNAP_DROP and the DMA's DROP.STAGE only); a snapshot overrun by a start
   index more than the buffer behind the writer is not tested (it needs a stream longer than

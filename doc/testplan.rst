@@ -103,7 +103,11 @@ Unit tests
    (cp_epoch_rollover_pos[0..7], cp_boundary_next_word_start); back-to-back slots of different
    channels, idle cycles counted (design goal 0; cp_ctx_switch_back_to_back); overrun word and
    overrun slot; saturation; close credit stall; RESUME copied into the close message and
-   cleared by the closing write-back (about half the channels start with RESUME set)
+   cleared by the closing write-back (about half the channels start with RESUME set); lane
+   idle gating (lane_idle_gate, LANE_GATE; cp_lane_idle_gate): the gated datapath clock's
+   edges, counted through the gate output, against the power chapter's enable timing cycle by
+   cycle, none in an idle stretch, every edge in test mode, ``active_o`` high with every word
+   and low when idle, results bit-exact
 
 ``test_chan`` (built; configurations: main, small)
    channel unit with lane and engine stubs driven from Python: the shadow rule with an UPDATE
@@ -127,7 +131,9 @@ Unit tests
    two duty-cycle periods (park at the R-th reference close, no request before B + G *
    REF_EPS, one request per running channel, release), a quiesce with a job running
    (QUIESCE_DONE only without a job, gap k + 1 measured on the write index), a quiesce
-   withdrawn before the park, PROP_ERR, work pending (PWR_SEQ)
+   withdrawn before the park, PROP_ERR, work pending; the lane clock enable
+   ``lane_clk_en_o`` low only while parked, falling within 3 cycles of parked_i, rising with
+   the fall of park_o, not falling for a withdrawn quiesce (PWR_SEQ)
 
 ``test_sched`` (built; configurations: main, small)
    scheduler with a band-writer model and lane models: EDF order against a reference scheduler
@@ -136,7 +142,9 @@ Unit tests
    buffer wrap (cp_lag_at_wrap, cp_overrun_at_grant), park; park at each channel's boundary
    with channels in the middle of an epoch granted while parked and parked_o only once every
    epoch is complete (sched_park, SCHED_PARK; cp_park_open_epochs); lane busy counters against
-   the models' own count
+   the models' own count; lane enables (sched_lane_en, SCHED_LANE_EN): no new grant on a lane
+   whose lane_en_i is 0, the other lane serving every running channel, none with the only
+   lane off
 
 ``test_trk`` (built; configurations: main, small)
    loop engine with close messages from the model: E_P, E_F, D, filter states, NCO words and
@@ -289,8 +297,10 @@ protocol checkers bound).
    offsets, the strobe's CAP window), ``top_snap_stop`` (abort in ARMED and RUNNING, overrun
    on a stream discontinuity inside the capture), ``top_snap_drop`` (records dropped at a
    full ring-3 staging, DROPS, SNAP_DROP and the DMA's DROP.STAGE).
-   Each prints TOP_PWR_MEAS. Not covered: lane idle gating (cp_lane_idle_gate, no probe of the
-   lane's gate); a snapshot overrun by a start index more than the buffer behind the writer
+   ``top_pwr_lane_skip`` (smallest configuration): the only lane gated by CG_EN while a
+   channel tracks, no grant and the lane gate enable low through the window, records
+   bit-exact after ungating.
+   Each prints TOP_PWR_MEAS. Not covered: a snapshot overrun by a start index more than the buffer behind the writer
    (it needs a stream longer than the buffer, 16,384 samples in the smallest and 65,536 in
    the main configuration).
 

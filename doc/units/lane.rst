@@ -39,8 +39,10 @@ Modules
 Module             Function
 ================== ==============================================================================
 acg_lane           top: instances, slot control (grant, stream, drain, swap, close credit)
-acg_lane_ctx       context assembly from the channel unit's beats (next context), write-back
-                   register and beat sender
+acg_lane_ctx       active register, write-back register and beat sender, epoch-close message
+acg_lane_load      next-slot register and context load: grant, context request, assembly of
+                   the channel unit's beats into the next context, code-generator offer,
+                   finger-weight check (instanced in ``acg_lane_ctx``)
 acg_codegen        code generator (stage 1; chapter *Code generator*)
 acg_lane_wipe      stages 2 and 3: sample levels, finger products, masked sums over the word
 acg_lane_mix       carrier NCO, sin/cos table, stage 4 mixing
@@ -65,6 +67,8 @@ Port                  Dir  Type                         Function
 *Clock and reset*
 clk_i                 in   1                            core clock (gated by CG_EN.LANE<n>)
 rst_ni                in   1                            active-low asynchronous reset
+test_en_i             in   1                            test mode: forces the lane's datapath
+                                                        clock gate open
 *Slot grant*
 grant_valid_i         in   1                            a grant is offered
 grant_ready_o         out  1                            the lane's next-slot register is free
@@ -97,7 +101,29 @@ mem_*                 -    see code generator           one client port of ``acg
 *Status*
 busy_o                out  1                            lane busy this cycle (definition below)
 word_o                out  1                            a sample word entered stage 1 this cycle
+active_o              out  1                            the lane has work (below); holds the
+                                                        lane's unit clock gate open
 ===================== ==== ============================ ==========================================
+
+Type parameters: ``grant_t`` (``acg_slot_grant_t``), ``done_t`` (``acg_slot_done_t``),
+``ctx_req_t`` (``acg_ctx_req_t``), ``ctx_beat_t`` (``acg_ctx_beat_t``), ``wb_t``
+(``acg_ctx_wb_t``), ``sb_cmd_t`` (``acg_sbuf_cmd_t``), ``sb_data_t`` (``acg_sbuf_data_t``),
+``close_t`` (``acg_epoch_close_t``), each defaulting to the ``acg_pkg`` type; the lane's
+modules take the ones they use. The fields the lane reads and writes are those of the
+``acg_pkg`` types.
+
+Clocks. Stages 2 to 5 (``acg_lane_wipe``, the COS/SIN and stage-4 registers of
+``acg_lane_mix``, ``acg_lane_acc``) run on the lane's gated datapath clock (lane idle
+gating): its gate cell is enabled in cycle k exactly when a word entered stage 1 in one of the
+cycles k - 6 .. k - 3, so each word gets the four edges that register it in stages 2 to 5 and
+an idle lane has no datapath clock (timing in the power chapter, *Clock gates*). Stage 1, the
+context registers and the control run on ``clk_i``.
+
+``active_o`` is high while the lane has a slot active, drained or granted (``busy_o``), an
+ended slot waiting for or in the write-back register (until its last beat and its close
+message are accepted, and in the cycle of ``done_o``), a word in C1 .. stage 5 or a slot end
+on its way to the write-back register, or a code-RAM read requested or returning. It is
+formed from the lane's registers only, so it is stable while the lane's clock is stopped.
 
 Slot sequence
 -------------
@@ -428,8 +454,9 @@ cp_two_lanes_same_band              both lanes stream the same band at the same 
 Status
 ------
 
-Built (``rtl/lane``), wired into ``acg_top`` and tested by ``test_lane`` and
-``test_lane_short_slots`` against the reference model (channel-unit answers at the fastest
+Built (``rtl/lane``), wired into ``acg_top`` and tested by ``test_lane`` (with the lane
+idle gating in module ``lane_idle_gate``) and ``test_lane_short_slots`` against the reference
+model (channel-unit answers at the fastest
 rate the chapter allows; see the known issues for the margin with the real channel unit).
 
 Clarifications
@@ -456,7 +483,7 @@ Readings chosen by the RTL where this chapter leaves a point open (RTL in ``rtl/
   context load takes at least 12 cycles.
 * Context to the code generator. The code generator is offered the next context in the cycle
   of its last beat: that beat is merged into the next-context register's value on its way to
-  the generator (``acg_lane_ctx``), so the generator's preparation (3 cycles for an LFSR
+  the generator (``acg_lane_load``), so the generator's preparation (3 cycles for an LFSR
   context without INIT_PENDING) runs while the register is written. The lane's own registers
   derived from the next context hold their values from the second cycle after the last beat
   (``nxt_loaded_o``), before the generator is ready. With the swap in cycle T, the grant is

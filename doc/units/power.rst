@@ -41,9 +41,24 @@ channel unit, the scheduler, the memory-code RAM and the reset synchronizers.
 * Test mode: ``test_mode_i`` is the test enable of every gate cell and forces every gate open
   whatever CG_EN holds; the register block then also passes every access to the unit (below).
 * Use: software gates a unit only while it is idle (no stream, no job, no burst, no record on
-  its way). Gating a busy unit freezes it in place and is not a supported use; in particular
-  a gated lane is not skipped by the scheduler, so a lane is gated only while the scheduler is
-  parked or no channel runs, and records presented to a gated DMA are lost uncounted.
+  its way). Gating a busy unit freezes it in place and is not a supported use (records
+  presented to a gated DMA are lost uncounted), except for the lanes: a lane may be gated at
+  any time. The scheduler takes the core-domain copy of the CG_EN lane bits (the same
+  synchronizer outputs that drive the lane gate cells) as its per-lane enable
+  ``lane_en_i`` and gives a lane whose bit is 0 no new grant; the other lane serves every
+  channel (with one lane, as in the smallest configuration, no channel is served until the
+  bit is 1 again: the channels wait at their read pointers and catch up from the buffer, or
+  stop on an overrun if the gap exceeds the buffer depth). The lane's gate cell stays open
+  while the lane still has work (``active_o`` of the lane: a slot active, drained or
+  granted, an ended slot or its write-back or close message, a word in the pipeline, a
+  code-RAM read) or a grant is offered to it, so a slot in progress and a grant decided
+  before the write complete, and the clock stops once the lane is empty. The enable of a
+  lane's gate cell is ``(CG_EN.LANE<l> and lane_clk_en) or active_o or grant_valid`` (every
+  term a core-domain flop or logic of flops, settled in the gate's low phase). Timing: a
+  decision in cycle k uses ``lane_en_i`` of cycle k and loads the grant register at the end
+  of k; the gate passes the edge at the end of cycle k when its enable is high in cycle k, so
+  a grant register loaded from an enabled lane is offered to a clocked lane (the grant's
+  valid itself holds the gate open).
 
 Register accesses to a gated unit. The register block answers, in the bus domain, every
 access whose address lies in the range of a unit whose CG_EN bit is 0 (and test mode low)
@@ -75,9 +90,36 @@ job queue's descriptor clear) and no unit is left half reset by a gate that was 
 gates units again after the reset. The 16-cycle hold covers the bus domain's two-flop view
 of the reset, which may arrive a few cycles after the domain's own release.
 
-Lane idle gating: inside each lane the datapath registers after stage 1 are to be clocked
-through an ``acg_clock_gate`` enabled while the lane has a word in its pipeline or a context
-transfer in progress, so an idle lane draws no datapath clock power (lane chapter; not built).
+Lane idle gating: inside each lane the datapath registers after stage 1 (stages 2 and 3 of
+``acg_lane_wipe``, the COS/SIN registers and stage 4 of ``acg_lane_mix``, the accumulators of
+``acg_lane_acc``) are clocked through an ``acg_clock_gate`` of the lane (``u_cg_dp``) whose
+enable is high only while a word is in those stages, so an idle lane draws no datapath clock
+power; ``test_en_i`` of the lane (``test_mode_i`` of the block) forces it open. Enable timing:
+a word that enters stage 1 in cycle t is registered by the gated stages at the edges that end
+cycles t + 3 (stage 2) to t + 6 (stage 5, which also clears the stage-4 valid). The gate cell
+passes the edge that ends cycle k when its enable register is high in cycle k (the enable is
+captured in the low phase: the gate's latency of one cycle), so the enable register is set
+one cycle ahead of the data, from the word's position in the free-running stage-1 tracking
+register: high in cycle k exactly when a word entered stage 1 in one of the cycles k - 6 ..
+k - 3. The stage-5 context transfers travel with the words (the accumulators load the
+active context's values at a slot's first word; the write-back register reads the stage-5
+register in the cycle after the slot's last edge, from the held value), so no further term
+is needed. The context registers of ``acg_lane_ctx``, stage 1 (code generator, carrier NCO,
+boundary finder) and the lane's control stay on the lane clock. Assertions in the lane check
+that the gated stages' valids follow the free-running tracking register (a missed edge
+fails them).
+
+Parked gating: the lane and code-generator clocks also stop while the scheduler is parked
+for a duty-cycle idle or a quiesce. ``acg_pwr_core`` drives ``lane_clk_en_o``, a flop, as an
+additional enable term of every lane gate cell in ``acg_top``: it falls at the edge after the
+controller enters IDLE (the scheduler parked, ``parked_i`` seen two cycles after ``park_o``,
+and the loop engine idle: no slot, word, context transfer or close message is left in a
+lane), stays low through IDLE and PROP, and rises at the same edge at which ``park_o`` falls.
+Release timing: with that edge at the start of cycle n, the scheduler sees ``park_i`` low in
+cycle n and loads a grant register at the earliest at the end of cycle n; the gate passes the
+edge at the end of cycle n (enable high in cycle n), so the lane is clocked from one cycle
+before the first grant after the park can be offered to it. A quiesce withdrawn before the
+park completes never stops the lane clocks.
 
 Per-channel enables: a channel that is FREE, IDLE, OVERRUN or stopped is never granted a
 slot and its context is never loaded (scheduler chapter); it costs no lane, RAM or engine
@@ -103,8 +145,8 @@ BAND and EPOCH_SAMPLES into PWR_REF and PWR_REF_EPS. Sequence:
    ``parked_o`` rises when no slot is active or granted, no channel is in the middle of an
    epoch and no loop-engine write-back is outstanding. The controller waits for ``parked_o``
    and for the loop engine's ``busy_o`` to fall (no message, lock request or record in
-   flight). The lanes then have no slot; their datapath clocks are gated by the lane idle
-   gating (*Clock gates* above).
+   flight). The lanes then have no slot; their clocks, with the code generators', are stopped
+   from the entry into IDLE to the release (parked gating, *Clock gates* above).
 3. Idle: the controller counts reference epochs on the write index of band REF_BAND: k = 0 at
    B, k + 1 each time the write index reaches ``B + (k + 1) * REF_EPS``. The sample path keeps
    running. The idle ends when k = G.
@@ -311,6 +353,10 @@ quiesce_core_o       bus -> core  level: quiesce requested (high from the entry 
 quiesce_abort_o      bus -> core  level: QCH_CTRL.ABORT; with quiesce_core high the core
                                   aborts a running job instead of waiting for it
 park_i / parked_o    core         scheduler park request and acknowledge
+lane_clk_en_o        core         ``acg_pwr_core``: low while parked for an idle or a
+                                  quiesce; an enable term of every lane gate cell
+lane_en_i            core         scheduler: CG_EN lane bits (core-domain copies); a lane
+                                  with 0 gets no new grant
 jobq quiesce_i       core         start no new job
 dma quiesce_i /      bus          DMA drain request and idle (device drives ``quiesce_i`` in
 idle_o                            the DMA phase, Q_STOPPED)
@@ -381,5 +427,18 @@ in the core domain the controller ``acg_pwr_core`` (duty-cycled idle, gap measur
 propagation requests, quiesce core sequence, ``quiesce_done``, ``work_pending`` and
 ``job_running``), the job queue's abort on ``quiesce_abort``, the channel unit's propagate
 port, the scheduler's boundary park and CHEV_PROP, and RESUME through the lane's close
-message. Not built: the lane idle gating above, the gating of the lane and code-generator
-clocks by ``parked_o``, and per-channel clock gates.
+message; the lane idle gating, the parked gating of the lane and code-generator clocks
+(``lane_clk_en_o``), and the scheduler's skip of a lane whose CG_EN bit is 0 with the lane
+gate held open while the lane has work. Not built: per-channel clock gates.
+
+Tested: the lane idle gating by ``lane_idle_gate`` (lane unit test, both configurations: the
+gated clock's edges counted against the enable timing above, cycle by cycle, none while idle,
+every edge in test mode, results bit-exact against the lane model); the parked gating by
+``pwr_seq`` (unit test of ``acg_pwr_core``, both configurations: ``lane_clk_en_o`` low only
+while parked, falling within 3 cycles of ``parked_i``, rising with the fall of ``park_o``,
+not falling for a withdrawn quiesce); the lane skip by ``sched_lane_en`` (scheduler unit
+test, both configurations) and ``top_pwr_lane_skip`` (top level, smallest configuration: the
+only lane gated while tracking, no grant, gate enable low in the window, records bit-exact
+after ungating). The release timing of the parked gating at the top level is covered only by
+``top_pwr_duty`` and ``top_pwr_qch_track`` passing with the gate in place (a missed first
+edge would lose the first grant); no test measures it there.

@@ -432,4 +432,4 @@ Checks run
   unchanged.
 
 The core-domain controller of the quiesce and of the duty-cycled idle is ``acg_pwr_core``
-(chapter *Power control*). Not built: per-channel clock gates and the lane idle gating.
+(chapter *Power control*). Not built: per-channel clock gates.

@@ -41,7 +41,12 @@ acg_sched_regs     registers and counters
 Parameters
 ----------
 
-``CFG``, ``req_t``, ``rsp_t``, ``BASE_ADDR`` (20'h6_0000). ``NCH = CFG.num_chan``, ``NL =
+``CFG``, ``req_t``, ``rsp_t``, ``BASE_ADDR`` (20'h6_0000), and the struct types of the
+other ports as type parameters with the ``acg_pkg`` types as defaults: ``wstat_t``
+(``acg_sbuf_wstat_t``), ``ev_t`` (``acg_chan_ev_t``), ``grant_t`` (``acg_slot_grant_t``),
+``done_t`` (``acg_slot_done_t``), ``nco_wb_t`` (``acg_nco_wb_t``); ``acg_sched_elig`` takes
+``wstat_t``, ``acg_sched_issue`` ``grant_t``. The register responder of ``acg_sched_regs`` is
+the common ``acg_reg_resp`` (answer one cycle after valid). ``NCH = CFG.num_chan``, ``NL =
 CFG.num_lanes``, ``N = CFG.sbuf_words`` (band buffer words).
 
 Ports
@@ -58,6 +63,9 @@ grant_ready_i       in   [NL-1:0]
 grant_o             out  ``acg_slot_grant_t`` [NL-1:0]
 done_i              in   ``acg_slot_done_t`` [NL-1:0]   slot ends
 nco_wb_i            in   ``acg_nco_wb_t``               loop engine write-back (the channel may run)
+lane_en_i           in   [NL-1:0]                       lane enable: the CG_EN lane bits in the
+                                                        core domain; a lane with 0 gets no new
+                                                        grant (power chapter, Clock gates)
 lane_busy_i         in   [NL-1:0]                       lane busy (lane chapter)
 lane_word_i         in   [NL-1:0]                       a word entered stage 1
 idle_o              out  [NCH-1:0]                      no slot open or reserved, no write-back
@@ -160,7 +168,10 @@ from the eligibility registers.
 Per lane l the issue stage holds one next grant. When it is empty (the lane's grant register
 was taken, or at start), it takes the tree's result c if, in that cycle, ``ST[c] == READY``
 and c is not the choice of the other lane's issue stage in the same cycle (the lower lane
-index takes it), and sets ``ST[c] = ACTIVE``. The stale tree output for c in the next 9
+index takes it), and sets ``ST[c] = ACTIVE``. An issue stage whose lane has ``lane_en_i``
+low takes no result (the other lane takes every decision; with no enabled lane there is
+none); a grant already in its register is still offered until the lane takes it (the lane's
+gate is held open while a grant is offered). The stale tree output for c in the next 9
 cycles fails the check and is skipped. Slot length at the decision:
 
 ::

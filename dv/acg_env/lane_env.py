@@ -124,6 +124,7 @@ class LaneTestBase(AcgTestBase):
         for s in ("grant_valid_i", "ctx_req_ready_i", "wb_ready_i", "sb_cmd_ready_i",
                   "sb_data_valid_i", "close_ready_i"):
             getattr(d, s).value = 0
+        d.test_mode_i.value = 0
         d.grant_i.value = 0
         d.ctx_beat_i.value = 0
         d.sb_data_i.value = 0

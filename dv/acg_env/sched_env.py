@@ -126,6 +126,9 @@ class SchedTestBase(AcgTestBase):
         self.cover = {}
         self.take_latency = []  # cycles from a take to the next decision on that lane
         self.hold = [False] * self.nl  # test-controlled: lane takes no grant
+        self.lane_en = [1] * self.nl  # lane_en_i (CG_EN lane bits), test-controlled
+        self.lane_en_prev = [1] * self.nl  # lane_en_i driven in the previous cycle
+        self.off_decisions = 0  # new grants on a switched-off lane (errors)
         self.take_when_settled = False
         self.park = 0
         self.ovr_evt_cycles = []
@@ -145,6 +148,7 @@ class SchedTestBase(AcgTestBase):
         d.lane_busy_i.value = 0
         d.lane_word_i.value = 0
         d.park_i.value = 0
+        d.lane_en_i.value = (1 << self.nl) - 1
         self.reg.idle()
 
     def hit(self, name):
@@ -469,6 +473,8 @@ class SchedTestBase(AcgTestBase):
             d.done_i.value = done_v
             d.grant_ready_i.value = ready_v
             d.park_i.value = self.park
+            en_v = sum(int(e) << l for l, e in enumerate(self.lane_en))
+            d.lane_en_i.value = en_v
             # ----- outputs of this cycle
             await ReadOnly()
             gv = int(d.grant_valid_o.value)
@@ -479,6 +485,12 @@ class SchedTestBase(AcgTestBase):
                 if valid and ln.offered is None:
                     if self.park and not self.park_allows(g["chan"]):
                         self.error(f"cycle {t}: lane {l} grant decided while parked")
+                    # the grant register was loaded at this cycle's edge, from the decision of
+                    # the previous cycle, which had that cycle's lane_en_i
+                    if not self.lane_en_prev[l]:
+                        self.off_decisions += 1
+                        self.error(f"cycle {t}: lane {l} given a grant while its lane_en_i "
+                                   f"bit was 0")
                     ln.offered = self.check_decision(l, g)
                     if ln.offered is None:
                         ln.offered = Slot(lane=l, chan=g["chan"], gen=g["gen"],
@@ -512,7 +524,8 @@ class SchedTestBase(AcgTestBase):
                 waiting = bool(self.cand_set) and min(
                     self.cand_since[x] for x in self.cand_set) <= t - self.D
                 for l, ln in enumerate(self.lanes):
-                    if ln.offered is None and waiting and not self.park:
+                    if ln.offered is None and waiting and not self.park and \
+                            self.lane_en[l] and self.lane_en_prev[l]:
                         self.issue_wait[l] += 1
                         self.issue_wait_max = max(self.issue_wait_max, self.issue_wait[l])
                     else:
@@ -530,6 +543,7 @@ class SchedTestBase(AcgTestBase):
                 self.ovr_evt_cycles.append(t)
             if t % 8 == 0:
                 self.idle_check(int(d.idle_o.value))
+            self.lane_en_prev = list(self.lane_en)
             # ----- the model takes this cycle's inputs
             if ev is not None:
                 self.trace(f"event {ev}")

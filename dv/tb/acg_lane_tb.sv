@@ -1,7 +1,8 @@
 // acg_lane_tb: Verilator testbench wrapper of the correlator lane.
 // Function: acg_lane (CFG = `ACG_CFG, LANE 0) with the memory-code RAM acg_code_ram
 //   (registers at 0x80000) on read client 0; the other read clients are idle. The struct
-//   ports are flat vectors of the same bits for cocotb.
+//   ports are flat vectors of the same bits for cocotb. dp_edges_o counts the rising edges
+//   of the lane's gated datapath clock (a read-only probe of the lane's gate output).
 // Latency: none (wiring only).
 // Handshakes: those of acg_lane and acg_code_ram; clock and reset come from the test.
 `ifndef ACG_CFG
@@ -23,6 +24,10 @@ module acg_lane_tb #(
     // Clock and reset
     input  logic                           clk_i,
     input  logic                           rst_ni,
+    // Test mode (forces the lane's datapath clock gate open)
+    input  logic                           test_mode_i,
+    // Rising edges of the lane's gated datapath clock (wraps)
+    output logic [                   31:0] dp_edges_o,
     // Slot grant and slot end
     input  logic                           grant_valid_i,
     output logic                           grant_ready_o,
@@ -50,6 +55,7 @@ module acg_lane_tb #(
     // Status
     output logic                           busy_o,
     output logic                           word_o,
+    output logic                           active_o,
     // Host window of the memory-code RAM
     input  logic                           reg_valid,
     input  logic                           reg_write,
@@ -116,12 +122,18 @@ module acg_lane_tb #(
     rd_addr[0] = mem_addr;
   end
 
+  // Gated-clock edge counter: the testbench only reads the lane's gate output.
+  always_ff @(posedge u_lane.clk_dp) begin
+    dp_edges_o <= dp_edges_o + 32'd1;
+  end
+
   acg_lane #(
       .CFG (CFG),
       .LANE(0)
   ) u_lane (
       .clk_i          (clk_i),
       .rst_ni         (rst_dut_n),
+      .test_en_i      (test_mode_i),
       .grant_valid_i  (grant_valid_i),
       .grant_ready_o  (grant_ready_o),
       .grant_i        (grant),
@@ -148,7 +160,8 @@ module acg_lane_tb #(
       .mem_rvalid_i   (rd_rvalid[0]),
       .mem_rdata_i    (rd_rdata),
       .busy_o         (busy_o),
-      .word_o         (word_o)
+      .word_o         (word_o),
+      .active_o       (active_o)
   );
 
   acg_code_ram #(

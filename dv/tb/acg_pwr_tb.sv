@@ -36,6 +36,7 @@ module acg_pwr_tb #(
     // Scheduler, lanes, bands
     output logic                           park_o,
     input  logic                           parked_i,
+    output logic                           lane_clk_en_o,
     input  logic [          NL*DONE_W-1:0] done_i,
     input  logic [         NP*WSTAT_W-1:0] wstat_i,
     // Loop engine, job queue, acquisition
@@ -98,6 +99,7 @@ module acg_pwr_tb #(
       .job_running_o (job_running_o),
       .park_o        (park_o),
       .parked_i      (parked_i),
+      .lane_clk_en_o (lane_clk_en_o),
       .done_i        (done),
       .wstat_i       (wstat),
       .trk_busy_i    (trk_busy_i),

@@ -34,6 +34,7 @@ module acg_sched_tb #(
     // Loop engine write-back
     input  logic [            NCOWB_W-1:0] nco_wb_i,
     // Lane status
+    input  logic [                 NL-1:0] lane_en_i,
     input  logic [                 NL-1:0] lane_busy_i,
     input  logic [                 NL-1:0] lane_word_i,
     // Channel unit, interrupt, power control
@@ -100,6 +101,7 @@ module acg_sched_tb #(
       .grant_o      (grant),
       .done_i       (done),
       .nco_wb_i     (nco_wb),
+      .lane_en_i    (lane_en_i),
       .lane_busy_i  (lane_busy_i),
       .lane_word_i  (lane_word_i),
       .idle_o       (idle_o),

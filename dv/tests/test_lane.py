@@ -1,7 +1,8 @@
 """Correlator-lane (acg_lane with acg_code_ram) unit tests: each configuration builds
 dv/tb/acg_lane_tb.sv once and runs each cocotb test module of dv/tests/lane/ as its
 own pytest case on that one build (fixed seed, random initial state, assertions on). The back-to-back module prints
-the idle cycles between slots (line LANE_B2B)."""
+the idle cycles between slots (line LANE_B2B), the idle-gating module the gated datapath clock's
+edges (line LANE_GATE)."""
 
 import sys
 from pathlib import Path
@@ -19,6 +20,7 @@ LANE_TESTS = [
     "lane.lane_rollover",
     "lane.lane_b2b",
     "lane.lane_overrun",
+    "lane.lane_idle_gate",
 ]
 
 

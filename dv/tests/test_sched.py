@@ -21,6 +21,7 @@ SCHED_TESTS = [
     "sched_wrap",
     "sched_load",
     "sched_park",
+    "sched_lane_en",
 ]
 
 

@@ -11,47 +11,62 @@
 // Handshakes: valid/ready on grant, ctx_req, wb, sb_cmd, sb_data and close; ctx_beat_i
 //   valid only; done_o one-cycle pulse. In the smallest configuration (L = 4) a buffer word
 //   is two lane words and sb_data_ready_o is high in the second.
+// Clocks: stages 2 .. 5 run on a clock gated by the lane's own words (lane idle gating);
+//   test_en_i forces that gate open.
 module acg_lane #(
-    parameter  acg_pkg::acg_cfg_t CFG     = acg_pkg::ACG_CFG_MAIN,
-    parameter  int unsigned       LANE    = 0,
-    localparam int unsigned       MEM_A_W = $clog2(CFG.code_slots * CFG.code_chips / 64)
+    parameter  acg_pkg::acg_cfg_t CFG        = acg_pkg::ACG_CFG_MAIN,
+    parameter  int unsigned       LANE       = 0,
+    parameter  type               grant_t    = acg_pkg::acg_slot_grant_t,
+    parameter  type               done_t     = acg_pkg::acg_slot_done_t,
+    parameter  type               ctx_req_t  = acg_pkg::acg_ctx_req_t,
+    parameter  type               ctx_beat_t = acg_pkg::acg_ctx_beat_t,
+    parameter  type               wb_t       = acg_pkg::acg_ctx_wb_t,
+    parameter  type               sb_cmd_t   = acg_pkg::acg_sbuf_cmd_t,
+    parameter  type               sb_data_t  = acg_pkg::acg_sbuf_data_t,
+    parameter  type               close_t    = acg_pkg::acg_epoch_close_t,
+    localparam int unsigned       MEM_A_W    = $clog2(CFG.code_slots * CFG.code_chips / 64)
 ) (
     // Clock and reset
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    // Test mode: forces the lane's datapath clock gate open
+    input  logic                    test_en_i,
     // Slot grant (scheduler)
-    input  logic                                    grant_valid_i,
-    output logic                                    grant_ready_o,
-    input  acg_pkg::acg_slot_grant_t                grant_i,
-    output acg_pkg::acg_slot_done_t                 done_o,
+    input  logic                    grant_valid_i,
+    output logic                    grant_ready_o,
+    input  grant_t                  grant_i,
+    output done_t                   done_o,
     // Context (channel unit)
-    output logic                                    ctx_req_valid_o,
-    input  logic                                    ctx_req_ready_i,
-    output acg_pkg::acg_ctx_req_t                   ctx_req_o,
-    input  acg_pkg::acg_ctx_beat_t                  ctx_beat_i,
-    output logic                                    wb_valid_o,
-    input  logic                                    wb_ready_i,
-    output acg_pkg::acg_ctx_wb_t                    wb_o,
+    output logic                    ctx_req_valid_o,
+    input  logic                    ctx_req_ready_i,
+    output ctx_req_t                ctx_req_o,
+    input  ctx_beat_t               ctx_beat_i,
+    output logic                    wb_valid_o,
+    input  logic                    wb_ready_i,
+    output wb_t                     wb_o,
     // Sample-buffer read port (lane index LANE)
-    output logic                                    sb_cmd_valid_o,
-    input  logic                                    sb_cmd_ready_i,
-    output acg_pkg::acg_sbuf_cmd_t                  sb_cmd_o,
-    input  logic                                    sb_data_valid_i,
-    output logic                                    sb_data_ready_o,
-    input  acg_pkg::acg_sbuf_data_t                 sb_data_i,
+    output logic                    sb_cmd_valid_o,
+    input  logic                    sb_cmd_ready_i,
+    output sb_cmd_t                 sb_cmd_o,
+    input  logic                    sb_data_valid_i,
+    output logic                    sb_data_ready_o,
+    input  sb_data_t                sb_data_i,
     // Epoch close (loop engine)
-    output logic                                    close_valid_o,
-    input  logic                                    close_ready_i,
-    output acg_pkg::acg_epoch_close_t               close_o,
+    output logic                    close_valid_o,
+    input  logic                    close_ready_i,
+    output close_t                  close_o,
     // Memory-code RAM client
-    output logic                                    mem_req_o,
-    output logic                      [MEM_A_W-1:0] mem_addr_o,
-    input  logic                                    mem_gnt_i,
-    input  logic                                    mem_rvalid_i,
-    input  logic                      [       63:0] mem_rdata_i,
+    output logic                    mem_req_o,
+    output logic      [MEM_A_W-1:0] mem_addr_o,
+    input  logic                    mem_gnt_i,
+    input  logic                    mem_rvalid_i,
+    input  logic      [       63:0] mem_rdata_i,
     // Status
-    output logic                                    busy_o,
-    output logic                                    word_o
+    output logic                    busy_o,
+    output logic                    word_o,
+    // Any work in the lane (slot, word, context transfer, close, code read): its clock gate
+    // stays open while this is high
+    output logic                    active_o
 );
 
   import acg_pkg::*;
@@ -104,9 +119,16 @@ module acg_lane #(
   logic                        [MAX_FINGERS-1:0]                 sat;
   logic                                                          ended;
   logic                                                          move;
+  logic                                                          wbr_busy;
 
   acg_lane_ctx #(
-      .CFG(CFG)
+      .CFG       (CFG),
+      .grant_t   (grant_t),
+      .ctx_req_t (ctx_req_t),
+      .ctx_beat_t(ctx_beat_t),
+      .wb_t      (wb_t),
+      .done_t    (done_t),
+      .close_t   (close_t)
   ) u_ctx (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -146,6 +168,7 @@ module acg_lane #(
       .sat_i          (sat),
       .ended_o        (ended),
       .move_o         (move),
+      .wbr_busy_o     (wbr_busy),
       .wb_valid_o     (wb_valid_o),
       .wb_ready_i     (wb_ready_i),
       .wb_o           (wb_o),
@@ -442,7 +465,42 @@ module acg_lane #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Stages 2 .. 5
+  // Datapath clock gate of stages 2 .. 5 (lane idle gating, power chapter)
+  // ------------------------------------------------------------------------------------------
+  // A word that enters stage 1 in cycle t is registered by the gated stages at the edges that
+  // end cycles t + 3 (stage 2) .. t + 6 (stage 5, which also clears the stage-4 valid). The
+  // gate cell passes the edge that ends cycle k when its enable register is high in cycle k,
+  // so the enable register is set from the word's position one cycle earlier: high in cycle k
+  // when a word entered stage 1 in cycle k - 3 .. k - 6 (dp_pipe_q[1] .. dp_pipe_q[4] in cycle
+  // k - 1). The accumulators' context transfers travel with the words: the load from the
+  // active context at a slot's first word, and the hand-over to the write-back register,
+  // which reads the stage-5 register in the cycle after its last edge. With no word in
+  // stages 1 (C1) .. 5 the gated clock is stopped; test_en_i keeps it running.
+  localparam int unsigned DP_LEAD = PIPE - 2;  // word positions C1 .. stage 4 tracked
+
+  logic [DP_LEAD-1:0] dp_pipe_q;  // a word entered stage 1 1 .. DP_LEAD cycles ago
+  logic               dp_en_q;
+  logic               clk_dp;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dp_pipe_q <= '0;
+      dp_en_q   <= 1'b0;
+    end else begin
+      dp_pipe_q <= {dp_pipe_q[DP_LEAD-2:0], adv};
+      dp_en_q   <= |dp_pipe_q[DP_LEAD-1:1];
+    end
+  end
+
+  acg_clock_gate u_cg_dp (
+      .clk_i    (clk_i),
+      .en_i     (dp_en_q),
+      .test_en_i(test_en_i),
+      .clk_o    (clk_dp)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Stages 2 .. 5 (on the gated datapath clock)
   // ------------------------------------------------------------------------------------------
   logic                              sum_valid;
   logic signed [F-1:0][1:0][S_W-1:0] sum;
@@ -452,7 +510,7 @@ module acg_lane #(
   acg_lane_wipe #(
       .CFG(CFG)
   ) u_wipe (
-      .clk_i      (clk_i),
+      .clk_i      (clk_dp),
       .rst_ni     (rst_ni),
       .in_valid_i (pv_q[CG_LAT-1]),
       .smp_i      (smp_q[CG_LAT-1]),
@@ -466,6 +524,7 @@ module acg_lane #(
       .CFG(CFG)
   ) u_mix (
       .clk_i       (clk_i),
+      .clk_dp_i    (clk_dp),
       .rst_ni      (rst_ni),
       .load_i      (mix_load),
       .load_phase_i(nxt_state.car_phase),
@@ -482,7 +541,7 @@ module acg_lane #(
   acg_lane_acc #(
       .CFG(CFG)
   ) u_acc (
-      .clk_i      (clk_i),
+      .clk_i      (clk_dp),
       .rst_ni     (rst_ni),
       .mix_valid_i(mix_valid),
       .first_i    (pfirst_q[PIPE-2]),
@@ -492,6 +551,25 @@ module acg_lane #(
       .acc_o      (acc),
       .sat_o      (sat)
   );
+
+  // ------------------------------------------------------------------------------------------
+  // Lane activity (power chapter, Clock gates): a lane unit gate closes only while this is low
+  // ------------------------------------------------------------------------------------------
+  // Every term is a register of this lane (or, for mem_req_o, logic of registers only), so it
+  // is stable while the lane's clock is stopped. A granted code-RAM read returns in the next
+  // cycle: mem_rd_q keeps the lane clocked for it.
+  logic mem_rd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mem_rd_q <= 1'b0;
+    end else begin
+      mem_rd_q <= mem_req_o && mem_gnt_i;
+    end
+  end
+
+  assign active_o = busy_o || ended || wbr_busy || cmd_sent_q || (|pv_q) || (|dp_pipe_q) ||
+      (|end_sr_q) || end_q || mem_req_o || mem_rd_q;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -529,6 +607,15 @@ module acg_lane #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (grant_valid_i && grant_ready_o && (act_q || drain_q)) |-> (grant_i.chan != act_chan))
   else $error("acg_lane: grant for the channel of the active slot");
+
+  // The gated stages never miss an edge: their word valids follow the free-running copy.
+  a_dp_gate_sum :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sum_valid == dp_pipe_q[DP_LEAD-1])
+  else $error("acg_lane: stage-3 valid out of step with the datapath clock enable");
+
+  a_dp_gate_mix :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mix_valid == $past(sum_valid))
+  else $error("acg_lane: stage-4 valid out of step with the datapath clock enable");
 
   a_credit_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= CRED_W'(CREDITS))

@@ -12,7 +12,7 @@ module acg_lane_acc #(
     localparam int unsigned       F   = CFG.num_fingers,
     localparam int unsigned       M_W = ((CFG.smp_bits == 4) ? 8 : 6) + $clog2(CFG.lane_smp) + 8
 ) (
-    // Clock and reset
+    // Clock (the lane's gated datapath clock) and reset
     input  logic                                                            clk_i,
     input  logic                                                            rst_ni,
     // Stage 5 input: stage-4 values of one word

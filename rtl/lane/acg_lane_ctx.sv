@@ -1,6 +1,6 @@
 // acg_lane_ctx: slot grant, context registers and write-back of one correlator lane.
-// Function: takes a slot grant into the next-slot register, requests the channel's context
-//   and assembles the 7 state and 5 configuration beats into the next context. At the swap
+// Function: the next-slot register and context load (acg_lane_load: grant, request, the 7
+//   state and 5 configuration beats assembled into the next context). At the swap
 //   the next context becomes the active one. When the active slot has ended at stage 1 its
 //   state moves into the write-back register as soon as that register is free; the code
 //   state (3 cycles after the last word) and the accumulators (7 cycles after) join it there,
@@ -14,8 +14,14 @@
 // Handshakes: valid/ready on grant, ctx_req, wb and close (payload held until accepted);
 //   ctx_beat_i valid only; done_o a one-cycle pulse.
 module acg_lane_ctx #(
-    parameter  acg_pkg::acg_cfg_t CFG = acg_pkg::ACG_CFG_MAIN,
-    localparam int unsigned       MW  = $clog2(CFG.lane_smp + 1)  // samples 0 .. L
+    parameter  acg_pkg::acg_cfg_t CFG        = acg_pkg::ACG_CFG_MAIN,
+    parameter  type               grant_t    = acg_pkg::acg_slot_grant_t,
+    parameter  type               ctx_req_t  = acg_pkg::acg_ctx_req_t,
+    parameter  type               ctx_beat_t = acg_pkg::acg_ctx_beat_t,
+    parameter  type               wb_t       = acg_pkg::acg_ctx_wb_t,
+    parameter  type               done_t     = acg_pkg::acg_slot_done_t,
+    parameter  type               close_t    = acg_pkg::acg_epoch_close_t,
+    localparam int unsigned       MW         = $clog2(CFG.lane_smp + 1)     // samples 0 .. L
 ) (
     // Clock and reset
     input logic clk_i,
@@ -23,12 +29,12 @@ module acg_lane_ctx #(
     // Slot grant (scheduler)
     input logic grant_valid_i,
     output logic grant_ready_o,
-    input acg_pkg::acg_slot_grant_t grant_i,
+    input grant_t grant_i,
     // Context load (channel unit)
     output logic ctx_req_valid_o,
     input logic ctx_req_ready_i,
-    output acg_pkg::acg_ctx_req_t ctx_req_o,
-    input acg_pkg::acg_ctx_beat_t ctx_beat_i,
+    output ctx_req_t ctx_req_o,
+    input ctx_beat_t ctx_beat_i,
     // Next slot: grant, assembled context, swap
     output logic nxt_full_o,
     output logic nxt_loaded_o,
@@ -65,15 +71,17 @@ module acg_lane_ctx #(
     // Ended slot waiting for the write-back register; move in this cycle
     output logic ended_o,
     output logic move_o,
+    // Write-back register in use, or the slot-end report in this cycle
+    output logic wbr_busy_o,
     // Write-back (channel unit) and slot end (scheduler)
     output logic wb_valid_o,
     input logic wb_ready_i,
-    output acg_pkg::acg_ctx_wb_t wb_o,
-    output acg_pkg::acg_slot_done_t done_o,
+    output wb_t wb_o,
+    output done_t done_o,
     // Epoch close (loop engine)
     output logic close_valid_o,
     input logic close_ready_i,
-    output acg_pkg::acg_epoch_close_t close_o
+    output close_t close_o
 );
 
   import acg_pkg::*;
@@ -83,175 +91,50 @@ module acg_lane_ctx #(
     $error("acg_lane_ctx: invalid configuration");
   end
 
-  localparam int unsigned F = CFG.num_fingers;
-  localparam logic [CTX_IDX_W-1:0] LAST_STATE_IDX = CTX_IDX_W'(STATE_BEATS - 1);
-  localparam logic [CTX_IDX_W-1:0] CFG_IDX0 = CTX_IDX_W'(CTX_CFG_IDX0);
   localparam logic [WB_IDX_W-1:0] LAST_WB_IDX = WB_IDX_W'(STATE_BEATS - 1);
 
   // ------------------------------------------------------------------------------------------
   // Next-slot register and context load
   // ------------------------------------------------------------------------------------------
-  typedef enum logic [1:0] {
-    LD_IDLE  = 2'd0,  // no next slot, or its context is complete
-    LD_REQ   = 2'd1,  // request offered to the channel unit
-    LD_BEATS = 2'd2   // request accepted, beats arriving
-  } ld_state_e;
+  logic                 nxt_full;
+  logic [CHAN_ID_W-1:0] nxt_chan;
+  logic [    GEN_W-1:0] nxt_gen;
+  logic                 nxt_weight_err;
 
-  ld_state_e                        ld_state_q;
-  ld_state_e                        ld_state_d;
-  logic                             nxt_full_q;
-  logic                             nxt_loaded_q;
-  logic                             nxt_settled_q;
-  acg_slot_grant_t                  nxt_grant_q;
-  logic            [   STATE_W-1:0] nxt_state_q;
-  logic            [LANE_CFG_W-1:0] nxt_cfg_q;
-  logic                             grant_take;
-  logic                             beat_state;
-  logic                             beat_cfg;
-  logic            [ CTX_IDX_W-1:0] beat_cfg_idx;
+  acg_lane_load #(
+      .CFG       (CFG),
+      .grant_t   (grant_t),
+      .ctx_req_t (ctx_req_t),
+      .ctx_beat_t(ctx_beat_t)
+  ) u_load (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .grant_valid_i   (grant_valid_i),
+      .grant_ready_o   (grant_ready_o),
+      .grant_i         (grant_i),
+      .ctx_req_valid_o (ctx_req_valid_o),
+      .ctx_req_ready_i (ctx_req_ready_i),
+      .ctx_req_o       (ctx_req_o),
+      .ctx_beat_i      (ctx_beat_i),
+      .nxt_full_o      (nxt_full),
+      .nxt_loaded_o    (nxt_loaded_o),
+      .nxt_ovr_o       (nxt_ovr_o),
+      .nxt_chan_o      (nxt_chan),
+      .nxt_gen_o       (nxt_gen),
+      .nxt_band_o      (nxt_band_o),
+      .nxt_start_o     (nxt_start_o),
+      .nxt_words_o     (nxt_words_o),
+      .nxt_state_o     (nxt_state_o),
+      .nxt_cfg_o       (nxt_cfg_o),
+      .nxt_weight_err_o(nxt_weight_err),
+      .take_i          (take_i),
+      .cg_valid_o      (cg_valid_o),
+      .cg_state_o      (cg_state_o),
+      .cg_cfg_o        (cg_cfg_o)
+  );
 
-  assign grant_ready_o = !nxt_full_q;
-  assign grant_take    = grant_valid_i && !nxt_full_q;
+  assign nxt_full_o = nxt_full;
 
-  always_comb begin
-    ld_state_d = ld_state_q;
-    unique case (ld_state_q)
-      LD_IDLE: begin
-        if (grant_take) begin
-          ld_state_d = LD_REQ;
-        end
-      end
-      LD_REQ: begin
-        if (ctx_req_ready_i) begin
-          ld_state_d = LD_BEATS;
-        end
-      end
-      LD_BEATS: begin
-        if (ctx_beat_i.valid && ctx_beat_i.last) begin
-          ld_state_d = LD_IDLE;
-        end
-      end
-      default: ld_state_d = LD_IDLE;
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ld_state_q    <= LD_IDLE;
-      nxt_full_q    <= 1'b0;
-      nxt_loaded_q  <= 1'b0;
-      nxt_settled_q <= 1'b0;
-    end else begin
-      ld_state_q <= ld_state_d;
-      if (grant_take) begin
-        nxt_full_q <= 1'b1;
-      end else if (take_i) begin
-        nxt_full_q <= 1'b0;
-      end
-      if (take_i || grant_take) begin
-        nxt_loaded_q <= 1'b0;
-      end else if (ld_state_q == LD_BEATS && ctx_beat_i.valid && ctx_beat_i.last) begin
-        nxt_loaded_q <= 1'b1;
-      end
-      // One cycle after the last beat the registers derived from the next context (step
-      // and carrier multiples, remaining chips) are settled.
-      nxt_settled_q <= nxt_loaded_q && !take_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (grant_take) begin
-      nxt_grant_q <= grant_i;
-    end
-  end
-
-  assign ctx_req_valid_o = (ld_state_q == LD_REQ);
-  assign ctx_req_o.chan  = nxt_grant_q.chan;
-  assign ctx_req_o.gen   = nxt_grant_q.gen;
-
-  // Beat b of a struct is its bits [128 b + 127 : 128 b].
-  assign beat_state      = ctx_beat_i.valid && (ctx_beat_i.idx <= LAST_STATE_IDX);
-  assign beat_cfg        = ctx_beat_i.valid && (ctx_beat_i.idx >= CFG_IDX0);
-  assign beat_cfg_idx    = ctx_beat_i.idx - CFG_IDX0;
-
-  logic [   STATE_BEATS-1:0] beat_state_sel;
-  logic [LANE_CFG_BEATS-1:0] beat_cfg_sel;
-
-  always_comb begin
-    for (int b = 0; b < STATE_BEATS; b++) begin
-      beat_state_sel[b] = beat_state && (ctx_beat_i.idx == CTX_IDX_W'(b));
-    end
-    for (int b = 0; b < LANE_CFG_BEATS; b++) begin
-      beat_cfg_sel[b] = beat_cfg && (beat_cfg_idx == CTX_IDX_W'(b));
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int b = 0; b < STATE_BEATS; b++) begin
-      if (beat_state_sel[b]) begin
-        nxt_state_q[CTX_BEAT_W*b+:CTX_BEAT_W] <= ctx_beat_i.data;
-      end
-    end
-    for (int b = 0; b < LANE_CFG_BEATS; b++) begin
-      if (beat_cfg_sel[b]) begin
-        nxt_cfg_q[CTX_BEAT_W*b+:CTX_BEAT_W] <= ctx_beat_i.data;
-      end
-    end
-  end
-
-  // Context offered to the code generator: the next-context registers with the beat of this
-  // cycle merged in, so that the generator takes the context in the cycle of its last beat
-  // (its preparation then ends in time for a swap after a 16-word slot). The beat comes from
-  // a register of the channel unit; the merge is one 2:1 select in front of the generator's
-  // load registers. From the next cycle the registers hold the same value.
-  logic                  cg_last_beat;
-  logic [   STATE_W-1:0] cg_state;
-  logic [LANE_CFG_W-1:0] cg_cfg;
-
-  assign cg_last_beat = (ld_state_q == LD_BEATS) && ctx_beat_i.valid && ctx_beat_i.last;
-
-  always_comb begin
-    cg_state = nxt_state_q;
-    cg_cfg   = nxt_cfg_q;
-    for (int b = 0; b < STATE_BEATS; b++) begin
-      if (beat_state_sel[b]) begin
-        cg_state[CTX_BEAT_W*b+:CTX_BEAT_W] = ctx_beat_i.data;
-      end
-    end
-    for (int b = 0; b < LANE_CFG_BEATS; b++) begin
-      if (beat_cfg_sel[b]) begin
-        cg_cfg[CTX_BEAT_W*b+:CTX_BEAT_W] = ctx_beat_i.data;
-      end
-    end
-  end
-
-  assign cg_valid_o = nxt_full_q && (nxt_grant_q.kind != SLOT_OVERRUN)
-      && (nxt_loaded_q || cg_last_beat);
-  assign cg_state_o = acg_lane_state_t'(cg_state);
-  assign cg_cfg_o = acg_lane_cfg_t'(cg_cfg);
-
-  assign nxt_full_o = nxt_full_q;
-  assign nxt_loaded_o = nxt_settled_q;
-  assign nxt_ovr_o = (nxt_grant_q.kind == SLOT_OVERRUN);
-  assign nxt_band_o = nxt_grant_q.band;
-  assign nxt_start_o = nxt_grant_q.start;
-  assign nxt_words_o = nxt_grant_q.words;
-  assign nxt_state_o = acg_lane_state_t'(nxt_state_q);
-  assign nxt_cfg_o = acg_lane_cfg_t'(nxt_cfg_q);
-
-  // A reserved finger weight of a used finger sets CFG_ERR (numeric formats chapter).
-  logic nxt_weight_err;
-  always_comb begin
-    nxt_weight_err = 1'b0;
-    for (int f = 0; f < F; f++) begin
-      for (int t = 0; t < 4; t++) begin
-        unique case (nxt_cfg_o.finger[f][t].weight)
-          FW_ZERO, FW_PLUS1, FW_PLUS2, FW_MIN1, FW_MIN2: ;
-          default:                                       nxt_weight_err = 1'b1;
-        endcase
-      end
-    end
-  end
 
   // ------------------------------------------------------------------------------------------
   // Active register: the running slot, then the ended slot until it moves to write-back
@@ -309,8 +192,8 @@ module acg_lane_ctx #(
 
   always_ff @(posedge clk_i) begin
     if (take_i) begin
-      act_id_q      <= '{chan: nxt_grant_q.chan, gen: nxt_grant_q.gen, band: nxt_grant_q.band};
-      act_state_q   <= acg_lane_state_t'(nxt_state_q);
+      act_id_q      <= '{chan: nxt_chan, gen: nxt_gen, band: nxt_band_o};
+      act_state_q   <= nxt_state_o;
       act_cfg_err_q <= nxt_weight_err;
     end else if (code_valid_i && ended_q && !move) begin
       act_state_q.cp_frac   <= code_i.cp_frac;
@@ -550,8 +433,8 @@ module acg_lane_ctx #(
   assign wb_o.overrun = wbr_overrun_q;
   assign wb_o.data    = wb_flat[CTX_BEAT_W*32'(wb_idx_q)+:CTX_BEAT_W];
 
-  logic           done_valid_q;
-  acg_slot_done_t done_q;
+  logic  done_valid_q;
+  done_t done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -576,6 +459,8 @@ module acg_lane_ctx #(
     done_o       = done_q;
     done_o.valid = done_valid_q;
   end
+
+  assign wbr_busy_o    = wbr_full_q || done_valid_q;
 
   assign close_valid_o = wbr_complete && wbr_closed_q && !close_sent_q;
 
@@ -602,84 +487,6 @@ module acg_lane_ctx #(
 
   // Assertions
 `ifndef SYNTHESIS
-  logic        [STATE_BEATS+LANE_CFG_BEATS-1:0] chk_beats_q;
-  logic        [                 CTX_IDX_W-1:0] chk_prev_idx_q;
-  logic        [STATE_BEATS+LANE_CFG_BEATS-1:0] chk_beats_next;
-  int unsigned                                  chk_bit;
-
-  assign chk_bit = beat_state ? 32'(ctx_beat_i.idx) : 32'(beat_cfg_idx) + STATE_BEATS;
-  always_comb begin
-    chk_beats_next = chk_beats_q;
-    if (chk_bit < STATE_BEATS + LANE_CFG_BEATS) begin
-      chk_beats_next[chk_bit] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chk_beats_q    <= '0;
-      chk_prev_idx_q <= '0;
-    end else begin
-      if (ctx_req_valid_o && ctx_req_ready_i) begin
-        chk_beats_q <= '0;
-      end else if (ctx_beat_i.valid) begin
-        chk_beats_q    <= chk_beats_next;
-        chk_prev_idx_q <= ctx_beat_i.idx;
-      end
-    end
-  end
-
-  a_grant_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (grant_valid_i && !grant_ready_o) |=> (grant_valid_i && $stable(
-      grant_i
-  )))
-  else $error("acg_lane_ctx: grant changed or withdrawn before it was accepted");
-
-  a_grant_words :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (grant_take && grant_i.kind == SLOT_NORMAL) |-> (grant_i.words != '0))
-  else $error("acg_lane_ctx: NORMAL grant with words = 0");
-
-  a_beat_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ctx_beat_i.valid |-> (ld_state_q == LD_BEATS))
-  else $error("acg_lane_ctx: context beat while no load is pending");
-
-  a_beat_index :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ctx_beat_i.valid |-> ((beat_state || (beat_cfg && 32'(beat_cfg_idx) < LANE_CFG_BEATS))
-      && (chk_bit < STATE_BEATS + LANE_CFG_BEATS) && !chk_beats_q[chk_bit]))
-  else $error("acg_lane_ctx: context beat index invalid or repeated");
-
-  a_beat_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (ctx_beat_i.valid && chk_beats_q != '0) |-> (ctx_beat_i.idx > chk_prev_idx_q))
-  else $error("acg_lane_ctx: context beats out of index order");
-
-  a_beat_last_complete :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (ctx_beat_i.valid && ctx_beat_i.last) |-> (chk_beats_next == '1))
-  else $error("acg_lane_ctx: last context beat before all 12 beats");
-
-  a_cg_complete :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (cg_valid_o && !nxt_loaded_q) |-> (chk_beats_next == '1))
-  else $error("acg_lane_ctx: context offered to the code generator before all 12 beats");
-
-  a_cg_hold :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (cg_valid_o && !take_i) |=> (cg_valid_o && $stable(
-      cg_state
-  ) && $stable(
-      cg_cfg
-  )))
-  else $error("acg_lane_ctx: context offered to the code generator changed before the swap");
-
-  a_take_loaded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> (nxt_full_q && nxt_loaded_o))
-  else $error("acg_lane_ctx: swap without a loaded next context");
-
   a_end_one_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) end_i |-> !ended_q)
   else $error("acg_lane_ctx: a slot ended while the previous one still waits");

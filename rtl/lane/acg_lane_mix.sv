@@ -8,7 +8,9 @@
 // Latency: k registered at the end of C0; table value at the end of entry + 4; M registered
 //   at the end of entry + 5, one cycle after the stage-3 sums. No stall.
 // Handshakes: load_i (slot start) loads the next slot's phase and word (nxt_fw_i, held
-//   stable before the slot start) in the cycle of its first adv_i; the table pipeline follows adv_i, stage 4 follows sum_valid_i.
+//   stable before the slot start) in the cycle of its first adv_i; the table pipeline
+//   follows adv_i, stage 4 follows sum_valid_i. The table and stage-4 registers are on
+//   clk_dp_i, the lane's gated datapath clock.
 module acg_lane_mix #(
     parameter  acg_pkg::acg_cfg_t CFG = acg_pkg::ACG_CFG_MAIN,
     localparam int unsigned       L   = CFG.lane_smp,
@@ -16,8 +18,10 @@ module acg_lane_mix #(
     localparam int unsigned       S_W = ((CFG.smp_bits == 4) ? 8 : 6) + $clog2(CFG.lane_smp),
     localparam int unsigned       M_W = S_W + 8
 ) (
-    // Clock and reset
+    // Clock and reset: clk_i for the NCO and the index pipeline (stage 1 .. 3), clk_dp_i
+    // (the lane's gated datapath clock) for the table registers and stage 4
     input  logic                                           clk_i,
+    input  logic                                           clk_dp_i,
     input  logic                                           rst_ni,
     // Carrier NCO load (slot start) and advance (a word enters stage 1)
     input  logic                                           load_i,
@@ -126,7 +130,7 @@ module acg_lane_mix #(
   logic signed [TAB_W-1:0] cos_q;
   logic signed [TAB_W-1:0] sin_q;
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_dp_i) begin
     if (kv_q[KP-1]) begin
       cos_q <= cos_tab64(k_q[KP-1]);
       sin_q <= cos_tab64(k_q[KP-1] + K_W'(48));
@@ -151,7 +155,7 @@ module acg_lane_mix #(
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_dp_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mix_valid_q <= 1'b0;
     end else begin
@@ -159,7 +163,7 @@ module acg_lane_mix #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_dp_i) begin
     if (sum_valid_i) begin
       mix_q <= mix_d;
     end

@@ -15,7 +15,7 @@ module acg_lane_wipe #(
     localparam int unsigned       U_W   = LVL_W + 3,                    // product
     localparam int unsigned       S_W   = U_W + $clog2(CFG.lane_smp)    // word sum
 ) (
-    // Clock and reset
+    // Clock (the lane's gated datapath clock) and reset
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
     // Stage 2 input: sample word and replica of the same word

@@ -5,5 +5,6 @@ rtl/lane/acg_lane_epoch.sv
 rtl/lane/acg_lane_wipe.sv
 rtl/lane/acg_lane_mix.sv
 rtl/lane/acg_lane_acc.sv
+rtl/lane/acg_lane_load.sv
 rtl/lane/acg_lane_ctx.sv
 rtl/lane/acg_lane.sv

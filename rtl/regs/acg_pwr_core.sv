@@ -8,7 +8,10 @@
 //   request (quiesce_req_i, already synchronized into the core domain by the register block)
 //   parks the same way; quiesce_done_o is high in IDLE while it is requested and no job runs.
 //   work_pending_o feeds QACTIVE, job_running_o the register block's deny decision.
-// Latency: quiesce_done_o, work_pending_o, job_running_o, park_o, jobq_quiesce_o are flops.
+//   lane_clk_en_o (an extra enable of the lanes' clock gates) falls with the entry into IDLE
+//   and rises at the edge at which park_o falls, one cycle before the scheduler can grant.
+// Latency: quiesce_done_o, work_pending_o, job_running_o, park_o, jobq_quiesce_o and
+//   lane_clk_en_o are flops.
 //   Register answers one cycle after the request.
 // Handshakes: prop_valid_o / prop_ready_i (request held until taken); done_i, wstat_i,
 //   busy and run inputs are levels or valid-only; register port as acg_pkg.
@@ -35,6 +38,8 @@ module acg_pwr_core #(
     // Scheduler: park at each channel's boundary; slot ends of the lanes
     output logic                               park_o,
     input  logic                               parked_i,
+    // Lane and code-generator clock enable: low while parked for an idle or a quiesce
+    output logic                               lane_clk_en_o,
     input  acg_pkg::acg_slot_done_t  [ NL-1:0] done_i,
     // Writer status of the bands
     input  acg_pkg::acg_sbuf_wstat_t [ NP-1:0] wstat_i,
@@ -430,7 +435,28 @@ module acg_pwr_core #(
   assign prop_o.chan   = CHAN_ID_W'(pchan_q);
   assign prop_o.epochs = gap_q;
 
-  // park_o: high from the park decision until the end of the release (a flop)
+  // park_o: high from the park decision until the end of the release (a flop). The lanes'
+  // clocks stop from the entry into IDLE (the scheduler parked, the loop engine idle: no
+  // slot, word, context transfer or close message is left in a lane) and restart at the
+  // edge at which park_o falls: the scheduler sees park_i low in the cycle after that edge
+  // and decides a grant at the earliest at its end, so the gate cell (one cycle from enable
+  // to edge) delivers the lane's first edge one cycle before a grant can be offered.
+  logic park_d;
+  logic lane_clk_off_q;
+
+  assign park_d = (phase_q != PH_RUN) && !((phase_q == PH_RELEASE) &&
+      (32'(rel_cnt_q) == REL_CYCLES - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_clk_off_q <= 1'b0;
+    end else begin
+      lane_clk_off_q <= park_d && (lane_clk_off_q || idle_enter);
+    end
+  end
+
+  assign lane_clk_en_o = !lane_clk_off_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       park_q         <= 1'b0;
@@ -440,12 +466,11 @@ module acg_pwr_core #(
       job_running_o  <= 1'b0;
       jobq_quiesce_o <= 1'b0;
     end else begin
-      park_q         <= (phase_q != PH_RUN) && !((phase_q == PH_RELEASE) &&
-          (32'(rel_cnt_q) == REL_CYCLES - 1));
-      park_d1_q <= park_q;
-      q_done_q <= (phase_q == PH_IDLE) && q_req && !jobq_busy_i && !acq_busy_i;
-      work_q <= (|run_i) || jobq_busy_i || acq_busy_i;
-      job_running_o <= jobq_busy_i;
+      park_q         <= park_d;
+      park_d1_q      <= park_q;
+      q_done_q       <= (phase_q == PH_IDLE) && q_req && !jobq_busy_i && !acq_busy_i;
+      work_q         <= (|run_i) || jobq_busy_i || acq_busy_i;
+      job_running_o  <= jobq_busy_i;
       jobq_quiesce_o <= q_req;
     end
   end
@@ -488,6 +513,10 @@ module acg_pwr_core #(
   a_prop_only_parked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) prop_valid_o |-> (park_o && parked_i))
   else $error("acg_pwr_core: propagate request while the scheduler is not parked");
+
+  a_lane_clk_parked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !lane_clk_en_o |-> (park_o && parked_i))
+  else $error("acg_pwr_core: lane clocks stopped while the scheduler is not parked");
 
   a_done_only_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) quiesce_done_o |-> park_o)

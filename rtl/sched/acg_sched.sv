@@ -7,6 +7,7 @@
 //   at its slot end, flagged in OVR_MASK and raises overrun_evt_o (IRQB_CHAN_OVERRUN).
 //   Park (power control): while park_i is high only channels in the middle of an epoch (OPEN)
 //   are granted; parked_o (a flop) says every channel is at its boundary with nothing open.
+//   A lane whose lane_en_i bit is 0 (clock gated by CG_EN) is given no new grant.
 // Latency: chan_ev_i, done_i and nco_wb_i are registered on entry and act one cycle later;
 //   idle_o follows two cycles after an event. From the eligibility registers to a grant:
 //   tree latency log2(NCH) + 1 plus one issue cycle (main 9, smallest 5 cycles); refresh
@@ -18,37 +19,44 @@ module acg_sched #(
     parameter  type                                         req_t     = acg_pkg::acg_reg_req_t,
     parameter  type                                         rsp_t     = acg_pkg::acg_reg_rsp_t,
     parameter  logic              [acg_pkg::REG_ADDR_W-1:0] BASE_ADDR = 20'h6_0000,
+    parameter  type                                         wstat_t   = acg_pkg::acg_sbuf_wstat_t,
+    parameter  type                                         ev_t      = acg_pkg::acg_chan_ev_t,
+    parameter  type                                         grant_t   = acg_pkg::acg_slot_grant_t,
+    parameter  type                                         done_t    = acg_pkg::acg_slot_done_t,
+    parameter  type                                         nco_wb_t  = acg_pkg::acg_nco_wb_t,
     localparam int unsigned                                 NCH       = CFG.num_chan,
     localparam int unsigned                                 NL        = CFG.num_lanes,
     localparam int unsigned                                 NP        = CFG.num_ports
 ) (
     // Clock and reset
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
+    input  logic              clk_i,
+    input  logic              rst_ni,
     // Writer status of each band (every cycle)
-    input  acg_pkg::acg_sbuf_wstat_t [ NP-1:0] wstat_i,
+    input  wstat_t  [ NP-1:0] wstat_i,
     // Channel events (channel unit)
-    input  acg_pkg::acg_chan_ev_t              chan_ev_i,
+    input  ev_t               chan_ev_i,
     // Slot grants and slot ends (lanes)
-    output logic                     [ NL-1:0] grant_valid_o,
-    input  logic                     [ NL-1:0] grant_ready_i,
-    output acg_pkg::acg_slot_grant_t [ NL-1:0] grant_o,
-    input  acg_pkg::acg_slot_done_t  [ NL-1:0] done_i,
+    output logic    [ NL-1:0] grant_valid_o,
+    input  logic    [ NL-1:0] grant_ready_i,
+    output grant_t  [ NL-1:0] grant_o,
+    input  done_t   [ NL-1:0] done_i,
     // Loop engine write-back (the channel may run again)
-    input  acg_pkg::acg_nco_wb_t               nco_wb_i,
+    input  nco_wb_t           nco_wb_i,
+    // Lane enables (core-domain copy of the CG_EN lane bits): a lane with 0 gets no grant
+    input  logic    [ NL-1:0] lane_en_i,
     // Lane status for the counters
-    input  logic                     [ NL-1:0] lane_busy_i,
-    input  logic                     [ NL-1:0] lane_word_i,
+    input  logic    [ NL-1:0] lane_busy_i,
+    input  logic    [ NL-1:0] lane_word_i,
     // To the channel unit: no slot open or reserved, no write-back outstanding
-    output logic                     [NCH-1:0] idle_o,
+    output logic    [NCH-1:0] idle_o,
     // Interrupt event IRQB_CHAN_OVERRUN
-    output logic                               overrun_evt_o,
+    output logic              overrun_evt_o,
     // Power control: park every channel at its epoch boundary
-    input  logic                               park_i,
-    output logic                               parked_o,
+    input  logic              park_i,
+    output logic              parked_o,
     // Register port
-    input  req_t                               reg_req_i,
-    output rsp_t                               reg_rsp_o
+    input  req_t              reg_req_i,
+    output rsp_t              reg_rsp_o
 );
 
   import acg_pkg::*;
@@ -75,62 +83,62 @@ module acg_sched #(
   end
 
   // Entry registers
-  acg_chan_ev_t                                  ev_q;
-  acg_slot_done_t [       NL-1:0]                done_q;
-  logic                                          wb_vld_q;
-  logic           [CHAN_ID_W-1:0]                wb_chan_q;
-  logic           [    GEN_W-1:0]                wb_gen_q;
+  ev_t                                      ev_q;
+  done_t     [       NL-1:0]                done_q;
+  logic                                     wb_vld_q;
+  logic      [CHAN_ID_W-1:0]                wb_chan_q;
+  logic      [    GEN_W-1:0]                wb_gen_q;
   // Per-channel registers
-  sched_st_e      [      NCH-1:0]                st_q;
-  logic           [      NCH-1:0][    GEN_W-1:0] gen_q;
-  logic           [      NCH-1:0][PORT_ID_W-1:0] band_q;
-  logic           [      NCH-1:0][   SIDX_W-1:0] start_q;
-  logic           [      NCH-1:0][   SIDX_W-1:0] best_q;
-  logic           [      NCH-1:0][  EPSMP_W-1:0] eps_q;
-  logic           [      NCH-1:0]                slot_open_q;
-  logic           [      NCH-1:0]                wb_pend_q;
-  logic           [      NCH-1:0]                open_q;  // in the middle of an epoch
+  sched_st_e [      NCH-1:0]                st_q;
+  logic      [      NCH-1:0][    GEN_W-1:0] gen_q;
+  logic      [      NCH-1:0][PORT_ID_W-1:0] band_q;
+  logic      [      NCH-1:0][   SIDX_W-1:0] start_q;
+  logic      [      NCH-1:0][   SIDX_W-1:0] best_q;
+  logic      [      NCH-1:0][  EPSMP_W-1:0] eps_q;
+  logic      [      NCH-1:0]                slot_open_q;
+  logic      [      NCH-1:0]                wb_pend_q;
+  logic      [      NCH-1:0]                open_q;  // in the middle of an epoch
   // Next state
-  sched_st_e      [      NCH-1:0]                st_d;
-  logic           [      NCH-1:0][    GEN_W-1:0] gen_d;
-  logic           [      NCH-1:0][PORT_ID_W-1:0] band_d;
-  logic           [      NCH-1:0][   SIDX_W-1:0] start_d;
-  logic           [      NCH-1:0][   SIDX_W-1:0] best_d;
-  logic           [      NCH-1:0][  EPSMP_W-1:0] eps_d;
-  logic           [      NCH-1:0]                slot_open_d;
-  logic           [      NCH-1:0]                wb_pend_d;
-  logic           [      NCH-1:0]                open_d;
-  logic           [      NCH-1:0]                mod;
-  logic           [      NCH-1:0]                ovr_stop;
+  sched_st_e [      NCH-1:0]                st_d;
+  logic      [      NCH-1:0][    GEN_W-1:0] gen_d;
+  logic      [      NCH-1:0][PORT_ID_W-1:0] band_d;
+  logic      [      NCH-1:0][   SIDX_W-1:0] start_d;
+  logic      [      NCH-1:0][   SIDX_W-1:0] best_d;
+  logic      [      NCH-1:0][  EPSMP_W-1:0] eps_d;
+  logic      [      NCH-1:0]                slot_open_d;
+  logic      [      NCH-1:0]                wb_pend_d;
+  logic      [      NCH-1:0]                open_d;
+  logic      [      NCH-1:0]                mod;
+  logic      [      NCH-1:0]                ovr_stop;
   // Shared next-boundary sums (one adder per source, not per channel)
-  logic           [       NL-1:0][   SIDX_W-1:0] done_best;
-  logic           [   SIDX_W-1:0]                ev_start_best;
-  logic           [   SIDX_W-1:0]                ev_eps_best;
+  logic      [       NL-1:0][   SIDX_W-1:0] done_best;
+  logic      [   SIDX_W-1:0]                ev_start_best;
+  logic      [   SIDX_W-1:0]                ev_eps_best;
   // Refresh, tree and issue
-  logic           [      NCH-1:0]                ready;
-  logic           [      NCH-1:0]                elig;
-  logic           [      NCH-1:0]                ovr;
-  logic           [      NCH-1:0][     LIMW-1:0] lim;
-  logic           [      NCH-1:0][         31:0] key;
-  logic                                          tree_valid;
-  logic                                          tree_ovr;
-  logic           [     IDXW-1:0]                tree_idx;
-  logic                                          dec_valid;
-  logic           [     IDXW-1:0]                dec_chan;
-  logic                                          dec_ovr;
-  logic           [       LW-1:0]                dec_lane;
+  logic      [      NCH-1:0]                ready;
+  logic      [      NCH-1:0]                elig;
+  logic      [      NCH-1:0]                ovr;
+  logic      [      NCH-1:0][     LIMW-1:0] lim;
+  logic      [      NCH-1:0][         31:0] key;
+  logic                                     tree_valid;
+  logic                                     tree_ovr;
+  logic      [     IDXW-1:0]                tree_idx;
+  logic                                     dec_valid;
+  logic      [     IDXW-1:0]                dec_chan;
+  logic                                     dec_ovr;
+  logic      [       LW-1:0]                dec_lane;
   // Settings
-  logic           [         15:0]                slot_min;
-  logic           [         15:0]                slot_max;
-  logic           [         15:0]                ovr_margin;
-  logic           [          3:0]                bnd_margin;
-  logic           [       NP-1:0][          5:0] decim;
-  logic           [       NP-1:0][         31:0] t0;
-  logic           [      NCH-1:0][          2:0] st_bits;
+  logic      [         15:0]                slot_min;
+  logic      [         15:0]                slot_max;
+  logic      [         15:0]                ovr_margin;
+  logic      [          3:0]                bnd_margin;
+  logic      [       NP-1:0][          5:0] decim;
+  logic      [       NP-1:0][         31:0] t0;
+  logic      [      NCH-1:0][          2:0] st_bits;
   // Park
-  logic           [      NCH-1:0]                park_hold;
-  logic           [      NCH-1:0]                unparked;
-  logic                                          parked_q;
+  logic      [      NCH-1:0]                park_hold;
+  logic      [      NCH-1:0]                unparked;
+  logic                                     parked_q;
 
   // ------------------------------------------------------------------------------------------
   // Entry registers: events act one cycle after they arrive.
@@ -328,7 +336,8 @@ module acg_sched #(
   // Eligibility refresh, comparator tree, issue
   // ------------------------------------------------------------------------------------------
   acg_sched_elig #(
-      .CFG(CFG)
+      .CFG    (CFG),
+      .wstat_t(wstat_t)
   ) u_elig (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -366,7 +375,8 @@ module acg_sched #(
   );
 
   acg_sched_issue #(
-      .CFG(CFG)
+      .CFG    (CFG),
+      .grant_t(grant_t)
   ) u_issue (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -382,6 +392,7 @@ module acg_sched #(
       .lim_i        (lim),
       .slot_max_i   (slot_max),
       .hold_i       (park_hold),
+      .lane_en_i    (lane_en_i),
       .dec_valid_o  (dec_valid),
       .dec_chan_o   (dec_chan),
       .dec_ovr_o    (dec_ovr),

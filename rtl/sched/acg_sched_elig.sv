@@ -11,35 +11,36 @@
 //   add); a refreshed value is at most NCH / E + 3 cycles old.
 // Handshakes: none.
 module acg_sched_elig #(
-    parameter  acg_pkg::acg_cfg_t CFG  = acg_pkg::ACG_CFG_MAIN,
-    localparam int unsigned       NCH  = CFG.num_chan,
-    localparam int unsigned       NP   = CFG.num_ports,
-    localparam int unsigned       SW   = acg_pkg::SIDX_W,
-    localparam int unsigned       PW   = acg_pkg::PORT_ID_W,
-    localparam int unsigned       LIMW = acg_pkg::SBUF_LEN_W
+    parameter  acg_pkg::acg_cfg_t CFG     = acg_pkg::ACG_CFG_MAIN,
+    parameter  type               wstat_t = acg_pkg::acg_sbuf_wstat_t,
+    localparam int unsigned       NCH     = CFG.num_chan,
+    localparam int unsigned       NP      = CFG.num_ports,
+    localparam int unsigned       SW      = acg_pkg::SIDX_W,
+    localparam int unsigned       PW      = acg_pkg::PORT_ID_W,
+    localparam int unsigned       LIMW    = acg_pkg::SBUF_LEN_W
 ) (
     // Clock and reset
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
     // Writer status of each band
-    input  acg_pkg::acg_sbuf_wstat_t [ NP-1:0]           wstat_i,
+    input  wstat_t [ NP-1:0]           wstat_i,
     // Per-channel scheduling registers (from acg_sched)
-    input  logic                     [NCH-1:0]           ready_i,
-    input  logic                     [NCH-1:0][  PW-1:0] band_i,
-    input  logic                     [NCH-1:0][  SW-1:0] start_i,
-    input  logic                     [NCH-1:0][  SW-1:0] best_i,
-    input  logic                     [NCH-1:0]           mod_i,
+    input  logic   [NCH-1:0]           ready_i,
+    input  logic   [NCH-1:0][  PW-1:0] band_i,
+    input  logic   [NCH-1:0][  SW-1:0] start_i,
+    input  logic   [NCH-1:0][  SW-1:0] best_i,
+    input  logic   [NCH-1:0]           mod_i,
     // Settings (registers)
-    input  logic                     [   15:0]           slot_min_i,
-    input  logic                     [   15:0]           ovr_margin_i,
-    input  logic                     [    3:0]           bnd_margin_i,
-    input  logic                     [ NP-1:0][     5:0] decim_i,
-    input  logic                     [ NP-1:0][    31:0] t0_i,
+    input  logic   [   15:0]           slot_min_i,
+    input  logic   [   15:0]           ovr_margin_i,
+    input  logic   [    3:0]           bnd_margin_i,
+    input  logic   [ NP-1:0][     5:0] decim_i,
+    input  logic   [ NP-1:0][    31:0] t0_i,
     // Refreshed per-channel results
-    output logic                     [NCH-1:0]           elig_o,
-    output logic                     [NCH-1:0]           ovr_o,
-    output logic                     [NCH-1:0][LIMW-1:0] lim_o,
-    output logic                     [NCH-1:0][    31:0] key_o
+    output logic   [NCH-1:0]           elig_o,
+    output logic   [NCH-1:0]           ovr_o,
+    output logic   [NCH-1:0][LIMW-1:0] lim_o,
+    output logic   [NCH-1:0][    31:0] key_o
 );
 
   import acg_pkg::*;

@@ -1,50 +1,54 @@
 // acg_sched_issue: per-lane next-grant registers of the channel scheduler.
 // Function: each lane has one next-grant register. When a lane's register is empty it takes
 //   the tree's result c if, in that cycle, ST[c] == READY and c is still a candidate (the
-//   tree output may be up to its latency old), and hold_i[c] is low (park). When every register is
+//   tree output may be up to its latency old), and hold_i[c] is low (park). A lane whose
+//   lane_en_i bit is low (its CG_EN bit) takes no decision; a grant already in its register
+//   is still offered (the lane's gate stays open while it is). When every register is
 //   empty the lanes take turns (round robin); one decision a cycle. The slot length is
 //   min(max(SLOT_MAX, 1), lim[c]) for a NORMAL slot; an overrun candidate gets an OVERRUN
 //   slot (no words). The decision (dec_*) tells the scheduler to move c to ACTIVE.
 // Latency: decision and grant register one cycle after the tree result.
 // Handshakes: grant_valid_o / grant_ready_i per lane; the payload is held until taken.
 module acg_sched_issue #(
-    parameter  acg_pkg::acg_cfg_t CFG  = acg_pkg::ACG_CFG_MAIN,
-    localparam int unsigned       NCH  = CFG.num_chan,
-    localparam int unsigned       NL   = CFG.num_lanes,
-    localparam int unsigned       IDXW = (NCH > 1) ? $clog2(NCH) : 1,
-    localparam int unsigned       LW   = (NL > 1) ? $clog2(NL) : 1,
-    localparam int unsigned       SW   = acg_pkg::SIDX_W,
-    localparam int unsigned       PW   = acg_pkg::PORT_ID_W,
-    localparam int unsigned       GW   = acg_pkg::GEN_W,
-    localparam int unsigned       LIMW = acg_pkg::SBUF_LEN_W
+    parameter  acg_pkg::acg_cfg_t CFG     = acg_pkg::ACG_CFG_MAIN,
+    parameter  type               grant_t = acg_pkg::acg_slot_grant_t,
+    localparam int unsigned       NCH     = CFG.num_chan,
+    localparam int unsigned       NL      = CFG.num_lanes,
+    localparam int unsigned       IDXW    = (NCH > 1) ? $clog2(NCH) : 1,
+    localparam int unsigned       LW      = (NL > 1) ? $clog2(NL) : 1,
+    localparam int unsigned       SW      = acg_pkg::SIDX_W,
+    localparam int unsigned       PW      = acg_pkg::PORT_ID_W,
+    localparam int unsigned       GW      = acg_pkg::GEN_W,
+    localparam int unsigned       LIMW    = acg_pkg::SBUF_LEN_W
 ) (
     // Clock and reset
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
     // Tree result
-    input  logic                                          tree_valid_i,
-    input  logic                                          tree_ovr_i,
-    input  logic                     [IDXW-1:0]           tree_idx_i,
+    input  logic                        tree_valid_i,
+    input  logic                        tree_ovr_i,
+    input  logic   [IDXW-1:0]           tree_idx_i,
     // Per-channel registers (live)
-    input  logic                     [ NCH-1:0]           ready_i,
-    input  logic                     [ NCH-1:0]           elig_i,
-    input  logic                     [ NCH-1:0]           ovr_i,
-    input  logic                     [ NCH-1:0][  GW-1:0] gen_i,
-    input  logic                     [ NCH-1:0][  PW-1:0] band_i,
-    input  logic                     [ NCH-1:0][  SW-1:0] start_i,
-    input  logic                     [ NCH-1:0][LIMW-1:0] lim_i,
+    input  logic   [ NCH-1:0]           ready_i,
+    input  logic   [ NCH-1:0]           elig_i,
+    input  logic   [ NCH-1:0]           ovr_i,
+    input  logic   [ NCH-1:0][  GW-1:0] gen_i,
+    input  logic   [ NCH-1:0][  PW-1:0] band_i,
+    input  logic   [ NCH-1:0][  SW-1:0] start_i,
+    input  logic   [ NCH-1:0][LIMW-1:0] lim_i,
     // Settings
-    input  logic                     [    15:0]           slot_max_i,
-    input  logic                     [ NCH-1:0]           hold_i,
+    input  logic   [    15:0]           slot_max_i,
+    input  logic   [ NCH-1:0]           hold_i,
+    input  logic   [  NL-1:0]           lane_en_i,
     // Decision: channel dec_chan_o goes to ACTIVE
-    output logic                                          dec_valid_o,
-    output logic                     [IDXW-1:0]           dec_chan_o,
-    output logic                                          dec_ovr_o,
-    output logic                     [  LW-1:0]           dec_lane_o,
+    output logic                        dec_valid_o,
+    output logic   [IDXW-1:0]           dec_chan_o,
+    output logic                        dec_ovr_o,
+    output logic   [  LW-1:0]           dec_lane_o,
     // Grants to the lanes
-    output logic                     [  NL-1:0]           grant_valid_o,
-    input  logic                     [  NL-1:0]           grant_ready_i,
-    output acg_pkg::acg_slot_grant_t [  NL-1:0]           grant_o
+    output logic   [  NL-1:0]           grant_valid_o,
+    input  logic   [  NL-1:0]           grant_ready_i,
+    output grant_t [  NL-1:0]           grant_o
 );
 
   import acg_pkg::*;
@@ -53,19 +57,20 @@ module acg_sched_issue #(
     $error("acg_sched_issue: invalid configuration");
   end
 
-  logic            [  NL-1:0] empty;
-  logic            [  NL-1:0] take;
-  logic                       cand_ok;
-  logic            [LIMW-1:0] smax;
-  logic            [LIMW-1:0] words;
-  acg_slot_grant_t            grant_d;
-  logic            [  NL-1:0] grant_valid_q;
-  acg_slot_grant_t [  NL-1:0] grant_q;
+  logic   [  NL-1:0] empty;
+  logic   [  NL-1:0] take;
+  logic              cand_ok;
+  logic   [LIMW-1:0] smax;
+  logic   [LIMW-1:0] words;
+  grant_t            grant_d;
+  logic   [  NL-1:0] grant_valid_q;
+  grant_t [  NL-1:0] grant_q;
 
   // ------------------------------------------------------------------------------------------
   // Decision
   // ------------------------------------------------------------------------------------------
-  assign empty = ~grant_valid_q;
+  // A lane that is switched off (lane_en_i low) never receives a new decision.
+  assign empty = ~grant_valid_q & lane_en_i;
   assign cand_ok = tree_valid_i && !hold_i[tree_idx_i] && ready_i[tree_idx_i] &&
       (tree_ovr_i ? ovr_i[tree_idx_i] : elig_i[tree_idx_i]);
 
@@ -136,6 +141,10 @@ module acg_sched_issue #(
   a_take_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(take))
   else $error("acg_sched_issue: more than one lane takes the decision");
+
+  a_take_enabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (take & ~lane_en_i) == '0)
+  else $error("acg_sched_issue: decision for a lane that is switched off");
 
   a_take_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (take & grant_valid_q) == '0)

@@ -96,9 +96,6 @@ module acg_sched_regs #(
   logic [    IDXW-1:0]         st_sel;
   logic [    IDXW-1:0]         ptr_sel;
 
-  logic                        rsp_ready_q;
-  logic [        31:0]         rsp_rdata_q;
-  logic                        rsp_err_q;
   logic [        15:0]         slot_min_q;
   logic [        15:0]         slot_max_q;
   logic [        15:0]         ovr_margin_q;
@@ -121,7 +118,6 @@ module acg_sched_regs #(
   // ------------------------------------------------------------------------------------------
   // Decode
   // ------------------------------------------------------------------------------------------
-  assign access   = reg_req_i.valid && !rsp_ready_q;
   assign in_range = (reg_req_i.addr[REG_ADDR_W-1:AW] == BASE_ADDR[REG_ADDR_W-1:AW]);
   assign offset   = {reg_req_i.addr[AW-1:2], 2'b00};
   assign st_sel   = IDXW'(offset[AW-1:2] - R_CHAN_ST[AW-1:2]);
@@ -250,26 +246,20 @@ module acg_sched_regs #(
   // ------------------------------------------------------------------------------------------
   // Response
   // ------------------------------------------------------------------------------------------
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_ready_q <= 1'b0;
-      rsp_rdata_q <= '0;
-      rsp_err_q   <= 1'b0;
-    end else begin
-      rsp_ready_q <= access;
-      if (access) begin
-        rsp_rdata_q <= (hit && !reg_req_i.write) ? rdata : '0;
-        rsp_err_q   <= !hit;
-      end
-    end
-  end
-
-  always_comb begin
-    reg_rsp_o       = '0;
-    reg_rsp_o.ready = rsp_ready_q;
-    reg_rsp_o.rdata = rsp_rdata_q;
-    reg_rsp_o.err   = rsp_err_q;
-  end
+  // The registered answer (ready one cycle after valid, err for an unmapped offset, read
+  // data 0 for a write or an error) and the access cycle come from the common responder.
+  acg_reg_resp #(
+      .rsp_t(rsp_t)
+  ) u_resp (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_valid_i(reg_req_i.valid),
+      .req_write_i(reg_req_i.write),
+      .reg_rsp_o  (reg_rsp_o),
+      .mapped_i   (hit),
+      .rd_value_i (rdata),
+      .access_o   (access)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Settings (per byte as the strobes give)

@@ -268,10 +268,23 @@ module acg_top #(
     );
   end
 
+  // A lane's clock (with its code generator) also stops while the scheduler is parked for a
+  // duty-cycle idle or a quiesce (lane_clk_en from acg_pwr_core). A lane whose CG_EN bit is 0
+  // gets no new grant from the scheduler; its gate stays open while the lane still has work
+  // (active_o) or a grant is offered to it, so the slot in progress completes before the
+  // clock stops. Every term is a core-domain flop or logic of flops of the lane, settled in
+  // the gate's low phase.
+  logic                     lane_clk_en;
+  logic [CFG.num_lanes-1:0] lane_active;
+  logic [CFG.num_lanes-1:0] lane_grant_valid;
+  logic [CFG.num_lanes-1:0] lane_cg_en;
+
   for (genvar l = 0; l < CFG.num_lanes; l++) begin : g_cg_lane
+    assign lane_cg_en[l] = (cg_en[CGB_LANE+l] & lane_clk_en) | lane_active[l] | lane_grant_valid[l];
+
     acg_clock_gate u_cg (
         .clk_i    (clk_core_i),
-        .en_i     (cg_en[CGB_LANE+l]),
+        .en_i     (lane_cg_en[l]),
         .test_en_i(test_mode_i),
         .clk_o    (clk_lane_g[l])
     );
@@ -489,7 +502,6 @@ module acg_top #(
   localparam int unsigned CODE_W = acg_codegen_pkg::MEM_WORD_W;
   localparam int unsigned CODE_A_W = $clog2(CFG.code_slots * CFG.code_chips / CODE_W);
 
-  logic             [    NL-1:0]               lane_grant_valid;
   logic             [    NL-1:0]               lane_grant_ready;
   acg_slot_grant_t  [    NL-1:0]               lane_grant;
   acg_slot_done_t   [    NL-1:0]               lane_done;
@@ -518,6 +530,7 @@ module acg_top #(
     ) u_lane (
         .clk_i          (clk_lane_g[l]),
         .rst_ni         (rst_core_n),
+        .test_en_i      (test_mode_i),
         .grant_valid_i  (lane_grant_valid[l]),
         .grant_ready_o  (lane_grant_ready[l]),
         .grant_i        (lane_grant[l]),
@@ -544,7 +557,8 @@ module acg_top #(
         .mem_rvalid_i   (lane_mem_rvalid[l]),
         .mem_rdata_i    (code_rdata),
         .busy_o         (lane_busy[l]),
-        .word_o         (lane_word[l])
+        .word_o         (lane_word[l]),
+        .active_o       (lane_active[l])
     );
   end
 
@@ -652,6 +666,7 @@ module acg_top #(
       .grant_o      (lane_grant),
       .done_i       (lane_done),
       .nco_wb_i     (nco_wb),
+      .lane_en_i    (cg_en[CGB_LANE+:NL]),
       .lane_busy_i  (lane_busy),
       .lane_word_i  (lane_word),
       .idle_o       (sched_idle),
@@ -817,6 +832,7 @@ module acg_top #(
       .job_running_o (job_running),
       .park_o        (sched_park),
       .parked_i      (sched_parked),
+      .lane_clk_en_o (lane_clk_en),
       .done_i        (lane_done),
       .wstat_i       (sbuf_wstat),
       .trk_busy_i    (trk_busy),

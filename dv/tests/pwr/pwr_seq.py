@@ -65,6 +65,9 @@ class PwrSeq(AcgTestBase):
         self.ref_eps = 400
         self.gen_closes = True
         self.rel_closes = 0
+        self.lane_off_cycles = 0
+        self.lane_edges = []  # (cycle, lane_clk_en_o) at each change
+        self.last_lane_en = 1
 
     async def init_inputs(self):
         d = self.dut
@@ -111,6 +114,7 @@ class PwrSeq(AcgTestBase):
             d.prop_busy_i.value = int(t < self.busy_until)
             await ReadOnly()
             p = int(d.park_o.value)
+            self.lane_check(t, p, int(d.parked_i.value), int(d.lane_clk_en_o.value))
             if p != self.last_park:
                 self.park_edges.append((t, p, self.wr))
                 self.last_park = p
@@ -122,6 +126,34 @@ class PwrSeq(AcgTestBase):
                 self.reqs.append((t, int(d.prop_chan_o.value), int(d.prop_epochs_o.value),
                                   self.wr))
                 self.busy_until = t + 9
+
+    def lane_check(self, t, park, parked, lane_en):
+        """Lane clock enable (power chapter, Clock gates): low only while park_o and parked_i
+        are high, from the cycle after the entry into IDLE; high again in the cycle in which
+        park_o falls (the edge that drops park_o raises it)."""
+        if not lane_en and not (park and parked):
+            self.error(f"cycle {t}: lane clocks stopped with park_o {park} parked_i {parked}")
+        if not lane_en:
+            self.lane_off_cycles += 1
+        if lane_en != self.last_lane_en:
+            self.lane_edges.append((t, lane_en))
+            self.last_lane_en = lane_en
+        if not park and self.last_park and not lane_en:
+            self.error(f"cycle {t}: park_o fell with the lane clocks still stopped")
+
+    def check_lane_off(self, edges, t_rel, figs):
+        """One stop of the lane clocks per park: falling within 3 cycles of parked_i (the
+        IDLE entry waits two cycles of park_o and an idle loop engine), rising in the cycle
+        park_o falls."""
+        t_p = self.parked_at[-1][0] if self.parked_at else None
+        if len(edges) != 2 or edges[0][1] != 0 or edges[1] != (t_rel, 1):
+            self.error(f"lane clock enable changes {edges}, expected a fall after parked_i "
+                       f"(cycle {t_p}) and a rise at the release (cycle {t_rel})")
+            return
+        if not 0 <= edges[0][0] - t_p <= 3:
+            self.error(f"lane clocks stopped {edges[0][0] - t_p} cycles after parked_i")
+        figs["parked_to_lane_off"] = edges[0][0] - t_p
+        figs["lane_off"] = t_rel - edges[0][0]
 
     async def wait_cycles(self, n):
         t = self.cycle + n
@@ -147,6 +179,7 @@ class PwrSeq(AcgTestBase):
         """One duty-cycle period from the close count n_close0: park at the R-th close,
         requests after B + G * EPS, release."""
         n_edges = len(self.park_edges)
+        n_lane = len(self.lane_edges)
         ok = await self.wait_until(lambda: len(self.park_edges) > n_edges, 20 * r * 100 + 4000,
                                    "park")
         if not ok:
@@ -166,6 +199,7 @@ class PwrSeq(AcgTestBase):
         if not ok:
             return
         t_rel = self.park_edges[n_edges + 1][0]
+        self.check_lane_off(self.lane_edges[n_lane:], t_rel, figs)
         reqs = self.reqs[n_req:]
         exp_chans = [c for c in range(self.nch) if (self.run_mask >> c) & 1]
         if [c for _, c, _, _ in reqs] != exp_chans or any(e != g for _, _, e, _ in reqs):
@@ -243,6 +277,7 @@ class PwrSeq(AcgTestBase):
         await self.wait_until(lambda: int(d.jobq_quiesce_o.value), 8, "jobq quiesce")
         if self.cycle - t_q > 4:
             self.error(f"jobq quiesce {self.cycle - t_q} cycles after the request")
+        n_lane = len(self.lane_edges)
         await self.wait_until(lambda: len(self.park_edges) > n_edges, 10, "quiesce park")
         n_park = len(self.parked_at)
         await self.wait_until(lambda: len(self.parked_at) > n_park, PARK_DELAY + 10, "parked")
@@ -261,6 +296,9 @@ class PwrSeq(AcgTestBase):
         d.quiesce_req_i.value = 0
         await self.wait_until(lambda: len(self.park_edges) > n_edges + 1, 3000,
                               "quiesce release")
+        if len(self.park_edges) > n_edges + 1:
+            self.check_lane_off(self.lane_edges[n_lane:], self.park_edges[n_edges + 1][0],
+                                figs)
         reqs = self.reqs[n_req:]
         exp_chans = [c for c in range(nch) if (self.run_mask >> c) & 1]
         if [c for _, c, _, _ in reqs] != exp_chans or any(e != k_exp for _, _, e, _ in reqs):
@@ -274,6 +312,7 @@ class PwrSeq(AcgTestBase):
         await self.wait_cycles(20)
         n_edges = len(self.park_edges)
         n_req = len(self.reqs)
+        n_lane = len(self.lane_edges)
         d.quiesce_req_i.value = 1
         await self.wait_until(lambda: len(self.park_edges) > n_edges, 10, "park")
         await self.wait_cycles(PARK_DELAY // 2)
@@ -282,6 +321,9 @@ class PwrSeq(AcgTestBase):
                               "release of a withdrawn quiesce")
         if len(self.reqs) != n_req:
             self.error("propagate requests after a withdrawn quiesce")
+        if len(self.lane_edges) != n_lane:
+            self.error(f"lane clocks stopped for a withdrawn quiesce: "
+                       f"{self.lane_edges[n_lane:]}")
         await self.expect(R_PERIODS, 3, what="PWR_PERIODS after a withdrawn quiesce")
         # ----- PROP_ERR and work pending
         await RisingEdge(d.clk_i)
@@ -302,4 +344,7 @@ class PwrSeq(AcgTestBase):
         self.logger.info(f"PWR_SEQ cfg={self.cfg_name}: close to park_o "
                          f"{figs.get('close_to_park')} cycles, idle end to the first request "
                          f"{figs.get('idle_end_to_req')} cycles, last request to the release "
-                         f"{figs.get('req_to_release')} cycles")
+                         f"{figs.get('req_to_release')} cycles, parked_i to the lane clock "
+                         f"stop {figs.get('parked_to_lane_off')} cycles, lane clocks stopped "
+                         f"{figs.get('lane_off')} cycles (quiesce), {self.lane_off_cycles} "
+                         f"cycles in all")
