@@ -44,8 +44,9 @@ channel unit, the scheduler, the memory-code RAM and the reset synchronizers.
   its way). Gating a busy unit freezes it in place and is not a supported use (records
   presented to a gated DMA are lost uncounted), except for the lanes: a lane may be gated at
   any time. The scheduler takes the core-domain copy of the CG_EN lane bits (the same
-  synchronizer outputs that drive the lane gate cells) as its per-lane enable
-  ``lane_en_i`` and gives a lane whose bit is 0 no new grant; the other lane serves every
+  synchronizer outputs that drive the lane gate cells), forced to ones in test mode (every
+  gate open), as its per-lane enable ``lane_en_i`` and gives a lane whose bit is 0 no new
+  grant; the other lane serves every
   channel (with one lane, as in the smallest configuration, no channel is served until the
   bit is 1 again: the channels wait at their read pointers and catch up from the buffer, or
   stop on an overrun if the gap exceeds the buffer depth). The lane's gate cell stays open
@@ -355,8 +356,8 @@ quiesce_abort_o      bus -> core  level: QCH_CTRL.ABORT; with quiesce_core high 
 park_i / parked_o    core         scheduler park request and acknowledge
 lane_clk_en_o        core         ``acg_pwr_core``: low while parked for an idle or a
                                   quiesce; an enable term of every lane gate cell
-lane_en_i            core         scheduler: CG_EN lane bits (core-domain copies); a lane
-                                  with 0 gets no new grant
+lane_en_i            core         scheduler: CG_EN lane bits (core-domain copies, ones in
+                                  test mode); a lane with 0 gets no new grant
 jobq quiesce_i       core         start no new job
 dma quiesce_i /      bus          DMA drain request and idle (device drives ``quiesce_i`` in
 idle_o                            the DMA phase, Q_STOPPED)

@@ -64,8 +64,9 @@ grant_o             out  ``acg_slot_grant_t`` [NL-1:0]
 done_i              in   ``acg_slot_done_t`` [NL-1:0]   slot ends
 nco_wb_i            in   ``acg_nco_wb_t``               loop engine write-back (the channel may run)
 lane_en_i           in   [NL-1:0]                       lane enable: the CG_EN lane bits in the
-                                                        core domain; a lane with 0 gets no new
-                                                        grant (power chapter, Clock gates)
+                                                        core domain (ones in test mode); a lane
+                                                        with 0 gets no new grant (power
+                                                        chapter, Clock gates)
 lane_busy_i         in   [NL-1:0]                       lane busy (lane chapter)
 lane_word_i         in   [NL-1:0]                       a word entered stage 1
 idle_o              out  [NCH-1:0]                      no slot open or reserved, no write-back

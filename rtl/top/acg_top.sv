@@ -273,11 +273,15 @@ module acg_top #(
   // gets no new grant from the scheduler; its gate stays open while the lane still has work
   // (active_o) or a grant is offered to it, so the slot in progress completes before the
   // clock stops. Every term is a core-domain flop or logic of flops of the lane, settled in
-  // the gate's low phase.
+  // the gate's low phase. The scheduler's lane enables are the CG_EN lane bits, or all ones
+  // in test mode (every gate open: test_mode_i is static).
   logic                     lane_clk_en;
   logic [CFG.num_lanes-1:0] lane_active;
   logic [CFG.num_lanes-1:0] lane_grant_valid;
   logic [CFG.num_lanes-1:0] lane_cg_en;
+  logic [CFG.num_lanes-1:0] sched_lane_en;
+
+  assign sched_lane_en = cg_en[CGB_LANE+:CFG.num_lanes] | {CFG.num_lanes{test_mode_i}};
 
   for (genvar l = 0; l < CFG.num_lanes; l++) begin : g_cg_lane
     assign lane_cg_en[l] = (cg_en[CGB_LANE+l] & lane_clk_en) | lane_active[l] | lane_grant_valid[l];
@@ -666,7 +670,7 @@ module acg_top #(
       .grant_o      (lane_grant),
       .done_i       (lane_done),
       .nco_wb_i     (nco_wb),
-      .lane_en_i    (cg_en[CGB_LANE+:NL]),
+      .lane_en_i    (sched_lane_en),
       .lane_busy_i  (lane_busy),
       .lane_word_i  (lane_word),
       .idle_o       (sched_idle),
