@@ -35,6 +35,10 @@ Features not yet built
 - Power: a lane gated by CG_EN is skipped by the scheduler; the two-lane case (the other lane
   serves every channel) is tested in the scheduler unit test (``sched_lane_en``, main) but
   not at the top level; ``top_pwr_lane_skip`` runs the smallest configuration only.
+- Power: with the lane gating and the scheduler's lane enables in place, the top-level tests
+  were run in the smallest configuration only (top_trk_l1ca, top_load, top_pwr_duty,
+  top_pwr_qch_track, top_pwr_cg, top_pwr_cg_test_mode, top_pwr_lane_skip, regs_cg); the
+  main-configuration top-level cases have not been run with them.
 - Clock gates: simulated with the behavioural ``acg_clock_gate`` (falling-edge enable flop
   and AND); no synthesis or timing run has included the gate cells yet (clock-tree and enable
   timing unmeasured).
