@@ -21,6 +21,7 @@ _RUN_TIME = (
     ("test_top_trk[", 900),
     ("test_top_load[top_load-main]", 900),
     ("test_top_acq[main]", 850),
+    ("test_top_acq_busy[main]", 600),
     ("test_top_smp[top_smp.top_smp_stream-main]", 600),
     ("test_top_ho[top_ho_multi-small]", 600),
     ("test_top_ho[", 500),
