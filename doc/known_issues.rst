@@ -196,8 +196,7 @@ Missed targets and measured weaknesses
   blocks of 128, main) make the next pass's search wait for it, a job accepted during the
   previous job's last dump waits before its second pass (main) or its first pass (smallest,
   shared banks), and in the smallest configuration the verification pass waits for the last
-  dump (160 cycles). The acg_acq_peak map-dump mode is no longer used by the engine (its
-  logic is still in the module). No interrupt marks a dump's completion (software polls
+  dump (160 cycles). No interrupt marks a dump's completion (software polls
   ACQ_MAP_DONE or reads ring 2). Ring-2 staging full is tested at the unit with the DMA's acg_dma_stage in
   the bench, not at the top level.
 - Acquisition engine: the sample-buffer port has no stream cancel; after a pass ends or is

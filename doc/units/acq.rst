@@ -75,8 +75,8 @@ acg_acq_pi           post-integrator: per section two parity banks per pass buff
 acg_acq_post         post-integrator, pass search and map dump, and the pass-buffer read port
                      they share (the search first)
 acg_acq_peak         pass search: per-section top-eight and noise sums over valid cells, merge
-                     into the job's list in two levels (four group lists, main); its own
-                     map-dump mode is not used (the engine's search commands never set it)
+                     into the job's list in two levels (four group lists, main); it ignores
+                     MAP_DUMP (the map is acg_acq_dump's)
 acg_acq_dump         map dump of one search pass: reads one section's words, four (one record)
                      every 1 + B cycles, section after section, pausing while the search holds
                      the read port

@@ -8,15 +8,12 @@
 //   list), with the full key (MAG, then lower pass, g = s >> group, ph, b). SUM and CNT add
 //   the MAG values and the number of the valid cells. Verification (verify = 1): section 0,
 //   j 0 .. 2, beta = b - B/2 in -1 .. 1; the largest MAG (ties: lower j, then lower beta) is
-//   vbest_o; list and sums stay. Map dump (search passes): one word a cycle of one section,
-//   section after section, four words (one record, acg_acq_map) every 1 + B cycles, the rate
-//   of its 1 + B beats on ring 2. first = 1 clears the list, sums and SAT flags (per search).
+//   vbest_o; list and sums stay. first = 1 clears the list, sums and SAT flags (per search).
+//   The map dump is acg_acq_dump's (acg_acq_post); this search ignores MAP_DUMP.
 // Latency: srch_done_o N + 8 B + 8 S / GL + 8 GL + 9 cycles after the accepting cycle (GL = 4
-//   above four sections, main 265; else N + 8 B + 8 S + 7); S (N / 4) (1 + B) in place of N
-//   with the map dump; verification 8.
+//   above four sections, main 265; else N + 8 B + 8 S + 7); verification 8.
 // Handshakes: srch_valid_i / srch_ready_o, ready only while idle; srch_done_o one cycle, with
-//   the results final. abort_i returns to idle at once (a record already leaving ring 2
-//   completes). rd_* to acg_acq_pi: read data one cycle after rd_o, held until the bank's next
+//   the results final. abort_i returns to idle at once. rd_* to acg_acq_pi: read data one cycle after rd_o, held until the bank's next
 //   read (two cycles at the least).
 module acg_acq_peak #(
     parameter  acg_pkg::acg_cfg_t CFG    = acg_pkg::ACG_CFG_MAIN,
@@ -50,9 +47,7 @@ module acg_acq_peak #(
     output logic                       [                31:0]                    cnt_o,
     output acg_pkg::acg_acq_peak_t                                               vbest_o,
     output logic                                                                 sat_o,
-    output logic                                                                 nc_sat_o,
-    // Correlation-map dump records (DMA ring 2)
-    output acg_pkg::acg_rec_beat_t                                               map_o
+    output logic                                                                 nc_sat_o
 );
 
   import acg_pkg::*;
@@ -97,7 +92,7 @@ module acg_acq_peak #(
   typedef enum logic [3:0] {
     ST_IDLE,    // ready for a command
     ST_PREP,    // section phase offsets
-    ST_SCAN,    // one word a cycle per section (one section's words with the map dump)
+    ST_SCAN,    // one word a cycle per section
     ST_DRAIN,   // last cells through the list stage
     ST_BMERGE,  // bin lists into the section lists, one entry a cycle per section
     ST_BTAIL,   // last bin merge entry
@@ -112,15 +107,13 @@ module acg_acq_peak #(
   state_e        st_d;
   acg_acq_srch_t cmd_q;  // command, kept for the whole search
   logic          accept;
-  logic          map_mode;  // one section's words, sections one after the other
   logic          scan_last;  // last word or cell of the scan issued
   logic          bmerge_last;  // last bin merge entry issued
   logic          gmerge_last;  // last group merge entry issued
   logic          merge_last;  // last job merge entry issued
   logic          pipe_empty;
 
-  assign accept   = srch_valid_i && srch_ready_o && !abort_i;
-  assign map_mode = cmd_q.map_dump && !cmd_q.verify;
+  assign accept = srch_valid_i && srch_ready_o && !abort_i;
 
   // ------------------------------------------------------------------------------------------
   // Sequencing
@@ -190,43 +183,25 @@ module acg_acq_peak #(
   // ------------------------------------------------------------------------------------------
   // Scan. Search passes and the verification: word j (all bins) of every section a cycle,
   // j = 0 .. N - 1 (0 .. 2 to verify); consecutive words sit in the two parity banks, so a
-  // bank is read every other cycle. Map dump: word (sc_sec, j) in cycles 0 .. 3 of every
-  // 1 + B cycles (one record's four words, then the gap its beats need on ring 2).
+  // bank is read every other cycle.
   // ------------------------------------------------------------------------------------------
-  localparam int unsigned REC_CYC = 1 + B;  // cycles a record takes on ring 2
-  localparam int unsigned PC_W = $clog2(REC_CYC);
-
-  logic [SEC_W-1:0] sc_sec_q;
-  logic [  J_W-1:0] sc_j_q;
-  logic [ PC_W-1:0] pc_q;  // cycle within a record's time (map dump)
-  logic [  J_W-1:0] j_max;
-  logic             scan_iss;
-  logic             j_end;
+  logic [J_W-1:0] sc_j_q;
+  logic [J_W-1:0] j_max;
+  logic           scan_iss;
+  logic           j_end;
 
   assign j_max     = cmd_q.verify ? J_W'(VJ_MAX) : J_W'(N - 1);
-  assign scan_iss  = (st_q == ST_SCAN) && (!map_mode || (pc_q < PC_W'(4)));
+  assign scan_iss  = (st_q == ST_SCAN);
   assign j_end     = (sc_j_q == j_max);
-  assign scan_last = scan_iss && j_end && (!map_mode || (sc_sec_q == SEC_W'(S - 1)));
+  assign scan_last = scan_iss && j_end;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sc_sec_q <= '0;
-      sc_j_q   <= '0;
-      pc_q     <= '0;
+      sc_j_q <= '0;
     end else if (st_q == ST_PREP) begin
-      sc_sec_q <= '0;
-      sc_j_q   <= '0;
-      pc_q     <= '0;
-    end else if (st_q == ST_SCAN) begin
-      if (map_mode) begin
-        pc_q <= (pc_q == PC_W'(REC_CYC - 1)) ? '0 : (pc_q + 1'b1);
-      end
-      if (scan_iss) begin
-        sc_j_q <= j_end ? '0 : (sc_j_q + 1'b1);
-        if (j_end) begin
-          sc_sec_q <= sc_sec_q + 1'b1;
-        end
-      end
+      sc_j_q <= '0;
+    end else if (scan_iss) begin
+      sc_j_q <= j_end ? '0 : (sc_j_q + 1'b1);
     end
   end
 
@@ -237,15 +212,13 @@ module acg_acq_peak #(
 
   // ------------------------------------------------------------------------------------------
   // Cell stage p1 (read data on rd_word_i): MAG values, phase and validity; list stage p2:
-  // bin lists and sums, verification candidates, map dump.
+  // bin lists and sums, verification candidates.
   // ------------------------------------------------------------------------------------------
-  logic             p1_v_q;
-  logic [SEC_W-1:0] p1_sec_q;
-  logic [  J_W-1:0] p1_j_q;
-  logic             p2_v_q;
-  logic [SEC_W-1:0] p2_sec_q;
-  logic [  J_W-1:0] p2_j_q;
-  logic             p2_vv_q;  // verification candidates in this word (section 0)
+  logic           p1_v_q;
+  logic [J_W-1:0] p1_j_q;
+  logic           p2_v_q;
+  logic [J_W-1:0] p2_j_q;
+  logic           p2_vv_q;  // verification candidates in this word (section 0)
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -259,13 +232,11 @@ module acg_acq_peak #(
 
   always_ff @(posedge clk_i) begin
     if (scan_iss) begin
-      p1_sec_q <= sc_sec_q;
-      p1_j_q   <= sc_j_q;
+      p1_j_q <= sc_j_q;
     end
     if (p1_v_q) begin
-      p2_sec_q <= p1_sec_q;
-      p2_j_q   <= p1_j_q;
-      p2_vv_q  <= cmd_q.verify && (32'(p1_j_q) <= VJ_MAX);
+      p2_j_q  <= p1_j_q;
+      p2_vv_q <= cmd_q.verify && (32'(p1_j_q) <= VJ_MAX);
     end
   end
 
@@ -303,7 +274,6 @@ module acg_acq_peak #(
 
   for (genvar s = 0; s < S; s++) begin : g_sec
     logic [ PHX_W-1:0]                       ph;
-    logic                                    en;
     logic [     B-1:0][   TOP-1:0]           bl_valid;  // bin lists
     logic [     B-1:0][   TOP-1:0][BK_W-1:0] bl_key;
     logic [     B-1:0][BSUM_W-1:0]           bsum_q;
@@ -313,7 +283,6 @@ module acg_acq_peak #(
     logic [   LOG2B:0]                       nv;  // valid cells of the word
 
     assign ph = base_q[s] + PHX_W'(p1_j_q);
-    assign en = !map_mode || (p1_sec_q == SEC_W'(s));
 
     always_ff @(posedge clk_i) begin
       if (p1_v_q) begin
@@ -329,8 +298,7 @@ module acg_acq_peak #(
         c_lv_q[s] <= '0;
       end else begin
         for (int b = 0; b < B; b++) begin
-          c_lv_q[s][b] <= p1_v_q && !abort_i && en && !cmd_q.verify &&
-              (ph < PHX_W'(cmd_q.phase_count));
+          c_lv_q[s][b] <= p1_v_q && !abort_i && !cmd_q.verify && (ph < PHX_W'(cmd_q.phase_count));
         end
       end
     end
@@ -694,23 +662,10 @@ module acg_acq_peak #(
   assign sat_o    = sat_q;
   assign nc_sat_o = nc_sat_q;
 
-  // ------------------------------------------------------------------------------------------
-  // Map dump records
-  // ------------------------------------------------------------------------------------------
-  acg_acq_map #(
-      .CFG(CFG)
-  ) u_map (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .word_v_i  (p2_v_q && map_mode),
-      .word_sec_i(4'(p2_sec_q)),
-      .word_j_i  (p2_j_q),
-      .word_mag_i(c_mag_q[p2_sec_q]),
-      .word_ph_i (c_ph_q[p2_sec_q]),
-      .job_id_i  (cmd_q.job_id),
-      .pass_i    (cmd_q.pass),
-      .map_o     (map_o)
-  );
+  // MAP_DUMP selects acg_acq_dump's reading of the pass buffer, not a mode of this search;
+  // the job identifier labels the dump's records only.
+  logic unused_cmd;
+  assign unused_cmd = ^{cmd_q.map_dump, cmd_q.job_id};
 
   // Assertions
 `ifndef SYNTHESIS

@@ -60,26 +60,24 @@ module acg_acq_post #(
     $error("acg_acq_post: invalid configuration");
   end
 
-  logic                                       rd_act;
-  logic                                       rd;
-  logic                                       rd_pbuf;
-  logic          [J_W-1:0]                    rd_j;
-  logic                                       pk_act;
-  logic                                       pk_rd;
-  logic                                       pk_pbuf;
-  logic          [J_W-1:0]                    pk_j;
-  logic                                       pk_ready;
-  acg_acq_srch_t                              pk_srch;
-  acg_rec_beat_t                              pk_map;
-  logic                                       dp_act;
-  logic                                       dp_rd;
-  logic                                       dp_pbuf;
-  logic          [J_W-1:0]                    dp_j;
-  logic                                       dump_cmd;
-  logic                                       dump_srch;  // the offered search has a map dump
-  logic          [  S-1:0][B-1:0][CELL_W-1:0] rd_word;
-  logic          [    1:0]                    pb_sat;
-  logic          [    1:0]                    pb_nc_sat;
+  logic                              rd_act;
+  logic                              rd;
+  logic                              rd_pbuf;
+  logic [J_W-1:0]                    rd_j;
+  logic                              pk_act;
+  logic                              pk_rd;
+  logic                              pk_pbuf;
+  logic [J_W-1:0]                    pk_j;
+  logic                              pk_ready;
+  logic                              dp_act;
+  logic                              dp_rd;
+  logic                              dp_pbuf;
+  logic [J_W-1:0]                    dp_j;
+  logic                              dump_cmd;
+  logic                              dump_srch;  // the offered search has a map dump
+  logic [  S-1:0][B-1:0][CELL_W-1:0] rd_word;
+  logic [    1:0]                    pb_sat;
+  logic [    1:0]                    pb_nc_sat;
 
   acg_acq_pi #(
       .CFG(CFG)
@@ -99,13 +97,8 @@ module acg_acq_post #(
   );
 
   // The search scans a pass buffer at its full rate (all sections at once); the map dump is
-  // the dump unit's, so the search command goes to the search without MAP_DUMP. A search
-  // with MAP_DUMP waits while a dump runs (one dump at a time); any other search may run
-  // during a dump, which then pauses.
-  always_comb begin
-    pk_srch          = srch_i;
-    pk_srch.map_dump = 1'b0;
-  end
+  // the dump unit's (the search ignores MAP_DUMP). A search with MAP_DUMP waits while a dump
+  // runs (one dump at a time); any other search may run during a dump, which then pauses.
 
   assign dump_srch    = srch_i.map_dump && !srch_i.verify;
   assign srch_ready_o = pk_ready && !(dump_srch && dump_busy_o);
@@ -118,7 +111,7 @@ module acg_acq_post #(
       .rst_ni      (rst_ni),
       .srch_valid_i(srch_valid_i && srch_ready_o),
       .srch_ready_o(pk_ready),
-      .srch_i      (pk_srch),
+      .srch_i      (srch_i),
       .srch_done_o (srch_done_o),
       .abort_i     (abort_i),
       .rd_act_o    (pk_act),
@@ -133,13 +126,8 @@ module acg_acq_post #(
       .cnt_o       (cnt_o),
       .vbest_o     (vbest_o),
       .sat_o       (sat_o),
-      .nc_sat_o    (nc_sat_o),
-      .map_o       (pk_map)
+      .nc_sat_o    (nc_sat_o)
   );
-
-  // Without MAP_DUMP in its commands the search sends no map beat.
-  logic unused_pk_map;
-  assign unused_pk_map = ^pk_map;
 
   acg_acq_dump #(
       .CFG(CFG)
