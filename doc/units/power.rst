@@ -45,8 +45,11 @@ channel unit, the scheduler, the memory-code RAM and the reset synchronizers.
   presented to a gated DMA are lost uncounted), except for the lanes: a lane may be gated at
   any time. The scheduler takes the core-domain copy of the CG_EN lane bits (the same
   synchronizer outputs that drive the lane gate cells), forced to ones in test mode (every
-  gate open), as its per-lane enable ``lane_en_i`` and gives a lane whose bit is 0 no new
-  grant; the other lane serves every
+  gate open) and registered once in ``acg_top`` (so no primary input reaches the scheduler's
+  eligibility logic combinationally; the scheduler sees a CG_EN change one cycle after the
+  gate cells), as its per-lane enable ``lane_en_i`` and gives a lane whose bit is 0 no new
+  grant (a grant decided in the cycle the gate enable fell is offered to the lane and its
+  valid holds the gate open, so it completes); the other lane serves every
   channel (with one lane, as in the smallest configuration, no channel is served until the
   bit is 1 again: the channels wait at their read pointers and catch up from the buffer, or
   stop on an overrun if the gap exceeds the buffer depth). The lane's gate cell stays open

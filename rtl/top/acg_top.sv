@@ -274,14 +274,22 @@ module acg_top #(
   // (active_o) or a grant is offered to it, so the slot in progress completes before the
   // clock stops. Every term is a core-domain flop or logic of flops of the lane, settled in
   // the gate's low phase. The scheduler's lane enables are the CG_EN lane bits, or all ones
-  // in test mode (every gate open: test_mode_i is static).
+  // in test mode (every gate open: test_mode_i is static), registered so that no primary
+  // input reaches the scheduler's eligibility logic combinationally; they follow CG_EN one
+  // cycle after the gates do, and a grant offered in that cycle keeps its gate open.
   logic                     lane_clk_en;
   logic [CFG.num_lanes-1:0] lane_active;
   logic [CFG.num_lanes-1:0] lane_grant_valid;
   logic [CFG.num_lanes-1:0] lane_cg_en;
   logic [CFG.num_lanes-1:0] sched_lane_en;
 
-  assign sched_lane_en = cg_en[CGB_LANE+:CFG.num_lanes] | {CFG.num_lanes{test_mode_i}};
+  always_ff @(posedge clk_core_i or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      sched_lane_en <= '1;
+    end else begin
+      sched_lane_en <= cg_en[CGB_LANE+:CFG.num_lanes] | {CFG.num_lanes{test_mode_i}};
+    end
+  end
 
   for (genvar l = 0; l < CFG.num_lanes; l++) begin : g_cg_lane
     assign lane_cg_en[l] = (cg_en[CGB_LANE+l] & lane_clk_en) | lane_active[l] | lane_grant_valid[l];
