@@ -127,6 +127,8 @@ module acg_chan #(
   logic           [  SAW-1:0]             wb_wr_addr;
   logic           [   BW-1:0]             wb_wr_data;
   logic                                   wb_wr_gnt;
+  logic                                   wb_wr_drop;
+  logic                                   st_wr_keep;
   logic                                   cap_valid;
   logic           [ IDXW-1:0]             cap_chan;
   logic                                   ovr_valid;
@@ -235,12 +237,16 @@ module acg_chan #(
   // ------------------------------------------------------------------------------------------
   // RAMs
   // ------------------------------------------------------------------------------------------
+  // A held write-back beat of a channel whose generation changed since its acceptance is
+  // granted the port and not written.
+  assign st_wr_keep = st_wr_en && !(wb_wr_gnt && wb_wr_drop);
+
   acg_ram_1r1w #(
       .WORDS(8 * NCH),
       .WIDTH(BW)
   ) u_state_ram (
       .clk_i    (clk_i),
-      .wr_en_i  (st_wr_en),
+      .wr_en_i  (st_wr_keep),
       .wr_addr_i(st_wr_addr),
       .wr_data_i(st_wr_data),
       .rd_en_i  (st_rd_en),
@@ -572,6 +578,7 @@ module acg_chan #(
       .wr_req_o  (wb_wr_req),
       .wr_addr_o (wb_wr_addr),
       .wr_data_o (wb_wr_data),
+      .wr_drop_o (wb_wr_drop),
       .wr_gnt_i  (wb_wr_gnt)
   );
 
@@ -740,6 +747,12 @@ module acg_chan #(
         (wb_i[l].gen == ctx_req_i[l].gen)))
     else $error("acg_chan: load of a channel whose write-back is not complete");
   end
+
+  // A write-back beat held for its write is never read before it is written (host reads wait).
+  a_no_read_of_held_wb :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (st_rd_en && wb_wr_req && !wb_wr_drop) |-> (st_rd_addr != wb_wr_addr))
+  else $error("acg_chan: state read of a word whose write-back write is pending");
 `endif
 
 endmodule

@@ -117,6 +117,7 @@ module acg_chan_arb #(
   logic [ NL-1:0]         st_first;
   logic [ NL-1:0]         cf_first;
   logic                   h_st_rd_ok;
+  logic                   h_st_rd_hit;
   logic                   h_cf_rd_ok;
   logic                   h_cf_rd_hit;
   logic                   ld_cf_any;
@@ -229,7 +230,14 @@ module acg_chan_arb #(
   // ------------------------------------------------------------------------------------------
   // State RAM read port: init, forced host, loaders (oldest first), propagate, host
   // ------------------------------------------------------------------------------------------
-  assign h_st_rd_ok = h_st_rd_req_i && !(st_wr_en_o && (st_wr_addr_o == h_st_rd_addr_i));
+  // As on the configuration read port, the host read's address is compared per write source,
+  // not after the write-port multiplexer: a writer that loses the write port in that cycle
+  // also holds the read back (one cycle, never an early read). Every source is a register
+  // (the write-back beats are held in acg_chan_wb), so no input port reaches the read address.
+  assign h_st_rd_hit = (in_st_wr_req_i && (in_st_wr_addr_i == h_st_rd_addr_i)) ||
+      (wb_wr_req_i && (wb_wr_addr_i == h_st_rd_addr_i)) ||
+      (pr_wr_req_i && (pr_wr_addr_i == h_st_rd_addr_i));
+  assign h_st_rd_ok = h_st_rd_req_i && !h_st_rd_hit;
 
   always_comb begin
     ld_st_gnt_o    = '0;

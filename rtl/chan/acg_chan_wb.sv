@@ -4,9 +4,12 @@
 //   and dropped. The first beat of a write-back with closed = 1 is the channel's boundary
 //   capture (cap_o: APPLY = UPD_PENDING, EP_START mirror set); its next_sidx is the epoch's
 //   time tag, written to the channel's state word 7 (LAST_TAG) in the cycle after the last
-//   beat. A beat with overrun = 1 marks the channel's pending overrun.
-// Latency: a beat is written in the cycle it is accepted; the tag one cycle after the last
-//   beat (no beat is accepted in that cycle).
+//   beat's write. A beat with overrun = 1 marks the channel's pending overrun.
+// Latency: an accepted live beat is held in a write register and requests the state write
+//   port from the next cycle, so no input port reaches the RAM port arbitration in the same
+//   cycle; the tag is written in the cycle after the last beat's write (no beat is accepted
+//   from the last beat's acceptance until the tag is written). A held beat whose channel's
+//   generation has changed meanwhile (START, handover) is dropped, never written (wr_drop_o).
 // Handshakes: wb_valid_i / wb_ready_o per lane; the state write port is request/grant.
 module acg_chan_wb #(
     parameter  acg_pkg::acg_cfg_t CFG      = acg_pkg::ACG_CFG_MAIN,
@@ -36,6 +39,7 @@ module acg_chan_wb #(
     output logic                                                      wr_req_o,
     output logic                       [ SAW-1:0]                     wr_addr_o,
     output logic                       [  BW-1:0]                     wr_data_o,
+    output logic                                                      wr_drop_o,
     input  logic                                                      wr_gnt_i
 );
 
@@ -58,6 +62,12 @@ module acg_chan_wb #(
   logic                             tag_pend_q;
   logic    [  IDXW-1:0]             tag_chan_q;
   logic    [SIDX_W-1:0]             tag_val_q;
+  logic                             hold_vld_q;
+  logic    [  IDXW-1:0]             hold_chan_q;
+  logic    [ GEN_W-1:0]             hold_gen_q;
+  logic    [   SAW-1:0]             hold_addr_q;
+  logic    [    BW-1:0]             hold_data_q;
+  logic                             hold_free;
 
   // ------------------------------------------------------------------------------------------
   // Lane selection
@@ -83,9 +93,10 @@ module acg_chan_wb #(
   assign live = (beat.gen == gen_i[chan]) &&
       ((st_i[chan] == CH_RUN) || (st_i[chan] == CH_STOPPING) || (st_i[chan] == CH_OVERRUN));
 
-  // A live beat needs the write port; a dropped beat is taken at once. The pending tag write
-  // goes first.
-  assign take = (|wb_valid_i) && !tag_pend_q && (!live || wr_gnt_i);
+  // A live beat needs the write register (free, or written in this cycle); a dropped beat is
+  // taken at once. The pending tag write goes first.
+  assign hold_free = !hold_vld_q || wr_gnt_i;
+  assign take = (|wb_valid_i) && !tag_pend_q && (!live || hold_free);
 
   always_comb begin
     wb_ready_o = '0;
@@ -94,15 +105,42 @@ module acg_chan_wb #(
     end
   end
 
+  // ------------------------------------------------------------------------------------------
+  // Write register. The write port is requested only from registers: the held beat first, then
+  // the pending tag. The generation is checked again when the held beat is written: a START or
+  // handover of its channel in between has begun INIT, whose state a stale beat must not
+  // overwrite (the write is then dropped; the request is still granted and ends the hold).
+  // ------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_vld_q <= 1'b0;
+    end else if (take && live) begin
+      hold_vld_q <= 1'b1;
+    end else if (wr_gnt_i && hold_vld_q) begin
+      hold_vld_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take && live) begin
+      hold_chan_q <= chan;
+      hold_gen_q  <= beat.gen;
+      hold_addr_q <= {chan, beat.idx};
+      hold_data_q <= beat.data;
+    end
+  end
+
+  assign wr_drop_o = hold_vld_q && (hold_gen_q != gen_i[hold_chan_q]);
+
   always_comb begin
-    if (tag_pend_q) begin
+    if (hold_vld_q) begin
       wr_req_o  = 1'b1;
+      wr_addr_o = hold_addr_q;
+      wr_data_o = hold_data_q;
+    end else begin
+      wr_req_o  = tag_pend_q;
       wr_addr_o = {tag_chan_q, 3'd7};
       wr_data_o = BW'(tag_val_q);
-    end else begin
-      wr_req_o  = (|wb_valid_i) && live;
-      wr_addr_o = {chan, beat.idx};
-      wr_data_o = beat.data;
     end
   end
 
@@ -131,7 +169,7 @@ module acg_chan_wb #(
       tag_pend_q <= 1'b0;
     end else if (take && live && beat.last && beat.closed) begin
       tag_pend_q <= 1'b1;
-    end else if (tag_pend_q && wr_gnt_i) begin
+    end else if (tag_pend_q && !hold_vld_q && wr_gnt_i) begin
       tag_pend_q <= 1'b0;
     end
   end
@@ -152,10 +190,27 @@ module acg_chan_wb #(
       (|wb_valid_i) |-> (beat.last == (32'(beat.idx) == STATE_BEATS - 1)))
   else $error("acg_chan_wb: last flag not on beat 6");
 
-  a_no_stale_write :
+  // A live beat is held for its write at most while INIT and a forced host access hold the
+  // state write port.
+  logic [5:0] hold_cnt_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_cnt_q <= '0;
+    end else if (hold_vld_q && !wr_gnt_i) begin
+      hold_cnt_q <= hold_cnt_q + 6'd1;
+    end else begin
+      hold_cnt_q <= '0;
+    end
+  end
+
+  a_hold_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_cnt_q < 6'd40)
+  else $error("acg_chan_wb: write-back beat held 40 cycles");
+
+  a_tag_after_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (wr_req_o && wr_gnt_i && !tag_pend_q) |-> (beat.gen == gen_i[chan]))
-  else $error("acg_chan_wb: write of a stale generation");
+      (tag_pend_q && wr_gnt_i && !hold_vld_q) |-> !take)
+  else $error("acg_chan_wb: beat taken while the tag is written");
 
   for (genvar l = 0; l < NL; l++) begin : g_hold_chk
     a_valid_hold :
