@@ -230,6 +230,7 @@ module acg_chan #(
   logic           [  SAW-1:0]             pr_wr_addr;
   logic           [   BW-1:0]             pr_wr_data;
   logic                                   pr_wr_gnt;
+  logic                                   pr_wr_pend;
   logic                                   pr_ev_valid;
   chan_ev_t                               pr_ev;
   logic                                   pr_ev_ready;
@@ -348,6 +349,7 @@ module acg_chan #(
       .pr_cf_rd_addr_i(pr_cf_rd_addr),
       .pr_cf_rd_gnt_o (pr_cf_rd_gnt),
       .pr_wr_req_i    (pr_wr_req),
+      .pr_wr_pend_i   (pr_wr_pend),
       .pr_wr_addr_i   (pr_wr_addr),
       .pr_wr_data_i   (pr_wr_data),
       .pr_wr_gnt_o    (pr_wr_gnt),
@@ -552,6 +554,7 @@ module acg_chan #(
       .cf_rd_gnt_i (pr_cf_rd_gnt),
       .cf_rd_data_i(cf_rd_data),
       .st_wr_req_o (pr_wr_req),
+      .st_wr_pend_o(pr_wr_pend),
       .st_wr_addr_o(pr_wr_addr),
       .st_wr_data_o(pr_wr_data),
       .st_wr_gnt_i (pr_wr_gnt),

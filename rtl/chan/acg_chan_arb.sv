@@ -82,6 +82,7 @@ module acg_chan_arb #(
     input  logic [ CAW-1:0]          pr_cf_rd_addr_i,
     output logic                     pr_cf_rd_gnt_o,
     input  logic                     pr_wr_req_i,
+    input  logic                     pr_wr_pend_i,
     input  logic [ SAW-1:0]          pr_wr_addr_i,
     input  logic [  BW-1:0]          pr_wr_data_i,
     output logic                     pr_wr_gnt_o,
@@ -233,10 +234,11 @@ module acg_chan_arb #(
   // As on the configuration read port, the host read's address is compared per write source,
   // not after the write-port multiplexer: a writer that loses the write port in that cycle
   // also holds the read back (one cycle, never an early read). Every source is a register
-  // (the write-back beats are held in acg_chan_wb), so no input port reaches the read address.
+  // (the write-back beats are held in acg_chan_wb), so no input port reaches the read address;
+  // the propagation write is taken before its channel check (pr_wr_pend_i, a superset).
   assign h_st_rd_hit = (in_st_wr_req_i && (in_st_wr_addr_i == h_st_rd_addr_i)) ||
       (wb_wr_req_i && (wb_wr_addr_i == h_st_rd_addr_i)) ||
-      (pr_wr_req_i && (pr_wr_addr_i == h_st_rd_addr_i));
+      (pr_wr_pend_i && (pr_wr_addr_i == h_st_rd_addr_i));
   assign h_st_rd_ok = h_st_rd_req_i && !h_st_rd_hit;
 
   always_comb begin
@@ -374,6 +376,10 @@ module acg_chan_arb #(
   a_er_behind_loads :
   assert property (@(posedge clk_i) disable iff (!rst_ni) er_gnt_o |-> !ld_cf_any)
   else $error("acg_chan_arb: engine read granted ahead of a load");
+
+  a_pr_wr_pend :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pr_wr_req_i |-> pr_wr_pend_i)
+  else $error("acg_chan_arb: propagation write requested without its pending flag");
 
   a_ld_st_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ld_st_gnt_o))

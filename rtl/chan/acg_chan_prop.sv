@@ -48,6 +48,7 @@ module acg_chan_prop #(
     input  logic                       [ BW-1:0]      cf_rd_data_i,
     // State RAM write
     output logic                                      st_wr_req_o,
+    output logic                                      st_wr_pend_o,
     output logic                       [SAW-1:0]      st_wr_addr_o,
     output logic                       [ BW-1:0]      st_wr_data_o,
     input  logic                                      st_wr_gnt_i,
@@ -421,6 +422,10 @@ module acg_chan_prop #(
 
   assign wr_ok_now    = c_wr_ok_q && (st_i[c_chan_q] == CH_RUN) && (gen_i[c_chan_q] == c_gen_q);
   assign st_wr_req_o  = (wr_start && wr_ok_now) || (c_step_q == C_W1);
+  // The same request before the channel's run and generation check, from registers only: the
+  // host read's collision check uses it, so the check's channel multiplexers stay off the
+  // state RAM's read address (a host read may wait a cycle for a write that is then dropped).
+  assign st_wr_pend_o = (wr_start && c_wr_ok_q) || (c_step_q == C_W1);
   assign st_wr_addr_o = {c_chan_q, (c_step_q == C_W1) ? 3'd1 : 3'd0};
   assign st_wr_data_o = (c_step_q == C_W1) ? p5_beat1_q : p5_beat0_q;
 
