@@ -24,7 +24,8 @@ Function
   configuration and streams them to the lane; at an epoch start it first applies the host
   commit (if captured) and the NCO shadow.
 * Write-back: takes the lanes' write-back beats into the state RAM; the first beat of a
-  write-back that closed an epoch is the channel's *boundary capture* point.
+  write-back that closed an epoch is the channel's *boundary capture* point. An accepted beat
+  is held in a write register and written from the next cycle (Throughput and latency).
 * Engine configuration reads: 4 beats of the active bank per epoch close.
 * Ownership: per channel FREE, host-owned or hardware-owned; atomic claim, release, start,
   stop and handover; channel generation.
@@ -512,7 +513,18 @@ contention (17 at an epoch start or with a commit), at most 19 alone, and at mos
 other lane's load (with or without a commit) and the host interleaved, whatever the engine
 configuration reads do (they never take a port from a load, above). Cycles of INIT (a START,
 an UPDATE outside RUN, a handover) are not counted: the initialization sequencer takes the
-ports first and a load waits for it. Write-back: 7 beats.
+ports first and a load waits for it. Write-back: 7 beats, one per cycle; an accepted beat
+is held in a write register and requests the state write port from the cycle after its
+acceptance (so the write-back inputs never reach the RAM port arbitration in the cycle they
+arrive), and the register takes the next beat in the cycle its beat is written. The boundary
+capture, the overrun mark and the generation check stay at the acceptance; the held beat is
+checked again when it is written and dropped if its channel's generation changed (a START
+or handover in between, whose INIT it must not overwrite). LAST_TAG is written in the cycle
+after the last beat's write, and no beat is accepted from the last beat's acceptance until
+then (one cycle more than with the write at acceptance). A host state read waits in a cycle
+in which the held beat, the tag, the initialization or a propagation write (taken before its
+channel check) holds the same word; every one of these is a register, so the state RAM's
+read address depends on no input port in the same cycle.
 
 Engine configuration read: 4 reads and 4 beats. From the request's acceptance to the last
 beat it takes 7 cycles when no load reads configuration words, plus one cycle for each
@@ -537,7 +549,8 @@ Assertions
 ----------
 
 Context beats only for an accepted request, in order; a write-back only for a channel in RUN,
-STOPPING or OVERRUN of the same generation (else dropped, asserted not written); no load of a
+STOPPING or OVERRUN of the same generation (else dropped, asserted not written); a held
+write-back beat written within 40 cycles and never read before it is written; no load of a
 channel whose write-back is not complete (the scheduler guarantees it); the shadow bank never
 written while UPD_PENDING; APPLY set only at a boundary capture; one ownership operation per
 cycle; the free pool's one-hot lowest-free select; INIT never longer than 24 cycles; the
@@ -607,8 +620,9 @@ Readings chosen where the text above leaves a choice:
 * CHEV_EPS is sent at every applied commit with the new BAND and EPOCH_SAMPLES, whether or not
   they changed.
 * A handover replaces BAND as well as the code fields of the template.
-* LAST_TAG is kept in state RAM word 7 of the channel, written in the cycle after the last beat
-  of a write-back with ``closed = 1``.
+* LAST_TAG is kept in state RAM word 7 of the channel, written in the cycle after the last
+  beat's write of a write-back with ``closed = 1`` (the beat is written the cycle after its
+  acceptance or later, Throughput and latency).
 * Overrun. The write-back beat 0 with ``overrun = 1`` marks the channel; RUN becomes OVERRUN
   when ``sched_idle_i`` is high (the scheduler has stopped it). A stop that completes with the
   mark set sets STATUS.OVERRUN.

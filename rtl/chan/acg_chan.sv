@@ -751,6 +751,11 @@ module acg_chan #(
     else $error("acg_chan: load of a channel whose write-back is not complete");
   end
 
+  // A held write-back beat of an old generation is granted the port but never written.
+  a_no_stale_wb_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (wb_wr_gnt && wb_wr_drop) |-> !st_wr_keep)
+  else $error("acg_chan: write-back beat of an old generation written");
+
   // A write-back beat held for its write is never read before it is written (host reads wait).
   a_no_read_of_held_wb :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
