@@ -110,6 +110,7 @@ module acg_chan_own #(
   logic         [ NCH-1:0]         free;
   logic         [ NCH-1:0]         free_gnt;
   logic         [IDXW-1:0]         free_idx;
+  logic         [  GW-1:0]         free_gen;
   logic         [ NCH-1:0]         stop_cand;
   logic         [ NCH-1:0]         stop_gnt;
   logic         [IDXW-1:0]         stop_idx;
@@ -270,12 +271,24 @@ module acg_chan_own #(
   assign ho_ready_o      = ho_apply;
   assign init_done_ack_o = (op_sel == OP_INIT_DONE);
 
+  // The handover's new generation, selected by the one-hot lowest-free grant from the channels'
+  // incremented generations (in parallel with the encoder), not through the encoded index: the
+  // response is an output port. With no free channel the index is 0, as gnt_idx_o gives.
+  always_comb begin
+    free_gen = (free == '0) ? gen_q[0] + GW'(1) : '0;
+    for (int unsigned c = 0; c < NCH; c++) begin
+      if (free_gnt[c]) begin
+        free_gen = free_gen | (gen_q[c] + GW'(1));
+      end
+    end
+  end
+
   always_comb begin
     ho_rsp_o        = '0;
     ho_rsp_o.valid  = ho_apply;
     ho_rsp_o.ok     = ho_ok;
     ho_rsp_o.chan   = CHAN_ID_W'(free_idx);
-    ho_rsp_o.gen    = gen_q[free_idx] + GW'(1);
+    ho_rsp_o.gen    = free_gen;
     ho_rsp_o.job_id = ho_job_i;
   end
 
@@ -539,6 +552,10 @@ module acg_chan_own #(
   a_free_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(free_gnt))
   else $error("acg_chan_own: lowest-free select not one-hot");
+
+  a_free_gen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_gen == gen_q[free_idx] + GW'(1))
+  else $error("acg_chan_own: handover generation differs from the lowest free channel's");
 
   a_free_is_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
