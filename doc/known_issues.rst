@@ -382,20 +382,32 @@ Missed targets and measured weaknesses
   enables +1,900.4 ps and +1,945.2 ps; regs
   (with the Q-Channel controller) sample +9,544.1 ps, core +1,696.9 ps, bus +1,525.1 ps,
   crossings +1,854.9 ps; pwr_core core +1,262.7 ps.
-- Channel unit fails timing at 409.2 MHz (``make synth SYN_CFG=main SYN_UNITS=chan``, with
-  the propagation datapath ``acg_chan_prop``, which the netlist holds as ``u_prop``):
-  130,451 cells, 11,890 flops, 50 macros; core worst -547.1 ps, total -30,961.5 ps over 80
-  endpoints, all of them read-address pins of the channel state RAM (``u_state_ram``, 16
-  fakeregfile_128x64 tiles). Worst path: from ``wb_valid_i[0]`` (a lane's write-back
-  request, input port, 20% delay) through the state RAM's read-address selection to
-  ``u_state_ram...g_bank[0].g_slice[0]...u_macro/raddr_in[1]``, -547.1 ps; from the
-  propagation datapath's channel register ``u_prop.c_chan_q[1]`` (register to macro, inside
-  the unit) to the same pins -147.5 ps. The last two gates drive 16 and 17 tile pins
-  unbuffered (528 ps and 772 ps of the path at the floorplan stage). The unit's earlier
-  figure (+285.4 ps) predates the propagation datapath. Before the channel unit's host RAM
-  requests were registered its worst slack was -1,109.1 ps (total -168,818.2 ps over 300
-  endpoints: the host decode ran into the configuration RAM read address, which fans out to
-  32 macro tiles).
+- Channel unit timing at 409.2 MHz, now met
+  (``make synth SYN_CFG=main SYN_UNITS=chan SYN_CORES=2``, with the propagation datapath ``acg_chan_prop``, netlist ``u_prop``). Before the changes
+  below: 130,451 cells, 11,890 flops, 50 macros; core worst -547.1 ps, total -30,961.5 ps
+  over 80 endpoints, all read-address pins of the state RAM (``u_state_ram``, 16
+  fakeregfile_128x64 tiles), worst from ``wb_valid_i[0]`` (input port, 20% delay) through the
+  write-port multiplexer, the host read's collision compare and the read-address selection,
+  -147.5 ps from ``u_prop.c_chan_q[1]`` through the propagation write's run and generation
+  check into the same compare. Changes: write-back beats are held in a write register
+  (``acg_chan_wb``) before they request the state write port; the host state read's collision
+  check compares each write source (all registers) instead of the write-port multiplexer's
+  output, and takes the propagation write before its channel check. After them (one run):
+  131,472 cells, 12,033 flops, 50 macros; the state RAM's read address meets with +1,131.3 ps
+  (an OpenROAD query of that run's floorplan database with the flow's SDC: worst
+  ``u_prop.c_chan_q[0]`` to ``raddr_in[3]``; the last gate still drives 16 tile pins, 522 ps),
+  but core worst -73.3 ps, total -176.0 ps over 4 endpoints: the handover
+  response's generation ``ho_rsp_o[11:8]`` (output port, 20% delay) from the channel states
+  ``u_own.st_o`` through the 128-channel lowest-free encoder and the generation multiplexer
+  on its encoded index (this path met before; it is not on the state RAM). With the handover
+  generation then selected by the encoder's one-hot grant (``acg_chan_own``), a second run:
+  133,060 cells, 12,033 flops, 50 macros, core worst +404.4 ps (``sched_idle_i[0]`` to
+  ``u_own.owner_o``), no failing path. The context load figures are unchanged (test_chan
+  chan_load_commit: worst 25 cycles main, 18 smallest, bound 26). The state RAM read address is not registered (no replicated address registers): with the
+  write-back input registered it meets by more than a nanosecond at the floorplan stage. A
+  held write-back beat whose channel's generation changes before its write (START or
+  handover in that cycle or while INIT holds the write port) is dropped, asserted
+  (``a_no_stale_wb_write``); no directed test makes that case.
 - Timing not measured as a whole: no run times ``acg_top`` whole, so paths that cross unit
   boundaries inside ``acg_top`` are timed only in pieces, each side against a 20% port
   delay. Floorplan-stage timing has no wire parasitics and no buffering of high-fanout nets

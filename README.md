@@ -185,7 +185,7 @@ capture; the clock-gate enable is a clock-gating setup check of the ICG cell.
 | lane, one of two (lane) | 70,519 | 6,138 | 0 | core +590 |
 | its code generator (lane) | 65,673 | 3,591 | 0 | core +555 |
 | code RAM (code_ram) | 930 | 170 | 4 | core +1,323 |
-| channel unit with the propagation datapath (chan) | 130,451 | 11,890 | 50 | core -547 (total -30,961 over 80 endpoints: fails) |
+| channel unit with the propagation datapath (chan; after the write-back register and the per-source host read check; before: 130,451 cells, 11,890 flops, core -547) | 133,060 | 12,033 | 50 | core +404 |
 | scheduler (sched; before the park terms) | 298,091 | 36,255 | 0 | core +373 |
 | loop engine (trk) | 125,063 | 18,075 | 94 | core +421 |
 | lock unit (lock; after the storage and sharing changes below; before: 98,710 cells, 12,904 flops, 13 macros, core +708) | 76,009 | 10,391 | 11 | core +784 |
@@ -202,8 +202,8 @@ capture; the clock-gate enable is a clock-gating setup check of the ICG cell.
 | acquisition: input reader (acq_rd) | 33,815 | 2,689 | 0 | core +593 |
 | acquisition: one sorted list of the search, 63-bit key, of 149 (acq_top8) | 4,440 | 512 | 0 | core +1,330 |
 
-The channel unit fails at 409.2 MHz on the state RAM's read address (failing paths in
-doc/known_issues.rst). The search (acq_peak) and the post-integrator (acq_pi) have no figure:
+The channel unit's earlier failure on the state RAM's read address and its fix are in
+doc/known_issues.rst. The search (acq_peak) and the post-integrator (acq_pi) have no figure:
 a run of the search was stopped in technology mapping. `acg_top` is not timed whole.
 
 Storage of the smallest configuration: the RAM wrapper keeps arrays of at most 4,096 bits in
