@@ -127,6 +127,8 @@ module acg_chan #(
   logic           [  SAW-1:0]             wb_wr_addr;
   logic           [   BW-1:0]             wb_wr_data;
   logic                                   wb_wr_gnt;
+  logic                                   wb_wr_drop;
+  logic                                   st_wr_keep;
   logic                                   cap_valid;
   logic           [ IDXW-1:0]             cap_chan;
   logic                                   ovr_valid;
@@ -228,6 +230,7 @@ module acg_chan #(
   logic           [  SAW-1:0]             pr_wr_addr;
   logic           [   BW-1:0]             pr_wr_data;
   logic                                   pr_wr_gnt;
+  logic                                   pr_wr_pend;
   logic                                   pr_ev_valid;
   chan_ev_t                               pr_ev;
   logic                                   pr_ev_ready;
@@ -235,12 +238,16 @@ module acg_chan #(
   // ------------------------------------------------------------------------------------------
   // RAMs
   // ------------------------------------------------------------------------------------------
+  // A held write-back beat of a channel whose generation changed since its acceptance is
+  // granted the port and not written.
+  assign st_wr_keep = st_wr_en && !(wb_wr_gnt && wb_wr_drop);
+
   acg_ram_1r1w #(
       .WORDS(8 * NCH),
       .WIDTH(BW)
   ) u_state_ram (
       .clk_i    (clk_i),
-      .wr_en_i  (st_wr_en),
+      .wr_en_i  (st_wr_keep),
       .wr_addr_i(st_wr_addr),
       .wr_data_i(st_wr_data),
       .rd_en_i  (st_rd_en),
@@ -342,6 +349,7 @@ module acg_chan #(
       .pr_cf_rd_addr_i(pr_cf_rd_addr),
       .pr_cf_rd_gnt_o (pr_cf_rd_gnt),
       .pr_wr_req_i    (pr_wr_req),
+      .pr_wr_pend_i   (pr_wr_pend),
       .pr_wr_addr_i   (pr_wr_addr),
       .pr_wr_data_i   (pr_wr_data),
       .pr_wr_gnt_o    (pr_wr_gnt),
@@ -546,6 +554,7 @@ module acg_chan #(
       .cf_rd_gnt_i (pr_cf_rd_gnt),
       .cf_rd_data_i(cf_rd_data),
       .st_wr_req_o (pr_wr_req),
+      .st_wr_pend_o(pr_wr_pend),
       .st_wr_addr_o(pr_wr_addr),
       .st_wr_data_o(pr_wr_data),
       .st_wr_gnt_i (pr_wr_gnt),
@@ -572,6 +581,7 @@ module acg_chan #(
       .wr_req_o  (wb_wr_req),
       .wr_addr_o (wb_wr_addr),
       .wr_data_o (wb_wr_data),
+      .wr_drop_o (wb_wr_drop),
       .wr_gnt_i  (wb_wr_gnt)
   );
 
@@ -740,6 +750,17 @@ module acg_chan #(
         (wb_i[l].gen == ctx_req_i[l].gen)))
     else $error("acg_chan: load of a channel whose write-back is not complete");
   end
+
+  // A held write-back beat of an old generation is granted the port but never written.
+  a_no_stale_wb_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (wb_wr_gnt && wb_wr_drop) |-> !st_wr_keep)
+  else $error("acg_chan: write-back beat of an old generation written");
+
+  // A write-back beat held for its write is never read before it is written (host reads wait).
+  a_no_read_of_held_wb :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (st_rd_en && wb_wr_req && !wb_wr_drop) |-> (st_rd_addr != wb_wr_addr))
+  else $error("acg_chan: state read of a word whose write-back write is pending");
 `endif
 
 endmodule
