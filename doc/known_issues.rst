@@ -79,7 +79,7 @@ Features not yet built
 - Power-control timing (``make synth SYN_CFG=main SYN_UNITS=<unit>``): the core-domain
   power controller (pwr_core, 3,270 cells, 364 flops) meets core +1,262.7 ps and the register
   block with the Q-Channel controller (regs) meets every clock (known-issues timing line);
-  the channel unit with ``acg_chan_prop`` fails (-547.1 ps, its own line). The scheduler's
+  the channel unit with ``acg_chan_prop`` meets core +404.4 ps (its own line). The scheduler's
   park terms are not timed: the scheduler was not re-run (its last run took 1 h 44 min in
   Yosys).
 
@@ -384,9 +384,9 @@ Missed targets and measured weaknesses
 - ``acg_ram_1r1w``'s same-address assertion is not disabled by reset (the wrapper has no
   reset input), so a testbench must hold the clock or the enables quiet until reset acts.
 - Timing (``make synth SYN_CFG=main SYN_UNITS=<unit>``, each unit synthesized alone with
-  20% port delays, floorplan stage before placement, slow corner, data endpoints): the
-  channel unit fails (its own line below); every other unit that was run meets setup at the
-  stated clocks. Worst setup slack per clock: fe sample +8,641.8 ps, core +1,625.8 ps, crossings
+  20% port delays, floorplan stage before placement, slow corner, data endpoints): every unit
+  that was run meets setup at the stated clocks (the channel unit after the changes of its
+  own line below). Worst setup slack per clock: fe sample +8,641.8 ps, core +1,625.8 ps, crossings
   +1,747.6 ps; timebase sample +9,387.1 ps; sbuf (harness with snapshot capture and the
   clock gate) sample +9,464.1 ps, core +608.4 ps, crossings +1,361.7 ps, gate enable
   +1,900.4 ps; lane core +589.6 ps, its code generator +554.7 ps; code_ram core +1,322.9 ps;
