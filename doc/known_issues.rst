@@ -125,19 +125,20 @@ Missed targets and measured weaknesses
   a load needs) or for the drain of the words prefetched past an epoch boundary; 14 cycles in
   all wait for sample-buffer data. Two attempts have been made (lane side, read port); the
   figure stays open with this best value.
-- Test-suite time: ``make test`` builds each testbench model once per configuration in a
-  build-only pass (every model side by side: 11 minutes on 8 cores for the 42 models) and then
-  runs one pytest case per cocotb module and configuration, longest first. The whole-block
-  simulations of the main configuration are slow (a profile of one showed 89% of its time in
-  the model's input-combinational region, which ``--public-flat-rw``, as cocotb's runner
-  builds, fills with most of the design's combinational logic; a build with read-only
-  visibility lost the hierarchy that the environments probe and was not pursued further), so
-  the main-configuration cases of test_top_pwr (except the idle quiesce and test mode),
-  test_top_ho and top_load_close run in ``make test-long``, not in ``make test`` or CI. The
-  CI command (``make lint elab test``) took 61.5 minutes on a clean clone with 8 workers
-  (lint and elab 11, model builds 11, cases 40; 419 CPU minutes), well over the 10-minute aim;
-  the longest cases are the main configuration's top_trk and top_load (25 to 35 minutes
-  each), and a 2-core machine would take about 3.5 hours, beyond the CI's two.
+- Test-suite time (aim: 10 minutes on 8 cores): the models are built once per testbench and
+  configuration in a build-only pass and run one pytest case per cocotb module, longest
+  first; they are built without ``--public-flat-rw`` (read-only visibility of design nets,
+  test plan), which took most of the design's combinational logic out of the models'
+  input-combinational evaluation. The CI command (``make lint elab test``) on a clean clone
+  with 8 workers: 37.3 minutes (lint and elab 8, the 43 model builds 13, the 295 cases 17.6;
+  190 CPU minutes), against 61.5 minutes and 419 CPU minutes before, and with the main
+  configuration's power, snapshot and all-channels-close cases back in ``make test``. The
+  10-minute aim is missed after two attempts (build once per model; read-only visibility);
+  a 2-core machine would need about 95 to 100 minutes, inside the CI's two hours with
+  little margin. The longest cases: top_load main 6.3 minutes, top_trk_shadow_same_cycle
+  main 5.8, top_load_close main 5.1, top_trk_l5_e1, top_trk_axi_err and top_trk_l1ca main
+  4.2 to 4.6 each; the main model's build is the longest single build (one compilation unit
+  runs for several minutes).
 
 - Lock unit storage: the formats chapter's per-channel fields need about 540 bits packed
   plainly; the unit keeps 512 RAM bits a channel by narrower widths that the value ranges
@@ -217,25 +218,10 @@ Missed targets and measured weaknesses
   handed to the engine first and aborted there); busy_o timing, register access times,
   JQ_HO_LAT and a handover answer with a wrong JOB_ID are not tested; resets under traffic
   never fell with a handover outstanding.
-- Test time: test_acq's main configuration took 30 minutes with two workers on a loaded
-  machine (19 cases: the long-dwell measurement, the map dump with a full staging and the
-  secondary-code test added about 5 minutes of simulation); test_top_acq's main
-  configuration took 17 minutes and test_top_ho's two cases about 15 minutes (smallest
-  configuration) on a loaded machine, so the full make test is well over the 10-minute aim.
-  On a machine loaded about four times over, test_top_ho's cases took 70 minutes (top_ho_l1ca
-  main), 24 (top_ho_l1ca smallest), 14 (top_ho_race) and 12 (top_ho_multi smallest), and
-  top_load_close 30 (main) and 5 (smallest) minutes; the main cases of test_top_ho and
-  top_load_close are in ``make test-long``. With read-only design visibility, one run each of
-  the ``make test-long`` cases and top_ho_race on the main configuration (model built, two or
-  three simulations at a time on a machine shared by eight engineers, pytest wall time):
-  top_pwr_duty 3.2 minutes (simulation 178 s), top_pwr_qch_track 1.2, top_pwr_qch_job 3.1,
-  top_pwr_qch_err 2.2, top_pwr_qch_deny 5.4, top_pwr_cg 1.6, top_pwr_reset_qch 1.2,
-  top_pwr_reset_duty 1.4, top_pwr_reset_snap 1.9, top_snap_host 1.6, top_snap_trig 2.4,
-  top_snap_stop 0.9, top_snap_drop 0.9; top_ho_l1ca 14.3, top_ho_multi 8.9, top_ho_race
-  5.7; top_load_close 3.9; perf_top_load main 85 (model 37 with two workers, simulation 47).
-  Every one passed. The main model's build took about 46 minutes under that load (14:55 to
-  15:41). top_ho_race's main case is listed in test_top_ho.py but not in ``_LONG_CASES``
-  (dv/tests/conftest.py), so ``make test`` runs it until that list names it.
+- ``make test-long`` (test_top_ho's main cases), one run each on a shared machine with the
+  model built (pytest wall time): top_ho_l1ca 14.3 minutes, top_ho_multi 8.9, top_ho_race
+  5.7; all passed. perf_top_load (make perf): main 85 minutes (model 37 with two workers,
+  simulation 47), smallest 48.
 - Top-level acquisition tests: top_acq_peaks checks search jobs through the register window
   and ring 1 bit-exactly on both configurations with 0.25 ms dwells (one Doppler pass, no
   verification, no map dump); its busy fraction (27% main) is dominated by the fixed per-job
