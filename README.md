@@ -103,7 +103,8 @@ tests through AXI4-Lite and the AXI4 memory model):
   interrupt controller, Q-Channel device with the bus side of the quiesce sequence (core
   first, then the DMA drain; denial on a running job, a full ring or the time limit), unit
   clock gates from CG_EN with test mode and reset hold, and SLVERR for accesses to gated
-  units;
+  units; lane idle gating of the lane datapath, lane clocks stopped while the scheduler is
+  parked, and no grant to a lane whose CG_EN bit is 0;
 - lock, C/N0 and bit-sync unit (optimistic and pessimistic phase lock, C/N0 over M sums,
   false-frequency lock, energy-search bit synchronization with a pool of search contexts,
   secondary-code synchronization, symbols), answering the loop engine at a fixed latency;
@@ -111,7 +112,8 @@ tests through AXI4-Lite and the AXI4 memory model):
   integrate-and-dump decimation, double-buffered data block, one code feeder and holding
   register per section, section grouping, Doppler bin mixer bank, post-integrator on
   single-port parity banks with two pass buffers, top-eight search and noise floor,
-  verification dwell, handover start-value trackers, map dump, secondary-code wipe-off) and
+  verification dwell, handover start-value trackers, map dump off the job's busy path,
+  secondary-code wipe-off) and
   the job queue
   (descriptor ring, priority and age selection by a comparator tree, result records on
   ring 1, hardware handover through the channel unit's ownership arbiter);
