@@ -1,9 +1,9 @@
 // acg_acq: group-correlator acquisition engine (acquisition chapter; formats chapter, section
 //   Acquisition engine).
 // Function: datapath (reader, data block, code chain, sections, Doppler bins: acg_acq_dp),
-//   post-integrator, pass search and map dump (acg_acq_post), control (acg_acq_ctl), handover trackers
-//   (acg_acq_ho) and the engine registers (acg_acq_regs). A job from the job queue runs its
-//   search passes over the band's samples from the job's start sample, then the optional
+//   post-integrator, pass search and map dump (acg_acq_post), control (acg_acq_ctl), handover
+//   trackers (acg_acq_ho) and the engine registers (acg_acq_regs). A job from the job queue runs
+//   its search passes over the band's samples from the job's start sample, then the optional
 //   verification dwell, and ends with one result.
 // Latency: job dependent; the result record's CYC_JOB gives it per job.
 // Handshakes: job_valid_i / job_ready_o (ready while idle); res_valid_o one cycle with

@@ -13,8 +13,8 @@
 // Latency: srch_done_o N + 8 B + 8 S / GL + 8 GL + 9 cycles after the accepting cycle (GL = 4
 //   above four sections, main 265; else N + 8 B + 8 S + 7); verification 8.
 // Handshakes: srch_valid_i / srch_ready_o, ready only while idle; srch_done_o one cycle, with
-//   the results final. abort_i returns to idle at once. rd_* to acg_acq_pi: read data one cycle after rd_o, held until the bank's next
-//   read (two cycles at the least).
+//   the results final. abort_i returns to idle at once. rd_* to acg_acq_pi: read data one cycle
+//   after rd_o, held until the bank's next read (two cycles at the least).
 module acg_acq_peak #(
     parameter  acg_pkg::acg_cfg_t CFG    = acg_pkg::ACG_CFG_MAIN,
     localparam int unsigned       S      = CFG.acq_sections,

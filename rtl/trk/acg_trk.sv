@@ -6,8 +6,9 @@
 //   that never stalls (acg_trk_disc, acg_trk_filt, acg_trk_out). Per-message fields are
 //   written at issue into slot RAMs (acg_trk_slots) and read back at the fixed cycles of
 //   their users. The active profile of the next message is read one cycle before its issue.
-//   The loop state RAM is read at fetch and written at the write-back. A channel cannot be fetched again before its write-back (it is not scheduled
-//   again until then), so the state read never precedes the previous state write (asserted).
+//   The loop state RAM is read at fetch and written at the write-back. A channel cannot be fetched
+//   again before its write-back (it is not scheduled again until then), so the state read never
+//   precedes the previous state write (asserted).
 // Latency (k = cycles after issue): lock request k = 47, lock response 143, NCO write-back
 //   and loop state write 150, record beats 150 .. 157. Acceptance to issue: fetch (one
 //   cycle to allocate, the configuration read, one cycle).

@@ -4,9 +4,10 @@
 //   staging set and reads return it; a COMMIT write copies the profile's whole staging set
 //   into its active set at one edge, so the engine, which reads a profile at issue, sees
 //   either all old or all new values. The active set is a RAM (acg_ram_1r1w, one word per
-//   profile, written at COMMIT); a profile never committed reads its reset values. Register offsets (relative to the profile's 0x100
-//   block): COEF b j at 0x40 b + 4 j, PCTRL 0x80, LOCK_K 0x84, LOCK_L 0x88, CN0_CFG 0x8C,
-//   BS_CFG 0x90, SC_CFG 0x94, SYM_CFG 0x98, FL_CFG 0x9C, FL_THR 0xA0, COMMIT 0xFC (WO).
+//   profile, written at COMMIT); a profile never committed reads its reset values. Register offsets
+//   (relative to the profile's 0x100 block): COEF b j at 0x40 b + 4 j, PCTRL 0x80, LOCK_K 0x84,
+//   LOCK_L 0x88, CN0_CFG 0x8C, BS_CFG 0x90, SC_CFG 0x94, SYM_CFG 0x98, FL_CFG 0x9C, FL_THR 0xA0,
+//   COMMIT 0xFC (WO).
 // Latency: reg_hit_o and reg_rdata_o are combinational from the access; a write or commit
 //   takes effect at the edge that ends the access cycle. act_o is the active profile
 //   act_sel_i of the previous cycle, as it stands after that cycle's edge (a COMMIT of it in
