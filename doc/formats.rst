@@ -779,7 +779,7 @@ replica samples per code period.
 
 Job checks. A job is refused with STATUS 7 (descriptor error, no sample read) when
 LOG2_SPC = 3, GROUP > log2 S, COH = 0, NONCOH = 0, DOP_PASSES = 0, PHASE_COUNT = 0,
-``PHASE_START >= LC``, ``PHASE_COUNT > LC``, SEC_EN with ``SEC_START >= SL``, CODE_LEN < 32, ``CODE_STEP * SPC >= 2^32``, BAND
+``PHASE_START >= LC``, ``PHASE_COUNT > LC``, SEC_EN with ``SEC_START >= SL`` for any code group g < NG (each with its own SEC_START and SL), CODE_LEN < 32, ``CODE_STEP * SPC >= 2^32``, BAND
 >= ``CFG.num_ports``, ``NW * DOP_PASSES > 255`` (NW below: every pass number, the verification
 pass's included, fits the 8-bit PASS field), or, for a memory code, CODE_LEN >
 ``CFG.code_chips`` or a slot of any code group at or above ``CFG.code_slots``.
@@ -824,8 +824,12 @@ Secondary code (SEC_EN, descriptor word ACQ_CFG). Without SEC_EN the replica is 
 and ``C[U] = c[U mod LC]`` for every integer U. With SEC_EN the replica is the primary code
 wiped by one secondary chip per primary period: SEC_LEN (7 bits, code 0 means 128; ``SL`` below,
 ``SL = 1`` without SEC_EN), SEC_START (7 bits, ``SEC_START < SL``, else STATUS 7) and the
-secondary code SEC_CODE (128 bits, chip k is bit k, k = 0 .. SL - 1) from the engine registers
-ACQ_SEC_CODE 0 .. 3 (acquisition chapter; one secondary code for every code group of the job):
+secondary code SEC_CODE (128 bits, chip k is bit k, k = 0 .. SL - 1). Each code group has its
+own: group 0 takes SEC_LEN and SEC_START from the descriptor and SEC_CODE from the engine
+registers ACQ_SEC_CODE 0 .. 3; group g >= 1 takes SEC_LEN and SEC_START from ACQ_SEC_CFG g and
+SEC_CODE from ACQ_SEC_CODE g 0 .. 3 (acquisition chapter, registers; latched at the job's
+start like ACQ_GRP_L2). SEC_EN (descriptor) applies to every group. Below, SL, SEC_START and
+SEC_CODE are those of the cell's group:
 
 ::
 
@@ -896,17 +900,61 @@ sample with RES = 0. A cell is *valid* when ``ph < PHASE_COUNT``; cells of the l
 or above PHASE_COUNT are computed and ignored.
 
 Peak list and noise. Over the valid cells of all search passes: SUM (64-bit) and CNT of
-their MAG values, and the top-eight list in the order: larger MAG first; equal MAG: lower p,
-then lower g, then lower ph, then lower b. Each entry records ph (PHASE, 16 bits), beta (BIN),
-g (SECTION), p (PASS) and MAG. ``NOISE = trunc(SUM / CNT)`` (``acg_div``), saturated to 32
-bits.
+their MAG values, ``NOISE = trunc(SUM / CNT)`` (``acg_div``), saturated to 32 bits.
+
+Cell key and order. A valid cell has the key (MAG, p, g, ph, b), ordered: larger MAG first;
+equal MAG: lower p, then lower g, then lower ph, then lower b. ``K(c) > K(e)`` means c comes
+first. Each entry of a list records ph (PHASE, 16 bits), beta (BIN), g (SECTION), p (PASS)
+and MAG.
+
+Group bests. ``BEST[g]`` is the first cell, in key order, of the valid cells of code group g
+over all search passes (no zone, no floor); groups g >= NG have none. The job's *best entry*
+is the first of the BEST[g] in key order: the first valid cell of the whole search.
+
+Exclusion zone (engine register ACQ_PEAK_CFG: ZC code cells, 0 .. 7, reset 2; ZB bins, 0 ..
+3, reset 1). The absolute bin of a cell of search pass p is ``x = d * B + b`` with ``d = p div
+NW`` its Doppler pass; its phase ph includes the window (``ph = W + r N + j``). Cells c and e
+are in one zone when ``g_c = g_e``, ``|ph_c - ph_e| <= ZC`` and ``|x_c - x_e| <= ZB``. Zones
+never span code groups and do not wrap at the ends of the code period or of the Doppler range.
+
+Visiting order and steps. The cells of a job's search passes are visited in *steps*: search
+pass by search pass in pass order, and within a pass step j = 0 .. N - 1 holds the cells of
+phase index j of every section, visited in order of section s, then bin b (ascending). Steps
+are numbered ``t = q * N + j`` over the job, q = 0, 1, .. the position of the pass among the
+job's search passes (the verification pass has no steps).
+
+Distinct peak list L (at most eight entries, in key order, empty at the job's start). The
+*threshold of step t* is ``T_t = max(FLOOR, MAG of the eighth entry)`` of L as it stood after
+every candidate of the steps up to ``t - 1 - DL`` had been processed (``DL = 3``, a fixed lag;
+for ``t <= DL`` L is the empty list), where the MAG of the eighth entry counts 0 while L has
+fewer than eight entries and FLOOR is the engine register ACQ_PEAK_FLOOR (reset 0). A valid
+cell of step t is a *candidate* when ``MAG >= T_t``; only candidates are processed, in the
+visiting order, each against L as it stands then:
+
+::
+
+    Z = the entries of L in the candidate's zone
+    if Z is not empty:
+        if K(c) > K(e) for every e in Z:  remove every entry of Z;  insert c
+        else:                             drop c
+    elif L has fewer than 8 entries:      insert c
+    elif K(c) > K(L[7]):                  remove L[7];  insert c
+    else:                                 drop c
+
+so that L never holds two entries of one zone. The lag DL lets the hardware filter a step
+while the candidates of the previous steps are still being inserted; it is part of the
+definition, so the list does not depend on timing. A candidate is never dropped for lack of
+room in the hardware: when its candidate queue is full the search waits, and the cycles it
+waits are counted as SRCH_STALL (result record, register ACQ_SRCH_STALL). With FLOOR at most
+the best entry's MAG, L[0] is the best entry.
 
 Detection: the best entry is detected when ``MAG * 256 >= DET * NOISE`` (THRESH [15:0],
 2^-8), otherwise STATUS 0. RATIO = ``NOISE == 0 ? 2^32 - 1 : usat_32(trunc(MAG * 256 /
 NOISE))``.
 
 Verification dwell (VERIFY_EN and detected). One more pass, numbered ``p = NW * DOP_PASSES``,
-with every section running the best entry's group code as one group of S sections (window
+with every section running the best entry's group code (with that group's secondary code, SL and
+SEC_START) as one group of S sections (window
 start ``PHASE_START + ph - 1`` (mod LC), that is cell phases ``ph - 1 + r N + j``), carrier
 word ``FW_v = FW(best pass) + BIN * DOP_STEP`` and the data that follow the search data: it
 starts at the input sample and residue RES at which the search passes' MP-th decimated sample
@@ -979,8 +1027,8 @@ Beat 0:
 
 =========== ===== ===========================================================================
 [7:0]       8     TYPE = 0x02 (acquisition result)
-[11:8]      4     LEN_M1 = 7
-[15:12]     4     reserved
+[11:8]      4     LEN_M1 = 7 + ceil(S / 2) (main 15, smallest 8)
+[15:12]     4     PEAKS: entries in the distinct peak list (0 .. 8)
 [23:16]     8     JOB_ID
 [27:24]     4     STATUS: 0 no detection, 1 detected not confirmed, 2 confirmed, 3 confirmed
                   and handed over, 4 confirmed, handover failed (no free channel), 5 aborted
@@ -1006,19 +1054,24 @@ Beat 1 (best peak; confirmed value when STATUS >= 2):
 [127:96]    32    RATIO: MAG / NOISE, unit 2^-8
 =========== ===== ===========================================================================
 
-Beats 2 .. 5: the top-eight list, peak q (q = 0 .. 7, largest first) in beat ``2 + q / 2`` at
-bits [63:0] (even q) or [127:64] (odd q): [15:0] PHASE, [23:16] BIN, [27:24] SECTION,
-[31:28] PASS (low 4 bits), [63:32] MAG.
+Beats 2 .. 5: the distinct peak list L, entry q (q = 0 .. 7, first in key order first) in beat
+``2 + q / 2`` at bits [63:0] (even q) or [127:64] (odd q): [15:0] PHASE, [23:16] BIN, [27:24]
+SECTION (the code group g), [31:28] PASS (low 4 bits), [63:32] MAG; entries q >= PEAKS are 0.
 
 Beat 6 (handover start values, STATUS 2 to 4 when valid): [47:0] HO_SIDX, the channel's start
 sample; [79:48] HO_STEP, the aided code step; [111:80] HO_FW, the carrier word; [112]
-HO_VALID; [127:113] reserved.
+HO_VALID; [127:113] SRCH_STALL, cycles the search waited on its candidate queue (saturates
+at 2^15 - 1; ACQ_SRCH_STALL has the full count).
 
 Beat 7 (throughput): [31:0] CYC_BUSY, cycles in which the engine computed partial
 correlations; [63:32] CYC_JOB, cycles from job start to result; [95:64] BLOCKS, data blocks
 processed; [127:96] HO_CP_FRAC, the code fraction at HO_SIDX (2^-32 chip). CYC_BUSY / CYC_JOB
 is the busy fraction measured against the target of at least 90% (CYC_JOB excludes the cycles
 spent waiting for the writer).
+
+Beats 8 .. 7 + ceil(S / 2): the group bests, BEST[g] (g = 0 .. S - 1) in beat ``8 + g / 2`` at
+bits [63:0] (even g) or [127:64] (odd g), entry layout as beats 2 .. 5 (SECTION = g); groups g
+>= NG are 0.
 
 Snapshot records
 ----------------

@@ -328,13 +328,23 @@ Offset Name           Type Reset       Fields
 0x014  ACQ_CYC_BUSY   RO   0           CYC_BUSY of the last job
 0x018  ACQ_CYC_JOB    RO   0           CYC_JOB of the last job
 0x01C  ACQ_CYC_WAIT   RO   0           CYC_WAIT of the last job
+0x020  ACQ_SRCH_STALL RO   0           SRCH_STALL of the last job: cycles its search waited on
+                                       the candidate queue (formats chapter, peak list)
 0x024  ACQ_MAP_DONE   RO   0           [15:0] pass dumps completed (wraps), [23:16] JOB_ID and
                                        [31:24] PASS of the last completed dump
+0x028  ACQ_PEAK_CFG   RW   0x00000102  [2:0] ZC, exclusion zone in code cells; [9:8] ZB,
+                                       exclusion zone in bins (formats chapter, peak list)
+0x02C  ACQ_PEAK_FLOOR RW   0           FLOOR: a cell below it is never a candidate of the list
 0x040  ACQ_SEC_CODE w RW   0           at 0x040 + 4 w, w = 0 .. 3: secondary-code chips 32 w ..
-                                       32 w + 31 (chip k is bit k; formats chapter, secondary
-                                       code)
+                                       32 w + 31 of code group 0 (chip k is bit k; formats
+                                       chapter, secondary code); the same storage as
+                                       ACQ_SEC_CODE 0 w at 0x200 + 4 w
 0x100  ACQ_GRP_L2 g   RW   0           at 0x100 + 4 g, 1 <= g < S: [13:0] LFSR 2 INIT, [29:16]
                                        LFSR 2 OUT of code group g (dual-LFSR jobs)
+0x200  ACQ_SEC_CODE   RW   0           at 0x200 + 16 g + 4 w, 0 <= g < S, w = 0 .. 3:
+       g w                             secondary-code chips 32 w .. 32 w + 31 of code group g
+0x300  ACQ_SEC_CFG g  RW   0           at 0x300 + 4 g, 1 <= g < S: [6:0] SEC_LEN (0 means 128),
+                                       [14:8] SEC_START of code group g (group 0: descriptor)
 ====== ============== ==== =========== ==========================================================
 
 Cover points
