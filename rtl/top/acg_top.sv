@@ -5,9 +5,9 @@
 //   acquisition engine and job queue (core clock); register block, interrupt and Q-Channel
 //   controllers and the results DMA (bus clock, record staging in the core clock); the
 //   register-port demultiplexers of the sample and core domains; one acg_clock_gate per unit
-//   instance driven by CG_EN (test mode forces every gate open). No logic beyond wiring,
-//   apart from the core side of the quiesce (see below), which stands in for the core-domain
-//   power controller until that is built.
+//   instance driven by CG_EN (test mode forces every gate open) and the core-domain power
+//   controller acg_pwr_core (duty-cycled idle, core side of the quiesce). No logic beyond
+//   wiring, apart from the registered lane enables of the scheduler.
 // Latency: see the units.
 // Handshakes: AXI4-Lite subordinate (axil_*), AXI4 write manager (axi_*), AMBA Q-Channel,
 //   RF sample ports (valid only, never back-pressured), level interrupts irq_o indexed by
