@@ -169,11 +169,12 @@ Missed targets and measured weaknesses
   synchronization's SY. The same report lists a hold
   check of -2.0 ps at the C/N0 average RAM macro's data input (min path, ideal clocks, before
   placement and hold repair).
-- ``acg_lock_div`` (the C/N0 dividers as iterative units) is checked only on the operands that
-  the lock tests produce: in simulation a pipelined ``acg_div`` beside each divider gets the
-  same operands and an assertion compares quotient and flags at every result (all lock tests
-  of both configurations pass with it, and CN0 stays bit-exact against the model). There is
-  no test of its own over random operands, saturation or a zero divisor.
+- The iterative divider ``acg_div_iter`` (the lock unit's two C/N0 dividers and the loop
+  engine's DLL divider) is tested on its own by test_cc (``test_div``, II 8, the three
+  parameter sets of its users: corners, saturation, zero divisor and 3,000 random operands at
+  the highest start rate, bit-exact against an independent model, latency checked); in the lock
+  unit a pipelined ``acg_div`` beside each divider still compares every result in simulation.
+  The acquisition control's noise and ratio divider is still the pipelined ``acg_div``.
 - Lock unit, top level: the closed-loop lock test (top_trk_lock) runs a 32-chip test code at
   10.23 Mchip/s with 5-epoch data bits and 66 dB-Hz, not 1 ms L1 C/A epochs at 45 and 35
   dB-Hz; its 2 dB C/N0 check has 0.6 to 0.7 dB to spare after the front end's 1.2 dB (main)

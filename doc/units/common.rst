@@ -467,8 +467,8 @@ caller normalizes small vectors first (``acg_lzc``).
 
 Assertion: ``X`` is non-negative after every stage.
 
-11. Divider ``acg_div``
------------------------
+11. Dividers ``acg_div`` and ``acg_div_iter``
+--------------------------------------------
 
 Parameters: ``NUM_W`` (>= 2, default 32), ``DEN_W`` (>= 1, default 32), ``Q_W`` (>= 2,
 default 32), ``FRAC`` (default 16), ``tag_t``.
@@ -498,6 +498,21 @@ Algorithm (radix-2 restoring, one quotient bit per register stage):
 Latency ``Q_W + 2`` cycles; one input every cycle; no back-pressure. Each quotient stage is one
 ``DEN_W + 1``-bit subtraction and a multiplexer. Assertions: initial remainder below the
 denominator when there is no overflow; divide by zero always saturates.
+
+The operand preparation of step 1 (``acg_div_prep``) and the sign and saturation of step 4
+(``acg_div_sat``) are combinational cells shared with ``acg_div_iter``.
+
+Iterative divider ``acg_div_iter``. The same parameters and ports with one more, ``II`` (>= 1):
+the results, flags and latency (``Q_W + 2`` cycles) of ``acg_div`` for callers whose starts are
+at least ``II`` cycles apart. It holds ``UNITS = ceil((Q_W + 1) / II)`` iterative units; a start
+loads the next unit in turn with the prepared operands and its tag, the unit produces one
+quotient bit a cycle for ``Q_W`` cycles (the overflow compare beside the first), and one shared
+output stage applies sign and saturation to the finishing unit. A unit is busy ``Q_W + 1``
+cycles, so starts ``II`` cycles apart always find their unit free. ``II >= Q_W + 1`` gives one
+unit for a caller that starts one division at a time. Users: the loop engine's DLL divider
+(``II = 8``, three units for ``Q_W = 17``), the lock unit's two C/N0 dividers (``LOCK_II = 8``).
+Assertions: a start finds its unit idle or finishing; at most one unit finishes in a cycle;
+divide by zero always saturates.
 
 12. What was run
 ----------------

@@ -37,7 +37,6 @@ Module             Function
 acg_lock           top: fixed-latency pipeline, state RAM, response
 acg_lock_pll       phase-lock low-pass filters, comparison, counters
 acg_lock_cn0       block sums, power ratio divider, mu accumulation, ratio divider, log table
-acg_lock_div       divider shared by requests: iterative units in turn, acg_div results
 acg_lock_fll       false-lock window sum, scaling, threshold
 acg_lock_bsync     bit-synchronization search contexts (pool), history and energy RAM
 acg_lock_ssync     secondary-code history, 128-bit mismatch count, confirmation
@@ -157,7 +156,7 @@ Throughput and latency budget
 * The loop engine joins the response at I + 143 of its 150-cycle pipeline, so the lock unit
   adds nothing to the epoch-close to write-back budget beyond the engine's latency (trk
   chapter: 1,188 cycles worst case against 1,500).
-* Divider instances: two ``acg_lock_div`` (power ratio: 33/32 bits, FRAC 10, Q_W 17; mu
+* Divider instances: two ``acg_div_iter`` (common cells; power ratio: 33/32 bits, FRAC 10, Q_W 17; mu
   ratio: 17/16 bits, FRAC 16, Q_W 33), each with the results and the latency (Q_W + 2) of
   the pipelined ``acg_div``. Since requests are at least LOCK_II = 8 cycles apart, a divider
   is built of ceil((Q_W + 1) / 8) iterative units (3 and 5) that take the starts in turn and

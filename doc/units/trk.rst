@@ -38,7 +38,8 @@ acg_trk            top: instances, issue control (one issue per 8 cycles), laten
 acg_trk_in         close FIFOs, round-robin input arbiter, configuration fetch, state RAM read
 acg_trk_slots      per-message slot RAMs and their slot counters (issue to the last slot read)
 acg_trk_disc       normalization, cross and dot products, CORDIC (``acg_cordic_vec``) and
-                   divider (``acg_div``) instances, discriminator outputs
+                   divider (``acg_div_iter``, three iterative units at the 8-cycle interval)
+                   instances, discriminator outputs
 acg_trk_filt       carrier filter and code filter (time-shared 16 x 17 multipliers)
 acg_trk_out        lock join, FW_next and CODE_STEP_next, write-back, state RAM write, record
 acg_trk_prof       loop profiles (staging and active registers, commit)

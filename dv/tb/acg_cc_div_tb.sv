@@ -1,12 +1,13 @@
-// acg_cc_div_tb: test wrapper of acg_div with a 16-bit tag.
+// acg_cc_div_tb: test wrapper of acg_div (II = 0) or acg_div_iter (II >= 1) with a 16-bit tag.
 // Function: flat ports for cocotb; no logic.
-// Latency: that of acg_div (Q_W + 2 cycles).
-// Handshakes: valid only.
+// Latency: that of the divider (Q_W + 2 cycles).
+// Handshakes: valid only; with II >= 1 at most one input per II cycles.
 module acg_cc_div_tb #(
     parameter int unsigned NUM_W = 32,
     parameter int unsigned DEN_W = 32,
     parameter int unsigned Q_W   = 32,
-    parameter int unsigned FRAC  = 16
+    parameter int unsigned FRAC  = 16,
+    parameter int unsigned II    = 0
 ) (
     // Clock and reset
     input  logic                    clk,
@@ -37,24 +38,47 @@ module acg_cc_div_tb #(
 
   typedef logic [15:0] tag_t;
 
-  acg_div #(
-      .NUM_W(NUM_W),
-      .DEN_W(DEN_W),
-      .Q_W  (Q_W),
-      .FRAC (FRAC),
-      .tag_t(tag_t)
-  ) u_dut (
-      .clk_i        (clk_g),
-      .rst_ni       (rst_n),
-      .valid_i      (in_valid),
-      .num_i        (num),
-      .den_i        (den),
-      .tag_i        (in_tag),
-      .valid_o      (out_valid),
-      .quo_o        (quo),
-      .sat_o        (sat),
-      .div_by_zero_o(div_by_zero),
-      .tag_o        (out_tag)
-  );
+  if (II == 0) begin : g_pipe
+    acg_div #(
+        .NUM_W(NUM_W),
+        .DEN_W(DEN_W),
+        .Q_W  (Q_W),
+        .FRAC (FRAC),
+        .tag_t(tag_t)
+    ) u_dut (
+        .clk_i        (clk_g),
+        .rst_ni       (rst_n),
+        .valid_i      (in_valid),
+        .num_i        (num),
+        .den_i        (den),
+        .tag_i        (in_tag),
+        .valid_o      (out_valid),
+        .quo_o        (quo),
+        .sat_o        (sat),
+        .div_by_zero_o(div_by_zero),
+        .tag_o        (out_tag)
+    );
+  end else begin : g_iter
+    acg_div_iter #(
+        .NUM_W(NUM_W),
+        .DEN_W(DEN_W),
+        .Q_W  (Q_W),
+        .FRAC (FRAC),
+        .II   (II),
+        .tag_t(tag_t)
+    ) u_dut (
+        .clk_i        (clk_g),
+        .rst_ni       (rst_n),
+        .valid_i      (in_valid),
+        .num_i        (num),
+        .den_i        (den),
+        .tag_i        (in_tag),
+        .valid_o      (out_valid),
+        .quo_o        (quo),
+        .sat_o        (sat),
+        .div_by_zero_o(div_by_zero),
+        .tag_o        (out_tag)
+    );
+  end
 
 endmodule

@@ -42,17 +42,20 @@ def test_reg_bridge():
            "cc.cc_reg_bridge", parameters={"ALIVE_CYCLES": 4}, seed=51)
 
 
-# (NUM_W, DEN_W, Q_W, FRAC): the loop engine's three uses (formats chapter, divider
-# parameters)
+# (NUM_W, DEN_W, Q_W, FRAC): the loop engine's and the lock unit's uses (formats chapter,
+# divider parameters). II: 0 the pipelined acg_div, 8 acg_div_iter at the loop engine's and the
+# lock unit's start interval.
 DIV_SETS = {"dll": (27, 27, 17, 15), "cn0": (33, 32, 17, 10), "mu": (17, 16, 33, 16)}
 
 
+@pytest.mark.parametrize("ii", [0, 8])
 @pytest.mark.parametrize("pset", list(DIV_SETS))
-def test_div(pset):
+def test_div(pset, ii):
     num_w, den_w, q_w, frac = DIV_SETS[pset]
-    run_tb(f"cc_div_{pset}", "acg_cc_div_tb", [COMMON, "dv/tb/acg_cc_div_tb.sv"], "cc.cc_div",
-           parameters={"NUM_W": num_w, "DEN_W": den_w, "Q_W": q_w, "FRAC": frac}, seed=61,
-           extra_env={"CC_FRAC": str(frac)})
+    run_tb(f"cc_div_{pset}_ii{ii}", "acg_cc_div_tb", [COMMON, "dv/tb/acg_cc_div_tb.sv"],
+           "cc.cc_div",
+           parameters={"NUM_W": num_w, "DEN_W": den_w, "Q_W": q_w, "FRAC": frac, "II": ii},
+           seed=61, extra_env={"CC_FRAC": str(frac), "CC_II": str(ii)})
 
 
 # (IN_W, ITER, PH_W, GUARD): the cell's default and the loop engine's (formats chapter)

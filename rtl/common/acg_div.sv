@@ -32,9 +32,9 @@ module acg_div #(
     output tag_t                    tag_o
 );
 
-  // N = |num| * 2^FRAC: NUM_W magnitude bits (|-2^(NUM_W-1)| fits) and FRAC zeros.
+  // N = |num| * 2^FRAC (acg_div_prep); its high part above the quotient bits must be below
+  // den for no overflow.
   localparam int unsigned N_W = NUM_W + FRAC;
-  // High part of N above the quotient bits; it must be below den for no overflow.
   localparam int unsigned HI_W = (N_W > Q_W) ? N_W - Q_W : 1;
   localparam int unsigned CMP_W = ((HI_W > DEN_W) ? HI_W : DEN_W) + 1;
 
@@ -48,21 +48,24 @@ module acg_div #(
   // ------------------------------------------------------------------------------------------
   // Stage 1: magnitude, sign, divide-by-zero; split N into its high part and quotient bits.
   // ------------------------------------------------------------------------------------------
-  logic   [  N_W-1:0] n_full;
-  logic   [NUM_W-1:0] num_mag;
-  logic   [ HI_W-1:0] n_hi;
-  qbits_t             n_lo;
+  logic   [HI_W-1:0] n_hi;
+  qbits_t            n_lo;
+  logic              n_neg;
+  logic              n_dz;
 
-  assign num_mag = num_i[NUM_W-1] ? NUM_W'(-num_i) : NUM_W'(num_i);
-  assign n_full  = {num_mag, {FRAC{1'b0}}};
-
-  if (N_W > Q_W) begin : g_split_hi
-    assign n_hi = n_full[N_W-1:Q_W];
-    assign n_lo = n_full[Q_W-1:0];
-  end else begin : g_split_lo
-    assign n_hi = '0;
-    assign n_lo = Q_W'(n_full);
-  end
+  acg_div_prep #(
+      .NUM_W(NUM_W),
+      .DEN_W(DEN_W),
+      .Q_W  (Q_W),
+      .FRAC (FRAC)
+  ) u_prep (
+      .num_i (num_i),
+      .den_i (den_i),
+      .n_hi_o(n_hi),
+      .n_lo_o(n_lo),
+      .neg_o (n_neg),
+      .dz_o  (n_dz)
+  );
 
   logic              s1_valid_q;
   logic   [HI_W-1:0] s1_hi_q;
@@ -85,8 +88,8 @@ module acg_div #(
       s1_hi_q  <= n_hi;
       s1_lo_q  <= n_lo;
       s1_den_q <= den_i;
-      s1_neg_q <= num_i[NUM_W-1];
-      s1_dz_q  <= (den_i == '0);
+      s1_neg_q <= n_neg;
+      s1_dz_q  <= n_dz;
       s1_tag_q <= tag_i;
     end
   end
@@ -160,37 +163,21 @@ module acg_div #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Stage Q_W + 2: sign and saturation.
-  //   positive: saturate when the magnitude exceeds 2^(Q_W-1) - 1
-  //   negative: saturate when the magnitude exceeds 2^(Q_W-1)
+  // Stage Q_W + 2: sign and saturation (acg_div_sat).
   // ------------------------------------------------------------------------------------------
-  localparam logic signed [Q_W-1:0] Q_MAX = {1'b0, {(Q_W - 1) {1'b1}}};
-  localparam logic signed [Q_W-1:0] Q_MIN = {1'b1, {(Q_W - 1) {1'b0}}};
-
-  qbits_t                mag;
-  logic                  mag_top;
-  logic                  mag_rest_zero;
-  logic                  pos_over;
-  logic                  neg_over;
   logic                  saturate;
   logic signed [Q_W-1:0] quo_next;
 
-  assign mag           = rq_q[Q_W];
-  assign mag_top       = mag[Q_W-1];
-  assign mag_rest_zero = (mag[Q_W-2:0] == '0);
-  assign pos_over      = mag_top;
-  assign neg_over      = mag_top & ~mag_rest_zero;
-  assign saturate      = dz_q[Q_W] | ovf_q[Q_W] | (neg_q[Q_W] ? neg_over : pos_over);
-
-  always_comb begin
-    if (saturate) begin
-      quo_next = neg_q[Q_W] ? Q_MIN : Q_MAX;
-    end else if (neg_q[Q_W]) begin
-      quo_next = -$signed(mag);
-    end else begin
-      quo_next = $signed(mag);
-    end
-  end
+  acg_div_sat #(
+      .Q_W(Q_W)
+  ) u_sat (
+      .mag_i(rq_q[Q_W]),
+      .neg_i(neg_q[Q_W]),
+      .dz_i (dz_q[Q_W]),
+      .ovf_i(ovf_q[Q_W]),
+      .quo_o(quo_next),
+      .sat_o(saturate)
+  );
 
   logic                  out_valid_q;
   logic signed [Q_W-1:0] out_quo_q;

@@ -2,8 +2,8 @@
 // Function: formats chapter, C/N0 estimator: block scale s at block position 0 (from LI, LQ
 //   before this epoch and |I_P|, |Q_P|), I' = ssat_16(I_P >>> s), block sums SI, SQ, WB; at
 //   block position M - 1: NB = SI^2 + SQ^2, normalization by t, NP = div(NB >> t, WB >> t)
-//   (acg_lock_div, FRAC 10, 0 for a zero denominator), MU_SUM += NP; after K = 2^LOG2K blocks
-//   mu = MU_SUM >> LOG2K and CN0 = cn0(mu) (floor and ceiling, mu ratio acg_lock_div FRAC 16,
+//   (acg_div_iter, FRAC 10, 0 for a zero denominator), MU_SUM += NP; after K = 2^LOG2K blocks
+//   mu = MU_SUM >> LOG2K and CN0 = cn0(mu) (floor and ceiling, mu ratio acg_div_iter FRAC 16,
 //   log2 table, dB scaling, CN0_OFS, usat_16), CN0_VALID. Runs with CN0_EN and update_i.
 //   A waiting block (CN0_POS_WAIT, after bit synchronization) starts at the first epoch with
 //   bit position 0 (bs_align_i). The average word (MU_SUM, block count, CN0) is read from the
@@ -118,6 +118,7 @@ module acg_lock_cn0 #(
   // the formulas use as is) and the divider flags (the operands are guarded).
   logic [     2:0] unused_lzc_empty;
   logic [     3:0] unused_div_flags;
+  logic [     1:0] unused_div_tag;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -348,7 +349,7 @@ module acg_lock_cn0 #(
   logic               np_valid;
   logic signed [16:0] np_quo;
 
-  acg_lock_div #(
+  acg_div_iter #(
       .NUM_W(33),
       .DEN_W(32),
       .Q_W  (17),
@@ -360,10 +361,12 @@ module acg_lock_cn0 #(
       .valid_i      (v[R_DIV1]),
       .num_i        ({1'b0, num_q}),
       .den_i        (den_q),
+      .tag_i        (1'b0),
       .valid_o      (np_valid),
       .quo_o        (np_quo),
       .sat_o        (unused_div_flags[0]),
-      .div_by_zero_o(unused_div_flags[1])
+      .div_by_zero_o(unused_div_flags[1]),
+      .tag_o        (unused_div_tag[0])
   );
 
   // ------------------------------------------------------------------------------------------
@@ -444,7 +447,7 @@ module acg_lock_cn0 #(
   logic               r_valid;
   logic signed [32:0] r_quo;
 
-  acg_lock_div #(
+  acg_div_iter #(
       .NUM_W(17),
       .DEN_W(16),
       .Q_W  (33),
@@ -456,10 +459,12 @@ module acg_lock_cn0 #(
       .valid_i      (v[R_DIV2]),
       .num_i        (go_q ? num2_q : '0),
       .den_i        (go_q ? den2_q : 16'd1),
+      .tag_i        (1'b0),
       .valid_o      (r_valid),
       .quo_o        (r_quo),
       .sat_o        (unused_div_flags[2]),
-      .div_by_zero_o(unused_div_flags[3])
+      .div_by_zero_o(unused_div_flags[3]),
+      .tag_o        (unused_div_tag[1])
   );
 
   // ------------------------------------------------------------------------------------------

@@ -1,7 +1,6 @@
 // Lock, C/N0 and bit-sync unit. Needs rtl/common/common.f before it.
 rtl/lock/acg_lock_pkg.sv
 rtl/lock/acg_lock_pll.sv
-rtl/lock/acg_lock_div.sv
 rtl/lock/acg_lock_cn0.sv
 rtl/lock/acg_lock_fll.sv
 rtl/lock/acg_lock_bsync.sv

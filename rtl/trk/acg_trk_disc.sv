@@ -4,7 +4,7 @@
 //   previous and present prompts (folded for data channels); normalized early-minus-late
 //   envelope D = (mE - mL) / (mE + mL), Q1.15, with one norm_24 shift for the four early and
 //   late sums. One acg_cordic_vec (inputs early, late, Costas, FLL at k = 3 .. 6) and one
-//   acg_div. (0, 0) CORDIC inputs give phase 0; a zero denominator gives D = 0; D = 0
+//   acg_div_iter. (0, 0) CORDIC inputs give phase 0; a zero denominator gives D = 0; D = 0
 //   without DLL_EN; E_F = 0 without fll_valid_i (FLL_EN with a valid previous prompt).
 // Latency (k = cycles after valid_i): k = 0 magnitudes and fold registered; k = 1 shift
 //   amounts (OR of magnitudes, leading-zero count); k = 2 normalization; k = 3 FLL products;
@@ -346,11 +346,14 @@ module acg_trk_disc (
     end
   end
 
-  acg_div #(
+  // Starts are at least 8 cycles apart (valid_i at most once every 8 cycles): three iterative
+  // units cover the 19-cycle latency.
+  acg_div_iter #(
       .NUM_W(DIV_W),
       .DEN_W(DIV_W),
       .Q_W  (17),
       .FRAC (15),
+      .II   (8),
       .tag_t(div_tag_t)
   ) u_div (
       .clk_i        (clk_i),

@@ -1,11 +1,13 @@
-"""acg_div: bit-exact against an independent Python model, full throughput, fixed latency.
+"""acg_div and acg_div_iter: bit-exact against an independent Python model, at the highest
+rate each allows, fixed latency.
 
 Model (from the cell's documented function): q = trunc_toward_zero(num * 2^FRAC / den) on
 exact integers, saturated to the signed Q_W range; sat = the result was clamped or den = 0;
 den = 0 gives the saturated value of num's sign with div_by_zero = 1. Inputs: corners (zero,
 extreme numerators, den = 0, 1 and the largest, |num| * 2^FRAC / den at and around the
 saturation bound) and uniform random operands, one every cycle (full throughput), then with
-random gaps. Every output is matched in order with its input by tag, and the latency from
+random gaps (acg_div_iter, CC_II = II: one every II cycles, then with random gaps of at least
+II - 1 cycles). Every output is matched in order with its input by tag, and the latency from
 input to output is checked to be the documented Q_W + 2 cycles for every operation.
 """
 
@@ -62,6 +64,8 @@ async def body(dut):
     num_w, den_w = len(dut.num), len(dut.den)
     q_w, frac = len(dut.quo), int(os.environ["CC_FRAC"])
     latency_doc = q_w + 2
+    ii = int(os.environ.get("CC_II", "0"))
+    spacing = max(ii, 1)
     rng = np.random.default_rng(SEED)
     chk = Checker(dut._log)
     dut.in_valid.value = 0
@@ -89,10 +93,12 @@ async def body(dut):
     sent = 0
     gaps_from = len(ops) * 2 // 3       # the last third with random gaps
     idle_tail = 0
+    last_sent = -spacing
     while results < len(ops) and idle_tail < latency_doc + 20:
         await FallingEdge(dut.clk)
         cycle += 1
-        drive = sent < len(ops) and (sent < gaps_from or rng.random() < 0.6)
+        drive = (sent < len(ops) and cycle - last_sent >= spacing
+                 and (sent < gaps_from or rng.random() < 0.6))
         if drive:
             num, den = ops[sent]
             tag = sent & 0xFFFF
@@ -102,6 +108,7 @@ async def body(dut):
             dut.in_tag.value = tag
             pending[tag] = (num, den, cycle)
             sent += 1
+            last_sent = cycle
         else:
             dut.in_valid.value = 0
         await ReadOnly()
@@ -121,8 +128,9 @@ async def body(dut):
         idle_tail = idle_tail + 1 if sent == len(ops) else 0
     chk.check(results == len(ops), f"{results} results for {len(ops)} operations")
     chk.check(lat == {latency_doc}, f"latency {sorted(lat)} cycles, documented {latency_doc}")
-    dut._log.info("NUM_W %d DEN_W %d Q_W %d FRAC %d: %d divisions bit-exact, latency %s cycles, "
-                  "one input a cycle", num_w, den_w, q_w, frac, results, sorted(lat))
+    dut._log.info("NUM_W %d DEN_W %d Q_W %d FRAC %d II %d: %d divisions bit-exact, latency %s "
+                  "cycles, one input every %d cycles", num_w, den_w, q_w, frac, ii, results,
+                  sorted(lat), spacing)
     chk.final(min_checks=len(ops))
 
 
