@@ -11,7 +11,7 @@ TOP_F    := rtl/top/acg_top.f
 SV_FILES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 JOBS     ?= $(shell nproc)
 
-.PHONY: all lint lint-verilator lint-slang lint-format test test-long perf elab synth clean
+.PHONY: all lint lint-verilator lint-slang lint-format test test-long perf elab synth pnr clean
 
 all: lint elab test
 
@@ -98,6 +98,27 @@ synth-unit-%:
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) \
 	  SYN_CFG=$(SYN_CFG) SYN_UNIT=$* NUM_CORES=$(SYN_CORES) \
 	  $(call syn_dir,$*,results)/$(SYN_STAGE).odb
+
+# Layout with the stock OpenROAD flow (platform asap7) of one unit of the smallest
+# configuration (UNIT: a unit of syn/config.mk, or top for acg_top whole), from synthesis to
+# the final reports (floorplan, placement, clock tree, global and detailed routing), then
+# the figures of syn/acg_pnr_report.py, which fails on a missing report or an unparsed line.
+# The flow works in build/pnr/<cfg>; PNR_CORES: threads per OpenROAD step.
+PNR_CFG   := $(if $(filter file,$(origin SYN_CFG)),small,$(SYN_CFG))
+PNR_CORES ?= 2
+PNR_WORK  := $(CURDIR)/build/pnr/$(PNR_CFG)
+pnr_dir    = $(PNR_WORK)/$(1)/asap7/acg_$(UNIT)_$(PNR_CFG)/base
+
+pnr:
+	@test -d "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set to the OpenROAD flow"; exit 1; }
+	@test -n "$(UNIT)" || { echo "pnr: UNIT=<unit of syn/config.mk> is required"; exit 1; }
+	@test "$(PNR_CFG)" = small || \
+	  { echo "pnr: lays out the smallest configuration (SYN_CFG=small)"; exit 1; }
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK) \
+	  SYN_CFG=$(PNR_CFG) SYN_UNIT=$(UNIT) NUM_CORES=$(PNR_CORES) \
+	  $(call pnr_dir,logs)/6_report.log
+	$(PYTHON) syn/acg_pnr_report.py --cfg $(PNR_CFG) --unit $(UNIT) \
+	  $(call pnr_dir,reports) $(call pnr_dir,logs)
 
 clean:
 	rm -rf build

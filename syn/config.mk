@@ -150,12 +150,9 @@ ACG_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakera
 export ADDITIONAL_LEFS = $(foreach m,$(ACG_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(ACG_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 
-# Floorplan
-export CORE_UTILIZATION = 40
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN = 2
-export MACRO_PLACE_HALO = 2 2
-export PLACE_DENSITY = 0.55
+# Floorplan, placement, clock tree, routing and final reports (make pnr; make synth uses
+# its floorplan settings)
+include $(ACG_ROOT)/syn/pnr.mk
 
 # Per-unit cell and slack report after floorplan-stage timing repair
 export POST_FLOORPLAN_TCL = $(ACG_ROOT)/syn/acg_unit_report.tcl
