@@ -378,6 +378,34 @@ Every exception of the SDC and its reason:
 
 Measured figures and the paths that still fail are in the known-issues chapter.
 
+Layout
+------
+
+``make pnr UNIT=<unit> SYN_CFG=small`` runs the stock OpenROAD flow scripts (``FLOW_HOME``,
+platform asap7) on one unit of the smallest configuration from synthesis to the final
+reports: floorplan, placement, clock-tree synthesis, global and detailed routing, fill and
+parasitic estimate. It reads the same ``syn/config.mk`` (its layout settings are in
+``syn/pnr.mk``, which it includes) and the same ``syn/acg_top.sdc`` as ``make synth``: the
+three clocks at their stated periods and delays of 20% of the period on every port. The
+flow works in ``build/pnr/small``; ``PNR_CORES`` (default 2) sets the threads of each
+OpenROAD step. ``UNIT=top`` lays out ``acg_top`` whole.
+
+Layout settings and their reasons are in ``syn/pnr.mk``: core utilization 40%, placement
+density 0.55, RAM macros placed by the flow's macro placer with a 2 um halo. The flow
+repairs and reports setup and hold at both corners, slow (WC: SS libraries, 0.63 V, 100 C)
+and fast (BC: FF libraries, 0.77 V, 25 C).
+
+After the flow, ``syn/acg_pnr_report.py`` prints, per path group (one per clock,
+``asynchronous`` for the recovery and removal checks of the reset flops, ``cdc`` for the
+bounded crossings) and corner, the worst and total negative setup and hold slack, then the
+cells, cell area and utilization, the detailed router's DRC count, the antenna violations
+and the total power at each corner (the flow's default switching activity). The target fails
+on a missing report or an unparsed line, and exits non-zero when a slack is negative or a
+DRC or antenna violation remains. Netlists, layouts and logs stay in ``build/``.
+
+Measured figures per unit are in the README (section *Place and route*) and the units not yet
+laid out are listed in the known-issues chapter.
+
 Status
 ------
 

@@ -60,7 +60,7 @@ Features not yet built
   the others); the record functions run on records of the reference model (test_sw_records;
   snapshot records are encoded by the test from the formats chapter, the model has no
   snapshot producer), not yet on records the RTL wrote into a ring.
-- make pnr, coverage, formal and mutants targets are not built.
+- Coverage, formal and mutants targets are not built.
 - Acquisition secondary code: one job searches one secondary phase (SEC_START) and one
   secondary code (ACQ_SEC_CODE) serves every code group of the job, so groups of satellites
   with different secondary codes (E5a-Q) need one job per code; the handover start values
@@ -460,7 +460,22 @@ Missed targets and measured weaknesses
   acquisition reader's command ready, which arrives 1,346.8 ps into the cycle; its other
   half, in ``acg_acq_rd`` from ``sb_cmd_ready_i``, is timed from 488.8 ps only. The sum of
   the two pieces is not measured.
-- make pnr has not been run.
+- Layout (``make pnr UNIT=<unit> SYN_CFG=small``, stock OpenROAD flow on ASAP7, one unit at a
+  time with ``PNR_CORES=2``): run to the end on the register block with the Q-Channel
+  controller (regs) only: every net routed, 0 router DRC and 0 antenna violations, no
+  negative setup or hold slack at either corner (README, section *Place and route*). Started
+  and not finished: the time base (timebase). Not run: the sample buffer (sbuf harness, about
+  10,000 cells), the job queue (jobq, about 18,000), the lane with its code generator (about
+  76,000 cells, above the 40,000 cells of a whole layout and about 20 GB here), the channel
+  unit, the loop engine, the DMA, the front end, the lock unit, the acquisition engine's
+  sections and control and ``acg_top`` whole. The register block's detailed routing took 75
+  minutes on the shared machine, where about 30,000 cells an hour were expected.
+- Layout: the flow lists every RAM macro shape the ASAP7 wrappers may select
+  (ADDITIONAL_LEFS, ADDITIONAL_LIBS in syn/config.mk) for every unit, not only the shapes
+  the unit instantiates; the shape is chosen at elaboration from the wrapper parameters.
+- Layout: the smallest configuration's synthesized netlist has not been run through a
+  top-level test in Icarus, nor started from X to check that every control output is known
+  after reset.
 
 - Acquisition engine timing (``make synth SYN_CFG=main SYN_UNITS=<unit> SYN_CORES=2``, one
   submodule at a time, floorplan stage, slow corner): the input reader (acq_rd) 33,815 cells,

@@ -96,7 +96,8 @@ def main():
     drc = int(last(route_log, DRT_VIOL_RE, route_log_path, "router violation count")[1])
     ant_net = int(last(route_log, ANT_NET_RE, route_log_path, "antenna net violations")[1])
     ant_pin = int(last(route_log, ANT_PIN_RE, route_log_path, "antenna pin violations")[1])
-    # The router writes its DRC report only when violations remain.
+    # The router's DRC report lists the violations left after its last iteration (empty when
+    # none); the route log's final count must agree with it.
     drc_path = args.reports / "5_route_drc.rpt"
     if drc_path.is_file():
         entries = sum(1 for line in read(drc_path) if DRC_ENTRY_RE.match(line))

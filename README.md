@@ -271,5 +271,29 @@ cells, 18,075 flops, 94 macros and core +421.2 ps, no failing path.
 | before | 120,910 | 19,367 | 51 | 21,065.8 |
 | after | 90,111 | 13,619 | 85 | 20,433.0 |
 
+## Place and route
+
+`make pnr UNIT=<unit> SYN_CFG=small` runs the stock OpenROAD flow on ASAP7 on one unit of the
+smallest configuration to the end (floorplan, placement, clock tree, global and detailed
+routing, final reports with extracted parasitics), from the same config.mk and SDC as make
+synth (layout settings and their reasons in syn/pnr.mk; doc/integration.rst, section
+*Layout*). Each figure below was measured by `make pnr UNIT=<unit> SYN_CFG=small` (the unit
+name in the first column) with `PNR_CORES=2`; slacks in ps, worst over the unit's endpoints
+of each clock, total negative slack 0 unless stated; WC is the slow corner, BC the fast one.
+Targets (requirements): every net routed, no router DRC violation, no negative setup or hold
+slack at either corner.
+
+| unit (UNIT) | cells | cell area (um2) | utilization | worst setup slack WC / BC (ps) | worst hold slack WC / BC (ps) | DRC | antenna | power WC / BC (mW) |
+|---|---|---|---|---|---|---|---|---|
+| register block with the Q-Channel controller (regs) | 4,692 | 725.3 | 43.9% | sample +9,374.9 / +9,588.6, core +1,473.2 / +1,735.1, bus +1,402.4 / +1,711.2, reset recovery +1,796.2 / +1,903.9, crossings +1,792.7 / +1,877.2 | sample +60.5 / +26.6, core +57.6 / +24.2, bus +57.5 / +26.1, reset removal +359.6 / +427.2 | 0 | 0 | 1.320 / 2.110 |
+
+Power is the flow's estimate with its default switching activity. The register block's run
+took 85 minutes on a shared machine (75 of them detailed routing, 3.4 GB peak).
+
+Not yet laid out: the time base, the sample buffer, the job queue, the lane with its code
+generator, the channel unit, the loop engine, the DMA, the front end, the lock unit and the
+acquisition engine's sections and control (doc/known_issues.rst); `acg_top` whole is above
+the requirements' 40,000 cells.
+
 Packages: the testbench uses cocotb 2.1, pyuvm 5.0 and cocotbext-axi 0.1.28 from PyPI, as
 named in the requirements.
