@@ -1,4 +1,4 @@
-# Acadia-GNSS build: lint, test and elab on both shipped configurations; synth runs the
+# Acadia-GNSS build: lint, test and elab on both shipped configurations; synth and pnr run the
 # OpenROAD flow on one configuration.
 # Run from the repository root. Tools: Verilator, slang, Verible, Yosys (read_slang), python3;
 # for synth the OpenROAD flow scripts in FLOW_HOME.

@@ -49,7 +49,7 @@ Both are defined in `rtl/common/acg_pkg.sv` (`ACG_CFG_MAIN`, `ACG_CFG_SMALL`). T
 | doc | specification (reStructuredText): architecture, formats, units, registers, integration, test plan, known issues |
 | lint | Verilator waivers, slang flags, Verible format settings, Yosys elaboration script |
 | sw | register header `acg_regs.h` and a small C driver (`acg_drv.h`, `acg_drv.c`) |
-| syn | SDC, OpenROAD flow settings, synthesis report scripts, synthesis harnesses (syn/rtl) |
+| syn | SDC, OpenROAD flow settings (syn/config.mk, layout settings in syn/pnr.mk), synthesis and layout report scripts, synthesis harnesses (syn/rtl) |
 
 ## Build and test
 
