@@ -11,7 +11,8 @@ TOP_F    := rtl/top/acg_top.f
 SV_FILES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 JOBS     ?= $(shell nproc)
 
-.PHONY: all lint lint-verilator lint-slang lint-format test test-long perf elab synth clean
+.PHONY: all lint lint-verilator lint-slang lint-format test test-long test-full perf perf-quick \
+        elab synth clean
 
 all: lint elab test
 
@@ -46,29 +47,43 @@ elab:
 
 # Two passes: the first builds every testbench model side by side (each case builds its model
 # and is skipped), the second runs the cases, longest first, one at a time per worker.
+# ACG_SUITE picks the cases (dv/tests/conftest.py): ci (make test, the CI's test command: every
+# unit case, and the top-level cases but those of _LONG_CASES), long (only _LONG_CASES) or full
+# (every case). JOBS: pytest workers (CI: JOBS=2 on a two-core machine).
 PYTEST := $(PYTHON) -m pytest -p no:cacheprovider -q -n $(JOBS) --maxschedchunk 1
 
-test:
+# $(call run_suite,suite,log name)
+define run_suite
 	@mkdir -p build
-	@echo "test: building the testbench models (log in build/test_build.log)"
-	@ACG_BUILD_ONLY=1 $(PYTEST) dv/tests > build/test_build.log 2>&1 \
-	  || { tail -n 80 build/test_build.log; echo "test: a testbench build failed"; exit 1; }
-	$(PYTEST) dv/tests
+	@echo "$(2): building the testbench models (log in build/$(2)_build.log)"
+	@ACG_SUITE=$(1) ACG_BUILD_ONLY=1 $(PYTEST) dv/tests > build/$(2)_build.log 2>&1 \
+	  || { tail -n 80 build/$(2)_build.log; echo "$(2): a testbench build failed"; exit 1; }
+	ACG_SUITE=$(1) $(PYTEST) dv/tests
+endef
 
-# The long whole-block cases of the main configuration (dv/tests/conftest.py, _LONG_CASES),
-# in the same two passes; make test does not run them.
+test:
+	$(call run_suite,ci,test)
+
+# The cases that make test leaves out (dv/tests/conftest.py, _LONG_CASES): the long main-
+# configuration whole-block cases, each feature keeping a case in make test.
 test-long:
-	@mkdir -p build
-	@echo "test-long: building the testbench models (log in build/test_long_build.log)"
-	@ACG_TEST_LONG=1 ACG_BUILD_ONLY=1 $(PYTEST) dv/tests > build/test_long_build.log 2>&1 \
-	  || { tail -n 80 build/test_long_build.log; echo "test-long: a testbench build failed"; exit 1; }
-	ACG_TEST_LONG=1 $(PYTEST) dv/tests
+	$(call run_suite,long,test_long)
+
+# Everything: every case of make test and make test-long in one run, then make perf-quick.
+test-full:
+	$(call run_suite,full,test_full)
+	$(MAKE) perf-quick
 
 # Long performance runs that make test does not collect (file names not starting with test_):
 # the 1 ms-epoch tracking-capacity run at the top level on both configurations.
 # PERF_WORKERS: model worker processes per case (default 3).
 perf:
 	$(PYTHON) -m pytest -p no:cacheprovider -q -n 2 dv/tests/perf_top_load.py
+
+# The same 1 ms-epoch capacity check shortened (smallest configuration, three epochs of stream
+# per channel, two records each); part of make test-full.
+perf-quick:
+	$(PYTHON) -m pytest -p no:cacheprovider -q dv/tests/perf_top_load_quick.py
 
 # Synthesis and floorplan-stage timing with the stock OpenROAD flow (platform asap7), then
 # the per-unit report. SYN_CFG=main (default) synthesizes each unit on its own (a repeated

@@ -6,6 +6,8 @@ import os
 import sys
 from pathlib import Path
 
+import pytest
+
 _DV = Path(__file__).resolve().parents[1]
 for _p in (str(_DV), str(_DV / "tests")):
     if _p not in sys.path:
@@ -33,15 +35,57 @@ _RUN_TIME = (
     ("-main]", 200),
 )
 _DEFAULT_TIME = {"top": 150, "unit": 60}
-# Whole-block cases of the main configuration that take 6 to 15 minutes each (the handover
-# cases: their jobs search before any channel tracks); they run in `make test-long`
-# (ACG_TEST_LONG=1 selects only these), not in `make test`, so that the test target stays
-# within the CI's time. Each has its smallest-configuration case in make test.
+# Cases that make test (the CI's test command) leaves out so that `.ci/run` stays within 60
+# minutes on two workers: the long whole-block cases of the main configuration (tests whose
+# main case takes minutes, and whose feature keeps a case in make test: its smallest-
+# configuration case, or a shorter main case of the same file). make test-long runs only
+# these (ACG_SUITE=long), make test-full every case (ACG_SUITE=full); ACG_SUITE=ci (the
+# default) every case but these.
 _LONG_CASES = (
+    # handover: jobs that search before any channel tracks (6 to 15 minutes each)
     "test_top_ho[top_ho_l1ca-main]",
     "test_top_ho[top_ho_multi-main]",
     "test_top_ho[top_ho_race-main]",
+    # tracking (test_top_trk keeps top_trk_l5_e1, which needs the main configuration)
+    "test_top_trk[top_trk_l1ca-main]",
+    "test_top_trk[top_trk_shadow_same_cycle-main]",
+    "test_top_trk[top_trk_axi_err-main]",
+    "test_top_trk[top_trk_lock-main]",
+    # load, all channels closing together, acquisition, sample path
+    "test_top_load[top_load-main]",
+    "test_top_load[top_load_close-main]",
+    "test_top_acq[main]",
+    "test_top_acq_busy[main]",
+    "test_top_smp[top_smp.top_smp_stream-main]",
+    "test_top_smp[top_smp.top_smp_axil_reset-main]",
+    # power control and snapshots
+    "test_top_pwr[top_pwr_qch_idle-main]",
+    "test_top_pwr[top_pwr_qch_track-main]",
+    "test_top_pwr[top_pwr_qch_job-main]",
+    "test_top_pwr[top_pwr_qch_err-main]",
+    "test_top_pwr[top_pwr_qch_deny-main]",
+    "test_top_pwr[top_pwr_duty-main]",
+    "test_top_pwr[top_pwr_cg-main]",
+    "test_top_pwr[top_pwr_cg_test_mode-main]",
+    "test_top_pwr[top_pwr_reset_qch-main]",
+    "test_top_pwr[top_pwr_reset_duty-main]",
+    "test_top_pwr[top_snap_host-main]",
+    "test_top_pwr[top_snap_trig-main]",
+    "test_top_pwr[top_snap_stop-main]",
+    "test_top_pwr[top_snap_drop-main]",
+    "test_top_pwr[top_pwr_reset_snap-main]",
+    # registers
+    "test_regs[regs.regs_reset-main]",
+    "test_regs[regs.regs_rw-main]",
+    "test_regs[regs.regs_irq-main]",
+    "test_regs[regs.regs_err-main]",
+    "test_regs[regs.regs_order-main]",
+    "test_regs[regs.regs_qch-main]",
+    "test_regs[regs.regs_cg-main]",
+    "test_regs[regs.regs_qch_job-main]",
+    "test_regs[regs.regs_header-main]",
 )
+_SUITES = ("ci", "long", "full")
 _TOP_FILES = ("test_top_", "test_regs.py")
 
 
@@ -74,11 +118,15 @@ def _is_long(item):
 
 
 def pytest_collection_modifyitems(session, config, items):
-    want_long = bool(os.environ.get("ACG_TEST_LONG"))
-    other = [it for it in items if _is_long(it) != want_long]
-    if other:
-        config.hook.pytest_deselected(items=other)
-        items[:] = [it for it in items if _is_long(it) == want_long]
+    suite = os.environ.get("ACG_SUITE") or "ci"
+    if suite not in _SUITES:
+        raise pytest.UsageError(f"ACG_SUITE={suite}: not one of {', '.join(_SUITES)}")
+    if suite != "full":
+        want_long = suite == "long"
+        other = [it for it in items if _is_long(it) != want_long]
+        if other:
+            config.hook.pytest_deselected(items=other)
+            items[:] = [it for it in items if _is_long(it) == want_long]
     if os.environ.get("ACG_BUILD_ONLY"):
         # Build-only pass: only cases that build a model; the first case of each test file
         # and configuration first (whole-block models, the longest builds, at the head), the

@@ -17,6 +17,10 @@ The channels' model epochs (tens of seconds of Python per 1 ms L5 channel) come 
 pickle file named by the environment variable ACG_PERF_MODEL, which test_perf.py writes
 before the simulation with the same build() arguments; without it the test computes them
 itself.
+
+ACG_PERF_N_EPOCHS (set by make perf-quick through dv/tests/perf_top_load.py) shortens the
+stream to that many epochs per channel; the records each channel must have are then one fewer
+than its epochs (three of four in make perf).
 """
 
 import os
@@ -28,6 +32,8 @@ from acg_env import top_load_stim as ls
 from top_load.top_load_case import TopLoadCase
 
 MIN_RECORDS = 3
+# make perf-quick: fewer epochs of stream (the same configuration's channels and checks).
+_QUICK_EPOCHS = int(os.environ.get("ACG_PERF_N_EPOCHS", "0"))
 
 
 @pyuvm.test()
@@ -35,7 +41,9 @@ class TopLoadPerf(TopLoadCase):
     SEED = ls.PERF_SEED
     WATCHDOG_CYCLES = 1_500_000  # sample-clock cycles, about 18 ms of simulated time
     CHAN_PER_BAND = ls.PERF_CHAN_PER_BAND
-    N_EPOCHS = ls.PERF_N_EPOCHS
+    N_EPOCHS = ({c: _QUICK_EPOCHS for c in ls.PERF_N_EPOCHS} if _QUICK_EPOCHS
+                else ls.PERF_N_EPOCHS)
+    MIN_RECORDS = _QUICK_EPOCHS - 1 if _QUICK_EPOCHS else MIN_RECORDS
     L5_CHIPS = ls.PERF_L5_CHIPS
     CA_CHIPS = ls.PERF_CA_CHIPS
     LAG = 1
@@ -58,9 +66,9 @@ class TopLoadPerf(TopLoadCase):
         return d["exp"]
 
     def extra_checks(self, exp, got, nxt):
-        few = [c for c in exp if nxt[c] < MIN_RECORDS]
+        few = [c for c in exp if nxt[c] < self.MIN_RECORDS]
         if few:
-            self.error(f"{len(few)} channels with fewer than {MIN_RECORDS} records, e.g. "
+            self.error(f"{len(few)} channels with fewer than {self.MIN_RECORDS} records, e.g. "
                        f"channel {few[0]}: {nxt[few[0]]}")
         return (f"; 1 ms epochs ({self.L5_CHIPS} L5 / {self.CA_CHIPS} C/A chips), records per "
                 f"channel {min(nxt.values())} to {max(nxt.values())}")
