@@ -81,7 +81,7 @@ perf:
 	$(PYTHON) -m pytest -p no:cacheprovider -q -n 2 dv/tests/perf_top_load.py
 
 # The same 1 ms-epoch capacity check shortened (smallest configuration, three epochs of stream
-# per channel, two records each); part of make test-full.
+# per channel instead of four, the same checks); part of make test-full.
 perf-quick:
 	$(PYTHON) -m pytest -p no:cacheprovider -q dv/tests/perf_top_load_quick.py
 

@@ -158,7 +158,8 @@ PERF_SEED = 7106
 PERF_CHAN_PER_BAND = {"main": 64, "small": 8}
 PERF_N_EPOCHS = {"main": 4, "small": 4}
 # The shortened run of make perf-quick (smallest configuration, its 8 channels at 1 ms epochs):
-# three epochs of stream per channel instead of four, at least two records per channel.
+# three epochs of stream per channel instead of four (the channels' start offsets add one
+# or two records: 4 or 5 per channel), the same checks.
 PERF_QUICK_N_EPOCHS = 3
 PERF_L5_CHIPS = 10230
 PERF_CA_CHIPS = 1023

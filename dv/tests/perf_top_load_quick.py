@@ -1,9 +1,8 @@
 """The shortened 1 ms-epoch tracking-capacity run of make perf-quick: the module of
 dv/tests/perf_top_load.py (dv/tests/top_load/top_load_perf.py) on the smallest configuration
 (its 8 channels at 4.092 Msps, 1 ms epochs) with ls.PERF_QUICK_N_EPOCHS epochs of stream per
-channel instead of four and one record fewer than that required per channel; the other checks
-(records bit-exact, no overrun, lane busy at most 50%, close to write-back, ring-0 utilization)
-are the same. make test does not collect it (the file name does not start with test_)."""
+channel instead of four; the checks are the same (records bit-exact, at least three records
+per channel, no overrun, lane busy at most 50%, close to write-back, ring-0 utilization). make test does not collect it (the file name does not start with test_)."""
 
 import sys
 from pathlib import Path

@@ -18,9 +18,9 @@ pickle file named by the environment variable ACG_PERF_MODEL, which test_perf.py
 before the simulation with the same build() arguments; without it the test computes them
 itself.
 
-ACG_PERF_N_EPOCHS (set by make perf-quick through dv/tests/perf_top_load.py) shortens the
-stream to that many epochs per channel; the records each channel must have are then one fewer
-than its epochs (three of four in make perf).
+ACG_PERF_N_EPOCHS (set by make perf-quick through dv/tests/perf_top_load_quick.py) shortens
+the stream to that many epochs per channel; the checks, three records per channel among them,
+stay the same.
 """
 
 import os
@@ -43,7 +43,6 @@ class TopLoadPerf(TopLoadCase):
     CHAN_PER_BAND = ls.PERF_CHAN_PER_BAND
     N_EPOCHS = ({c: _QUICK_EPOCHS for c in ls.PERF_N_EPOCHS} if _QUICK_EPOCHS
                 else ls.PERF_N_EPOCHS)
-    MIN_RECORDS = _QUICK_EPOCHS - 1 if _QUICK_EPOCHS else MIN_RECORDS
     L5_CHIPS = ls.PERF_L5_CHIPS
     CA_CHIPS = ls.PERF_CA_CHIPS
     LAG = 1
@@ -66,9 +65,9 @@ class TopLoadPerf(TopLoadCase):
         return d["exp"]
 
     def extra_checks(self, exp, got, nxt):
-        few = [c for c in exp if nxt[c] < self.MIN_RECORDS]
+        few = [c for c in exp if nxt[c] < MIN_RECORDS]
         if few:
-            self.error(f"{len(few)} channels with fewer than {self.MIN_RECORDS} records, e.g. "
+            self.error(f"{len(few)} channels with fewer than {MIN_RECORDS} records, e.g. "
                        f"channel {few[0]}: {nxt[few[0]]}")
         return (f"; 1 ms epochs ({self.L5_CHIPS} L5 / {self.CA_CHIPS} C/A chips), records per "
                 f"channel {min(nxt.values())} to {max(nxt.values())}")

@@ -56,7 +56,7 @@ Both are defined in `rtl/common/acg_pkg.sv` (`ACG_CFG_MAIN`, `ACG_CFG_SMALL`). T
 Tools: Verilator 5.052, slang 11, Verible, Yosys with read_slang, Python 3.11 with cocotb 2.1,
 pyuvm 5.0, cocotbext-axi 0.1.28, NumPy and pytest (`.ci/run` installs the Python packages).
 
-The test command:
+The test command (what CI runs, through `.ci/run` on a clean clone):
 
 ```
 make lint elab test
@@ -66,19 +66,34 @@ make lint elab test
   Verible's format check on every SystemVerilog file.
 - `make elab`: Yosys reads the whole design per configuration and fails on any latch,
   combinational loop, undriven or multiply driven net.
-- `make test`: every cocotb test (pyuvm on cocotb, Verilator), fixed seeds, random initial
-  state, assertions on; prints a closing `N passed, N failed` line.
-- `make test-long`: the whole-block cases of the main configuration that take 6 to 15 minutes
-  each and are left out of `make test` to keep it within the CI's time (listed in
-  `dv/tests/conftest.py`, `_LONG_CASES`: test_top_ho's main cases top_ho_l1ca, top_ho_multi
-  and top_ho_race); each has its smallest-configuration case in `make test`. CI does not run
-  it.
+- `make test`: cocotb tests (pyuvm on cocotb, Verilator), fixed seeds, random initial state,
+  assertions on; prints a closing `N passed, N failed` line. It runs every unit test module
+  on both configurations, every top-level case of the smallest configuration, and
+  top_trk_l5_e1 on the main configuration (the only top-level case that needs two ports and
+  two lanes); every other main-configuration top-level case is in `make test-long`. `JOBS`
+  sets the pytest workers (default: the number of cores). CI time: see the test-suite line
+  under "Status and measured results".
+
+Only `make test-full` runs (not CI):
+
+- `make test-long`: the top-level cases of the main configuration that `make test` leaves
+  out to stay within the CI's time (listed in `dv/tests/conftest.py`, `_LONG_CASES`: the
+  main cases of test_top_trk but top_trk_l5_e1, test_top_load, test_top_acq, test_top_smp,
+  test_top_pwr, test_regs and test_top_ho; 2 to 15 minutes each); each feature keeps its
+  smallest-configuration case in `make test`.
+- `make perf-quick`: the 1 ms-epoch tracking-capacity check of `make perf` shortened to the
+  smallest configuration (8 channels at 4.092 Msps) and three epochs of stream per channel
+  instead of four (the same checks, at least three records per channel among them),
+  `dv/tests/perf_top_load_quick.py`.
+- `make test-full`: every case of `make test` and `make test-long` in one run, then
+  `make perf-quick`.
 - `make perf`: the long performance runs that `make test` does not collect (their files under
-  dv/tests do not start with `test_`): today `dv/tests/perf_top_load.py`, the top-level
-  tracking capacity with 1 ms epochs (main: 64 channels at 20.46 Msps and 64 at 4.092 Msps;
-  smallest: 8 channels) over at least three epochs of every channel, records bit-exact, no
-  overrun, lane busy at most 50%; it prints TOP_PERF_MEAS. Its model runs first in
-  `PERF_WORKERS` (default 3) worker processes; the main case takes well over an hour.
+  dv/tests do not start with `test_`): `dv/tests/perf_top_load.py`, the top-level tracking
+  capacity with 1 ms epochs (main: 64 channels at 20.46 Msps and 64 at 4.092 Msps; smallest:
+  8 channels) over at least three epochs of every channel, records bit-exact, no overrun,
+  lane busy at most 50%; it prints TOP_PERF_MEAS. Its model runs first in `PERF_WORKERS`
+  (default 3) worker processes; the main case takes well over an hour. Not part of
+  `make test-full`.
 
 ## Status and measured results
 
@@ -130,8 +145,10 @@ tests through AXI4-Lite and the AXI4 memory model):
   test_sw, and the header's registers read and written at the top level by test_regs
   (regs_header).
 
-Figures measured by `make test` (each test prints its figures; the run lists them at the
-end under "Measured figures"). Targets are the requirements'.
+Figures measured by `make test-full` (each test prints its figures; the run lists them at the
+end under "Measured figures"): the unit tests' figures and the smallest configuration's
+top-level figures are in `make test` too, the main configuration's top-level figures (but
+test_top_trk's L5/E1 records) only in `make test-long`. Targets are the requirements'.
 
 | figure | target | measured (main / smallest) | test |
 |---|---|---|---|
