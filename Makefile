@@ -49,8 +49,9 @@ elab:
 # and is skipped), the second runs the cases, longest first, one at a time per worker.
 # ACG_SUITE picks the cases (dv/tests/conftest.py): ci (make test, the CI's test command: every
 # unit case, and the top-level cases but those of _LONG_CASES), long (only _LONG_CASES) or full
-# (every case). JOBS: pytest workers (CI: JOBS=2 on a two-core machine).
-PYTEST := $(PYTHON) -m pytest -p no:cacheprovider -q -n $(JOBS) --maxschedchunk 1
+# (every case). JOBS: pytest workers (CI: JOBS=2 on a two-core machine). Each pass lists its
+# 25 longest cases (the build pass in its log).
+PYTEST := $(PYTHON) -m pytest -p no:cacheprovider -q -n $(JOBS) --maxschedchunk 1 --durations=25
 
 # $(call run_suite,suite,log name)
 define run_suite
