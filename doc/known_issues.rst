@@ -90,9 +90,9 @@ Failing tests
   ``make test``, smallest configuration and the main-configuration idle quiesce and test-mode
   cases): every case passed but top_pwr_qch_deny, whose ring-full request now lands in the
   cycle after a slot of the channel opens and is denied (RING_FULL; passes in the smallest
-  configuration). Its main-configuration cases other than those two run in ``make test-long``;
+  configuration). Its main-configuration cases now all run in ``make test-long``;
   each was run once on the main configuration with read-only design visibility, one or two at
-  a time on a loaded machine, and each passed (wall times in the test-time line below).
+  a time on a loaded machine, and each passed.
 
 Missed targets and measured weaknesses
 --------------------------------------
@@ -125,20 +125,21 @@ Missed targets and measured weaknesses
   a load needs) or for the drain of the words prefetched past an epoch boundary; 14 cycles in
   all wait for sample-buffer data. Two attempts have been made (lane side, read port); the
   figure stays open with this best value.
-- Test-suite time (aim: 10 minutes on 8 cores): the models are built once per testbench and
-  configuration in a build-only pass and run one pytest case per cocotb module, longest
-  first; they are built without ``--public-flat-rw`` (read-only visibility of design nets,
-  test plan), which took most of the design's combinational logic out of the models'
-  input-combinational evaluation. The CI command (``make lint elab test``) on a clean clone
-  with 8 workers: 37.3 minutes (lint and elab 8, the 43 model builds 13, the 295 cases 17.6;
-  190 CPU minutes), against 61.5 minutes and 419 CPU minutes before, and with the main
-  configuration's power, snapshot and all-channels-close cases back in ``make test``. The
-  10-minute aim is missed after two attempts (build once per model; read-only visibility);
-  a 2-core machine would need about 95 to 100 minutes, inside the CI's two hours with
-  little margin. The longest cases: top_load main 6.3 minutes, top_trk_shadow_same_cycle
-  main 5.8, top_load_close main 5.1, top_trk_l5_e1, top_trk_axi_err and top_trk_l1ca main
-  4.2 to 4.6 each; the main model's build is the longest single build (one compilation unit
-  runs for several minutes).
+- Test-suite time (aim: 10 minutes on 8 cores; CI within 60 minutes on two workers, the
+  CI's limit being 120): the models are built once per testbench and configuration in a
+  build-only pass and run one pytest case per cocotb module, longest first, with read-only
+  visibility of design nets (not ``--public-flat-rw``). ``make test`` holds every unit test
+  module on both configurations, every top-level case of the smallest configuration and
+  top_trk_l5_e1 on the main configuration (261 cases on 43 model builds); the other 37
+  main-configuration top-level cases run in ``make test-long`` and ``make test-full``. Not
+  measured: the CI command on a clean clone with two workers (``JOBS=2 bash .ci/run``, which
+  prints its elapsed and CPU time at its end); it was not started while a full-suite
+  measurement with five workers occupied the machine, which synthesis, layout and other
+  test runs kept at a load average of 45 to 50 on its 8 cores. Measured on that machine,
+  one run each: the smallest configuration's whole-block model 593 CPU seconds to build
+  (``-CFLAGS -Os``), top_trk_l1ca on it 174 CPU seconds; ``make perf-quick`` 17.8 minutes
+  (model built). Before the split the CI command took 37.3 minutes with 8 workers (190 CPU
+  minutes: about 95 to 100 minutes on two cores).
 
 - Lock unit storage: the formats chapter's per-channel fields need about 540 bits packed
   plainly; the unit keeps 512 RAM bits a channel by narrower widths that the value ranges
@@ -278,7 +279,12 @@ Missed targets and measured weaknesses
   at most 50%) over a window of 1,343,731 core cycles; no overrun, no drop, no stall; close
   to write-back at most 169 cycles; ring-0 W utilization 100% (330 bursts); back-to-back slot
   idle cycles mean 0.09 and 0.22 (at most 1 and 4). 85 minutes on a loaded machine (model 37,
-  simulation 47), so it stays in make perf. One seed, one run each.
+  simulation 47), so it stays in make perf. One seed, one run each. ``make perf-quick``
+  (the same check on the smallest configuration with three epochs of stream per channel,
+  part of ``make test-full``): passed in its one run, 33 records bit-exact, 4 or 5 per
+  channel, over 4.1 ms simulated; lane busy 2.21%, no overrun, no drop, close to write-back
+  at most 159 cycles, ring-0 W utilization 100%; 17.8 minutes on the loaded machine (model
+  built).
 - All channels closing in the same window at the top level (top_load_close): passes on both
   configurations, every channel started at the same sample on satellites at the same code phase
   within the epoch. Main: 128 channels, the closes of each epoch over all channels within 1,519
