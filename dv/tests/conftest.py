@@ -36,11 +36,11 @@ _RUN_TIME = (
 )
 _DEFAULT_TIME = {"top": 150, "unit": 60}
 # Cases that make test (the CI's test command) leaves out so that `.ci/run` stays within 60
-# minutes on two workers: the long whole-block cases of the main configuration (tests whose
-# main case takes minutes, and whose feature keeps a case in make test: its smallest-
-# configuration case, or a shorter main case of the same file). make test-long runs only
-# these (ACG_SUITE=long), make test-full every case (ACG_SUITE=full); ACG_SUITE=ci (the
-# default) every case but these.
+# minutes on two workers: the main configuration's whole-block cases (minutes each on the
+# largest model), each feature keeping its smallest-configuration case in make test; the
+# main model is built for top_trk_l5_e1 alone, which needs two ports and two lanes. make
+# test-long runs only these (ACG_SUITE=long), make test-full every case (ACG_SUITE=full);
+# ACG_SUITE=ci (the default) every case but these.
 _LONG_CASES = (
     # handover: jobs that search before any channel tracks (6 to 15 minutes each)
     "test_top_ho[top_ho_l1ca-main]",
