@@ -18,6 +18,9 @@ import fcntl
 import hashlib
 import os
 import re
+import shutil
+import subprocess
+import sys
 from contextlib import contextmanager
 from pathlib import Path
 
@@ -33,14 +36,68 @@ CONFIGS = {
 VISIBILITY = ROOT / "dv" / "tb" / "acg_tb_public.vlt"
 
 
+# Verilator's runtime objects (verilated.o, verilated_vpi.o, ...: about 40 CPU seconds of
+# compilation) are the same for every model built with the same compiler settings. The first
+# build with a set of settings stores them under RUNTIME_DIR/<key>, keyed by the Verilator
+# version and the generated makefiles' compiler settings; a later build copies them (with
+# their dependency files) into its folder after verilation and before make: the copies are
+# newer than the makefiles that verilation has just written (the objects' prerequisites
+# besides Verilator's own sources), so make finds them up to date. The key holds those
+# makefiles' compiler settings. A build that finds no stored copy compiles its own.
+RUNTIME_DIR = ROOT / "build" / "sim" / "runtime"
+
+
+def _runtime_key(build_dir):
+    """The key of a verilated build folder's runtime objects and their names, or None."""
+    mk = build_dir / "Vtop.mk"
+    classes = build_dir / "Vtop_classes.mk"
+    if not mk.exists() or not classes.exists():
+        return None, []
+    cflags = re.search(r"^VM_USER_CFLAGS = \\\n((?:  .*\n)*)", mk.read_text(), re.M)
+    text = classes.read_text()
+    switches = re.findall(r"^VM_[A-Z_]+ = \S+$", text, re.M)
+    names = []
+    for block in re.findall(r"^VM_GLOBAL_(?:FAST|SLOW) \+= \\\n((?:  .*\n)*)", text, re.M):
+        names += [n.strip(" \\") for n in block.splitlines() if n.strip(" \\")]
+    version = subprocess.run(["verilator", "--version"], capture_output=True, text=True,
+                             check=True).stdout
+    blob = repr((cflags.group(1) if cflags else "", switches, names, version,
+                 os.environ.get("CXX", "c++")))
+    return hashlib.sha1(blob.encode()).hexdigest()[:12], names
+
+
+def _runtime(action, build_dir):
+    """'restore': copy the stored runtime objects into build_dir where it has none;
+    'store': store build_dir's runtime objects where none are stored yet."""
+    key, names = _runtime_key(build_dir)
+    if key is None:
+        return
+    store = RUNTIME_DIR / key
+    store.mkdir(parents=True, exist_ok=True)
+    for name in names:
+        files = [f"{name}.d", f"{name}.o"]  # the object last: it marks a complete copy
+        if action == "restore":
+            if (build_dir / f"{name}.o").exists() or not (store / f"{name}.o").exists():
+                continue
+            for f in files:
+                shutil.copyfile(store / f, build_dir / f)
+        elif not (store / f"{name}.o").exists() and (build_dir / f"{name}.o").exists():
+            for f in files:
+                tmp = store / f"{f}.{os.getpid()}.tmp"
+                shutil.copy2(build_dir / f, tmp)
+                os.replace(tmp, store / f)
+
+
 class _Verilator(Verilator):
     """cocotb's Verilator runner with the visibility of VISIBILITY in place of
-    --public-flat-rw."""
+    --public-flat-rw, and the runtime objects shared between builds (RUNTIME_DIR)."""
 
     def _build_command(self):
         cmds = super()._build_command()
         cmds[0] = [arg for arg in cmds[0] if arg != "--public-flat-rw"]
-        return cmds
+        helper = [sys.executable, str(Path(__file__).resolve())]
+        return [cmds[0], helper + ["restore", str(self.build_dir)], *cmds[1:],
+                helper + ["store", str(self.build_dir)]]
 
 
 def read_filelist(path):
@@ -160,3 +217,8 @@ def run_tb(name, toplevel, srcs, test_module, cfg="main", seed=1, defines=None,
     num_tests, num_failed = get_results(results)
     assert num_tests > 0, f"{name}/{cfg}: no cocotb test ran"
     assert num_failed == 0, f"{name}/{cfg}: {num_failed} of {num_tests} cocotb tests failed"
+
+
+if __name__ == "__main__":
+    # Called by the build commands of _Verilator: acg_runner.py restore|store <build folder>
+    _runtime(sys.argv[1], Path(sys.argv[2]))
