@@ -2,7 +2,8 @@
 dv/tests/perf_top_load.py (dv/tests/top_load/top_load_perf.py) on the smallest configuration
 (its 8 channels at 4.092 Msps, 1 ms epochs) with ls.PERF_QUICK_N_EPOCHS epochs of stream per
 channel instead of four; the checks are the same (records bit-exact, at least three records
-per channel, no overrun, lane busy at most 50%, close to write-back, ring-0 utilization). make test does not collect it (the file name does not start with test_)."""
+per channel, no overrun, lane busy at most 50%, close to write-back, ring-0 utilization).
+make test does not collect it (the file name does not start with test_)."""
 
 import sys
 from pathlib import Path
