@@ -128,18 +128,23 @@ Missed targets and measured weaknesses
 - Test-suite time (aim: 10 minutes on 8 cores; CI within 60 minutes on two workers, the
   CI's limit being 120): the models are built once per testbench and configuration in a
   build-only pass and run one pytest case per cocotb module, longest first, with read-only
-  visibility of design nets (not ``--public-flat-rw``). ``make test`` holds every unit test
-  module on both configurations, every top-level case of the smallest configuration and
-  top_trk_l5_e1 on the main configuration (261 cases on 43 model builds); the other 37
+  visibility of design nets (not ``--public-flat-rw``); Verilator's runtime objects are
+  compiled once per run and copied into the later builds. ``make test`` holds every unit
+  test module on both configurations, every top-level case of the smallest configuration
+  and top_trk_l5_e1 on the main configuration (261 cases on 43 model builds); the other 37
   main-configuration top-level cases run in ``make test-long`` and ``make test-full``. Not
-  measured: the CI command on a clean clone with two workers (``JOBS=2 bash .ci/run``, which
-  prints its elapsed and CPU time at its end); it was not started while a full-suite
+  measured: the CI command on a clean clone with two workers (``JOBS=2 bash .ci/run``,
+  which prints its elapsed and CPU time at its end); it was not started while a full-suite
   measurement with five workers occupied the machine, which synthesis, layout and other
-  test runs kept at a load average of 45 to 50 on its 8 cores. Measured on that machine,
-  one run each: the smallest configuration's whole-block model 593 CPU seconds to build
-  (``-CFLAGS -Os``), top_trk_l1ca on it 174 CPU seconds; ``make perf-quick`` 17.8 minutes
-  (model built). Before the split the CI command took 37.3 minutes with 8 workers (190 CPU
-  minutes: about 95 to 100 minutes on two cores).
+  test runs kept at a load average of 45 to 55 on its 8 cores. Measured on that machine,
+  one run each (CPU seconds, build and run of the smallest configuration's whole-block
+  model with top_trk_l1ca): ``-CFLAGS -O1`` 342 and 153, ``-Os`` 593 and 174, ``-O2`` 698
+  and 145, ``-O0`` run stopped after 427; ``-O1`` is kept (``-O2`` saves about 5% of the run
+  for twice the build, on a model shared by about 40 cases). The shared runtime objects cut
+  test_pwr's smallest-configuration build from 45 to 9 CPU seconds (test_pwr and test_cc
+  pass with them). ``make perf-quick`` 17.8 minutes (model built). Before the split the CI
+  command took 37.3 minutes with 8 workers (190 CPU minutes: about 95 to 100 minutes on
+  two cores).
 
 - Lock unit storage: the formats chapter's per-channel fields need about 540 bits packed
   plainly; the unit keeps 512 RAM bits a channel by narrower widths that the value ranges

@@ -71,8 +71,19 @@ make lint elab test
   on both configurations, every top-level case of the smallest configuration, and
   top_trk_l5_e1 on the main configuration (the only top-level case that needs two ports and
   two lanes); every other main-configuration top-level case is in `make test-long`. `JOBS`
-  sets the pytest workers (default: the number of cores). CI time: see the test-suite line
-  under "Status and measured results".
+  sets the pytest workers (default: the number of cores). Each model is built once per
+  testbench and configuration and shared by its cases, Verilator's runtime objects once per
+  run; C++ at `-O1` (measured against `-O0`, `-Os` and `-O2` below).
+
+CI time (`JOBS=2 bash .ci/run` on a clean clone, two workers; `.ci/run` prints its elapsed
+and CPU time at its end): not measured yet (the machine was loaded with a full-suite run and
+synthesis, layout and test runs at a load average of about 50 on 8 cores). Before the split
+of `make test` and `make test-long` the CI command took 37.3 minutes with 8 workers and 190
+CPU minutes (about 95 to 100 minutes on two cores). Measured on the loaded machine, one run
+each: the smallest configuration's whole-block model and top_trk_l1ca on it, build and run
+CPU seconds: `-O0` not finished (run over 427), `-O1` 342 and 153, `-Os` 593 and 174, `-O2`
+698 and 145; the runtime objects shared cut a unit model's build from 45 to 9 CPU seconds
+(test_pwr smallest).
 
 Only `make test-full` runs (not CI):
 
