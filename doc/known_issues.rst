@@ -142,7 +142,11 @@ Missed targets and measured weaknesses
   and 145, ``-O0`` run stopped after 427; ``-O1`` is kept (``-O2`` saves about 5% of the run
   for twice the build, on a model shared by about 40 cases). The shared runtime objects cut
   test_pwr's smallest-configuration build from 45 to 9 CPU seconds (test_pwr and test_cc
-  pass with them). ``make perf-quick`` 17.8 minutes (model built). Before the split the CI
+  pass with them). The build-only pass of the 41 unit-test models (both configurations,
+  three workers, runtime objects shared) took 45 CPU minutes and 54 minutes on that
+  machine, the longest builds test_sched main (41 minutes) and test_acq main (32); the two
+  whole-block models come on top, so the 60-minute aim on two cores is not shown and may
+  be missed. ``make perf-quick`` 17.8 minutes (model built). Before the split the CI
   command took 37.3 minutes with 8 workers (190 CPU minutes: about 95 to 100 minutes on
   two cores).
 

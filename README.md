@@ -83,7 +83,8 @@ CPU minutes (about 95 to 100 minutes on two cores). Measured on the loaded machi
 each: the smallest configuration's whole-block model and top_trk_l1ca on it, build and run
 CPU seconds: `-O0` not finished (run over 427), `-O1` 342 and 153, `-Os` 593 and 174, `-O2`
 698 and 145; the runtime objects shared cut a unit model's build from 45 to 9 CPU seconds
-(test_pwr smallest).
+(test_pwr smallest); the 41 unit-test models built in 45 CPU minutes (three workers, 54
+minutes); the whole-block models come on top (details in doc/known_issues.rst).
 
 Only `make test-full` runs (not CI):
 
