@@ -11,8 +11,7 @@ TOP_F    := rtl/top/acg_top.f
 SV_FILES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 JOBS     ?= $(shell nproc)
 
-.PHONY: all lint lint-verilator lint-slang lint-format test test-long test-full perf perf-quick \
-        elab synth clean
+.PHONY: all lint lint-verilator lint-slang lint-format test test-long perf elab synth clean
 
 all: lint elab test
 
@@ -61,6 +60,8 @@ define run_suite
 	  || { tail -n 80 build/$(2)_build.log; echo "$(2): a testbench build failed"; exit 1; }
 	ACG_SUITE=$(1) $(PYTEST) dv/tests
 endef
+
+.PHONY: test-full perf-quick
 
 test:
 	$(call run_suite,ci,test)
