@@ -17,6 +17,10 @@ The channels' model epochs (tens of seconds of Python per 1 ms L5 channel) come 
 pickle file named by the environment variable ACG_PERF_MODEL, which test_perf.py writes
 before the simulation with the same build() arguments; without it the test computes them
 itself.
+
+ACG_PERF_N_EPOCHS (set by make perf-quick through dv/tests/perf_top_load_quick.py) shortens
+the stream to that many epochs per channel; the checks, three records per channel among them,
+stay the same.
 """
 
 import os
@@ -28,6 +32,8 @@ from acg_env import top_load_stim as ls
 from top_load.top_load_case import TopLoadCase
 
 MIN_RECORDS = 3
+# make perf-quick: fewer epochs of stream (the same configuration's channels and checks).
+_QUICK_EPOCHS = int(os.environ.get("ACG_PERF_N_EPOCHS", "0"))
 
 
 @pyuvm.test()
@@ -35,7 +41,8 @@ class TopLoadPerf(TopLoadCase):
     SEED = ls.PERF_SEED
     WATCHDOG_CYCLES = 1_500_000  # sample-clock cycles, about 18 ms of simulated time
     CHAN_PER_BAND = ls.PERF_CHAN_PER_BAND
-    N_EPOCHS = ls.PERF_N_EPOCHS
+    N_EPOCHS = ({c: _QUICK_EPOCHS for c in ls.PERF_N_EPOCHS} if _QUICK_EPOCHS
+                else ls.PERF_N_EPOCHS)
     L5_CHIPS = ls.PERF_L5_CHIPS
     CA_CHIPS = ls.PERF_CA_CHIPS
     LAG = 1
