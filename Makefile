@@ -1,7 +1,7 @@
 # Acadia-GNSS build: lint, test and elab on both shipped configurations; synth runs the
-# OpenROAD flow on one configuration.
+# OpenROAD flow on one configuration; formal runs the SymbiYosys proofs of dv/formal.
 # Run from the repository root. Tools: Verilator, slang, Verible, Yosys (read_slang), python3;
-# for synth the OpenROAD flow scripts in FLOW_HOME.
+# for synth the OpenROAD flow scripts in FLOW_HOME; for formal sby with boolector and abc.
 
 SHELL    := /bin/bash
 PYTHON   ?= python3
@@ -11,7 +11,7 @@ TOP_F    := rtl/top/acg_top.f
 SV_FILES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 JOBS     ?= $(shell nproc)
 
-.PHONY: all lint lint-verilator lint-slang lint-format test test-long perf elab synth clean
+.PHONY: all lint lint-verilator lint-slang lint-format test test-long perf elab synth formal clean
 
 all: lint elab test
 
@@ -98,6 +98,39 @@ synth-unit-%:
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) \
 	  SYN_CFG=$(SYN_CFG) SYN_UNIT=$* NUM_CORES=$(SYN_CORES) \
 	  $(call syn_dir,$*,results)/$(SYN_STAGE).odb
+
+# SymbiYosys proofs, one .sby per proof in dv/formal (build/formal/<proof>, log <proof>.log),
+# run from dv/formal (the .sby file lists are relative to it). One line per proof: name, kind
+# (bmc depth N, or unbounded for mode prove), result, seconds.
+# Any result but PASS (FAIL, UNKNOWN: bound reached undecided, ERROR, TIMEOUT) fails the
+# target; a failure prints its counterexample trace or error. FORMAL_TIMEOUT: seconds a proof.
+FORMAL_SBY     := $(sort $(wildcard dv/formal/*.sby))
+FORMAL_TIMEOUT ?= 600
+
+formal:
+	@test -n "$(FORMAL_SBY)" || { echo "formal: no .sby file in dv/formal"; exit 1; }
+	@mkdir -p build/formal
+	@fail=0; t0=$$(date +%s); \
+	for f in $(FORMAL_SBY); do \
+	  n=$$(basename $$f .sby); \
+	  if grep -q '^mode prove' $$f; then k=unbounded; \
+	  else k="bmc depth $$(awk '$$1 == "depth" {print $$2}' $$f)"; fi; \
+	  s=$$(date +%s); rm -rf build/formal/$$n; \
+	  (cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -d ../../build/formal/$$n $$n.sby) \
+	    > build/formal/$$n.log 2>&1; \
+	  rc=$$?; r=$$(awk '{print $$1; exit}' build/formal/$$n/status 2>/dev/null); \
+	  if [ $$rc -eq 124 ]; then r=TIMEOUT; elif [ -z "$$r" ]; then r=ERROR; fi; \
+	  if [ $$rc -ne 0 ] && [ "$$r" = PASS ]; then r=ERROR; fi; \
+	  printf 'formal: %-14s %-14s %-8s %5ds\n' $$n "$$k" $$r $$(( $$(date +%s) - s )); \
+	  if [ "$$r" != PASS ]; then \
+	    fail=1; \
+	    grep -E 'counterexample trace|failed (assertion|cover)|ERROR' build/formal/$$n.log \
+	      | sed 's|\.\./\.\./build|build|g; s/^/  /'; \
+	    echo "  log: build/formal/$$n.log"; \
+	  fi; \
+	done; \
+	echo "formal: $(words $(FORMAL_SBY)) proofs, $$(( $$(date +%s) - t0 )) s"; \
+	exit $$fail
 
 clean:
 	rm -rf build

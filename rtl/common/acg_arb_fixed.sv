@@ -34,11 +34,20 @@ module acg_arb_fixed #(
   end
 
   // Assertions
+  // Each property is one expression, so that the same text runs in simulation and in the
+  // formal proof (dv/formal/arb_fixed.sby); the proof has no unknown values.
 `ifndef SYNTHESIS
+  logic req_known;
+`ifdef FORMAL
+  assign req_known = 1'b1;
+`else
+  assign req_known = !$isunknown(req_i);
+`endif
+
   always_comb begin
-    if (!$isunknown(req_i)) begin
+    if (req_known) begin
       a_gnt_onehot :
-      assert final ($onehot0(gnt_o))
+      assert final ((gnt_o & (gnt_o - N'(1))) == '0)
       else $error("acg_arb_fixed: grant not one-hot");
       a_gnt_subset :
       assert final ((gnt_o & ~req_i) == '0)
@@ -46,6 +55,13 @@ module acg_arb_fixed #(
       a_gnt_any :
       assert final ((req_i == '0) || (gnt_o != '0))
       else $error("acg_arb_fixed: requests without grant");
+      // No request below the granted one.
+      a_gnt_lowest :
+      assert final ((gnt_o == '0) || ((req_i & (gnt_o - N'(1))) == '0))
+      else $error("acg_arb_fixed: a lower request was passed over");
+      a_gnt_idx :
+      assert final ((gnt_o == '0) ? (gnt_idx_o == '0) : (gnt_o == (N'(1) << gnt_idx_o)))
+      else $error("acg_arb_fixed: grant index differs from the grant");
     end
   end
 `endif

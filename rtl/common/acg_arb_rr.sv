@@ -68,9 +68,11 @@ module acg_arb_rr #(
   end
 
   // Assertions
+  // Each property is one expression, so that the same text runs in simulation and in the
+  // formal proof (dv/formal/arb_rr.sby).
 `ifndef SYNTHESIS
   a_gnt_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt_o))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (gnt_o & (gnt_o - N'(1))) == '0)
   else $error("acg_arb_rr: grant not one-hot");
 
   a_gnt_subset :
@@ -78,13 +80,55 @@ module acg_arb_rr #(
   else $error("acg_arb_rr: grant without request");
 
   a_gnt_any :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (req_i != '0) |-> (gnt_o != '0))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (req_i == '0) || (gnt_o != '0))
   else $error("acg_arb_rr: requests without grant");
+
+  a_gnt_idx :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (gnt_o == '0) || (gnt_o == (N'(1) << gnt_idx_o)))
+  else $error("acg_arb_rr: grant index differs from the grant");
 
   if ((N & (N - 1)) != 0) begin : g_ptr_range_check
     a_ptr_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni) ptr_q <= LAST_IDX)
     else $error("acg_arb_rr: pointer out of range");
+  end
+
+  // Starvation bound: per requester, the grants taken by others while its request is held;
+  // the count restarts when the request drops or its own grant is taken. It never reaches N
+  // (at most N - 1 taken grants to others).
+  localparam int unsigned WAIT_W = IDX_W + 1;
+
+  for (genvar i = 0; i < N; i++) begin : g_wait
+    logic [WAIT_W-1:0] wait_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_q <= '0;
+      end else if (!req_i[i] || (ack_i && gnt_o[i])) begin
+        wait_q <= '0;
+      end else if (ack_i && (wait_q != '1)) begin
+        wait_q <= wait_q + WAIT_W'(1);
+      end
+    end
+
+    a_no_starve :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q < WAIT_W'(N))
+    else $error("acg_arb_rr: a held request waited N taken grants");
+
+    // Why the bound holds: each grant taken by another requester moves the pointer at least
+    // one step closer to i, so the count plus the pointer's distance to i stays below N (the
+    // inductive form of the bound).
+    logic [WAIT_W-1:0] ptr_dist_wrap;
+    logic [WAIT_W-1:0] ptr_dist;
+
+    // (i - ptr_q) modulo N, from i + N - ptr_q (1 to 2N - 1 with the pointer in range).
+    assign ptr_dist_wrap = WAIT_W'(N + i) - WAIT_W'(ptr_q);
+    assign ptr_dist = (ptr_dist_wrap >= WAIT_W'(N)) ? ptr_dist_wrap - WAIT_W'(N) : ptr_dist_wrap;
+
+    a_wait_dist :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (wait_q + ptr_dist) < WAIT_W'(N))
+    else $error("acg_arb_rr: wait count and pointer distance disagree");
   end
 `endif
 

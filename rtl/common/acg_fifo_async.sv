@@ -139,6 +139,9 @@ module acg_fifo_async #(
   );
 
   // Assertions
+  // Each property is one expression, so that the same text runs in simulation and in the
+  // formal proof (dv/formal/fifo_async.sby, both clocks free). Checks that read the other
+  // domain's registers are assertion logic only; they compare values, never synchronize.
 `ifndef SYNTHESIS
   // Occupancy seen by the writer never exceeds DEPTH.
   a_wr_no_overflow :
@@ -146,20 +149,49 @@ module acg_fifo_async #(
       (wr_bin_q - rd_bin_wrclk) <= ptr_t'(DEPTH))
   else $error("acg_fifo_async: write pointer ran more than DEPTH ahead");
 
+  // True occupancy (write count minus read count, modulo the pointer range) is 0 to DEPTH on
+  // both clocks: a read beyond the written words would wrap it above DEPTH (underflow), a
+  // write into an unread slot would take it above DEPTH (overflow).
+  a_wr_occupancy :
+  assert property (@(posedge wr_clk_i) disable iff (!wr_rst_ni || !rd_rst_ni)
+      (wr_bin_q - rd_bin_q) <= ptr_t'(DEPTH))
+  else $error("acg_fifo_async: occupancy beyond DEPTH (overflow or underflow)");
+
+  a_rd_occupancy :
+  assert property (@(posedge rd_clk_i) disable iff (!wr_rst_ni || !rd_rst_ni)
+      (wr_bin_q - rd_bin_q) <= ptr_t'(DEPTH))
+  else $error("acg_fifo_async: occupancy beyond DEPTH (overflow or underflow)");
+
   a_wr_no_write_full :
-  assert property (@(posedge wr_clk_i) disable iff (!wr_rst_ni || !rd_rst_ni) wr_full |-> !wr_fire)
+  assert property (@(posedge wr_clk_i) disable iff (!wr_rst_ni || !rd_rst_ni) !(wr_full && wr_fire))
   else $error("acg_fifo_async: write while full");
 
   a_rd_no_read_empty :
-  assert property (@(posedge rd_clk_i) disable iff (!wr_rst_ni || !rd_rst_ni) rd_empty |-> !rd_fire)
+  assert property (@(posedge rd_clk_i) disable iff (!wr_rst_ni || !rd_rst_ni)
+      !(rd_empty && rd_fire))
   else $error("acg_fifo_async: read while empty");
 
-  // Previous-cycle copies for the multi-cycle checks, so that every property is a
-  // same-cycle implication (no $past or |=> under disable iff on an asynchronous reset).
+  // The registered gray pointers are the gray code of their binary pointers.
+  a_wr_gray_code :
+  assert property (@(posedge wr_clk_i) disable iff (!wr_rst_ni || !rd_rst_ni) wr_gray_q == bin2gray(
+      wr_bin_q
+  ))
+  else $error("acg_fifo_async: write gray pointer differs from its binary pointer");
+
+  a_rd_gray_code :
+  assert property (@(posedge rd_clk_i) disable iff (!wr_rst_ni || !rd_rst_ni) rd_gray_q == bin2gray(
+      rd_bin_q
+  ))
+  else $error("acg_fifo_async: read gray pointer differs from its binary pointer");
+
+  // Previous-cycle copies for the multi-cycle checks, so that every property is one
+  // expression (no $past or implication under disable iff on an asynchronous reset).
   logic  rd_stall_q;
   data_t rd_data_prev_q;
   ptr_t  wr_gray_prev_q;
   ptr_t  rd_gray_prev_q;
+  ptr_t  wr_gray_step;
+  ptr_t  rd_gray_step;
 
   always_ff @(posedge rd_clk_i or negedge rd_rst_ni) begin
     if (!rd_rst_ni) begin
@@ -183,25 +215,87 @@ module acg_fifo_async #(
     end
   end
 
+  assign wr_gray_step = wr_gray_q ^ wr_gray_prev_q;
+  assign rd_gray_step = rd_gray_q ^ rd_gray_prev_q;
+
   // A presented word stays presented and unchanged until it is taken.
   a_rd_hold :
   assert property (@(posedge rd_clk_i) disable iff (!wr_rst_ni || !rd_rst_ni)
-      rd_stall_q |-> (rd_valid_o && (rd_data_o == rd_data_prev_q)))
+      !rd_stall_q || (rd_valid_o && (rd_data_o == rd_data_prev_q)))
   else $error("acg_fifo_async: presented word changed before it was taken");
 
   // Each registered gray pointer changes in at most one bit per cycle of its own clock, so
   // the remote synchronizer never captures a pointer in the middle of a multi-bit change.
   a_wr_gray_one_bit :
-  assert property (@(posedge wr_clk_i) disable iff (!wr_rst_ni || !rd_rst_ni) $onehot0(
-      wr_gray_q ^ wr_gray_prev_q
-  ))
+  assert property (@(posedge wr_clk_i) disable iff (!wr_rst_ni || !rd_rst_ni)
+      (wr_gray_step & (wr_gray_step - ptr_t'(1))) == '0)
   else $error("acg_fifo_async: write gray pointer moved by more than one bit");
 
   a_rd_gray_one_bit :
-  assert property (@(posedge rd_clk_i) disable iff (!wr_rst_ni || !rd_rst_ni) $onehot0(
-      rd_gray_q ^ rd_gray_prev_q
-  ))
+  assert property (@(posedge rd_clk_i) disable iff (!wr_rst_ni || !rd_rst_ni)
+      (rd_gray_step & (rd_gray_step - ptr_t'(1))) == '0)
   else $error("acg_fifo_async: read gray pointer moved by more than one bit");
+
+  // Tracked-word scoreboard: one accepted word is labelled with its write count (the write
+  // pointer when it was written) and followed to the read side; it must be read when the
+  // read count reaches its label (none lost or read twice, in order) with its value, and
+  // until then stay among the unread words. A proof picks the word freely (sb_pick is a free
+  // input); a simulation follows each word accepted while none is followed. The follow state
+  // is a toggle pair: started on the write clock, ended on the read clock.
+  logic sb_pick;
+`ifdef FORMAL
+  (* anyseq *) logic sb_pick_free;
+  assign sb_pick = sb_pick_free;
+`else
+  assign sb_pick = 1'b1;
+`endif
+  logic  sb_start_tgl_q;
+  logic  sb_end_tgl_q;
+  logic  sb_busy;
+  logic  sb_start;
+  logic  sb_out;
+  ptr_t  sb_label_q;
+  data_t sb_data_q;
+
+  assign sb_busy  = sb_start_tgl_q ^ sb_end_tgl_q;
+  assign sb_start = wr_fire & ~sb_busy & sb_pick;
+  assign sb_out   = sb_busy & rd_fire & (rd_bin_q == sb_label_q);
+
+  always_ff @(posedge wr_clk_i or negedge wr_rst_ni) begin
+    if (!wr_rst_ni) begin
+      sb_start_tgl_q <= 1'b0;
+      sb_label_q     <= '0;
+    end else if (sb_start) begin
+      sb_start_tgl_q <= ~sb_start_tgl_q;
+      sb_label_q     <= wr_bin_q;
+    end
+  end
+
+  always_ff @(posedge wr_clk_i) begin
+    if (sb_start) begin
+      sb_data_q <= wr_data_i;
+    end
+  end
+
+  always_ff @(posedge rd_clk_i or negedge rd_rst_ni) begin
+    if (!rd_rst_ni) begin
+      sb_end_tgl_q <= 1'b0;
+    end else if (sb_out) begin
+      sb_end_tgl_q <= ~sb_end_tgl_q;
+    end
+  end
+
+  // The followed word is among the unread words: its distance from the read count is below
+  // the occupancy.
+  a_sb_held :
+  assert property (@(posedge rd_clk_i) disable iff (!wr_rst_ni || !rd_rst_ni)
+      !sb_busy || ((sb_label_q - rd_bin_q) < (wr_bin_q - rd_bin_q)))
+  else $error("acg_fifo_async: a word was lost");
+
+  a_sb_order :
+  assert property (@(posedge rd_clk_i) disable iff (!wr_rst_ni || !rd_rst_ni)
+      !sb_out || (rd_data_o == sb_data_q))
+  else $error("acg_fifo_async: word out of order or corrupted");
 `endif
 
 endmodule

@@ -140,13 +140,22 @@ module acg_fifo_sync #(
   end
 
   // Assertions
+  // Each property is one expression, so that the same text runs in simulation and in the
+  // formal proofs (dv/formal/fifo_sync_*.sby). The RAM-storage proof reads the design with
+  // SYNTHESIS defined (the RAM wrapper's own checks are not in that form) and FORMAL, which
+  // keeps these checks.
 `ifndef SYNTHESIS
+  `define ACG_FIFO_SYNC_CHECKS
+`elsif FORMAL
+  `define ACG_FIFO_SYNC_CHECKS
+`endif
+`ifdef ACG_FIFO_SYNC_CHECKS
   a_no_write_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) full |-> !push)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(full && push))
   else $error("acg_fifo_sync: write while full");
 
   a_no_read_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) empty |-> !pop)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(empty && pop))
   else $error("acg_fifo_sync: read while empty");
 
   // Only meaningful when the count register can hold values above DEPTH.
@@ -156,7 +165,83 @@ module acg_fifo_sync #(
     else $error("acg_fifo_sync: count above DEPTH");
   end
 
-  // Previous-cycle copy, so that the hold check is a same-cycle implication.
+  a_flags_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (in_ready_o == (count_o != FULL_CNT)) && (out_valid_o == (count_o != '0)))
+  else $error("acg_fifo_sync: flags disagree with the count");
+
+  // Only meaningful when the pointers can hold values above DEPTH - 1.
+  if (DEPTH != (1 << ADDR_W)) begin : g_addr_range_check
+    a_addr_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (wr_addr_q <= LAST_ADDR) && (rd_addr_q <= LAST_ADDR))
+    else $error("acg_fifo_sync: pointer beyond DEPTH - 1");
+  end
+
+  // The count equals the pointer distance (DEPTH when full, where the pointers meet).
+  int unsigned ptr_dist;
+
+  assign ptr_dist = ((wr_addr_q >= rd_addr_q) ? 0 : DEPTH) + 32'(wr_addr_q) - 32'(rd_addr_q);
+
+  a_count_ptr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (32'(count_q) == ptr_dist) || (full && (ptr_dist == 0)))
+  else $error("acg_fifo_sync: count disagrees with the pointers");
+
+  // Tracked-word scoreboard: one accepted word is followed to the output with the number of
+  // words ahead of it; it must leave after exactly those words (no loss, no duplication, in
+  // order) and with its value. A proof picks the word freely (sb_pick is a free input), so
+  // the check covers every word; a simulation follows each word accepted while none is
+  // followed. A flush ends the tracking.
+  logic sb_pick;
+`ifdef FORMAL
+  (* anyseq *) logic sb_pick_free;
+  assign sb_pick = sb_pick_free;
+`else
+  assign sb_pick = 1'b1;
+`endif
+  logic              sb_valid_q;
+  logic  [CNT_W-1:0] sb_ahead_q;
+  data_t             sb_data_q;
+  logic              sb_start;
+  logic              sb_out;
+  logic              sb_out_q;
+
+  assign sb_start = push & ~sb_valid_q & sb_pick;
+  assign sb_out   = sb_valid_q & pop & (sb_ahead_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sb_valid_q <= 1'b0;
+      sb_ahead_q <= '0;
+      sb_out_q   <= 1'b0;
+    end else begin
+      sb_out_q <= sb_out;
+      if (flush_i) begin
+        sb_valid_q <= 1'b0;
+      end else if (sb_start) begin
+        sb_valid_q <= 1'b1;
+        sb_ahead_q <= count_q - CNT_W'(pop);
+      end else if (sb_out) begin
+        sb_valid_q <= 1'b0;
+      end else if (sb_valid_q && pop) begin
+        sb_ahead_q <= sb_ahead_q - CNT_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sb_start) begin
+      sb_data_q <= in_data_i;
+    end
+  end
+
+  // The followed word is still held: fewer words ahead of it than words in the FIFO.
+  a_sb_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !sb_valid_q || (sb_ahead_q < count_q))
+  else $error("acg_fifo_sync: a word was lost");
+
+  // Previous-cycle copy, so that the hold check is one expression.
   data_t out_data_prev_q;
 
   always_ff @(posedge clk_i) begin
@@ -177,8 +262,19 @@ module acg_fifo_sync #(
 
     a_out_hold :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !pop_q |-> (out_data_o == out_data_prev_q))
+        pop_q || (out_data_o == out_data_prev_q))
     else $error("acg_fifo_sync: read data changed without a read");
+
+    // The RAM is never read at the address written in the same cycle.
+    a_ram_no_same_addr :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(push && pop && (wr_addr_q == rd_addr_q)))
+    else $error("acg_fifo_sync: RAM read of the word written in the same cycle");
+
+    // The followed word is at out_data_o in the cycle after it was taken.
+    a_sb_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !sb_out_q || (out_data_o == sb_data_q))
+    else $error("acg_fifo_sync: word out of order or corrupted");
   end else begin : g_flops_check
     // The head word is presented until it is taken.
     logic out_stall_q;
@@ -193,9 +289,15 @@ module acg_fifo_sync #(
 
     a_out_hold :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        out_stall_q |-> (out_valid_o && (out_data_o == out_data_prev_q)))
+        !out_stall_q || (out_valid_o && (out_data_o == out_data_prev_q)))
     else $error("acg_fifo_sync: presented word changed before it was taken");
+
+    // The followed word is at out_data_o in the cycle it is taken.
+    a_sb_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !sb_out || (out_data_o == sb_data_q))
+    else $error("acg_fifo_sync: word out of order or corrupted");
   end
+  `undef ACG_FIFO_SYNC_CHECKS
 `endif
 
 endmodule

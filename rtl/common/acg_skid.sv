@@ -94,13 +94,15 @@ module acg_skid #(
   assign out_data_o  = main_data_q;
 
   // Assertions
+  // Each property is one expression, so that the same text runs in simulation and in the
+  // formal proof (dv/formal/skid.sby).
 `ifndef SYNTHESIS
   // The skid register is only used behind a full main register.
   a_skid_implies_main :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) skid_valid_q |-> main_valid_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(skid_valid_q && !main_valid_q))
   else $error("acg_skid: skid register full with the main register empty");
 
-  // Previous-cycle copies, so that the hold check is a same-cycle implication.
+  // Previous-cycle copies, so that the hold check is one expression.
   logic  out_stall_q;
   data_t out_data_prev_q;
 
@@ -118,12 +120,71 @@ module acg_skid #(
 
   a_out_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_stall_q |-> (out_valid_o && (out_data_o == out_data_prev_q)))
+      !out_stall_q || (out_valid_o && (out_data_o == out_data_prev_q)))
   else $error("acg_skid: output word changed before it was taken");
 
   a_no_load_conflict :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(main_load_skid && main_load_in))
   else $error("acg_skid: skid and input words loaded together");
+
+  // Tracked-word scoreboard: one accepted word is followed to the output with the number of
+  // words ahead of it (0 or 1); it must leave after exactly those words (no loss, no
+  // duplication, in order) and with its value. A proof picks the word freely (sb_pick is a
+  // free input); a simulation follows each word accepted while none is followed.
+  logic sb_pick;
+`ifdef FORMAL
+  (* anyseq *) logic sb_pick_free;
+  assign sb_pick = sb_pick_free;
+`else
+  assign sb_pick = 1'b1;
+`endif
+  logic        sb_valid_q;
+  logic  [1:0] sb_ahead_q;
+  data_t       sb_data_q;
+  logic        sb_start;
+  logic        sb_out;
+  logic        out_fire;
+  logic  [1:0] held;
+
+  assign out_fire = out_valid_o & out_ready_i;
+  assign held     = 2'(main_valid_q) + 2'(skid_valid_q);
+  assign sb_start = in_fire & ~sb_valid_q & sb_pick;
+  assign sb_out   = sb_valid_q & out_fire & (sb_ahead_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sb_valid_q <= 1'b0;
+      sb_ahead_q <= '0;
+    end else if (sb_start) begin
+      sb_valid_q <= 1'b1;
+      sb_ahead_q <= held - 2'(out_fire);
+    end else if (sb_out) begin
+      sb_valid_q <= 1'b0;
+    end else if (sb_valid_q && out_fire) begin
+      sb_ahead_q <= sb_ahead_q - 2'd1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sb_start) begin
+      sb_data_q <= in_data_i;
+    end
+  end
+
+  // The followed word is still held: fewer words ahead of it than words held.
+  a_sb_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !sb_valid_q || (sb_ahead_q < held))
+  else $error("acg_skid: a word was lost");
+
+  // The followed word is at out_data_o in the cycle it is taken.
+  a_sb_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !sb_out || (out_data_o == sb_data_q))
+  else $error("acg_skid: word out of order or corrupted");
+
+  // Full throughput: the input is refused only in the cycle after an output stall.
+  a_no_bubble :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !skid_valid_q || out_stall_q)
+  else $error("acg_skid: input refused without an output stall");
 `endif
 
 endmodule

@@ -1,0 +1,42 @@
+// acg_fml_arb_rr: formal harness of acg_arb_rr (dv/formal/arb_rr.sby).
+// Function: free requests and acknowledge on one clock; reset in the first step and free after
+//   it. The properties are the assertions of acg_arb_rr (one-hot grant, grant only to a
+//   requester, a grant for any request, starvation bound of N - 1 taken grants to others).
+// Latency: none (harness).
+// Handshakes: none; every input is free.
+module acg_fml_arb_rr #(
+    parameter int unsigned N = 5
+) (
+    // Clock and reset
+    input logic         clk_i,
+    input logic         rst_ni,
+    // Free requests and acknowledge
+    input logic [N-1:0] req_i,
+    input logic         ack_i
+);
+
+  // Formal only: the first step is in reset (the solver's initial state of this flop).
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      m_reset_first : assume (!rst_ni);
+    end
+  end
+
+  acg_arb_rr #(
+      .N(N)
+  ) u_dut (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (req_i),
+      .ack_i    (ack_i),
+      .gnt_o    (),
+      .gnt_idx_o()
+  );
+
+endmodule
