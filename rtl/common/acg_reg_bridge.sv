@@ -357,8 +357,15 @@ module acg_reg_bridge #(
   end
 
   // Assertions
+  // Each property is one expression, so that the same text runs in simulation and in the
+  // formal proof (dv/formal/reg_bridge.sby: two free clocks, free resets). Checks that read
+  // the other domain's registers are assertion logic only; they compare values, never
+  // synchronize.
 `ifndef SYNTHESIS
-  // Both register ports keep the acg_pkg protocol on their own clocks.
+`ifndef FORMAL
+  // Both register ports keep the acg_pkg protocol on their own clocks (the checker's
+  // implications are outside the proof's property form; the proof checks the bridge's side
+  // of both ports below).
   // Source port: requester holds the access until ready; ready one cycle
   acg_reg_port_chk #(
       .req_t(req_t),
@@ -380,22 +387,43 @@ module acg_reg_bridge #(
       .req_i (dst_req_o),
       .rsp_i (dst_rsp_i)
   );
+`endif
 
-  // Previous-cycle request level, so that the order check is a same-cycle implication.
+  // Previous-cycle copies, so that the order and hold checks are one expression.
   logic req_lvl_prev_q;
+  logic src_ready_prev_q;
+  logic src_from_dst_q;
+  logic dst_stall_q;
+  req_t dst_req_prev_q;
 
   always_ff @(posedge src_clk_i or negedge src_rst_ni) begin
     if (!src_rst_ni) begin
-      req_lvl_prev_q <= 1'b0;
+      req_lvl_prev_q   <= 1'b0;
+      src_ready_prev_q <= 1'b0;
+      src_from_dst_q   <= 1'b0;
     end else begin
-      req_lvl_prev_q <= req_lvl_q;
+      req_lvl_prev_q   <= req_lvl_q;
+      src_ready_prev_q <= src_ready_q;
+      src_from_dst_q   <= src_answer_dst;
     end
+  end
+
+  always_ff @(posedge dst_clk_i or negedge dst_rst_ni) begin
+    if (!dst_rst_ni) begin
+      dst_stall_q <= 1'b0;
+    end else begin
+      dst_stall_q <= dst_req_o.valid & ~dst_rsp_i.ready;
+    end
+  end
+
+  always_ff @(posedge dst_clk_i) begin
+    dst_req_prev_q <= dst_req_o;
   end
 
   // Four-phase order: the request level rises only after the acknowledge has returned low.
   a_src_req_rise_order :
   assert property (@(posedge src_clk_i) disable iff (!src_rst_ni)
-      (req_lvl_q && !req_lvl_prev_q) |-> !ack_src)
+      !(req_lvl_q && !req_lvl_prev_q && ack_src))
   else $error("acg_reg_bridge: request raised while the acknowledge is high");
 
   a_src_levels_exclusive :
@@ -405,6 +433,121 @@ module acg_reg_bridge #(
   a_dst_levels_exclusive :
   assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni) !(ack_lvl_q && sync_ack_lvl_q))
   else $error("acg_reg_bridge: access and sync acknowledges together");
+
+  // Source port: ready for one cycle, only to a waiting request; an error answer (destination
+  // in reset) carries err = 1 and rdata = 0.
+  a_src_ready_one_cycle :
+  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni)
+      !(src_ready_q && src_ready_prev_q))
+  else $error("acg_reg_bridge: source ready high for more than one cycle");
+
+  a_src_ready_with_valid :
+  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni)
+      !(src_rsp_o.ready && !src_req_i.valid))
+  else $error("acg_reg_bridge: source ready without a request");
+
+  a_src_err_answer :
+  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni)
+      !(src_ready_q && !src_from_dst_q) || (src_err_q && (src_rdata_q == '0)))
+  else $error("acg_reg_bridge: error answer with data or without err");
+
+  // Destination port: the access is held until the responder's ready.
+  a_dst_req_hold :
+  assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni)
+      !dst_stall_q || (dst_req_o == dst_req_prev_q))
+  else $error("acg_reg_bridge: destination access withdrawn or changed before ready");
+
+  // Access scoreboard. Counters (modulo 4) of the accesses the source sends, the destination
+  // captures and completes, and the source answers from the destination. They start from
+  // zero at a point where both sides are idle with every level low, after every reset (an
+  // access cut by a reset is answered err or dropped, as the header says, and not counted).
+  // From there: at most one access in flight; each capture takes a new access, each answer a
+  // new completion; the answer carries the response of the access made with the payload the
+  // requester still presents.
+  logic                           sb_rst_n;
+  logic                           sb_quiet;
+  logic                           sb_armed_q;
+  logic                           sb_count;
+  logic                           src_send;
+  logic [                    1:0] sb_send_cnt_q;
+  logic [                    1:0] sb_ans_cnt_q;
+  logic [                    1:0] sb_cap_cnt_q;
+  logic [                    1:0] sb_done_cnt_q;
+  req_t                           sb_req_q;
+  logic [acg_pkg::REG_DATA_W-1:0] sb_rdata_q;
+  logic                           sb_err_q;
+
+  assign sb_rst_n = src_rst_ni & dst_rst_ni;
+  assign src_send = (src_state_q == S_IDLE) & alive_src & src_accept;
+  assign sb_quiet = (src_state_q == S_IDLE) && (dst_state_q == D_IDLE) && !req_lvl_q &&
+      !sync_req_lvl_q && !ack_lvl_q && !sync_ack_lvl_q && !req_dst && !sync_req_dst &&
+      !ack_src && !sync_ack_src;
+  // The source counters also count in the cycle that arms the scoreboard.
+  assign sb_count = sb_armed_q | sb_quiet;
+
+  always_ff @(posedge src_clk_i or negedge sb_rst_n) begin
+    if (!sb_rst_n) begin
+      sb_armed_q    <= 1'b0;
+      sb_send_cnt_q <= '0;
+      sb_ans_cnt_q  <= '0;
+    end else begin
+      sb_armed_q <= sb_count;
+      if (!sb_count) begin
+        sb_send_cnt_q <= '0;
+        sb_ans_cnt_q  <= '0;
+      end else begin
+        sb_send_cnt_q <= sb_send_cnt_q + 2'(src_send);
+        sb_ans_cnt_q  <= sb_ans_cnt_q + 2'(src_answer_dst);
+      end
+    end
+  end
+
+  always_ff @(posedge dst_clk_i or negedge sb_rst_n) begin
+    if (!sb_rst_n) begin
+      sb_cap_cnt_q  <= '0;
+      sb_done_cnt_q <= '0;
+    end else if (!sb_armed_q) begin
+      sb_cap_cnt_q  <= '0;
+      sb_done_cnt_q <= '0;
+    end else begin
+      sb_cap_cnt_q  <= sb_cap_cnt_q + 2'(dst_capture);
+      sb_done_cnt_q <= sb_done_cnt_q + 2'(dst_done);
+    end
+  end
+
+  always_ff @(posedge dst_clk_i) begin
+    if (dst_done) begin
+      sb_req_q   <= dst_req_q;
+      sb_rdata_q <= dst_rsp_i.rdata;
+      sb_err_q   <= dst_rsp_i.err;
+    end
+  end
+
+  a_one_in_flight :
+  assert property (@(posedge dst_clk_i) disable iff (!sb_rst_n)
+      !sb_armed_q || ((sb_send_cnt_q - sb_cap_cnt_q) <= 2'd1))
+  else $error("acg_reg_bridge: more than one access in flight");
+
+  a_capture_new :
+  assert property (@(posedge dst_clk_i) disable iff (!sb_rst_n)
+      !(sb_armed_q && dst_capture && ((sb_send_cnt_q - sb_cap_cnt_q) != 2'd1)))
+  else $error("acg_reg_bridge: access performed twice or without a request");
+
+  a_answer_once :
+  assert property (@(posedge src_clk_i) disable iff (!sb_rst_n)
+      !sb_armed_q || ((sb_done_cnt_q - sb_ans_cnt_q) <= 2'd1))
+  else $error("acg_reg_bridge: completed access not answered");
+
+  a_answer_new :
+  assert property (@(posedge src_clk_i) disable iff (!sb_rst_n)
+      !(sb_armed_q && src_answer_dst && ((sb_done_cnt_q - sb_ans_cnt_q) != 2'd1)))
+  else $error("acg_reg_bridge: answer without a completed access, or answered twice");
+
+  a_answer_match :
+  assert property (@(posedge src_clk_i) disable iff (!sb_rst_n)
+      !(sb_armed_q && src_ready_q && src_from_dst_q) ||
+      ((src_req_i == sb_req_q) && (src_rdata_q == sb_rdata_q) && (src_err_q == sb_err_q)))
+  else $error("acg_reg_bridge: answer does not match its request");
 `endif
 
 endmodule
