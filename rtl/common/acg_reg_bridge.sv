@@ -113,16 +113,23 @@ module acg_reg_bridge #(
     src_answer_dst = 1'b0;
     src_answer_err = 1'b0;
     unique case (src_state_q)
+      // A sync request is raised only with the sync acknowledge seen low: an acknowledge
+      // still high from a handshake cut by a reset or a dead destination would otherwise
+      // end the new handshake before the destination has seen it.
       S_START: begin
-        if (start_done) begin
-          src_state_d = alive_src ? S_SYNC_REQ : S_DEAD;
+        if (start_done && !alive_src) begin
+          src_state_d = S_DEAD;
+        end else if (start_done && !sync_ack_src) begin
+          src_state_d = S_SYNC_REQ;
         end
       end
       S_DEAD: begin
         src_answer_err = src_accept;
         if (alive_src) begin
-          src_state_d    = S_SYNC_REQ;
           src_answer_err = 1'b0;
+          if (!sync_ack_src) begin
+            src_state_d = S_SYNC_REQ;
+          end
         end
       end
       S_SYNC_REQ: begin
@@ -265,8 +272,10 @@ module acg_reg_bridge #(
     dst_state_d = dst_state_q;
     dst_capture = 1'b0;
     unique case (dst_state_q)
+      // The synchronizer leaves reset low: req_dst shows the source's level only from the
+      // second edge after the reset release, and alive_q rises later still.
       D_WAIT_LOW: begin
-        if (!req_dst) begin
+        if (alive_q && !req_dst) begin
           dst_state_d = D_IDLE;
         end
       end

@@ -1,6 +1,7 @@
 """acg_reg_bridge: register accesses between asynchronous domains against a behavioural
 register file in the destination domain; destination held in reset answers err (no hang);
-resets of either side in the middle of a transfer leave neither side hung.
+resets of either side in the middle of a transfer leave neither side hung; a destination
+reset right after the destination performed an access does not make it perform it again.
 
 The destination register file (RegFileResponder: 32 registers at 0x00100, other addresses
 err = 1, random response delay) is the far side. A Python copy of the register file predicts
@@ -152,6 +153,36 @@ async def body(dut):
         for _ in range(10):
             await checked(*random_access(rng), tag=f"after destination reset in transfer {k}")
     dut._log.info("destination reset in transfer: 12 cases, no hang, traffic resumed")
+
+    # Short destination reset just after the destination performed an access, while the
+    # source still holds the request level: after the reset the destination must wait for
+    # that level to fall and must not perform the access a second time.
+    for k in range(8):
+        write, addr, wdata, wstrb = random_access(rng)
+        n_far = len(far.log)
+        task = cocotb.start_soon(master.access(addr, write, wdata, wstrb))
+        while len(far.log) == n_far:
+            await RisingEdge(dut.dst_clk)
+        for _ in range(k % 3):
+            await RisingEdge(dut.dst_clk)
+        # Held over one destination edge, so that the register file sees it and clears.
+        dut.dst_rst_n.value = 0
+        await RisingEdge(dut.dst_clk)
+        await Timer(100 + 300 * k, unit="ps")
+        dut.dst_rst_n.value = 1
+        try:
+            await task
+        except RegAccessTimeout as exc:
+            chk.check(False, f"destination reset after access {k}: {exc}")
+        for _ in range(40):
+            await RisingEdge(dut.src_clk)
+        chk.check(len(far.log) == n_far + 1,
+                  f"destination reset after access {k}: {len(far.log) - n_far} destination "
+                  "accesses for one source access")
+        model = Model()
+        for _ in range(5):
+            await checked(*random_access(rng), tag=f"after destination reset after access {k}")
+    dut._log.info("destination reset after an access: 8 cases, no access repeated")
 
     # Source reset in the middle of transfers: the cut access may still be performed (its
     # response is dropped); the next accesses work. A cut write leaves its register either
