@@ -548,54 +548,91 @@ module acg_chan_own #(
   assign free_o        = free;
 
   // Assertions
+  // Each property is one expression, so that the same text runs in simulation and in the
+  // formal proof (dv/formal/chan_own.sby).
 `ifndef SYNTHESIS
   a_free_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(free_gnt))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (free_gnt & (free_gnt - NCH'(1))) == '0)
   else $error("acg_chan_own: lowest-free select not one-hot");
 
   a_free_gen :
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_gen == gen_q[free_idx] + GW'(1))
   else $error("acg_chan_own: handover generation differs from the lowest free channel's");
 
+  // A handover takes only a FREE channel: a release served first has freed it, a release
+  // served later finds it owned by the hardware.
   a_free_is_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (ho_apply && ho_ok) |-> (st_q[free_idx] == CH_FREE))
+      !(ho_apply && ho_ok) || (st_q[free_idx] == CH_FREE))
   else $error("acg_chan_own: handover took a channel that is not FREE");
 
+  // One ownership operation a cycle: a host command (claim, release, ...) and a handover
+  // never both win a cycle.
   a_one_op :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {host_apply, ho_apply, init_done_ack_o}
-  ))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(host_apply && ho_apply) && !(host_apply && init_done_ack_o) &&
+      !(ho_apply && init_done_ack_o))
   else $error("acg_chan_own: more than one ownership operation in a cycle");
 
+  // No host operation is applied to a channel in INIT (it waits until INIT ends).
+  a_host_not_init :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(host_apply && (op_st == CH_INIT)))
+  else $error("acg_chan_own: host operation applied to a channel in INIT");
+
   a_init_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) init_req_o |-> !init_busy_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(init_req_o && init_busy_i))
   else $error("acg_chan_own: initialization requested while busy");
 
   a_ev_no_overwrite :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ev_push |-> !ev_full_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ev_push && ev_full_q))
   else $error("acg_chan_own: event register overwritten");
 
+  // Previous-cycle copies, so that the multi-cycle checks are one expression.
+  logic [NCH-1:0]      apply_prev_q;
+  logic                cap_valid_prev_q;
+  logic [NCH-1:0][1:0] owner_prev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      apply_prev_q     <= '0;
+      cap_valid_prev_q <= 1'b0;
+      owner_prev_q     <= '0;
+    end else begin
+      apply_prev_q     <= apply_q;
+      cap_valid_prev_q <= cap_valid_i;
+      owner_prev_q     <= owner_q;
+    end
+  end
+
+  // APPLY is set only at a boundary capture (bits may clear at any time).
   a_apply_at_capture :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (apply_q != $past(
-      apply_q
-  )) |-> ($past(
-      cap_valid_i
-  ) || ($past(
-      apply_q
-  ) & ~apply_q) != '0))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (apply_q == apply_prev_q) || cap_valid_prev_q || ((apply_prev_q & ~apply_q) != '0))
   else $error("acg_chan_own: APPLY set outside a boundary capture");
 
   a_init_done_in_init :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      init_done_ack_o |-> (st_q[IDXW'(init_ev_i.chan)] == CH_INIT))
+      !init_done_ack_o || (st_q[IDXW'(init_ev_i.chan)] == CH_INIT))
   else $error("acg_chan_own: INIT done for a channel not in INIT");
 
   for (genvar c = 0; c < NCH; c++) begin : g_chk
+    // One owner per channel: none exactly when FREE, else the host or the hardware.
     a_owner_free :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         (st_q[c] == CH_FREE) == (owner_q[c] == OWN_NONE))
     else $error("acg_chan_own: owner and FREE state disagree");
+
+    a_owner_legal :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (owner_q[c] == OWN_NONE) || (owner_q[c] == OWN_HOST) || (owner_q[c] == OWN_HW))
+    else $error("acg_chan_own: illegal owner");
+
+    // An owned channel passes to another owner only through FREE.
+    a_owner_via_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (owner_prev_q[c] == OWN_NONE) || (owner_q[c] == OWN_NONE) ||
+        (owner_q[c] == owner_prev_q[c]))
+    else $error("acg_chan_own: owner changed without passing through FREE");
 
     a_st_legal :
     assert property (@(posedge clk_i) disable iff (!rst_ni) st_q[c] <= CH_OVERRUN)
