@@ -10,7 +10,6 @@ abc pdr
 read_slang -U SYNTHESIS -DFORMAL acg_sync_2ff.sv acg_fifo_async.sv acg_fml_fifo_async.sv --top acg_fml_fifo_async
 prep -top acg_fml_fifo_async
 memory_map
-opt -fast
 select -assert-min 1 t:$check r:FLAVOR=assert %i
 
 [files]

@@ -9,7 +9,6 @@ abc pdr
 read_slang -U SYNTHESIS -DFORMAL -G DEPTH=1 acg_fifo_sync.sv acg_fml_fifo_sync.sv --top acg_fml_fifo_sync
 prep -top acg_fml_fifo_sync
 memory_map
-opt -fast
 select -assert-min 1 t:$check r:FLAVOR=assert %i
 
 [files]

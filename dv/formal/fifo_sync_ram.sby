@@ -11,7 +11,6 @@ abc pdr
 read_slang -DSYNTHESIS -DFORMAL -G DEPTH=3 -G RAM=1 -G RAM_WORDS=4 acg_ram_1r1w.sv acg_fifo_sync.sv acg_fml_fifo_sync.sv --top acg_fml_fifo_sync
 prep -top acg_fml_fifo_sync
 memory_map
-opt -fast
 select -assert-min 1 t:$check r:FLAVOR=assert %i
 
 [files]

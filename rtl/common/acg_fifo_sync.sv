@@ -205,7 +205,6 @@ module acg_fifo_sync #(
   data_t             sb_data_q;
   logic              sb_start;
   logic              sb_out;
-  logic              sb_out_q;
 
   assign sb_start = push & ~sb_valid_q & sb_pick;
   assign sb_out   = sb_valid_q & pop & (sb_ahead_q == '0);
@@ -214,9 +213,7 @@ module acg_fifo_sync #(
     if (!rst_ni) begin
       sb_valid_q <= 1'b0;
       sb_ahead_q <= '0;
-      sb_out_q   <= 1'b0;
     end else begin
-      sb_out_q <= sb_out;
       if (flush_i) begin
         sb_valid_q <= 1'b0;
       end else if (sb_start) begin
@@ -272,6 +269,16 @@ module acg_fifo_sync #(
     else $error("acg_fifo_sync: RAM read of the word written in the same cycle");
 
     // The followed word is at out_data_o in the cycle after it was taken.
+    logic sb_out_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sb_out_q <= 1'b0;
+      end else begin
+        sb_out_q <= sb_out;
+      end
+    end
+
     a_sb_order :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !sb_out_q || (out_data_o == sb_data_q))
     else $error("acg_fifo_sync: word out of order or corrupted");
