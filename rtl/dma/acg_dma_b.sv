@@ -52,16 +52,49 @@ module acg_dma_b (
   assign b_resp_o = resp_q;
 
   // Assertions
+  // Each property is one expression, so that the same text runs in simulation and in the
+  // formal proof (dv/formal/dma_b.sby); the proof has no unknown values.
 `ifndef SYNTHESIS
+  logic b_known;
+`ifdef FORMAL
+  assign b_known = 1'b1;
+`else
+  assign b_known = !$isunknown({b_id_i, b_resp_i});
+`endif
+
+  // A response carries a known BID and BRESP.
   a_b_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_i |-> !$isunknown(
-      {b_id_i, b_resp_i}
-  ))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !b_valid_i || b_known)
   else $error("acg_dma_b: unknown BID or BRESP");
 
   a_b_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(b_valid_o))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (b_valid_o & (b_valid_o - 1'b1)) == '0)
   else $error("acg_dma_b: response routed to two rings");
+
+  // Previous-cycle B handshake, so that the routing check is one expression.
+  logic                         b_valid_prev_q;
+  logic [acg_pkg::AXI_ID_W-1:0] b_id_prev_q;
+  logic [                  1:0] b_resp_prev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_prev_q <= 1'b0;
+      b_id_prev_q    <= '0;
+      b_resp_prev_q  <= '0;
+    end else begin
+      b_valid_prev_q <= b_valid_i;
+      b_id_prev_q    <= b_id_i;
+      b_resp_prev_q  <= b_resp_i;
+    end
+  end
+
+  // Each response (an error as well) reaches the ring of its BID, and only that ring, in the
+  // next cycle, with its BRESP: no other ring sees it.
+  a_b_route :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (b_valid_o == (b_valid_prev_q ? (RINGS'(1) << b_id_prev_q) : '0)) &&
+      (!b_valid_prev_q || (b_resp_o == b_resp_prev_q)))
+  else $error("acg_dma_b: response not routed to its ring alone");
 `endif
 
 endmodule

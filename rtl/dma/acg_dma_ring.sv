@@ -549,24 +549,26 @@ module acg_dma_ring #(
   assign full_drop_o  = full_drop_q;
 
   // Assertions
+  // Each property is one expression, so that the same text runs in simulation and in the
+  // formal proof (dv/formal/dma_ring.sby).
 `ifndef SYNTHESIS
   a_full_drop_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (entry_drop && (state_q == RING_RUN)) |-> !room_ok)
+      !(entry_drop && (state_q == RING_RUN)) || !room_ok)
   else $error("acg_dma_ring: ring-full drop with room in the ring");
 
   a_buf_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> buf_in_ready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !push || buf_in_ready)
   else $error("acg_dma_ring: bus-side buffer written while full");
 
   a_buf_no_underflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_pop |-> buf_valid_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !buf_pop || buf_valid_o)
   else $error("acg_dma_ring: bus-side buffer read while its head is empty");
 
   // The buffer positions follow RES (see above), so RES may be reloaded only while the buffer
   // is empty and no beat is pushed.
   a_start_empty :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> ((buf_count == '0) && !push))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !start || ((buf_count == '0) && !push))
   else $error("acg_dma_ring: ring started with beats in the bus-side buffer");
 
   a_buf_account :
@@ -576,7 +578,7 @@ module acg_dma_ring #(
 
   a_pop_assigned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      buf_pop_i |-> (buf_valid_o && (assigned_q != '0)))
+      !buf_pop_i || (buf_valid_o && (assigned_q != '0)))
   else $error("acg_dma_ring: W took a beat not assigned to a burst");
 
   a_pop_exclusive :
@@ -584,18 +586,18 @@ module acg_dma_ring #(
   else $error("acg_dma_ring: W and discard popped together");
 
   a_gnt_req :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_gnt_i |-> req_valid_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !req_gnt_i || req_valid_o)
   else $error("acg_dma_ring: grant without request");
 
   a_req_buffered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_valid_o |-> ((req_len_q != '0) && (req_len_q <= dma_len_t'(DMA_MAX_BURST)) &&
+      !req_valid_o || ((req_len_q != '0) && (req_len_q <= dma_len_t'(DMA_MAX_BURST)) &&
       (BUF_CNT_W'(req_len_q) <= avail_q)))
   else $error("acg_dma_ring: burst requested without its data buffered");
 
   a_req_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_valid_o |-> ((32'(req_addr_q[11:4]) + 32'(req_len_q)) <= DMA_PAGE_BEATS))
+      !req_valid_o || ((32'(req_addr_q[11:4]) + 32'(req_len_q)) <= DMA_PAGE_BEATS))
   else $error("acg_dma_ring: burst crosses a 4 KiB boundary");
 
   a_out_range :
@@ -603,30 +605,93 @@ module acg_dma_ring #(
   else $error("acg_dma_ring: outstanding count above the limit");
 
   a_out_no_issue_full :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issuing |-> (out_q < OUT_LIMIT))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !issuing || (out_q < OUT_LIMIT))
   else $error("acg_dma_ring: burst issued with the outstanding limit reached");
 
   a_b_outstanding :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      b_valid_i |-> ((out_q != '0) && meta_valid))
+      !b_valid_i || ((out_q != '0) && meta_valid))
   else $error("acg_dma_ring: response with no burst outstanding");
 
   a_meta_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) meta_push_i |-> meta_ready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !meta_push_i || meta_ready)
   else $error("acg_dma_ring: burst metadata FIFO overflow");
 
   a_meta_le_out :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(meta_count) <= 32'(out_q))
   else $error("acg_dma_ring: more burst metadata than outstanding bursts");
 
+  // Ordering: the write index moves only on an OKAY response in RUN or DRAIN (or a software
+  // write in OFF); a stopped ring never moves it and requests no burst.
   a_wr_idx_okay :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (wr_idx_d != wr_idx_q) |-> (commit || (cfg_i.wr_idx_we && (state_q == RING_OFF))))
+      (wr_idx_d == wr_idx_q) || commit || (cfg_i.wr_idx_we && (state_q == RING_OFF)))
   else $error("acg_dma_ring: write index moved without an OKAY response");
 
+  a_wr_idx_stop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !((state_q == RING_STOP) && (wr_idx_d != wr_idx_q)))
+  else $error("acg_dma_ring: write index moved in a stopped ring");
+
   a_no_req_stop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == RING_STOP) |-> !req_valid_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !((state_q == RING_STOP) && req_valid_o))
   else $error("acg_dma_ring: burst requested by a stopped ring");
+
+  // Tracked record end: one accepted record end is followed from its push, with its ring
+  // position and the write index at that time, until an OKAY response (from the B input,
+  // not from the commit logic) of the burst that holds it (the head burst when it arrives
+  // covers its position) with no error response of the ring since the push. Until then the
+  // write index must not pass it: the record is not exposed before its burst and every
+  // earlier one have an OKAY. A proof picks the record end freely (sb_pick is a free input);
+  // a simulation follows each record end pushed while none is followed.
+  // Tracking ends at a start and in OFF (a software write of the write index).
+  logic sb_pick;
+`ifdef FORMAL
+  (* anyseq *) logic sb_pick_free;
+  assign sb_pick = sb_pick_free;
+`else
+  assign sb_pick = 1'b1;
+`endif
+  logic      sb_valid_q;
+  logic      sb_okay_q;
+  logic      sb_err_q;
+  dma_bidx_t sb_pos_q;
+  dma_bidx_t sb_ref_q;
+  logic      sb_start;
+  logic      sb_covered;
+
+  assign sb_start   = push & in_beat_i.last & ~sb_valid_q & sb_pick;
+  assign sb_covered = ((sb_pos_q - ack_ptr_q) & cfg_i.mask) < dma_bidx_t'(meta_head.len);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sb_valid_q <= 1'b0;
+      sb_okay_q  <= 1'b0;
+      sb_err_q   <= 1'b0;
+      sb_pos_q   <= '0;
+      sb_ref_q   <= '0;
+    end else if (start || (state_q == RING_OFF)) begin
+      sb_valid_q <= 1'b0;
+    end else if (sb_start) begin
+      sb_valid_q <= 1'b1;
+      sb_okay_q  <= 1'b0;
+      sb_err_q   <= 1'b0;
+      sb_pos_q   <= res_ptr_q;
+      sb_ref_q   <= wr_idx_q;
+    end else if (sb_valid_q && b_valid_i) begin
+      if (b_resp_i[1]) begin
+        sb_err_q <= 1'b1;
+      end else if (sb_covered && !sb_err_q) begin
+        sb_okay_q <= 1'b1;
+      end
+    end
+  end
+
+  a_rec_not_exposed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(sb_valid_q && !sb_okay_q) ||
+      (((wr_idx_q - sb_ref_q) & cfg_i.mask) <= ((sb_pos_q - sb_ref_q) & cfg_i.mask)))
+  else $error("acg_dma_ring: record exposed before the OKAY of its burst");
 `endif
 
 endmodule
