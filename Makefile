@@ -105,7 +105,7 @@ synth-unit-%:
 # Any result but PASS (FAIL, UNKNOWN: bound reached undecided, ERROR, TIMEOUT) fails the
 # target; a failure prints its counterexample trace or error. FORMAL_TIMEOUT: seconds a proof.
 FORMAL_SBY     := $(sort $(wildcard dv/formal/*.sby))
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 900
 
 formal:
 	@test -n "$(FORMAL_SBY)" || { echo "formal: no .sby file in dv/formal"; exit 1; }

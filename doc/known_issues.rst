@@ -60,7 +60,12 @@ Features not yet built
   the others); the record functions run on records of the reference model (test_sw_records;
   snapshot records are encoded by the test from the formats chapter, the model has no
   snapshot producer), not yet on records the RTL wrote into a ring.
-- make pnr, coverage, formal and mutants targets are not built.
+- make pnr, coverage and mutants targets are not built.
+- make formal: the DMA ring's ordering proofs are bounded (bmc depth 15 from reset, 10 with
+  software WR_IDX writes), not unbounded (abc pdr does not close within the time limit), on
+  a 4 KiB ring; it takes the
+  W engine and the B path as a model; the DMA as a whole (four rings, staging, AW and W
+  engines) is not in a proof. No proof covers liveness.
 - Acquisition secondary code: one job searches one secondary phase (SEC_START) and one
   secondary code (ACQ_SEC_CODE) serves every code group of the job, so groups of satellites
   with different secondary codes (E5a-Q) need one job per code; the handover start values

@@ -50,8 +50,9 @@ test         every ``dv/tests/test_*.py``                                       
 elab         Yosys (read_slang): no latch, loop, undriven or multiply driven net    built
 coverage     90% of lines and branches, every exclusion with a reason, every cover  not yet
              point of this plan hit                                                 built
-formal       SymbiYosys proofs of arbiters, FIFOs, credit counters (list below),    not yet
-             each property also as concurrent SVA run in Verilator                  built
+formal       SymbiYosys proofs of arbiters, FIFOs, the register bridge, the DMA     built
+             ordering rule and the channel ownership arbiter (list below), each
+             property also as concurrent SVA run in Verilator
 mutants      30 one-line RTL faults drawn with shuf across the units, half in       not yet
              control logic, one table (old text, new text, catching test)           built
 ============ ====================================================================== ===========
@@ -63,7 +64,8 @@ Unit tests
    common cells: ``acg_fifo_async`` under random clock ratios (both faster, both slower, near
    equal, jittered) with random valid/ready, order, no loss, full/empty, one-side reset;
    ``acg_fifo_sync`` and ``acg_skid`` full throughput and backpressure; ``acg_reg_bridge``
-   random accesses against a register file, destination held in reset answers err;
+   random accesses against a register file, destination held in reset answers err, resets of
+   either side in transfers, short destination resets just after an access (not repeated);
    ``acg_sync_pulse`` every event once; ``acg_arb_rr`` fairness and one-hot; ``acg_div`` and
    ``acg_cordic_vec`` bit-exact against an independent Python implementation of the documented
    algorithm (random and corner inputs, full throughput, latency measured); RAM wrappers against
@@ -416,13 +418,147 @@ cp_dma_stage_full: a record dropped at staging; cp_dma_restart: a ring restarted
 error; cp_dma_4k_split: a burst shortened at a 4 KiB boundary) follow the chapter *Results
 DMA*.
 
-Formal proofs (planned)
------------------------
+Formal proofs
+-------------
 
-``acg_arb_rr`` (one-hot grant, no starvation bound), ``acg_fifo_sync`` (count, no overflow or
-underflow), ``acg_fifo_async`` pointer logic (gray single-bit change, full/empty), the lane's
-close credit counter, the DMA's outstanding-burst counters, the channel unit's one
-operation per cycle in the ownership arbiter. Not yet built.
+``make formal`` runs one SymbiYosys proof per ``.sby`` file in ``dv/formal`` (harness
+``acg_fml_<cell>.sv`` beside it) and prints one line per proof: name, kind (``unbounded``
+for a proof in ``mode prove``, ``bmc depth N`` for a bounded one), result and seconds. Any
+result but PASS fails the target: a counterexample (its trace path is printed), an unbounded
+proof left undecided, a tool error, a missing file or a proof over ``FORMAL_TIMEOUT`` (900
+s). Every ``.sby`` script fails unless the design holds at least one assertion (so that
+dropped checks cannot pass). The proved properties are the assertions at the end of each
+cell, written as one-expression concurrent assertions (the form the proof flow takes: no
+implication or sequence), the same text that Verilator runs in the unit tests (``test_cc``,
+``test_dma``, ``test_chan``, ``--assert``). Scoreboards that follow one item through a cell
+sit in the cell's assertion section; in a proof the followed item is a free choice of the
+solver (an ``anyseq`` input under ``FORMAL``), so the check covers every item; in simulation
+each item accepted while none is followed is followed. Free constants of a harness are
+registers that hold their value and have no reset (the solver picks their initial value).
+Harnesses put the reset in the first step; multiclock proofs step each clock by a free
+input, so every clock ratio and phase is covered unless an assumption below bounds it;
+synchronizers are modelled as two ideal flops (the one-bit-change property of the gray
+pointers is what makes a real capture during a change safe). Engines: ``abc pdr`` or
+k-induction (``smtbmc``, boolector) for unbounded proofs, ``abc bmc3`` for the bounded one
+(``abc pdr`` does not close it within the time limit). Fault-injection runs (a one-line
+fault in a copy of the cell, run by hand, not by the target) failed the round-robin arbiter
+(bound lowered), synchronous FIFO (flop storage: write to the read slot, head word taken
+from the next slot; RAM storage: a read at every write), asynchronous FIFO (full flag never
+raised, read from the next slot), channel arbiter (handover in the cycle of a host command)
+and DMA ring (commit on an error response) proofs with a counterexample; the register bridge
+proof failed on the bridge before its fix. Cover runs (by hand) reached a followed word of
+the synchronous FIFO, and a followed record's commit and an error stop of the DMA ring,
+within the bounds.
+
+=============== ======================================== ================ ====================
+Proof           Properties (assertions of the cell)      Kind, bound      Assumptions
+=============== ======================================== ================ ====================
+arb_fixed       one-hot or zero grant; grant only to a   unbounded        none (N = 8)
+                requester; a grant for any request;
+                lowest request first; index matches
+arb_rr          the same for the round-robin arbiter;    unbounded        none (N = 5)
+                pointer in range; starvation: per
+                requester, the grants taken by others
+                while its request is held stay below N
+                (and, inductive form, that count plus
+                the pointer's distance to it)
+fifo_sync_d1,   no write when full, no read when empty;  unbounded        none; flop storage,
+fifo_sync_d3,   flags and count agree; count equals the                   DEPTH 1, 3, 4
+fifo_sync_d4    pointer distance; pointers in range;
+                output held until taken; tracked word:
+                leaves after exactly the words ahead of
+                it, with its value (no loss, no
+                duplication, order)
+fifo_sync_ram   the same with RAM storage (read data in  unbounded        DEPTH 3 in 4 words;
+                the cycle after the read, held until the                  the RAM wrapper's own
+                next); no RAM read of the word written                    checks are left out
+                in the same cycle                                         (SYNTHESIS defined)
+skid            skid register only behind a full main    unbounded        none
+                register; output held until taken; no
+                load conflict; input refused only after
+                an output stall; tracked word as above
+fifo_async      occupancy 0 to DEPTH on both clocks (no  unbounded        two free clocks, one
+                overflow, no underflow); gray pointers                    reset for both sides
+                one bit a step and equal to their binary                  (overlapping resets,
+                pointers; no write when full, no read                     as the cell needs);
+                when empty; read word held; tracked word                  DEPTH 4
+                labelled with its write count: read when
+                the read count reaches it, with its
+                value, and unread until then
+reg_bridge      four-phase order of the request level;   unbounded        two free clocks with
+                exclusive access and sync levels; source                  a source period below
+                ready one cycle, only to a waiting                        two destination
+                request; error answers err = 1, rdata =                   periods (what
+                0; destination access held until ready;                   ALIVE_CYCLES = 4 is
+                access scoreboard from each idle point                    set for); two free
+                after a reset: at most one access in                      resets; requester
+                flight, each capture a new access, each                   holds its access
+                answer a new completion, the answer                       until ready;
+                carries the response of the access made                   responder answers
+                with the payload the requester still                      only a presented
+                presents                                                  access
+chan_own        one owner per channel (none exactly when unbounded        host command held
+                FREE, legal owner, an owner change only                   until answered; the
+                through FREE); one operation a cycle                      initialization
+                (host command, handover and INIT done                     sequencer model: one
+                never together: a handover and a host                     at a time, done only
+                release never both win); a handover                       for the requested
+                takes a FREE channel with the next                        channel, held until
+                generation; no host operation on a                        acknowledged; other
+                channel in INIT; no initialization                        inputs free; smallest
+                request while busy; event register never                  configuration
+                overwritten; APPLY set only at a
+                boundary capture; INIT done only in INIT
+dma_b           each B response (an error as well)       unbounded        none
+                reaches the ring of its BID and only
+                that ring, one cycle later, with its
+                BRESP (so an error of one ring never
+                reaches another ring's pointers)
+dma_ring        write index moves only on an OKAY in RUN bmc depth 15     4 KiB ring (the
+                or DRAIN, never in STOP; a stopped ring                   logic does not depend
+                requests no burst; tracked record end:                    on the size), free
+                the write index does not pass it before                   constant burst length
+                an OKAY response (from the B input) of                    and coalescing
+                the burst holding it with no error                        timeout 0 to 3, no
+                response of the ring in between; buffer,                  threshold events; EN,
+                request, 4 KiB, outstanding and                           RESTART free; no
+                metadata accounting                                       software WR_IDX
+                                                                          write; RD_IDX
+                                                                          forward, at most to
+                                                                          WR_IDX; records of 1
+                                                                          to 16 beats held
+                                                                          until taken; a W
+                                                                          engine model (bursts
+                                                                          in grant order,
+                                                                          record ends from the
+                                                                          popped beats) and B
+                                                                          in order after W;
+                                                                          smallest
+                                                                          configuration
+dma_ring_wrap   the same                                 bmc depth 10     the same, and
+                                                                          software writes
+                                                                          WR_IDX (with RD_IDX
+                                                                          to the same value)
+                                                                          in OFF, so the ring
+                                                                          starts anywhere:
+                                                                          bursts cut at the
+                                                                          page end and commits
+                                                                          across the ring's
+                                                                          end come within the
+                                                                          bound
+=============== ======================================== ================ ====================
+
+Measured by ``make formal``: 13 proofs in 322 s, one proof at a time on a shared 8-core
+machine (register bridge 240 s, asynchronous FIFO 26 s, DMA ring 24 s and 8 s, channel
+arbiter 7 s, the others 1 to 3 s each); 768 s with a unit test running beside it.
+
+Not proved: liveness (that every access is eventually answered; the round-robin bound is a
+count of grants taken by others, a safety property); the register bridge under clocks
+outside the stated ratio; the DMA ring beyond 15 cycles from reset (10 with software WR_IDX
+writes), in rings other than 4 KiB, or with the real W engine and AXI B path (the proof
+takes them as the model above); the DMA as a whole (four rings, staging, AW and W engines).
+The lane's close credit counter and the DMA's outstanding-burst counters other than the
+ring's own are not in a proof.
 
 Status
 ------
@@ -430,7 +566,7 @@ Status
 Built (files exist): test_cc, test_fe, test_sbuf, test_dma, test_codegen, test_lane (with
 test_lane_short_slots), test_chan (with test_chan_traffic), test_sched (with
 test_sched_regs), test_trk, test_lock, test_acq, test_jobq, test_regs, test_top_smp,
-test_top_trk, test_top_load, test_top_ho, test_top_pwr, perf_top_load (make perf). Not yet
-built: the coverage, formal and mutant targets; the top-level acquisition and handover tests
-are listed in the known-issues list with their state. The pass or fail state of each built
-test is in the CI log and the known issues list.
+test_top_trk, test_top_load, test_top_ho, test_top_pwr, perf_top_load (make perf), the
+formal proofs (make formal). Not yet built: the coverage and mutant targets; the top-level
+acquisition and handover tests are listed in the known-issues list with their state. The
+pass or fail state of each built test is in the CI log and the known issues list.

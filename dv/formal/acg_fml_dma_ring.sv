@@ -3,8 +3,9 @@
 // Function: the ring configuration is a free constant (4 KiB ring, any burst length,
 //   coalescing timeout 0 to 3, threshold events off) except EN and RESTART, which are free;
 //   software writes WR_IDX (with RD_IDX) only in OFF, if WR_IDX_WRITE, and else moves RD_IDX
-//   only forward up to WR_IDX; the staging drop count is tied off. Records arrive as valid/ready beats held until taken, 1 to 16
-//   beats each, data tied to zero (data only pass through). A model of the W engine takes
+//   only forward up to WR_IDX; the staging drop count is tied off. Records arrive as
+//   valid/ready beats held until taken, 1 to 16 beats each, data tied to zero (data only
+//   pass through). A model of the W engine takes
 //   the granted bursts in grant order, pops their beats when it chooses and pushes each
 //   burst's record-end information (length, record ends, last end position, from the popped
 //   beats' last flags) with its last beat; B responses (free OKAY, SLVERR or DECERR) come
