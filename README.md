@@ -83,16 +83,17 @@ make lint elab test
   bmc depth N, result, seconds); anything but PASS fails it. Proved unbounded: the round-robin
   and fixed-priority arbiters (one-hot grant to a requester, starvation bound), the
   synchronous FIFO with flop and RAM storage and the skid buffer (no loss, no duplication,
-  order, flags and count), the asynchronous FIFO with two free clocks (gray pointers one bit
-  a step, no overflow or underflow, order), the register bridge with two free clocks and
-  free resets (one access in flight, each answered once, with its own response), the
-  channel ownership arbiter (one owner per channel, one operation a cycle: a handover and a
-  host release never both win) and the DMA B router (an error reaches its ring alone);
-  bounded (bmc depth 15, and 10 with software WR_IDX writes): the DMA ring's ordering rule
-  (no write index over a record whose burst lacks an OKAY; none moves in STOP). Each property is also an assertion the unit
-  tests run. Properties, bounds and assumptions: doc/testplan.rst, "Formal proofs". Time
-  measured by `make formal`: 13 proofs in 322 s (one proof at a time, on a shared 8-core
-  machine), 240 s of it the register bridge; 768 s with a unit test running beside it.
+  order, flags and count), the asynchronous FIFO with two free clocks (gray pointers one bit a
+  step, no overflow or underflow, order), the register bridge with two free clocks and free
+  resets (one access in flight, each answered once, with its own response), the channel
+  ownership arbiter (one owner per channel, one operation a cycle: a handover and a host
+  release never both win) and the DMA B router (an error reaches its ring alone); bounded (bmc
+  depth 15, and 10 with software WR_IDX writes): the DMA ring's ordering rule (no write index
+  over a record whose burst lacks an OKAY; none moves in STOP). Each property is also an
+  assertion the unit tests run. Properties, bounds and assumptions: doc/testplan.rst, "Formal
+  proofs". Time measured by `make formal`: 13 proofs in 322 s (one proof at a time, on a
+  shared 8-core machine), 240 s of it the register bridge; 768 s with a unit test running
+  beside it.
 
 ## Status and measured results
 
