@@ -671,6 +671,7 @@ package acg_pkg;
   // acquisition result record (formats chapter).
   // ------------------------------------------------------------------------------------------
   localparam int unsigned ACQ_TOP = 8;  // peak list length
+  localparam int unsigned ACQ_MAX_GRP = 16;  // code groups (sections), largest configuration
   localparam int unsigned ACQ_PH_W = 16;  // code phase, 1/SPC chip
 
   // Acquisition result statuses (record beat 0 [27:24])
@@ -731,29 +732,32 @@ package acg_pkg;
   } acg_acq_peak_t;
 
   typedef struct packed {
-    logic                        valid;
-    acg_acq_status_e             status;       // 0, 1, 2, 5, 6 or 7
-    logic                        sat;
-    logic                        nc_sat;
-    logic [SIDX_W-1:0]           start_sidx;
-    logic [31:0]                 noise;
-    acg_acq_peak_t               best;         // confirmed value when status 2
-    logic [NCO_W-1:0]            best_fw;
-    logic [31:0]                 best_ratio;
-    acg_acq_peak_t [ACQ_TOP-1:0] top;          // [0] largest
+    logic                            valid;
+    acg_acq_status_e                 status;       // 0, 1, 2, 5, 6 or 7
+    logic                            sat;
+    logic                            nc_sat;
+    logic [SIDX_W-1:0]               start_sidx;
+    logic [31:0]                     noise;
+    acg_acq_peak_t                   best;         // confirmed value when status 2
+    logic [NCO_W-1:0]                best_fw;
+    logic [31:0]                     best_ratio;
+    acg_acq_peak_t [ACQ_TOP-1:0]     top;          // distinct peak list L, [0] first in key order
+    logic [3:0]                      peaks;        // entries in L (0 .. 8)
+    acg_acq_peak_t [ACQ_MAX_GRP-1:0] gbest;        // group bests BEST[g]; 0 for g >= S / G
+    logic [31:0]                     srch_stall;   // cycles the search waited (SRCH_STALL)
     // Handover start values and the code of the peak's group
-    logic                        ho_valid;
-    logic [SIDX_W-1:0]           ho_sidx;
-    logic [NCO_W-1:0]            ho_cp_frac;
-    logic [NCO_W-1:0]            ho_step;
-    logic [NCO_W-1:0]            ho_fw;
-    logic [5:0]                  ho_mem_slot;
-    logic [13:0]                 ho_l2_init;
-    logic [13:0]                 ho_l2_out;
+    logic                            ho_valid;
+    logic [SIDX_W-1:0]               ho_sidx;
+    logic [NCO_W-1:0]                ho_cp_frac;
+    logic [NCO_W-1:0]                ho_step;
+    logic [NCO_W-1:0]                ho_fw;
+    logic [5:0]                      ho_mem_slot;
+    logic [13:0]                     ho_l2_init;
+    logic [13:0]                     ho_l2_out;
     // Throughput
-    logic [31:0]                 cyc_busy;
-    logic [31:0]                 cyc_job;
-    logic [31:0]                 blocks;
+    logic [31:0]                     cyc_busy;
+    logic [31:0]                     cyc_job;
+    logic [31:0]                     blocks;
   } acg_acq_res_t;
 
   // ------------------------------------------------------------------------------------------

@@ -158,6 +158,7 @@ module acg_jobq #(
 
   acg_jobq_run #(
       .D       (D),
+      .S       (CFG.acq_sections),
       .job_t   (job_t),
       .res_t   (res_t),
       .ho_req_t(ho_req_t),

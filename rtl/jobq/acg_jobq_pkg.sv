@@ -117,8 +117,14 @@ package acg_jobq_pkg;
   // ------------------------------------------------------------------------------------------
   // Result record (formats chapter, section Acquisition result record)
   // ------------------------------------------------------------------------------------------
-  localparam int unsigned REC_BEATS = 8;
+  // 8 + ceil(S / 2) beats: beats 8 and up hold the S group bests, two a beat.
+  localparam int unsigned REC_FIX_BEATS = 8;
+  localparam int unsigned REC_MAX_BEATS = 16;
+  localparam int unsigned REC_BEAT_W = 4;
   localparam logic [7:0] REC_TYPE_ACQ = 8'h02;
-  localparam logic [3:0] REC_LEN_M1 = 4'd7;
+
+  function automatic int unsigned rec_beats(int unsigned sections);
+    return REC_FIX_BEATS + (sections + 1) / 2;
+  endfunction
 
 endpackage

@@ -6,18 +6,20 @@
 //   confirmed result (STATUS 2) of a job with HO_EN and valid start values raises the
 //   handover request (template TPL, band and code fields of the job with the peak group's
 //   memory slot and LFSR 2 fields, start values from the result); takes the channel unit's
-//   answer (STATUS 3 with channel and generation, or 4); sends the 8-beat record on ring 1
-//   with the JOB_DONE event (and JOB_ERR for statuses 4 to 7); returns the entry to DONE.
+//   answer (STATUS 3 with channel and generation, or 4); sends the record of 8 + ceil(S / 2)
+//   beats on ring 1 with the JOB_DONE event (and JOB_ERR for statuses 4 to 7); returns the
+//   entry to DONE.
 // Latency: start to job_valid_o 17 cycles (15 RAM reads, one cycle of read latency, one to
 //   finish the capture); result to handover request 1 cycle; answer to the first record
-//   beat 1 cycle; record 8 consecutive cycles; without a handover the first beat follows the
-//   result by 1 cycle.
+//   beat 1 cycle; record 8 + ceil(S / 2) consecutive cycles; without a handover the first
+//   beat follows the result by 1 cycle.
 // Handshakes: job_valid_o / job_ready_i (job_o held until taken); res_valid_i valid only;
 //   ho_valid_o / ho_ready_i (ho_o held until taken), ho_rsp_i valid only (in or after the
 //   acceptance cycle); rec_o valid only; abort_o a level. The RAM read port is this module's
 //   whenever rd_en_o is high (the register block reads in the other cycles).
 module acg_jobq_run #(
     parameter  int unsigned D        = 16,
+    parameter  int unsigned S        = 16,
     parameter  type         job_t    = acg_pkg::acg_acq_job_t,
     parameter  type         res_t    = acg_pkg::acg_acq_res_t,
     parameter  type         ho_req_t = acg_pkg::acg_ho_req_t,
@@ -104,7 +106,7 @@ module acg_jobq_run #(
   logic    [           3:0] status_q;
   logic    [ CHAN_ID_W-1:0] ho_chan_q;
   logic    [     GEN_W-1:0] ho_gen_q;
-  logic    [           2:0] beat_q;
+  logic    [REC_BEAT_W-1:0] beat_q;
   logic    [          15:0] lat_q;
   logic                     ho_first_q;
   logic                     start;
@@ -123,7 +125,7 @@ module acg_jobq_run #(
   assign ho_need  = (res_i.status == ACQ_ST_CONFIRMED) && ho_en_q && res_i.ho_valid;
   // The channel unit's answer: in the acceptance cycle or later.
   assign ho_ans   = (((st_q == R_HO) && ho_ready_i) || (st_q == R_HO_RSP)) && ho_rsp_i.valid;
-  assign rec_last = (st_q == R_REC) && (beat_q == 3'(REC_BEATS - 1));
+  assign rec_last = (st_q == R_REC) && (beat_q == REC_BEAT_W'(rec_beats(S) - 1));
 
   always_comb begin : p_next
     st_d = st_q;
@@ -391,13 +393,14 @@ module acg_jobq_run #(
     if (!rst_ni) begin
       beat_q <= '0;
     end else if (st_q == R_REC) begin
-      beat_q <= beat_q + 3'd1;
+      beat_q <= beat_q + 1'b1;
     end else begin
       beat_q <= '0;
     end
   end
 
   acg_jobq_rec #(
+      .S    (S),
       .res_t(res_t)
   ) u_rec (
       .res_i    (res_q),
