@@ -91,6 +91,13 @@ module acg_acq #(
   logic            [       63:0]                       sum;
   logic            [       31:0]                       cnt;
   acg_acq_peak_t                                       vbest;
+  logic            [        3:0]                       peaks;
+  acg_acq_peak_t   [      S-1:0]                       gbest;
+  acg_acq_peak_t                                       best;
+  logic            [       31:0]                       srch_stall;
+  logic            [        2:0]                       peak_zc;
+  logic            [        1:0]                       peak_zb;
+  logic            [       31:0]                       peak_floor;
   logic                                                sat;
   logic                                                nc_sat;
   logic                                                post_abort;
@@ -175,6 +182,10 @@ module acg_acq #(
       .srch_i      (srch),
       .srch_done_o (srch_done),
       .list_o      (list),
+      .peaks_o     (peaks),
+      .gbest_o     (gbest),
+      .best_o      (best),
+      .stall_o     (srch_stall),
       .sum_o       (sum),
       .cnt_o       (cnt),
       .vbest_o     (vbest),
@@ -223,6 +234,10 @@ module acg_acq #(
       .srch_o        (srch),
       .srch_done_i   (srch_done),
       .list_i        (list),
+      .peaks_i       (peaks),
+      .gbest_i       (gbest),
+      .best_i        (best),
+      .stall_i       (srch_stall),
       .sum_i         (sum),
       .cnt_i         (cnt),
       .vbest_i       (vbest),
@@ -246,6 +261,9 @@ module acg_acq #(
       .car_aid_i     (car_aid),
       .grp_l2_init_i (grp_l2_init),
       .grp_l2_out_i  (grp_l2_out),
+      .peak_zc_i     (peak_zc),
+      .peak_zb_i     (peak_zb),
+      .peak_floor_i  (peak_floor),
       .sec_code_i    (sec_code),
       .st_search_o   (st_search),
       .st_verify_o   (st_verify),
@@ -296,6 +314,9 @@ module acg_acq #(
       .grp_l2_init_o(grp_l2_init),
       .grp_l2_out_o (grp_l2_out),
       .sec_code_o   (sec_code),
+      .peak_zc_o    (peak_zc),
+      .peak_zb_o    (peak_zb),
+      .peak_floor_o (peak_floor),
       .busy_i       (busy_o),
       .wait_i       (rd_wait),
       .search_i     (st_search),
@@ -309,7 +330,8 @@ module acg_acq #(
       .done_i       (res_valid_o),
       .cyc_busy_i   (cyc_busy),
       .cyc_job_i    (cyc_job),
-      .cyc_wait_i   (cyc_wait)
+      .cyc_wait_i   (cyc_wait),
+      .srch_stall_i (srch_stall)
   );
 
   // Assertions

@@ -53,6 +53,10 @@ module acg_acq_ctl #(
     output acg_acq_pkg::acg_acq_srch_t                     srch_o,
     input  logic                                           srch_done_i,
     input  acg_pkg::acg_acq_peak_t       [TOP-1:0]         list_i,
+    input  logic                         [    3:0]         peaks_i,
+    input  acg_pkg::acg_acq_peak_t       [  S-1:0]         gbest_i,
+    input  acg_pkg::acg_acq_peak_t                         best_i,
+    input  logic                         [   31:0]         stall_i,
     input  logic                         [   63:0]         sum_i,
     input  logic                         [   31:0]         cnt_i,
     input  acg_pkg::acg_acq_peak_t                         vbest_i,
@@ -79,6 +83,9 @@ module acg_acq_ctl #(
     input  logic                         [  S-1:0][  13:0] grp_l2_init_i,
     input  logic                         [  S-1:0][  13:0] grp_l2_out_i,
     input  logic                         [  127:0]         sec_code_i,
+    input  logic                         [    2:0]         peak_zc_i,
+    input  logic                         [    1:0]         peak_zb_i,
+    input  logic                         [   31:0]         peak_floor_i,
     output logic                                           st_search_o,
     output logic                                           st_verify_o,
     output logic                         [    7:0]         st_pass_o,
@@ -199,9 +206,15 @@ module acg_acq_ctl #(
   logic [S-1:0][13:0] grp_l2_init_q;
   logic [S-1:0][13:0] grp_l2_out_q;
   logic [127:0]       sec_code_q;
+  logic [  2:0]       peak_zc_q;
+  logic [  1:0]       peak_zb_q;
+  logic [ 31:0]       peak_floor_q;
 
   always_ff @(posedge clk_i) begin
     if (job_valid_i && job_ready_o) begin
+      peak_zc_q     <= peak_zc_i;
+      peak_zb_q     <= peak_zb_i;
+      peak_floor_q  <= peak_floor_i;
       job_q         <= job_i;
       start_sidx_q  <= job_i.start_now ? wr_job_band : job_i.start_sidx;
       car_aid_q     <= car_aid_i;
@@ -271,6 +284,15 @@ module acg_acq_ctl #(
   logic          [      6:0] u0_sec;
   logic          [NCO_W-1:0] fwv_q;
   acg_acq_peak_t             lst0_q;
+  acg_acq_srch_t             srch_pq;
+
+  // The search command with the job's peak list settings.
+  always_comb begin
+    srch_o       = srch_pq;
+    srch_o.zc    = peak_zc_q;
+    srch_o.zb    = peak_zb_q;
+    srch_o.floor = peak_floor_q;
+  end
 
   acg_acq_pseq #(
       .CFG  (CFG),
@@ -318,7 +340,7 @@ module acg_acq_ctl #(
       .pi_done_i      (pi_done_i),
       .srch_valid_o   (srch_valid_o),
       .srch_ready_i   (srch_ready_i),
-      .srch_o         (srch_o),
+      .srch_o         (srch_pq),
       .srch_done_i    (srch_done_i),
       .dump_busy_i    (dump_busy_i),
       .dump_pbuf_i    (dump_pbuf_i),
@@ -366,7 +388,7 @@ module acg_acq_ctl #(
 
   always_ff @(posedge clk_i) begin
     if (fin_noise_go) begin
-      lst0_q <= list_i[0];
+      lst0_q <= best_i;
     end
     if (fin_vratio_go) begin
       vbest_q <= vbest_i;
@@ -655,6 +677,11 @@ module acg_acq_ctl #(
       res_o.nc_sat     = nc_sat_i;
       res_o.noise      = noise;
       res_o.top        = list_i;
+      res_o.peaks      = peaks_i;
+      res_o.srch_stall = stall_i;
+      for (int g = 0; g < S; g++) begin
+        res_o.gbest[g] = gbest_i[g];
+      end
       res_o.best       = lst0_q;
       res_o.best_fw    = fwv_q;
       res_o.best_ratio = ratio;

@@ -149,17 +149,18 @@ module acg_acq_dump #(
 
   // The search fields other than these are not used by the dump.
   logic unused_cmd;
-  assign unused_cmd  = ^{cmd_q.phase_count, cmd_q.verify, cmd_q.first, cmd_q.map_dump};
+  assign unused_cmd  = ^{cmd_q.phase_count, cmd_q.verify, cmd_q.first, cmd_q.map_dump,
+                        cmd_q.dpass, cmd_q.zc, cmd_q.zb, cmd_q.floor};
 
-  assign busy_o      = (st_q != D_IDLE);
-  assign pbuf_o      = cmd_q.pbuf;
-  assign active_o    = (st_q == D_READ) || rd_v_q;
-  assign done_o      = (st_q == D_TAIL) && (tail_q == TAIL_W'(1));
-  assign done_job_o  = cmd_q.job_id;
+  assign busy_o = (st_q != D_IDLE);
+  assign pbuf_o = cmd_q.pbuf;
+  assign active_o = (st_q == D_READ) || rd_v_q;
+  assign done_o = (st_q == D_TAIL) && (tail_q == TAIL_W'(1));
+  assign done_job_o = cmd_q.job_id;
   assign done_pass_o = cmd_q.pass;
-  assign rd_o        = rd;
-  assign rd_pbuf_o   = cmd_q.pbuf;
-  assign rd_j_o      = j_q;
+  assign rd_o = rd;
+  assign rd_pbuf_o = cmd_q.pbuf;
+  assign rd_j_o = j_q;
 
   // ------------------------------------------------------------------------------------------
   // Word stages: the read's section, j and phase (read cycle), then the section's B MAG values

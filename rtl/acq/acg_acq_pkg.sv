@@ -75,6 +75,10 @@ package acg_acq_pkg;
     logic [ACQ_PH_W:0]   phase_count;  // valid cells have ph < phase_count (search passes)
     logic                verify;       // candidates only: section 0, j 0 .. 2, beta -1 .. 1
     logic                first;        // first search pass of the job: clear list, sums, flags
+    logic [7:0]          dpass;        // Doppler pass d = p div NW (absolute bin x = d B + b)
+    logic [2:0]          zc;           // exclusion zone: code cells (ACQ_PEAK_CFG, per job)
+    logic [1:0]          zb;           // exclusion zone: bins
+    logic [NC_W-1:0]     floor;        // FLOOR (ACQ_PEAK_FLOOR, per job)
     logic                map_dump;     // send the pass's MAG values to ring 2
     logic [7:0]          job_id;
   } acg_acq_srch_t;

@@ -353,6 +353,7 @@ module acg_acq_pseq #(
   // ------------------------------------------------------------------------------------------
   logic [    NW_W-1:0] s_w_q;
   logic [ACQ_PH_W-1:0] s_win_q;
+  logic [         7:0] s_d_q;  // Doppler pass of the next search pass
   logic                s_verify;
 
   assign s_verify     = (n_sst_q == npass);
@@ -369,16 +370,19 @@ module acg_acq_pseq #(
     srch_o.first       = (n_sst_q == '0);
     srch_o.map_dump    = job_i.map_dump && !s_verify;
     srch_o.job_id      = job_i.job_id;
+    srch_o.dpass       = s_d_q;
   end
 
   always_ff @(posedge clk_i) begin
     if (chk2_i) begin
       s_w_q   <= '0;
       s_win_q <= '0;
+      s_d_q   <= '0;
     end else if (srch_acc && !s_verify) begin
       if (s_w_q + 1'b1 == nw) begin
         s_w_q   <= '0;
         s_win_q <= '0;
+        s_d_q   <= s_d_q + 8'd1;
       end else begin
         s_w_q   <= s_w_q + 1'b1;
         s_win_q <= s_win_q + ACQ_PH_W'(gn);

@@ -3,7 +3,8 @@
 //   reset 174309), ACQ_JOBS, ACQ_CYC_BUSY, ACQ_CYC_JOB, ACQ_CYC_WAIT, ACQ_MAP_DONE (pass dumps
 //   completed, JOB_ID and PASS of the last one) and ACQ_GRP_L2 g at
 //   0x100 + 4 g for 1 <= g < S (RW), ACQ_SEC_CODE w at 0x040 + 4 w for w = 0 .. 3 (RW,
-//   secondary-code bits 32 w .. 32 w + 31). Any other offset answers err = 1 and changes nothing; a
+//   secondary-code bits 32 w .. 32 w + 31), ACQ_SRCH_STALL, ACQ_PEAK_CFG (RW, reset 0x102) and
+//   ACQ_PEAK_FLOOR (RW, reset 0). Any other offset answers err = 1 and changes nothing; a
 //   write to an RO register is ignored and answers OKAY; wstrb acts per byte. Keeps the job
 //   counter and the cycle counters of the last job (loaded when a result is issued).
 // Latency: response registered (acg_reg_resp), one cycle after valid; a write acts at the
@@ -27,6 +28,9 @@ module acg_acq_regs #(
     output logic [S-1:0][13:0] grp_l2_init_o,  // [0] unused (0): group 0 uses the descriptor
     output logic [S-1:0][13:0] grp_l2_out_o,
     output logic [127:0]       sec_code_o,
+    output logic [  2:0]       peak_zc_o,      // ACQ_PEAK_CFG ZC
+    output logic [  1:0]       peak_zb_o,      // ACQ_PEAK_CFG ZB
+    output logic [ 31:0]       peak_floor_o,   // ACQ_PEAK_FLOOR
     // Status
     input  logic               busy_i,
     input  logic               wait_i,
@@ -43,7 +47,8 @@ module acg_acq_regs #(
     input  logic               done_i,
     input  logic [ 31:0]       cyc_busy_i,
     input  logic [ 31:0]       cyc_job_i,
-    input  logic [ 31:0]       cyc_wait_i
+    input  logic [ 31:0]       cyc_wait_i,
+    input  logic [ 31:0]       srch_stall_i
 );
 
   import acg_pkg::*;
@@ -57,6 +62,11 @@ module acg_acq_regs #(
   localparam logic [SPAN_W-1:0] R_CYC_JOB = 15'h018;
   localparam logic [SPAN_W-1:0] R_CYC_WAIT = 15'h01C;
   localparam logic [SPAN_W-1:0] R_MAP_DONE = 15'h024;
+  localparam logic [SPAN_W-1:0] R_SRCH_STALL = 15'h020;
+  localparam logic [SPAN_W-1:0] R_PEAK_CFG = 15'h028;
+  localparam logic [SPAN_W-1:0] R_PEAK_FLOOR = 15'h02C;
+  localparam logic [2:0] PEAK_ZC_RESET = 3'd2;
+  localparam logic [1:0] PEAK_ZB_RESET = 2'd1;
   localparam logic [SPAN_W-1:0] R_GRP_L2 = 15'h100;
   localparam logic [SPAN_W-1:0] R_SEC_CODE = 15'h040;
   localparam int unsigned SEC_WORDS = 4;
@@ -86,6 +96,12 @@ module acg_acq_regs #(
   logic [SEC_WORDS-1:0][31:0] sec_code_q;
   logic [         31:0]       status_val;
   logic [         23:0]       car_aid_q;
+  logic                       wr_peak_cfg;
+  logic                       wr_peak_floor;
+  logic [          2:0]       peak_zc_q;
+  logic [          1:0]       peak_zb_q;
+  logic [         31:0]       peak_floor_q;
+  logic [         31:0]       srch_stall_q;
   logic [        S-1:0][13:0] l2_init_q;
   logic [        S-1:0][13:0] l2_out_q;
   logic [         31:0]       jobs_q;
@@ -107,11 +123,13 @@ module acg_acq_regs #(
   };
 
   always_comb begin
-    mapped     = 1'b0;
-    rd_value   = '0;
-    wr_car_aid = 1'b0;
-    wr_grp     = '0;
-    wr_sec     = '0;
+    mapped        = 1'b0;
+    rd_value      = '0;
+    wr_car_aid    = 1'b0;
+    wr_grp        = '0;
+    wr_sec        = '0;
+    wr_peak_cfg   = 1'b0;
+    wr_peak_floor = 1'b0;
     if (in_range) begin
       unique case (offset)
         R_INFO: begin
@@ -146,6 +164,20 @@ module acg_acq_regs #(
         R_MAP_DONE: begin
           mapped   = 1'b1;
           rd_value = {map_pass_q, map_job_q, map_cnt_q};
+        end
+        R_SRCH_STALL: begin
+          mapped   = 1'b1;
+          rd_value = srch_stall_q;
+        end
+        R_PEAK_CFG: begin
+          mapped      = 1'b1;
+          rd_value    = {22'd0, peak_zb_q, 5'd0, peak_zc_q};
+          wr_peak_cfg = reg_req_i.write;
+        end
+        R_PEAK_FLOOR: begin
+          mapped        = 1'b1;
+          rd_value      = peak_floor_q;
+          wr_peak_floor = reg_req_i.write;
         end
         default: ;
       endcase
@@ -233,7 +265,46 @@ module acg_acq_regs #(
     end
   end
 
-  assign sec_code_o    = sec_code_q;
+  assign sec_code_o = sec_code_q;
+
+  // Peak list settings: ACQ_PEAK_CFG ZC [2:0], ZB [9:8]; ACQ_PEAK_FLOOR.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peak_zc_q <= PEAK_ZC_RESET;
+      peak_zb_q <= PEAK_ZB_RESET;
+    end else if (access && wr_peak_cfg) begin
+      if (reg_req_i.wstrb[0]) begin
+        peak_zc_q <= reg_req_i.wdata[2:0];
+      end
+      if (reg_req_i.wstrb[1]) begin
+        peak_zb_q <= reg_req_i.wdata[9:8];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peak_floor_q <= '0;
+    end else if (access && wr_peak_floor) begin
+      for (int i = 0; i < 4; i++) begin
+        if (reg_req_i.wstrb[i]) begin
+          peak_floor_q[8*i+:8] <= reg_req_i.wdata[8*i+:8];
+        end
+      end
+    end
+  end
+
+  assign peak_zc_o    = peak_zc_q;
+  assign peak_zb_o    = peak_zb_q;
+  assign peak_floor_o = peak_floor_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      srch_stall_q <= '0;
+    end else if (done_i) begin
+      srch_stall_q <= srch_stall_i;
+    end
+  end
 
   // Reserved fields: ACQ_GRP_L2 [15:14] and [31:30], ACQ_CAR_AID [31:24].
   assign unused_wdata  = ^{reg_req_i.wdata[31:30], reg_req_i.wdata[15:14]};
