@@ -59,18 +59,28 @@ def desc_words(job, prio=0, ho_en=0, tpl=0):
     return w
 
 
-def res_dict(res, cyc_busy, cyc_job):
+def peak_dict(p):
+    """A model Peak (or None: an empty entry) as the job queue model's entry dictionary."""
+    if p is None:
+        return dict(phase=0, bin=0, section=0, mag=0, **{"pass": 0})
+    f = p.fields()
+    return dict(phase=f["phase"], bin=f["bin"], section=f["section"], mag=f["mag"],
+                **{"pass": f["pass_"]})
+
+
+def res_dict(res, cyc_busy, cyc_job, srch_stall=0):
     """An AcqResult as the field dictionary of the job queue model's record() (a search-only
-    job: no handover values)."""
-    f = res.best.fields()
-    top = [dict(phase=p.phase, bin=p.bin, section=p.section, mag=p.mag, **{"pass": p.pass_})
-           for p in res.top]
+    job: no handover values). srch_stall: the engine's SRCH_STALL (not modelled: the test
+    takes it from ACQ_SRCH_STALL or the record and checks it separately)."""
+    top = [peak_dict(p) for p in res.top] + [peak_dict(None)] * (8 - len(res.top))
+    S = res.sections
+    bests = [peak_dict(p) for p in res.bests] if res.bests else [peak_dict(None)] * S
     return dict(status=res.status, sat=res.sat, nc_sat=res.nc_sat, start_sidx=res.start_sidx,
-                noise=res.noise, best=dict(phase=f["phase"], bin=f["bin"], mag=f["mag"],
-                                           **{"pass": f["pass_"]}),
-                best_fw=res.best_fw, best_ratio=res.best_ratio, top=top, ho_valid=0,
-                ho_sidx=0, ho_cp_frac=0, ho_step=res.ho_step, ho_fw=res.ho_fw,
-                cyc_busy=cyc_busy, cyc_job=cyc_job, blocks=res.blocks)
+                noise=res.noise, best=peak_dict(res.best), best_fw=res.best_fw,
+                best_ratio=res.best_ratio, top=top, peaks=len(res.top), bests=bests,
+                srch_stall=srch_stall, ho_valid=0, ho_sidx=0, ho_cp_frac=0,
+                ho_step=res.ho_step, ho_fw=res.ho_fw, cyc_busy=cyc_busy, cyc_job=cyc_job,
+                blocks=res.blocks)
 
 
 def rq_for_band(band_i, band_q, bits, job, start, count):

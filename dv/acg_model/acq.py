@@ -11,19 +11,24 @@ A job runs as in the formats chapter:
 - NW phase windows x DOP_PASSES Doppler passes over the same input samples from the start
   sample: levels, coarse carrier removal with the pass's carrier word, integrate and dump
   with the code-rate NCO (residue), requantization to -7 .. +7;
-- per code group (ACQ_GRP_L2 g or MEM_SLOT + g overrides) the replica with BOC, the partial
+- per code group (ACQ_GRP_L2 g or MEM_SLOT + g overrides; its own secondary code: group 0
+  from the descriptor and ACQ_SEC_CODE 0, group g >= 1 from ACQ_SEC_CFG g and ACQ_SEC_CODE g)
+  the replica with BOC and secondary code, the partial
   correlations of every cell phase and block, the rotation of every bin, the coherent and
   non-coherent post-integrator with the SAT and NC_SAT flags;
-- valid cells, the top-eight list in the full tie order, SUM, CNT, NOISE, RATIO, detection;
-- the verification dwell on the data after the search data (replica advanced by MP) and the
-  confirmation;
+- valid cells, SUM, CNT, NOISE, the group bests BEST[g] and the best entry in the cell key
+  order, the distinct peak list L (candidates by the threshold of the step DL = 3 steps back,
+  the exclusion zone of ACQ_PEAK_CFG, ACQ_PEAK_FLOOR; distinct_list()), RATIO, detection;
+- the verification dwell with the best entry's group code and secondary code on the data after
+  the search data (replica advanced by MP) and the confirmation;
 - the handover start values at the verification data's first sample and the list of the
   code-period starts that the trackers find after it (period_starts());
 - HO_STEP and the correlation-map dump records.
 
 run_job() returns an AcqResult with the fields of acg_pkg::acg_acq_res_t that do not depend on
 cycles, and the extra values a test needs (the reader's end state, per-pass MAG arrays, the
-map-dump records).
+map-dump records, the number of list candidates). SRCH_STALL depends on the hardware's timing
+and is not modelled: result_record() takes it as an argument.
 """
 
 from dataclasses import dataclass, field
@@ -38,6 +43,9 @@ MASK32 = (1 << 32) - 1
 MASK16 = (1 << 16) - 1
 SIDX_MASK = (1 << 48) - 1
 ACQ_TOP = 8
+PEAK_DL = 3  # fixed lag of the distinct list's step threshold (formats chapter)
+PEAK_CFG_RESET = 0x102  # ACQ_PEAK_CFG: ZC [2:0] = 2, ZB [9:8] = 1
+SRCH_STALL_MAX = (1 << 15) - 1  # record field [127:113] of beat 6 saturates
 ZQ_MAX = 7  # requantized sample, -7 .. +7
 COH_MAX = (1 << 15) - 1  # ssat_16
 NC_MAX = MASK32  # usat_32
@@ -67,10 +75,38 @@ ACQ_JOBS = 0x010
 ACQ_CYC_BUSY = 0x014
 ACQ_CYC_JOB = 0x018
 ACQ_CYC_WAIT = 0x01C
+ACQ_SRCH_STALL = 0x020  # cycles the last job's search waited on its candidate queue
 ACQ_MAP_DONE = 0x024  # [15:0] pass dumps completed, [23:16] JOB_ID, [31:24] PASS of the last
+ACQ_PEAK_CFG = 0x028  # [2:0] ZC, [9:8] ZB
+ACQ_PEAK_FLOOR = 0x02C
 ACQ_STATUS_MAP = 1 << 4  # ACQ_STATUS: a map dump runs
 ACQ_GRP_L2 = 0x100  # + 4 g, 1 <= g < S
-ACQ_SEC_CODE = 0x040  # + 4 w, w = 0 .. 3: secondary-code bits 32 w .. 32 w + 31
+ACQ_SEC_CODE = 0x040  # + 4 w, w = 0 .. 3: group 0's secondary-code bits 32 w .. 32 w + 31
+ACQ_SEC_CODE_G = 0x200  # + 16 g + 4 w, 0 <= g < S (group 0 is the storage of 0x040 .. 0x04C)
+ACQ_SEC_CFG = 0x300  # + 4 g, 1 <= g < S: [6:0] SEC_LEN (0 means 128), [14:8] SEC_START
+
+
+def res_beats(S):
+    """Beats of the acquisition result record: LEN_M1 + 1 = 8 + ceil(S / 2)."""
+    return 8 + (S + 1) // 2
+
+
+def sec_cfg_value(sec_len, sec_start):
+    """ACQ_SEC_CFG g value of a group's SEC_LEN (0 means 128) and SEC_START."""
+    return (sec_len & 0x7F) | ((sec_start & 0x7F) << 8)
+
+
+def group_sec(job, g, sec_cfg=None):
+    """(SL, SEC_START) of code group g: group 0 from the descriptor, g >= 1 from ACQ_SEC_CFG g
+    (sec_cfg: dict g -> register value, reset 0: SEC_LEN 128, SEC_START 0). SL = 1 and
+    SEC_START = 0 without SEC_EN (SEC_EN of the descriptor applies to every group)."""
+    if not job.sec_en:
+        return 1, 0
+    if g == 0:
+        return job.sl(), job.sec_start
+    v = (sec_cfg or {}).get(g, 0)
+    sl = v & 0x7F
+    return (sl if sl else 128), (v >> 8) & 0x7F
 
 
 def s32(x):
@@ -262,7 +298,9 @@ class AcqResult:
     best: Peak = field(default_factory=Peak)
     best_fw: int = 0
     best_ratio: int = 0
-    top: list = field(default_factory=list)
+    top: list = field(default_factory=list)  # the distinct peak list L (Peak entries)
+    bests: list = field(default_factory=list)  # BEST[g], g = 0 .. S - 1 (None for g >= NG)
+    sections: int = 0  # S: the record has 8 + ceil(S / 2) beats
     ho_mem_slot: int = 0
     ho_l2_init: int = 0
     ho_l2_out: int = 0
@@ -281,6 +319,12 @@ class AcqResult:
     verify_samples: int = 0
     verify_mag: np.ndarray = None  # [3][3] candidates (i, beta + 1)
     map_records: list = field(default_factory=list)  # list of lists of 128-bit beats
+    candidates: int = 0  # candidates of the distinct list (cells at or above their threshold)
+
+    @property
+    def peaks(self):
+        """PEAKS: entries in the distinct peak list."""
+        return len(self.top)
 
 
 class BandSamples:
@@ -303,10 +347,11 @@ class BandSamples:
         return self.xi[lo:lo + count], self.xq[lo:lo + count]
 
 
-def check_job(job, hw):
+def check_job(job, hw, sec_cfg=None):
     """Job checks of the formats chapter: True when the job is refused with STATUS 7
     (including NW * DOP_PASSES > 255: every pass number, the verification pass's included,
-    fits the 8-bit PASS field)."""
+    fits the 8-bit PASS field, and with SEC_EN a SEC_START >= SL of any code group g < NG,
+    group g >= 1 from ACQ_SEC_CFG g in sec_cfg)."""
     job.check_fields()
     S = hw["acq_sections"]
     N = hw["acq_taps"]
@@ -319,8 +364,11 @@ def check_job(job, hw):
         return True
     if job.phase_start >= lc or job.phase_count > lc:
         return True
-    if job.sec_en and job.sec_start >= job.sl():
-        return True
+    if job.sec_en:
+        for g in range(S >> job.group):
+            sl, st = group_sec(job, g, sec_cfg)
+            if st >= sl:
+                return True
     if job.code_len < 32:
         return True
     if job.code_step * (1 << job.log2_spc) >= (1 << 32):
@@ -337,14 +385,78 @@ def check_job(job, hw):
     return False
 
 
+def distinct_list(passes, nw, B, phase_count, zc, zb, floor, dl=PEAK_DL):
+    """The distinct peak list L of the formats chapter (section Acquisition engine, Distinct
+    peak list L) over the search passes (PassOut, in pass order; p = d * NW + w). Visiting
+    order: pass by pass, step j = 0 .. N - 1 of a pass holds phase index j of every section, in
+    section order, then bin order; step t = q * N + j. The threshold of step t is
+    max(FLOOR, MAG of L's eighth entry (0 with fewer)) as L stood after the steps up to
+    t - 1 - DL; a valid cell at or above it is a candidate and is processed against L as it
+    stands. Returns (L, candidates): L as a list of (key, x) with key = (-MAG, p, g, ph, b) (a
+    smaller key comes first) and x = d * B + b the absolute bin."""
+    lst = []
+    l8 = []  # MAG of the eighth entry after each step (0 with fewer than eight)
+    ncand = 0
+    t = 0
+    for po in passes:
+        S, N, _ = po.mag.shape
+        d = po.p // nw
+        valid = po.ph < phase_count  # [S][N]
+        for j in range(N):
+            thr = floor
+            if t - 1 - dl >= 0:
+                thr = max(floor, l8[t - 1 - dl])
+            m = po.mag[:, j, :]  # [S][B]
+            ok = (m >= thr) & valid[:, j][:, None]
+            for s, b in zip(*np.nonzero(ok)):  # row-major: section, then bin
+                ncand += 1
+                key = (-int(m[s, b]), int(po.p), int(po.grp[s]), int(po.ph[s, j]), int(b))
+                _list_insert(lst, key, d * B + int(b), zc, zb)
+            l8.append(-lst[ACQ_TOP - 1][0][0] if len(lst) == ACQ_TOP else 0)
+            t += 1
+    return lst, ncand
+
+
+def _list_insert(lst, key, x, zc, zb):
+    """Process one candidate (key, x) against L (sorted by key), in place."""
+    g, ph = key[2], key[3]
+    zone = [i for i, (k, xe) in enumerate(lst)
+            if k[2] == g and abs(k[3] - ph) <= zc and abs(xe - x) <= zb]
+    if zone:
+        if all(key < lst[i][0] for i in zone):
+            for i in reversed(zone):
+                del lst[i]
+        else:
+            return
+    elif len(lst) >= ACQ_TOP:
+        if key < lst[ACQ_TOP - 1][0]:
+            del lst[ACQ_TOP - 1]
+        else:
+            return
+    pos = 0
+    while pos < len(lst) and lst[pos][0] < key:
+        pos += 1
+    lst.insert(pos, (key, x))
+
+
+def key_peak(key, B):
+    """Peak entry of a cell key (-MAG, p, g, ph, b)."""
+    return Peak(phase=key[3] & MASK16, bin=key[4] - B // 2, section=key[2], pass_=key[1],
+                mag=-key[0])
+
+
 class AcqModel:
     """The engine's job model for one configuration (hw: acg_model.cfg dict).
 
     mem: memory-code slots (dict or list: slot -> array of code_chips logic chips);
     grp_l2: dict g -> ACQ_GRP_L2 g register value (1 <= g < S); car_aid: ACQ_CAR_AID;
-    sec_code: the secondary code of ACQ_SEC_CODE 0 .. 3 (chip k is bit k)."""
+    sec_code: group 0's secondary code of ACQ_SEC_CODE 0 .. 3 (chip k is bit k); sec_codes:
+    dict g -> ACQ_SEC_CODE g 0 .. 3 as one 128-bit number (g >= 1; g = 0 overrides sec_code);
+    sec_cfg: dict g -> ACQ_SEC_CFG g (1 <= g < S, reset 0); peak_cfg: ACQ_PEAK_CFG (ZC [2:0],
+    ZB [9:8]); peak_floor: ACQ_PEAK_FLOOR."""
 
-    def __init__(self, hw, mem=None, grp_l2=None, car_aid=CAR_AID_RESET, sec_code=0):
+    def __init__(self, hw, mem=None, grp_l2=None, car_aid=CAR_AID_RESET, sec_code=0,
+                 sec_codes=None, sec_cfg=None, peak_cfg=PEAK_CFG_RESET, peak_floor=0):
         self.hw = hw
         self.S = hw["acq_sections"]
         self.N = hw["acq_taps"]
@@ -352,8 +464,20 @@ class AcqModel:
         self.mem = mem if mem is not None else {}
         self.grp_l2 = dict(grp_l2 or {})
         self.car_aid = car_aid
-        self.sec_code = sec_code  # ACQ_SEC_CODE 0 .. 3 as one 128-bit number
+        self.sec_codes = dict(sec_codes or {})
+        self.sec_codes.setdefault(0, sec_code)
+        self.sec_code = self.sec_codes[0]  # ACQ_SEC_CODE 0 .. 3 as one 128-bit number
+        self.sec_cfg = dict(sec_cfg or {})
+        self.zc = peak_cfg & 0x7
+        self.zb = (peak_cfg >> 8) & 0x3
+        self.peak_floor = peak_floor & MASK32
         self._code_cache = {}
+
+    def group_sec(self, job, g):
+        """(SL, SEC_START, SEC_CODE) of code group g (SEC_CODE 0 without SEC_EN)."""
+        sl, st = group_sec(job, g, self.sec_cfg)
+        code = self.sec_codes.get(g, 0) if job.sec_en else 0
+        return sl, st, code
 
     # ------------------------------------------------------------------ codes
     def group_code(self, job, g):
@@ -432,17 +556,18 @@ class AcqModel:
         return zi, zq, nstart, last + 1, int(tot[last]) & MASK32
 
     # ------------------------------------------------------------------ correlator
-    def correlate(self, job, rep, zi, zq, ph0, nph, adv):
+    def correlate(self, job, rep, zi, zq, ph0, nph, adv, g=0):
         """Partial correlations P[ph][k] for the cell phases ph0 .. ph0 + nph - 1 (offsets
         from PHASE_START) and every block k, replica index advanced by adv:
         u = (PHASE_START + adv + ph + kN + t) mod LC. With SEC_EN the replica sample of the
         unreduced index U = PHASE_START + adv + ph + kN + t is c[U mod LC] times the sign of
-        SEC_CODE[(SEC_START + floor(U / LC)) mod SL]. Returns (PI, PQ), int64 [nph][K]."""
+        SEC_CODE[(SEC_START + floor(U / LC)) mod SL] of code group g. Returns (PI, PQ), int64
+        [nph][K]."""
         N = self.N
         lc = len(rep)
-        sl = job.sl()
+        sl, sec_start, sec_code = self.group_sec(job, g)
         if job.sec_en:
-            sec = np.array([1 - 2 * ((self.sec_code >> k) & 1) for k in range(sl)],
+            sec = np.array([1 - 2 * ((sec_code >> k) & 1) for k in range(sl)],
                            dtype=np.float64)
         else:
             sec = np.ones(1, dtype=np.float64)
@@ -454,7 +579,7 @@ class AcqModel:
         for k in range(K):
             base = job.phase_start + adv + ph0 + k * N
             uf = base + off
-            seg = repf[uf % lc] * sec[(job.sec_start * job.sec_en + uf // lc) % sl]
+            seg = repf[uf % lc] * sec[(sec_start + uf // lc) % sl]
             win = np.lib.stride_tricks.sliding_window_view(seg, N)  # [nph][N]
             zb = np.stack((zi[k * N:(k + 1) * N], zq[k * N:(k + 1) * N]), axis=1)
             prod = win @ zb.astype(np.float64)  # exact: |P| <= 7 N
@@ -533,7 +658,7 @@ class AcqModel:
         sat = nc_sat = 0
         for gi, g in enumerate(groups):
             rep = self.replica(job, g)
-            pi, pq = self.correlate(job, rep, zi, zq, ph0, nph, adv)
+            pi, pq = self.correlate(job, rep, zi, zq, ph0, nph, adv, g)
             ri, rq = self.rotate(job, pi, pq, nstart)
             m, s_, n_ = self.post_integrate(job, ri, rq)
             sat |= s_
@@ -577,7 +702,8 @@ class AcqModel:
         took). Returns an AcqResult."""
         S, N, B = self.S, self.N, self.B
         res = AcqResult()
-        if check_job(job, self.hw):
+        res.sections = S
+        if check_job(job, self.hw, self.sec_cfg):
             res.status = ST_DESC_ERR
             return res
         s0 = job.start_sidx if start_sidx is None else start_sidx
@@ -614,14 +740,22 @@ class AcqModel:
         allc = np.concatenate(cells, axis=0)
         res.sum_ = int(allc[:, 0].sum())
         res.cnt = int(allc.shape[0])
+        # cell key order: larger MAG, then lower p, g, ph, b
         order = np.lexsort((allc[:, 4], allc[:, 3], allc[:, 2], allc[:, 1], -allc[:, 0]))
-        top = []
-        for r in order[:ACQ_TOP]:
-            mag, p, g, ph, b = (int(v) for v in allc[r])
-            top.append(Peak(phase=ph & MASK16, bin=b - B // 2, section=g, pass_=p, mag=mag))
-        res.top = top
+        grp_sorted = allc[order, 2]
+        res.bests = [None] * S
+        for g in range(ng):
+            hit = np.nonzero(grp_sorted == g)[0]
+            if len(hit):
+                mag, p, gg, ph, b = (int(v) for v in allc[order[hit[0]]])
+                res.bests[g] = Peak(phase=ph & MASK16, bin=b - B // 2, section=gg, pass_=p,
+                                    mag=mag)
+        mag, p, g, ph, b = (int(v) for v in allc[order[0]])
+        best = Peak(phase=ph & MASK16, bin=b - B // 2, section=g, pass_=p, mag=mag)
+        lst, res.candidates = distinct_list(res.passes, nw, B, job.phase_count, self.zc,
+                                            self.zb, self.peak_floor)
+        res.top = [key_peak(k, B) for k, _ in lst]
         res.noise = min(res.sum_ // res.cnt, MASK32)
-        best = top[0]
         best_fw_pass = (job.dop_centre + (best.pass_ // nw) * B * job.dop_step) & MASK32
         res.best = Peak(**vars(best))
         res.best_fw = (best_fw_pass + best.bin * job.dop_step) & MASK32
@@ -680,26 +814,40 @@ class AcqModel:
         return res
 
 
+def peak_word(pk):
+    """64-bit entry of the list or group bests (beats 2 .. 5 and 8 ..): [15:0] PHASE, [23:16]
+    BIN, [27:24] SECTION, [31:28] PASS (low 4 bits), [63:32] MAG; None gives 0."""
+    if pk is None:
+        return 0
+    e = pk.fields()
+    return (e["phase"] | (e["bin"] << 16) | (e["section"] << 24) | ((e["pass_"] & 0xF) << 28)
+            | (e["mag"] << 32))
+
+
 def result_record(res, job_id, cyc_busy=0, cyc_job=0, ho_chan=0, ho_gen=0, ho_valid=0,
-                  ho_sidx=0, ho_cp_frac=0):
-    """The 8 beats of the acquisition result record (formats chapter) from an AcqResult."""
-    b = [0] * 8
-    b[0] = (RES_TYPE | (7 << 8) | ((job_id & 0xFF) << 16) | ((res.status & 0xF) << 24)
-            | (res.sat << 28) | (res.nc_sat << 29) | ((ho_chan & 0x7F) << 32)
-            | ((ho_gen & 0xF) << 39) | ((res.start_sidx & SIDX_MASK) << 48)
-            | ((res.noise & MASK32) << 96))
+                  ho_sidx=0, ho_cp_frac=0, srch_stall=0, sections=None):
+    """The 8 + ceil(S / 2) beats of the acquisition result record (formats chapter) from an
+    AcqResult (S: res.sections, or sections). srch_stall: the engine's SRCH_STALL count (not
+    modelled; the record field saturates at 2^15 - 1)."""
+    S = sections if sections is not None else res.sections
+    assert S >= 1, "result_record needs the number of sections"
+    nb = res_beats(S)
+    b = [0] * nb
+    b[0] = (RES_TYPE | ((nb - 1) << 8) | ((len(res.top) & 0xF) << 12) | ((job_id & 0xFF) << 16)
+            | ((res.status & 0xF) << 24) | (res.sat << 28) | (res.nc_sat << 29)
+            | ((ho_chan & 0x7F) << 32) | ((ho_gen & 0xF) << 39)
+            | ((res.start_sidx & SIDX_MASK) << 48) | ((res.noise & MASK32) << 96))
     f = res.best.fields()
     b[1] = (f["phase"] | (f["bin"] << 16) | (f["pass_"] << 24) | ((res.best_fw & MASK32) << 32)
             | (f["mag"] << 64) | ((res.best_ratio & MASK32) << 96))
     for q, pk in enumerate(res.top):
-        e = pk.fields()
-        v = e["phase"] | (e["bin"] << 16) | (e["section"] << 24) | ((e["pass_"] & 0xF) << 28) \
-            | (e["mag"] << 32)
-        b[2 + q // 2] |= v << (64 * (q % 2))
+        b[2 + q // 2] |= peak_word(pk) << (64 * (q % 2))
     b[6] = ((ho_sidx & SIDX_MASK) | ((res.ho_step & MASK32) << 48) | ((res.ho_fw & MASK32) << 80)
-            | ((ho_valid & 1) << 112))
+            | ((ho_valid & 1) << 112) | (min(srch_stall, SRCH_STALL_MAX) << 113))
     b[7] = ((cyc_busy & MASK32) | ((cyc_job & MASK32) << 32) | ((res.blocks & MASK32) << 64)
             | ((ho_cp_frac & MASK32) << 96))
+    for g, pk in enumerate(res.bests[:S]):
+        b[8 + g // 2] |= peak_word(pk) << (64 * (g % 2))
     return b
 
 

@@ -5,7 +5,8 @@ chapter (acquisition result record).
 The model keeps the descriptor ring (16 words an entry, reserved bits stored as 0), the entry
 states with PRIO and submission order, chooses the next job (highest PRIO, then oldest), decodes
 a descriptor into the engine's job fields (acg_acq_job_t), builds the handover request
-(acg_ho_req_t) of a confirmed result and the 8-beat result record (128-bit beats).
+(acg_ho_req_t) of a confirmed result and the result record of 8 + ceil(S / 2) 128-bit beats
+(S: the engine's sections; beats 8 and up hold the group bests).
 """
 
 from dataclasses import dataclass, field
@@ -130,22 +131,30 @@ def final_status(words, res, ho_rsp):
 
 
 def peak_bits(p):
-    """One top-eight entry, 64 bits: [15:0] PHASE, [23:16] BIN, [27:24] SECTION, [31:28] PASS
-    (low 4 bits), [63:32] MAG."""
+    """One list or group-best entry, 64 bits: [15:0] PHASE, [23:16] BIN, [27:24] SECTION,
+    [31:28] PASS (low 4 bits), [63:32] MAG."""
     return ((p["phase"] & 0xFFFF) | (p["bin"] & 0xFF) << 16 | (p["section"] & 0xF) << 24
             | (p["pass"] & 0xF) << 28 | (p["mag"] & MASK32) << 32)
 
 
+SRCH_STALL_MAX = (1 << 15) - 1
+
+
 def record(words, res, ho_rsp):
-    """The 8 beats (128-bit integers) of the acquisition result record."""
+    """The 8 + ceil(S / 2) beats (128-bit integers) of the acquisition result record. res: the
+    engine's result fields; "top" the eight list entries (entries at or above "peaks" as the
+    engine gives them: 0), "bests" the S group-best entries, "srch_stall" the full count."""
     j = decode_job(words)
     st = final_status(words, res, ho_rsp)
+    S = len(res["bests"])
+    nb = 8 + (S + 1) // 2
     ho_chan = ho_rsp["chan"] if st == ST_HO else 0
     ho_gen = ho_rsp["gen"] if st == ST_HO else 0
     ho_vals = st in (ST_CONF, ST_HO, ST_HO_FAIL) and res["ho_valid"] == 1
-    b0 = (0x02 | 7 << 8 | j["job_id"] << 16 | st << 24 | (res["sat"] & 1) << 28
-          | (res["nc_sat"] & 1) << 29 | (ho_chan & 0x7F) << 32 | (ho_gen & 0xF) << 39
-          | (res["start_sidx"] & MASK48) << 48 | (res["noise"] & MASK32) << 96)
+    b0 = (0x02 | (nb - 1) << 8 | (res["peaks"] & 0xF) << 12 | j["job_id"] << 16 | st << 24
+          | (res["sat"] & 1) << 28 | (res["nc_sat"] & 1) << 29 | (ho_chan & 0x7F) << 32
+          | (ho_gen & 0xF) << 39 | (res["start_sidx"] & MASK48) << 48
+          | (res["noise"] & MASK32) << 96)
     bp = res["best"]
     b1 = ((bp["phase"] & 0xFFFF) | (bp["bin"] & 0xFF) << 16 | (bp["pass"] & 0xFF) << 24
           | (res["best_fw"] & MASK32) << 32 | (bp["mag"] & MASK32) << 64
@@ -153,16 +162,31 @@ def record(words, res, ho_rsp):
     tops = []
     for b in range(4):
         tops.append(peak_bits(res["top"][2 * b]) | peak_bits(res["top"][2 * b + 1]) << 64)
+    stall = min(res["srch_stall"], SRCH_STALL_MAX) << 113
     if ho_vals:
         b6 = ((res["ho_sidx"] & MASK48) | (res["ho_step"] & MASK32) << 48
-              | (res["ho_fw"] & MASK32) << 80 | 1 << 112)
+              | (res["ho_fw"] & MASK32) << 80 | 1 << 112 | stall)
         cp = res["ho_cp_frac"] & MASK32
     else:
-        b6 = 0
+        b6 = stall
         cp = 0
     b7 = ((res["cyc_busy"] & MASK32) | (res["cyc_job"] & MASK32) << 32
           | (res["blocks"] & MASK32) << 64 | cp << 96)
-    return [b0, b1] + tops + [b6, b7]
+    bests = []
+    for b in range(nb - 8):
+        v = peak_bits(res["bests"][2 * b])
+        if 2 * b + 1 < S:
+            v |= peak_bits(res["bests"][2 * b + 1]) << 64
+        bests.append(v)
+    return [b0, b1] + tops + [b6, b7] + bests
+
+
+def record_peaks(beats):
+    return bits(beats[0], 12, 4)
+
+
+def record_srch_stall(beats):
+    return bits(beats[6], 113, 15)
 
 
 def record_status(beats):
