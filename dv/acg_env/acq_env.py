@@ -12,8 +12,9 @@ AcqTestBase plays the engine's neighbours one core cycle at a time:
   after the job's result, into the next job;
 - host: the engine's register port and the code RAM's host window (memory codes).
 Every result is compared with the job model (acg_model.acq) run on the samples the test wrote:
-status, SAT, NC_SAT, START_SIDX, NOISE, the best peak with CAR_FW and RATIO, the top-eight list,
-BLOCKS, CYC_BUSY = BLOCKS x N, CYC_JOB + CYC_WAIT against the cycles the test counted, the
+status, SAT, NC_SAT, START_SIDX, NOISE, the best peak with CAR_FW and RATIO, PEAKS and the
+distinct peak list (entries at and above PEAKS 0), the group bests (0 for groups at or above NG),
+BLOCKS, CYC_BUSY = BLOCKS x N, SRCH_STALL against ACQ_SRCH_STALL (not modelled: timing), CYC_JOB + CYC_WAIT against the cycles the test counted, the
 handover start values against the model's list of code-period starts, HO_STEP, HO_FW and the
 group code, and the map-dump records.
 
@@ -50,6 +51,9 @@ RES_SCALARS = ["status", "sat", "nc_sat", "start_sidx", "noise", "best_phase", "
                "ho_sidx", "ho_cp_frac", "ho_step", "ho_fw", "ho_mem_slot", "ho_l2_init",
                "ho_l2_out", "cyc_busy", "cyc_job", "blocks"]
 TOP_FIELDS = [("phase", 16), ("bin", 8), ("section", 4), ("pass", 8), ("mag", 32)]
+# result fields of the distinct list, the group bests and the search stall (flat bench ports
+# res_peaks_o, res_srch_stall_o, res_bests_<field>_o with S entries packed like res_top_*)
+NEW_RES_PORTS = ["res_peaks_o", "res_srch_stall_o"] + [f"res_bests_{n}_o" for n, _ in TOP_FIELDS]
 ABORT_LIMIT = 400  # cycles from abort_i to the STATUS 5 result
 
 
@@ -68,6 +72,7 @@ class JobRun:
     abort_cycle: int = None
     map_last_cycle: int = None  # cycle of the last map beat seen
     w_accept: int = None  # wstat wr_sidx of the job's band in the accepting cycle
+    srch_stall_reg: int = None  # ACQ_SRCH_STALL read after the result
 
     def map_records(self):
         recs = []
@@ -108,7 +113,11 @@ class AcqTestBase(AcgTestBase):
         self.mem = {}  # memory-code slots loaded
         self.grp_l2 = {}
         self.car_aid = am.CAR_AID_RESET
-        self.sec_code = 0
+        self.sec_codes = {0: 0}  # g -> ACQ_SEC_CODE g 0 .. 3
+        self.sec_cfg = {}  # g -> ACQ_SEC_CFG g
+        self.peak_cfg = am.PEAK_CFG_RESET
+        self.peak_floor = 0
+        self.missing_ports = None
         self.cycle = -1
         self.cur = None  # JobRun in flight
         self.prev_run = None  # the job before it (its map dump may still run)
@@ -256,7 +265,7 @@ class AcqTestBase(AcgTestBase):
 
     def dump_records(self, job):
         """Map records of a job's search passes (S N / 4 a pass)."""
-        if am.check_job(job, self.hw):
+        if am.check_job(job, self.hw, self.sec_cfg):
             return 0
         gn = (1 << job.group) * self.N
         return -(-job.phase_count // gn) * job.dop_passes * self.S * self.N // 4
@@ -282,15 +291,28 @@ class AcqTestBase(AcgTestBase):
     def _read_result(self):
         d = self.dut
         r = {n: int(getattr(d, f"res_{n}_o").value) for n in RES_SCALARS}
-        top = []
-        for q in range(am.ACQ_TOP):
-            e = {}
-            for name, w in TOP_FIELDS:
-                v = int(getattr(d, f"res_top_{name}_o").value)
-                e[name] = (v >> (w * q)) & ((1 << w) - 1)
-            top.append(e)
-        r["top"] = top
+        r["top"] = self._read_entries("top", am.ACQ_TOP)
+        if self.missing_ports is None:
+            self.missing_ports = [n for n in NEW_RES_PORTS if not hasattr(d, n)]
+            if self.missing_ports:
+                self.error(f"the bench has no result ports {self.missing_ports}: PEAKS, "
+                           f"SRCH_STALL and the group bests cannot be checked")
+        if self.missing_ports:
+            r["peaks"] = r["srch_stall"] = None
+            r["bests"] = None
+        else:
+            r["peaks"] = int(d.res_peaks_o.value)
+            r["srch_stall"] = int(d.res_srch_stall_o.value)
+            r["bests"] = self._read_entries("bests", self.S)
         return r
+
+    def _read_entries(self, name, count):
+        d = self.dut
+        out = []
+        vals = {fn: int(getattr(d, f"res_{name}_{fn}_o").value) for fn, _ in TOP_FIELDS}
+        for q in range(count):
+            out.append({fn: (vals[fn] >> (w * q)) & ((1 << w) - 1) for fn, w in TOP_FIELDS})
+        return out
 
     # ------------------------------------------------------------------ stimulus
     def queue_samples(self, band, i_codes, q_codes):
@@ -349,11 +371,34 @@ class AcqTestBase(AcgTestBase):
         await self.wr(am.ACQ_BASE + am.ACQ_CAR_AID, v)
         self.car_aid = v & 0xFFFFFF
 
-    async def set_sec_code(self, v):
-        """Write the 128-bit secondary code into ACQ_SEC_CODE 0 .. 3 (chip k is bit k)."""
+    async def set_sec_code(self, v, g=0, alias=True):
+        """Write a 128-bit secondary code (chip k is bit k) of code group g into ACQ_SEC_CODE
+        g 0 .. 3 (0x200 + 16 g + 4 w; group 0 at 0x040 + 4 w with alias, its other
+        address)."""
         for w in range(4):
-            await self.wr(am.ACQ_BASE + am.ACQ_SEC_CODE + 4 * w, (v >> (32 * w)) & MASK32)
-        self.sec_code = v
+            if g == 0 and alias:
+                a = am.ACQ_SEC_CODE + 4 * w
+            else:
+                a = am.ACQ_SEC_CODE_G + 16 * g + 4 * w
+            await self.wr(am.ACQ_BASE + a, (v >> (32 * w)) & MASK32)
+        self.sec_codes[g] = v
+        if g == 0:
+            self.sec_code = v
+
+    async def set_sec_cfg(self, g, sec_len, sec_start):
+        """ACQ_SEC_CFG g (1 <= g < S): SEC_LEN (0 means 128) and SEC_START of code group g."""
+        v = am.sec_cfg_value(sec_len, sec_start)
+        await self.wr(am.ACQ_BASE + am.ACQ_SEC_CFG + 4 * g, v)
+        self.sec_cfg[g] = v
+
+    async def set_peak_cfg(self, zc, zb):
+        v = (zc & 7) | ((zb & 3) << 8)
+        await self.wr(am.ACQ_BASE + am.ACQ_PEAK_CFG, v)
+        self.peak_cfg = v
+
+    async def set_peak_floor(self, v):
+        await self.wr(am.ACQ_BASE + am.ACQ_PEAK_FLOOR, v)
+        self.peak_floor = v & MASK32
 
     async def load_mem(self, slot, chips):
         """Write a memory code (logic chips, at most code_chips) into a slot through the code
@@ -374,7 +419,8 @@ class AcqTestBase(AcgTestBase):
 
     def model(self):
         return am.AcqModel(self.hw, mem=self.mem, grp_l2=self.grp_l2, car_aid=self.car_aid,
-                           sec_code=self.sec_code)
+                           sec_codes=self.sec_codes, sec_cfg=self.sec_cfg,
+                           peak_cfg=self.peak_cfg, peak_floor=self.peak_floor)
 
     # ------------------------------------------------------------------ plans
     async def load_plan(self, plan):
@@ -388,6 +434,14 @@ class AcqTestBase(AcgTestBase):
             await self.set_car_aid(plan.car_aid)
         if plan.sec_code:
             await self.set_sec_code(plan.sec_code)
+        for g, v in plan.sec_codes.items():
+            await self.set_sec_code(v, g)
+        for g, (n, st) in plan.sec_cfg.items():
+            await self.set_sec_cfg(g, n, st)
+        if plan.peak_cfg is not None:
+            await self.set_peak_cfg(plan.peak_cfg & 7, (plan.peak_cfg >> 8) & 3)
+        if plan.peak_floor is not None:
+            await self.set_peak_floor(plan.peak_floor)
         for b, (i, q) in plan.samples.items():
             self.queue_samples(b, i, q)
         await self.wait_written()
@@ -415,7 +469,7 @@ class AcqTestBase(AcgTestBase):
     def job_limit(self, job):
         """A generous bound on a job's cycles (a hang fails the job, not the whole run): eight
         times its compute cycles, two cycles per map-dump beat, a fixed allowance."""
-        if am.check_job(job, self.hw):
+        if am.check_job(job, self.hw, self.sec_cfg):
             return 2000
         gn = (1 << job.group) * self.N
         passes = -(-job.phase_count // gn) * job.dop_passes + job.verify_en
@@ -512,12 +566,7 @@ class AcqTestBase(AcgTestBase):
         chk("best.section", f["section"], got["best_section"])
         chk("best_fw", exp.best_fw, got["best_fw"])
         chk("best_ratio", exp.best_ratio, got["best_ratio"])
-        for q, pk in enumerate(exp.top):
-            e = pk.fields()
-            gq = got["top"][q]
-            for fn, gn in (("phase", "phase"), ("bin", "bin"), ("section", "section"),
-                           ("pass_", "pass"), ("mag", "mag")):
-                chk(f"top[{q}].{gn}", e[fn], gq[gn])
+        self._check_list(got, exp, chk)
         chk("blocks", exp.blocks, got["blocks"])
         chk("cyc_busy (BLOCKS x N)", exp.blocks * self.N, got["cyc_busy"])
         self._check_map(run, exp, where, errs)
@@ -549,6 +598,34 @@ class AcqTestBase(AcgTestBase):
             self.cov("cp_acq_multi_pass")
         return exp
 
+    def _check_list(self, got, exp, chk):
+        """PEAKS, the distinct list (entries q >= PEAKS are 0) and the group bests (0 for
+        g >= NG) against the model."""
+        zero = am.Peak()
+        exp_top = list(exp.top) + [zero] * (am.ACQ_TOP - len(exp.top))
+        for q, pk in enumerate(exp_top):
+            e = pk.fields()
+            gq = got["top"][q]
+            for fn, gn in (("phase", "phase"), ("bin", "bin"), ("section", "section"),
+                           ("pass_", "pass"), ("mag", "mag")):
+                chk(f"top[{q}].{gn}", e[fn], gq[gn])
+        if got["peaks"] is None:
+            return
+        chk("peaks", len(exp.top), got["peaks"])
+        for g in range(self.S):
+            pk = exp.bests[g] if exp.bests and exp.bests[g] is not None else zero
+            e = pk.fields()
+            gq = got["bests"][g]
+            for fn, gn in (("phase", "phase"), ("bin", "bin"), ("section", "section"),
+                           ("pass_", "pass"), ("mag", "mag")):
+                chk(f"bests[{g}].{gn}", e[fn], gq[gn])
+        if len(exp.top) == am.ACQ_TOP:
+            self.cov("cp_acq_list_full")
+        elif exp.top:
+            self.cov("cp_acq_list_short")
+        if got["srch_stall"]:
+            self.cov("cp_acq_srch_stall")
+
     def check_ended(self, run, status, where):
         """A job ended by an abort (STATUS 5) or an overrun (STATUS 6): the status, START_SIDX,
         and 0 in every field but STATUS, START_SIDX, CYC_BUSY, CYC_JOB and BLOCKS; no
@@ -576,6 +653,16 @@ class AcqTestBase(AcgTestBase):
         for q, e in enumerate(got["top"]):
             if any(e.values()):
                 errs.append(f"{where}: top[{q}] {e} not 0 with STATUS {got['status']}")
+                break
+        if got["peaks"] is None:
+            return
+        for name in ("peaks", "srch_stall"):
+            if got[name]:
+                errs.append(f"{where}: {name} = 0x{got[name]:x} with STATUS {got['status']} "
+                            f"(only STATUS, START_SIDX, CYC_BUSY, CYC_JOB and BLOCKS are set)")
+        for g, e in enumerate(got["bests"]):
+            if any(e.values()):
+                errs.append(f"{where}: bests[{g}] {e} not 0 with STATUS {got['status']}")
                 break
 
     def _report(self, errs):
@@ -676,7 +763,12 @@ class AcqTestBase(AcgTestBase):
         busy = await self.rd(am.ACQ_BASE + am.ACQ_CYC_BUSY)
         cjob = await self.rd(am.ACQ_BASE + am.ACQ_CYC_JOB)
         cwait = await self.rd(am.ACQ_BASE + am.ACQ_CYC_WAIT)
+        stall = await self.rd(am.ACQ_BASE + am.ACQ_SRCH_STALL)
         got = run.res
+        run.srch_stall_reg = stall
+        if got["srch_stall"] is not None and got["srch_stall"] != min(stall, am.SRCH_STALL_MAX):
+            self.error(f"{where}: SRCH_STALL {got['srch_stall']} in the result, ACQ_SRCH_STALL "
+                       f"{stall} (the field saturates at {am.SRCH_STALL_MAX})")
         if busy != got["cyc_busy"] or cjob != got["cyc_job"]:
             self.error(f"{where}: ACQ_CYC_BUSY/JOB 0x{busy:x}/0x{cjob:x}, result has "
                        f"0x{got['cyc_busy']:x}/0x{got['cyc_job']:x}")

@@ -168,10 +168,25 @@ class Plan:
     mem: dict = field(default_factory=dict)
     grp_l2: dict = field(default_factory=dict)
     car_aid: int = None
-    sec_code: int = 0  # ACQ_SEC_CODE 0 .. 3 (chip k is bit k)
+    sec_code: int = 0  # ACQ_SEC_CODE 0 .. 3 (chip k is bit k): group 0
+    sec_codes: dict = field(default_factory=dict)  # g -> ACQ_SEC_CODE g 0 .. 3 (g >= 1)
+    sec_cfg: dict = field(default_factory=dict)  # g -> (SEC_LEN, SEC_START) of ACQ_SEC_CFG g
+    peak_cfg: int = None  # ACQ_PEAK_CFG (None: reset value)
+    peak_floor: int = None  # ACQ_PEAK_FLOOR (None: reset value)
 
     def grp_regs(self):
         return {g: (i & 0x3FFF) | ((o & 0x3FFF) << 16) for g, (i, o) in self.grp_l2.items()}
+
+    def sec_cfg_regs(self):
+        return {g: am.sec_cfg_value(n, st) for g, (n, st) in self.sec_cfg.items()}
+
+    def model(self, hw, mem):
+        return am.AcqModel(hw, mem=mem, grp_l2=self.grp_regs(),
+                           car_aid=am.CAR_AID_RESET if self.car_aid is None else self.car_aid,
+                           sec_code=self.sec_code, sec_codes=self.sec_codes,
+                           sec_cfg=self.sec_cfg_regs(),
+                           peak_cfg=am.PEAK_CFG_RESET if self.peak_cfg is None else self.peak_cfg,
+                           peak_floor=self.peak_floor or 0)
 
 
 def physics(res, case):
@@ -181,11 +196,10 @@ def physics(res, case):
     job = case.job
     if case.want_status is not None and res.status != case.want_status:
         errs.append(f"{case.name}: the model gives status {res.status}, the stimulus is made "
-                    f"for {case.want_status} (best {res.top[0] if res.top else None}, noise "
-                    f"{res.noise})")
-    if not res.top:
+                    f"for {case.want_status} (best {res.search_best}, noise {res.noise})")
+    if res.search_best is None:
         return errs
-    top = res.top[0]
+    top = res.search_best
     if case.want_ph is not None and not near_phase(top.phase, case.want_ph, job.lc(),
                                                    case.ph_tol):
         errs.append(f"{case.name}: the model's best peak phase {top.phase} is not at the "
@@ -208,9 +222,7 @@ def run_offline(hw, plan):
         full = np.zeros(hw["code_chips"], dtype=np.int64)
         full[:len(chips)] = chips
         mem[s] = full
-    m = am.AcqModel(hw, mem=mem, grp_l2=plan.grp_regs(),
-                    car_aid=am.CAR_AID_RESET if plan.car_aid is None else plan.car_aid,
-                    sec_code=plan.sec_code)
+    m = plan.model(hw, mem)
     for c in plan.cases:
         r = m.run_job(c.job, bands.get(c.job.band))
         out.append((c, r, physics(r, c)))

@@ -320,6 +320,7 @@ class AcqResult:
     verify_mag: np.ndarray = None  # [3][3] candidates (i, beta + 1)
     map_records: list = field(default_factory=list)  # list of lists of 128-bit beats
     candidates: int = 0  # candidates of the distinct list (cells at or above their threshold)
+    search_best: Peak = None  # the search's best entry (best stays it unless confirmed)
 
     @property
     def peaks(self):
@@ -758,6 +759,7 @@ class AcqModel:
         res.noise = min(res.sum_ // res.cnt, MASK32)
         best_fw_pass = (job.dop_centre + (best.pass_ // nw) * B * job.dop_step) & MASK32
         res.best = Peak(**vars(best))
+        res.search_best = Peak(**vars(best))
         res.best_fw = (best_fw_pass + best.bin * job.dop_step) & MASK32
         res.best_ratio = self.ratio(best.mag, res.noise)
         res.detected = best.mag * 256 >= job.det_thr * res.noise

@@ -47,6 +47,12 @@ ACQ_TESTS = [
     "acq.acq_meas_long",
     "acq.acq_map_full",
     "acq.acq_latch",
+    "acq.acq_peaks",
+    "acq.acq_zone",
+    "acq.acq_stall",
+    "acq.acq_group_modes",
+    "acq.acq_sec_groups",
+    "acq.acq_meas3",
 ]
 
 

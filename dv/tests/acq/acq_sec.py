@@ -71,11 +71,12 @@ class AcqSec(AcqTestBase):
     async def run_test(self):
         out = await self.run_plan(plan(self.hw))
         (_, e1), (_, e2) = out
-        if e1 is None or e2 is None or not e1.top or not e2.top:
+        if e1 is None or e2 is None or e1.search_best is None or e2.search_best is None:
             self.error("a job gave no model result")
             return
-        if 2 * e1.top[0].mag < 3 * e2.top[0].mag:
-            self.error(f"the model shows no secondary-code gain: best MAG {e1.top[0].mag} with "
-                       f"SEC_EN, {e2.top[0].mag} without")
-        self.logger.info(f"secondary-code gain: best MAG with SEC_EN {e1.top[0].mag} (status {e1.status}), "
-                      f"without {e2.top[0].mag} (status {e2.status})")
+        m1, m2 = e1.search_best.mag, e2.search_best.mag
+        if 2 * m1 < 3 * m2:
+            self.error(f"the model shows no secondary-code gain: best MAG {m1} with SEC_EN, "
+                       f"{m2} without")
+        self.logger.info(f"secondary-code gain: best MAG with SEC_EN {m1} (status "
+                         f"{e1.status}), without {m2} (status {e2.status})")
