@@ -78,7 +78,7 @@ perf:
 # threads per OpenROAD step.
 SYN_CFG     ?= main
 SYN_UNITS_MAIN := fe timebase sbuf lane code_ram chan sched trk lock jobq dma regs pwr_core \
-                  acq_sec acq_rot acq_pi acq_peak acq_top8 acq_rd acq_code acq_ctl acq_ho \
+                  acq_sec acq_rot acq_pi_sec acq_pi acq_peak acq_rd acq_code acq_ctl acq_ho \
                   acq_blk
 SYN_UNITS   ?= $(if $(filter small,$(SYN_CFG)),top,$(SYN_UNITS_MAIN))
 SYN_STAGE   ?= $(if $(filter small,$(SYN_CFG)),1_synth,2_1_floorplan)

@@ -17,7 +17,7 @@ array set ::acg_unit_name {
   acg_dma dma acg_syn_dma dma acg_regs regs acg_pwr_core pwr_core
   acg_acq acq acg_acq_sec acq_sec acg_acq_bin acq_bin acg_acq_pi acq_pi acg_acq_peak acq_peak
   acg_acq_rd acq_rd acg_acq_code acq_code acg_acq_ctl acq_ctl acg_acq_ho acq_ho
-  acg_acq_blk acq_blk acg_acq_rot acq_rot acg_acq_top8 acq_top8
+  acg_acq_blk acq_blk acg_acq_rot acq_rot acg_acq_pi_sec acq_pi_sec
 }
 
 proc acg_unit_of {name} {
@@ -62,7 +62,7 @@ proc acg_unit_of {name} {
 }
 
 set acg_units {fe timebase sbuf codegen code_ram lane chan sched trk lock jobq dma regs pwr_core
-  acq acq_sec acq_bin acq_pi acq_peak acq_rd acq_code acq_ctl acq_ho acq_blk acq_rot acq_top8
+  acq acq_sec acq_bin acq_pi acq_pi_sec acq_peak acq_rd acq_code acq_ctl acq_ho acq_blk acq_rot
   common top other}
 set acg_groups {clk_smp clk_core clk_bus cdc}
 foreach u $acg_units {

@@ -39,7 +39,7 @@ ACG_TOP_acq_code := acg_acq_code
 ACG_TOP_acq_ctl  := acg_acq_ctl
 ACG_TOP_acq_ho   := acg_acq_ho
 ACG_TOP_acq_blk  := acg_acq_blk
-ACG_TOP_acq_top8 := acg_acq_top8
+ACG_TOP_acq_pi_sec := acg_acq_pi_sec
 ACG_PAR_fe       := CFG $(ACG_CFG_NAME)
 ACG_PAR_sbuf     := CFG $(ACG_CFG_NAME)
 ACG_PAR_lane     := CFG $(ACG_CFG_NAME) LANE 0
@@ -63,10 +63,7 @@ ACG_PAR_acq_code := CFG $(ACG_CFG_NAME)
 ACG_PAR_acq_ctl  := CFG $(ACG_CFG_NAME)
 ACG_PAR_acq_ho   := CFG $(ACG_CFG_NAME)
 ACG_PAR_acq_blk  := CFG $(ACG_CFG_NAME)
-# The search's sorted list at the widest key (group and job lists: MAG, pass, group, phase,
-# bin), the list of which the search holds 149 (128 bin lists of 48-bit keys in the main
-# configuration)
-ACG_PAR_acq_top8 := KEY_W 63
+ACG_PAR_acq_pi_sec := CFG $(ACG_CFG_NAME)
 
 ifeq ($(ACG_TOP_$(SYN_UNIT)),)
   $(error SYN_UNIT=$(SYN_UNIT) is not a unit of syn/config.mk)
@@ -111,7 +108,7 @@ ACG_F_acq_code := $(ACG_F_acq)
 ACG_F_acq_ctl  := $(ACG_F_acq)
 ACG_F_acq_ho   := $(ACG_F_acq)
 ACG_F_acq_blk  := $(ACG_F_acq)
-ACG_F_acq_top8 := $(ACG_F_acq)
+ACG_F_acq_pi_sec := $(ACG_F_acq)
 
 # (The flow expands every variable once, also this function without an argument.)
 acg_flist = $(if $(1),$(foreach w,$(filter-out -f,$(shell sed -e '/^[[:space:]]*\/\//d' \

@@ -51,11 +51,7 @@ module acg_acq_pi #(
   localparam int unsigned BANK_W = SPLIT ? 2 : 1;  // bank index {pass buffer, parity}
   localparam int unsigned WORDS = SPLIT ? (N / 2) : N;  // words per bank
   localparam int unsigned AW = $clog2(WORDS);
-  localparam int unsigned WORD_W = B * CELL_W;
-  localparam int unsigned ABS_W = COH_W - 1;  // |CI| of a symmetric 16-bit value
   localparam int unsigned WR_LAT = 5;  // read to write, cycles (odd)
-  localparam logic signed [COH_W:0] COH_MAX = (COH_W + 1)'((1 << (COH_W - 1)) - 1);
-  localparam logic signed [COH_W:0] COH_MIN = -COH_MAX;
 
   if (!cfg_ok(CFG)) begin : g_cfg_check
     $error("acg_acq_pi: invalid configuration");
@@ -69,12 +65,6 @@ module acg_acq_pi #(
   if ((WR_LAT % 2) != 1) begin : g_lat_check
     $error("acg_acq_pi: the write latency must be odd");
   end
-
-  typedef struct packed {
-    logic [NC_W-1:0]         nc;
-    logic signed [COH_W-1:0] cq;
-    logic signed [COH_W-1:0] ci;
-  } cell_t;
 
   // Beat control, the same for all sections and bins.
   typedef struct packed {
@@ -184,181 +174,30 @@ module acg_acq_pi #(
   logic [S-1:0] nc_sat5_q;  // a non-coherent clamp in the beat at c5
 
   for (genvar s = 0; s < S; s++) begin : g_sec
-    logic        [NBANK-1:0][WORD_W-1:0]          rdata;
-    cell_t       [    B-1:0]                      wword;  // word written in c5
-    cell_t       [    B-1:0]                      rword;  // read data of the c1 beat
-
-    // Stage registers (datapath: enabled by the beat, not reset)
-    logic signed [    B-1:0][       1:0][R_W-1:0] r0_q;
-    logic signed [    B-1:0][       1:0][R_W-1:0] r1_q;
-    logic signed [    B-1:0][ COH_W-1:0]          ci2_q;
-    logic signed [    B-1:0][ COH_W-1:0]          cq2_q;
-    logic        [    B-1:0][  NC_W-1:0]          nc2_q;
-    logic signed [    B-1:0][ COH_W-1:0]          ci3_q;
-    logic signed [    B-1:0][ COH_W-1:0]          cq3_q;
-    logic        [    B-1:0][  NC_W-1:0]          nc3_q;
-    logic        [    B-1:0][ ABS_W-1:0]          mx3_q;
-    logic        [    B-1:0][ ABS_W-1:0]          mn3_q;
-    logic signed [    B-1:0][ COH_W-1:0]          ci4_q;
-    logic signed [    B-1:0][ COH_W-1:0]          cq4_q;
-    logic        [    B-1:0][  NC_W-1:0]          nc4_q;
-    logic        [    B-1:0][ AMP_W-1:0]          a4_q;
-    cell_t       [    B-1:0]                      w5_q;
-
-    // Stage combinational values
-    logic signed [    B-1:0][ COH_W-1:0]          ci2_d;
-    logic signed [    B-1:0][ COH_W-1:0]          cq2_d;
-    logic        [    B-1:0][  NC_W-1:0]          nc2_d;
-    logic                                         sat2_d;
-    logic        [    B-1:0][ ABS_W-1:0]          mx3_d;
-    logic        [    B-1:0][ ABS_W-1:0]          mn3_d;
-    logic        [    B-1:0][ AMP_W-1:0]          a4_d;
-    cell_t       [    B-1:0]                      w5_d;
-    logic                                         nc_sat5_d;
-
-    for (genvar k = 0; k < NBANK; k++) begin : g_bank
-      acg_ram_sp #(
-          .WORDS(WORDS),
-          .WIDTH(WORD_W)
-      ) u_ram (
-          .clk_i  (clk_i),
-          .req_i  (bank_req[k]),
-          .we_i   (rmw_wr[k]),
-          .addr_i (bank_addr[k]),
-          .wdata_i(wword),
-          .rdata_o(rdata[k])
-      );
-    end
-
-    assign rword = rdata[bank_idx(c1_q.pbuf, c1_q.j[0])];
-    assign wword = w5_q;
-
-    always_comb begin
-      for (int b = 0; b < B; b++) begin
-        srch_word_o[s][b] = rdata[srch_bank_q][b*CELL_W+:CELL_W];
-      end
-    end
-
-    // Input register of the rotated values, then aligned with the read data.
-    always_ff @(posedge clk_i) begin
-      if (pi_i.valid) begin
-        r0_q <= pi_r_i[s];
-      end
-      if (c0_q.valid) begin
-        r1_q <= r0_q;
-      end
-    end
-
-    // Stage c1 -> c2: coherent sums with symmetric saturation; the old CI, CQ count as 0 at
-    // the first block of an interval and the old NC as 0 in the pass's first interval.
-    always_comb begin
-      logic signed [COH_W:0] base_i;
-      logic signed [COH_W:0] base_q;
-      logic signed [COH_W:0] sum_i;
-      logic signed [COH_W:0] sum_q;
-      sat2_d = 1'b0;
-      for (int b = 0; b < B; b++) begin
-        base_i = c1_q.coh_first ? '0 : (COH_W + 1)'(rword[b].ci);
-        base_q = c1_q.coh_first ? '0 : (COH_W + 1)'(rword[b].cq);
-        sum_i  = base_i + (COH_W + 1)'($signed(r1_q[b][0]));
-        sum_q  = base_q + (COH_W + 1)'($signed(r1_q[b][1]));
-        if (sum_i > COH_MAX) begin
-          sum_i  = COH_MAX;
-          sat2_d = 1'b1;
-        end else if (sum_i < COH_MIN) begin
-          sum_i  = COH_MIN;
-          sat2_d = 1'b1;
-        end
-        if (sum_q > COH_MAX) begin
-          sum_q  = COH_MAX;
-          sat2_d = 1'b1;
-        end else if (sum_q < COH_MIN) begin
-          sum_q  = COH_MIN;
-          sat2_d = 1'b1;
-        end
-        ci2_d[b] = sum_i[COH_W-1:0];
-        cq2_d[b] = sum_q[COH_W-1:0];
-        nc2_d[b] = c1_q.nc_first ? '0 : rword[b].nc;
-      end
-    end
-
-    // Stage c2 -> c3: magnitudes, larger and smaller.
-    always_comb begin
-      logic signed [COH_W-1:0] vi;
-      logic signed [COH_W-1:0] vq;
-      logic        [ABS_W-1:0] ai;
-      logic        [ABS_W-1:0] aq;
-      for (int b = 0; b < B; b++) begin
-        vi       = ci2_q[b];
-        vq       = cq2_q[b];
-        ai       = ABS_W'((vi < 0) ? -vi : vi);
-        aq       = ABS_W'((vq < 0) ? -vq : vq);
-        mx3_d[b] = (ai >= aq) ? ai : aq;
-        mn3_d[b] = (ai >= aq) ? aq : ai;
-      end
-    end
-
-    // Stage c3 -> c4: amplitude A = mx + (mn >> 2) + (mn >> 3).
-    always_comb begin
-      for (int b = 0; b < B; b++) begin
-        a4_d[b] = AMP_W'(mx3_q[b]) + AMP_W'(mn3_q[b] >> 2) + AMP_W'(mn3_q[b] >> 3);
-      end
-    end
-
-    // Stage c4 -> c5: non-coherent sum at the interval's last block, unsigned saturation.
-    always_comb begin
-      logic [NC_W:0] sum;
-      nc_sat5_d = 1'b0;
-      for (int b = 0; b < B; b++) begin
-        sum        = (NC_W + 1)'(nc4_q[b]) + (NC_W + 1)'(a4_q[b]);
-        w5_d[b].ci = ci4_q[b];
-        w5_d[b].cq = cq4_q[b];
-        w5_d[b].nc = nc4_q[b];
-        if (c4_q.coh_last) begin
-          if (sum[NC_W]) begin
-            w5_d[b].nc = '1;
-            nc_sat5_d  = 1'b1;
-          end else begin
-            w5_d[b].nc = sum[NC_W-1:0];
-          end
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (c1_q.valid) begin
-        ci2_q <= ci2_d;
-        cq2_q <= cq2_d;
-        nc2_q <= nc2_d;
-      end
-      if (c2_q.valid) begin
-        ci3_q <= ci2_q;
-        cq3_q <= cq2_q;
-        nc3_q <= nc2_q;
-        mx3_q <= mx3_d;
-        mn3_q <= mn3_d;
-      end
-      if (c3_q.valid) begin
-        ci4_q <= ci3_q;
-        cq4_q <= cq3_q;
-        nc4_q <= nc3_q;
-        a4_q  <= a4_d;
-      end
-      if (c4_q.valid) begin
-        w5_q <= w5_d;
-      end
-    end
-
-    // Clamp flags of the beat, registered with it.
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        sat2_q[s]    <= 1'b0;
-        nc_sat5_q[s] <= 1'b0;
-      end else begin
-        sat2_q[s]    <= c1_q.valid && sat2_d;
-        nc_sat5_q[s] <= c4_q.valid && nc_sat5_d;
-      end
-    end
+    acg_acq_pi_sec #(
+        .CFG(CFG)
+    ) u_sec (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .pi_valid_i    (pi_i.valid),
+        .pi_r_i        (pi_r_i[s]),
+        .c0_valid_i    (c0_q.valid),
+        .c1_valid_i    (c1_q.valid),
+        .c1_bank_i     (bank_idx(c1_q.pbuf, c1_q.j[0])),
+        .c1_coh_first_i(c1_q.coh_first),
+        .c1_nc_first_i (c1_q.nc_first),
+        .c2_valid_i    (c2_q.valid),
+        .c3_valid_i    (c3_q.valid),
+        .c4_valid_i    (c4_q.valid),
+        .c4_coh_last_i (c4_q.coh_last),
+        .bank_req_i    (bank_req),
+        .bank_we_i     (rmw_wr),
+        .bank_addr_i   (bank_addr),
+        .srch_bank_i   (srch_bank_q),
+        .srch_word_o   (srch_word_o[s]),
+        .sat2_o        (sat2_q[s]),
+        .nc_sat5_o     (nc_sat5_q[s])
+    );
   end
 
   // ------------------------------------------------------------------------------------------

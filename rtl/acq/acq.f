@@ -8,8 +8,8 @@ rtl/acq/acg_acq_sec.sv
 rtl/acq/acg_acq_rot.sv
 rtl/acq/acg_acq_bin.sv
 rtl/acq/acg_acq_dp.sv
+rtl/acq/acg_acq_pi_sec.sv
 rtl/acq/acg_acq_pi.sv
-rtl/acq/acg_acq_top8.sv
 rtl/acq/acg_acq_peak.sv
 rtl/acq/acg_acq_map.sv
 rtl/acq/acg_acq_dump.sv
