@@ -20,6 +20,7 @@ module acg_acq_tb #(
     localparam int unsigned NCR = CFG.num_lanes + 1,
     localparam int unsigned SMP_W = acg_pkg::SMP_PER_WORD * acg_pkg::SMP_IQ_W,
     localparam int unsigned TOP = acg_pkg::ACQ_TOP,
+    localparam int unsigned NSEC = CFG.acq_sections,
     localparam int unsigned CR_W = $clog2(
         CFG.code_slots * CFG.code_chips / acg_codegen_pkg::MEM_WORD_W
     )
@@ -100,6 +101,13 @@ module acg_acq_tb #(
     output logic [              TOP*4-1:0] res_top_section_o,
     output logic [              TOP*8-1:0] res_top_pass_o,
     output logic [             TOP*32-1:0] res_top_mag_o,
+    output logic [                    3:0] res_peaks_o,
+    output logic [                   31:0] res_srch_stall_o,
+    output logic [            NSEC*16-1:0] res_bests_phase_o,
+    output logic [             NSEC*8-1:0] res_bests_bin_o,
+    output logic [             NSEC*4-1:0] res_bests_section_o,
+    output logic [             NSEC*8-1:0] res_bests_pass_o,
+    output logic [            NSEC*32-1:0] res_bests_mag_o,
     output logic                           res_ho_valid_o,
     output logic [                   47:0] res_ho_sidx_o,
     output logic [                   31:0] res_ho_cp_frac_o,
@@ -390,6 +398,15 @@ module acg_acq_tb #(
     assign res_top_section_o[4*q+:4] = res.top[q].section;
     assign res_top_pass_o[8*q+:8]    = res.top[q].pass;
     assign res_top_mag_o[32*q+:32]   = res.top[q].mag;
+  end
+  assign res_peaks_o      = res.peaks;
+  assign res_srch_stall_o = res.srch_stall;
+  for (genvar g = 0; g < NSEC; g++) begin : g_bests
+    assign res_bests_phase_o[16*g+:16] = res.gbest[g].phase;
+    assign res_bests_bin_o[8*g+:8]     = res.gbest[g].bin;
+    assign res_bests_section_o[4*g+:4] = res.gbest[g].section;
+    assign res_bests_pass_o[8*g+:8]    = res.gbest[g].pass;
+    assign res_bests_mag_o[32*g+:32]   = res.gbest[g].mag;
   end
   assign res_ho_valid_o    = res.ho_valid;
   assign res_ho_sidx_o     = res.ho_sidx;
