@@ -944,8 +944,10 @@ visiting order, each against L as it stands then:
 so that L never holds two entries of one zone. The lag DL lets the hardware filter a step
 while the candidates of the previous steps are still being inserted; it is part of the
 definition, so the list does not depend on timing. A candidate is never dropped for lack of
-room in the hardware: when its candidate queue is full the search waits, and the cycles it
-waits are counted as SRCH_STALL (result record, register ACQ_SRCH_STALL). With FLOOR at most
+room in the hardware: when its candidate queue is full, or the threshold of its step is not
+yet known (the candidates of step t - 1 - DL are still being processed), the search waits, and
+the cycles it waits are counted as SRCH_STALL (result record, register ACQ_SRCH_STALL); a job
+whose steps have no candidate has SRCH_STALL 0. With FLOOR at most
 the best entry's MAG, L[0] is the best entry.
 
 Detection: the best entry is detected when ``MAG * 256 >= DET * NOISE`` (THRESH [15:0],
@@ -1060,8 +1062,8 @@ SECTION (the code group g), [31:28] PASS (low 4 bits), [63:32] MAG; entries q >=
 
 Beat 6 (handover start values, STATUS 2 to 4 when valid): [47:0] HO_SIDX, the channel's start
 sample; [79:48] HO_STEP, the aided code step; [111:80] HO_FW, the carrier word; [112]
-HO_VALID; [127:113] SRCH_STALL, cycles the search waited on its candidate queue (saturates
-at 2^15 - 1; ACQ_SRCH_STALL has the full count).
+HO_VALID; [127:113] SRCH_STALL, cycles the search waited on its candidate queue or its step
+threshold (saturates at 2^15 - 1; ACQ_SRCH_STALL has the full count).
 
 Beat 7 (throughput): [31:0] CYC_BUSY, cycles in which the engine computed partial
 correlations; [63:32] CYC_JOB, cycles from job start to result; [95:64] BLOCKS, data blocks
