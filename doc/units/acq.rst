@@ -39,10 +39,10 @@ Function
 * Post-integrator: coherent accumulation per phase and bin over the coherent interval, then
   amplitude detection and non-coherent accumulation; two pass buffers, so one pass computes
   while the previous one is searched and dumped.
-* Peak search: top-eight list (bin lists merged into section lists, section lists into the
-  job list through four group lists after the pass), noise floor sum,
-  detection by a ratio to the floor, confirmation by an automatic verification dwell around
-  the peak.
+* Peak search: the distinct peak list L of the job (at most eight entries, no two in one
+  exclusion zone), built from the cells at or above each step's threshold in visiting order
+  (section *Peak search* below), the group bests, the noise floor sum, detection by a ratio to
+  the floor, confirmation by an automatic verification dwell around the peak.
 * For a confirmed peak with handover: the most recent code epoch start of the peak that is
   still in the buffer, tracked incrementally as the writer advances, with the peak's carrier
   word and the aided code step, for the job queue's handover request.
@@ -74,9 +74,9 @@ acg_acq_pi           post-integrator: per section two parity banks per pass buff
                      read-modify-write pipeline, the search read port
 acg_acq_post         post-integrator, pass search and map dump, and the pass-buffer read port
                      they share (the search first)
-acg_acq_peak         pass search: per-section top-eight and noise sums over valid cells, merge
-                     into the job's list in two levels (four group lists, main); it ignores
-                     MAP_DUMP (the map is acg_acq_dump's)
+acg_acq_peak         pass search: step filter against the step threshold, candidate queue,
+                     inserter of the distinct peak list, threshold FIFO, noise sums, section
+                     and group bests; it ignores MAP_DUMP (the map is acg_acq_dump's)
 acg_acq_dump         map dump of one search pass: reads one section's words, four (one record)
                      every 1 + B cycles, section after section, pausing while the search holds
                      the read port
@@ -165,14 +165,14 @@ Confirmed: the writer index is taken, the control waits until the trackers' posi
 checks HO_VALID and gives the result. Overhead after the last search: about 75 cycles without
 verification, about 120 cycles plus the verification pass with it.
 
-Result fields. STATUS 0 and 1: the search's best entry with its CAR_FW and RATIO, the top-eight
-list, NOISE, SAT, NC_SAT; no handover values (HO_VALID 0, values 0). STATUS 2: the best peak
-fields of the verification cell (SECTION stays the code group of the search's best entry), the
-group's code in HO_MEM_SLOT, HO_L2_INIT and HO_L2_OUT (memory code: slot MEM_SLOT + g and the
-descriptor's LFSR 2 fields; dual LFSR: MEM_SLOT and, for g >= 1, ACQ_GRP_L2 g), and with
-HO_VALID the start values (otherwise HO_SIDX, HO_CP_FRAC, HO_STEP and HO_FW are 0). STATUS 5,
-6 and 7: STATUS, START_SIDX, CYC_BUSY, CYC_JOB and BLOCKS only; every other field is 0. The map
-dump covers the search passes, not the verification pass.
+Result fields. STATUS 0 and 1: the search's best entry with its CAR_FW and RATIO, the list L
+with PEAKS, the group bests, SRCH_STALL, NOISE, SAT, NC_SAT; no handover values (HO_VALID 0,
+values 0). STATUS 2: the best peak fields of the verification cell (SECTION stays the code
+group of the search's best entry), the group's code in HO_MEM_SLOT, HO_L2_INIT and HO_L2_OUT
+(memory code: slot MEM_SLOT + g and the descriptor's LFSR 2 fields; dual LFSR: MEM_SLOT and,
+for g >= 1, ACQ_GRP_L2 g), and with HO_VALID the start values (otherwise HO_SIDX, HO_CP_FRAC,
+HO_STEP and HO_FW are 0). STATUS 5, 6 and 7: STATUS, START_SIDX, CYC_BUSY, CYC_JOB and BLOCKS
+only; every other field is 0. The map dump covers the search passes, not the verification pass.
 
 Abort and overrun. ``abort_i`` during a job (not in the result cycle) aborts the datapath and
 the search; a datapath overrun aborts the search (the datapath drops its pass itself). The
@@ -186,9 +186,10 @@ Cycle counters. CYC_BUSY counts the job's cycles with ``pi.valid`` (BLOCKS x N f
 job, asserted); CYC_WAIT the cycles with the reader's ``wait``; CYC_JOB the cycles after the
 accepting cycle up to the cycle before the result, less CYC_WAIT.
 
-Settings latched per job. ACQ_GRP_L2, ACQ_SEC_CODE and ACQ_CAR_AID are latched in the cycle
-that accepts a job; the job's pass commands, its result and HO_STEP use the latched values, so
-software may write them for the next job while a job runs. One secondary code serves every
+Settings latched per job. ACQ_GRP_L2, ACQ_SEC_CODE, ACQ_CAR_AID, ACQ_PEAK_CFG and
+ACQ_PEAK_FLOOR are latched in the cycle that accepts a job; the job's pass commands, its
+search, its result and HO_STEP use the latched values, so software may write them for the next
+job while a job runs. One secondary code serves every
 code group of a job.
 
 Ports
@@ -206,7 +207,8 @@ job_ready_o         out  1                              engine idle
 job_i               in   ``acg_acq_job_t``              descriptor fields (job queue chapter)
 abort_i             in   1                              abort the running job
 res_valid_o         out  1                              job finished (valid only)
-res_o               out  ``acg_acq_res_t``              status, best peak, top eight, noise,
+res_o               out  ``acg_acq_res_t``              status, best peak, list L and PEAKS,
+                                                        group bests, SRCH_STALL, noise,
                                                         handover start values, cycle counters
 map_o               out  ``acg_rec_beat_t``             correlation-map dump records (DMA ring 2)
 reg_req_i           in   req_t                          register port, 0x70000 .. 0x77FFF
@@ -234,7 +236,9 @@ integration memory  per section: 2 pass buffers x taps      16 x 2 x 128 x 8 x 6
                                                                                     each bank)
 data block          2 x taps x complex sample               flops                   flops
 code holding regs   sections x taps samples                 flops                   flops
-peak lists          sections x 8 entries, merged list       flops                   flops
+peak list           8 entries, candidate queue of 2 section flops                   flops
+                    entries, threshold FIFO of 4, section
+                    and group bests
 =================== ======================================= ======================= ==============
 
 Throughput and busy budget
@@ -250,14 +254,9 @@ Throughput and busy budget
 * Overheads that are not overlapped: the code feeders' start (fast-forward to the sweep's
   first phase: at most 1,283 cycles for a 10,230-chip code, 132 for C/A), the first chain
   preload (``acq_taps`` = 128 cycles), the pipeline fill (about 40 cycles) and the last pass's
-  search: its scan of the pass buffer (N = 128 cycles, one word of B cells a cycle per
-  section) and its peak merge (bin lists into section lists, 8 B = 64 cycles; section lists
-  into four group lists, 8 S / 4 = 32 cycles; group lists into the job list, 32 cycles; 128
-  cycles in all), 265 cycles with the pipeline stages (main). Block loads, later chain
-  preloads, pass buffer clears and the searches of earlier passes overlap computation. The
-  scan of the last pass was not counted in an earlier version of this budget; with it the
-  overlap argument is unchanged (one search per job is exposed, not one per pass) and the
-  examples below still meet the target.
+  search (section *Peak search*: at least N + S + 10 = 154 cycles, main, plus the cycles its
+  candidates need). Block loads, later chain preloads, pass buffer clears and the searches of
+  earlier passes overlap computation: one search per job is exposed, not one per pass.
 * Example, GPS C/A, SPC = 2 (2,046 phases in one pass of 2,048), 8 bins, 20 ms of data:
   40,920 compute cycles and about 570 overhead cycles: 98.6% busy. Example, GPS L5, SPC = 2,
   a 2,048-phase window per pass, 2 ms of data per pass, 10 passes: 409,200 compute cycles
@@ -275,6 +274,63 @@ Throughput and busy budget
   read-modify-write), so a pass ends with a search of 2 x 64 x 4 entries; the 90% target is
   the main configuration's.
 
+Peak search
+-----------
+
+``acg_acq_peak`` builds the distinct peak list L, the group bests and the noise sums of a job
+(formats chapter, sections *Peak list and noise* to *Distinct peak list L*) from the pass
+buffer after each search pass's last write (``pi_done``): the choice of a scan after the pass,
+not of a selection while the post-integrator writes the last non-coherent sums, keeps the
+post-integrator free of back-pressure; with ``split_pbuf`` the scan of pass p overlaps the
+computation of pass p + 1, so only the last pass's search adds to the job's cycles.
+
+* Step filter. A search word (phase j of every section, S x B cells) is read when the previous
+  one is used; the pass buffer holds it on the read port until the next read. Each valid cell
+  is compared with the step threshold T_t (S x B comparators); the sections with candidates
+  go, in section order, one a cycle, into the candidate queue as section entries (B MAG
+  values, candidate mask, phase, group; a marker entry for a step without candidates; the
+  step's last entry flagged). A step is used when its last entry is queued: one cycle for a
+  step with at most one section of candidates.
+* Threshold FIFO (``acg_fifo_sync``, DL + 1 = 4 entries). When the inserter releases a step's
+  last entry, ``max(FLOOR, MAG of L[7])`` (0 while L has fewer than eight entries) of the list
+  as that entry left it enters the FIFO. The job's first DL + 1 steps are filtered with FLOOR;
+  step t >= DL + 1 takes the FIFO's head, which is the value after step t - 1 - DL, so the
+  list does not depend on timing. At most DL + 1 values are ever held (asserted).
+* Inserter. It holds one section entry. In each cycle every remaining candidate of the entry
+  is decided against L as it stands (zone test against the eight entries: same group,
+  ``|ph_c - ph_e| <= ZC``, ``|x_c - x_e| <= ZB``; key compares; B x 8 of each): the
+  candidates before the first one L takes are dropped, as the sequential rule would drop them
+  against the same list, and that one is inserted (the entries of its zone, or L[7] when L is
+  full and no entry shares its zone, are removed; the kept entries keep their order and the
+  candidate goes after those that beat it). The entry is released in the cycle in which no
+  candidate remains, and the next one is taken from the queue in the same cycle.
+* Stall. The scan waits when the candidate queue is full or the step's threshold is not yet
+  in the FIFO; never is a candidate dropped for room. SRCH_STALL (record beat 6, register
+  ACQ_SRCH_STALL, full count) counts the cycles in which a presented search word waits.
+* Sums and bests. Every used search word goes through a register stage, then per-section
+  sums, the sum over the sections, SUM (two 32-bit halves) and CNT; the word's best cell per
+  section (lower b on equal MAG) replaces the section's best of the pass when its MAG is
+  strictly larger (later steps have the higher phase). After the pass's drain, S cycles fold
+  section s's best into BEST[s >> GROUP] and into the job's best entry (full key compare: the
+  earlier pass wins a tie). The job's best entry gives detection, RATIO and the verification's
+  code group; the verification search (three words of section 0) is unchanged.
+
+Cycle counts (main, S x B = 128 cells a step; smallest 8):
+
+* A pass: N steps; at least one cycle per step, one more cycle per further section entry of a
+  step and per further insertion within an entry; then 4 cycles of drain (register, sum
+  stages, carry) and S fold cycles: at least N + S + 10 = 154 cycles (main; 84 smallest) from
+  the command to ``srch_done``.
+* Worst case: every cell a candidate and every candidate inserted one by one, S x B cycles a
+  step, N S B + S + 10 = 16,410 cycles a pass (main; 530 smallest). The queue holds two
+  section entries (S B cells); the scan then waits on the queue, and those cycles are
+  SRCH_STALL.
+* The job's first DL + 1 = 4 steps are filtered with FLOOR (0 by default): every valid cell is
+  a candidate; each non-empty section entry takes at least one cycle (the dropped candidates
+  of an entry cost nothing), so such a step takes S cycles plus its insertions beyond the
+  first one of each entry. Afterwards the threshold is the eighth distinct peak's MAG and few
+  cells pass it. Measured figures: acquisition chapter, status, and the README.
+
 Map dump
 --------
 
@@ -282,8 +338,8 @@ A search pass of a job with MAP_DUMP sends S N / 4 records on ring 2 (formats ch
 correlation-map dump). When the search of the pass is accepted, ``acg_acq_dump`` takes the pass
 buffer and reads it one section's words at a time, four (one record) every 1 + B cycles, the
 rate at which a record's 1 + B beats leave: S (N / 4) (1 + B) = 4,608 cycles a pass (main; 160
-smallest). The search has the read port first: while it reads (its scan, N + 3 cycles) the
-dump pauses, and records never come closer than 1 + B cycles. Ordering and hazards:
+smallest). The search has the read port first: while it reads (its scan, at least N + 1
+cycles, longer while it waits on its candidate queue) the dump pauses, and records never come closer than 1 + B cycles. Ordering and hazards:
 
 * The search of a pass with MAP_DUMP waits while the previous pass's dump runs (one dump at a
   time); the verification search, and any search without MAP_DUMP, runs during a dump.
@@ -296,10 +352,10 @@ dump pauses, and records never come closer than 1 + B cycles. Ordering and hazar
   (smallest) the verification pass, or the next job's first pass, waits for the dump.
 * Order the host sees for a job with MAP_DUMP (main): the result record on ring 1 and the
   job-done interrupt come from the result; the last pass's last map record leaves the engine
-  later: the dump starts after the search's scan (N + 3 cycles) and takes S (N / 4) (1 + B)
-  cycles, while the search's merge and the final computations take about 215 cycles without
-  verification, so the last record leaves about 4,500 cycles after the result (4,537
-  measured, main; later if searches of the next job hold the read port; with verification the
+  later: the dump starts after the search's scan (at least N + 1 cycles) and takes S (N / 4)
+  (1 + B) cycles, while the search's drain and fold and the final computations take about 100
+  cycles without verification, so the last record leaves about 4,500 cycles after the result
+  (4,537 measured, main, with the earlier search; later if searches of the next job hold the read port; with verification the
   dump runs beside the verification pass). Software knows that a job's dump is
   complete when ACQ_MAP_DONE shows the job's JOB_ID with PASS equal to its last search pass
   (or a later dump): every record of the job has then been offered to ring 2's staging, which
