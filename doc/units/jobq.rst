@@ -169,11 +169,25 @@ Host rules (register access answers):
   submit (indeed any descriptor write) answers err = 1.
 * Cancel (JQ_CANCEL): a PENDING entry becomes EMPTY without a record; the request is ignored
   (answered OKAY) for an entry in another state.
-* Abort (JQ_ABORT): if the running job is in the named entry, the queue raises ``abort_o``
-  from then until the engine's result (if the job is still being read out or offered, it is
-  handed to the engine first and aborted there); the engine ends the job with STATUS 5 and the record
-  is written as usual. An abort that names another entry, or arrives after the engine's result,
-  is ignored.
+* Abort (JQ_ABORT): aborts the running job if it is in the named entry, from the start cycle
+  (the cycle in which the entry leaves PENDING) to the engine's result. It takes effect in the
+  cycle of the request (the cycle of its register answer, or a cycle of the quiesce abort):
+
+  - Before the engine has taken the job (start cycle, descriptor read-out, or the job offered
+    and not yet taken): the job ends in the queue. No further descriptor word is read (an
+    abort in the start cycle lets the CTRL word, read in the first read-out cycle, be the
+    only one), the offer ``job_valid_o`` is withdrawn in the request cycle, so the engine never
+    takes the job and no sample is read for it. The record follows at once (its first beat
+    two cycles after the request): STATUS 5, JOB_ID of the descriptor's CTRL word, every
+    other field 0 (START_SIDX, CYC_BUSY, CYC_JOB and BLOCKS included); JOB_DONE and JOB_ERR
+    are raised, the entry becomes DONE with STATUS 5 and the next job may start as after any
+    record.
+  - Once the engine has taken the job: the queue raises ``abort_o`` from then until the
+    engine's result; the engine ends the job with STATUS 5 (acquisition chapter, abort) and
+    the record is written as usual.
+
+  An abort that names another entry, or arrives after the engine's result, is ignored.
+  JQ_STATUS.ABORT reads 1 from the cycle after the request to the record (or the result).
 
 Sequence numbers are kept as the age rank among the pending entries (0 the oldest): a
 submitted entry gets the number of entries already pending, and an entry leaving PENDING

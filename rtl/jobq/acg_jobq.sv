@@ -6,7 +6,9 @@
 //   turns the engine's result into the 8-beat result record on ring 1 with JOB_DONE and
 //   JOB_ERR events, and for a confirmed peak of a job with HO_EN requests the handover of a
 //   free tracking channel from the channel unit. Host cancel of a pending job and abort of
-//   the running one through the global registers at 0x7F000. quiesce_i holds new starts;
+//   the running one through the global registers at 0x7F000: an abort before the engine has
+//   taken the job ends it in the queue at once (no further descriptor read, no job offer,
+//   a STATUS 5 record), later ones go to the engine as abort_o. quiesce_i holds new starts;
 //   with quiesce_abort_i also high the running job is aborted as by a host abort.
 // Latency: submit (applied in the cycle of its register answer) to start, no job running:
 //   tree latency + 1 cycles; start to job_valid_o 17 cycles; result to handover request 1
@@ -278,6 +280,12 @@ module acg_jobq #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (run_rd_en && ram_wr_en) |-> (run_rd_addr[AW-1:WORD_IDX_W] != ram_wr_addr[AW-1:WORD_IDX_W]))
   else $error("acg_jobq: descriptor read-out and host write of the same entry");
+
+  // An abort of the running entry is never offered to the engine with the job.
+  a_abort_withdraws :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (run_abort_req && (run_abort_idx == run_entry)) |-> !job_valid_o)
+  else $error("acg_jobq: job offered to the engine in the cycle of its abort");
 
   a_start_fresh :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> (ent_fresh && !ent_change))

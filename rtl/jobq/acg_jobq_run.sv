@@ -1,8 +1,10 @@
 // acg_jobq_run: run sequencer of the acquisition job queue (one job at a time).
 // Function: starts the selected pending entry (the tree's result, when current, with no
 //   quiesce and no HOLD); reads descriptor words 0 .. 14 out of the descriptor RAM into
-//   acg_acq_job_t (START all ones: start_now); hands the job to the engine; raises abort_o
-//   from a host abort of this entry until the engine's result; captures the result; for a
+//   acg_acq_job_t (START all ones: start_now); hands the job to the engine. A host abort of
+//   this entry before the engine has taken the job ends it at once: no further descriptor
+//   read, no job offer, a STATUS 5 record; after that abort_o is raised until the engine's
+//   result. Captures the result; for a
 //   confirmed result (STATUS 2) of a job with HO_EN and valid start values raises the
 //   handover request (template TPL, band and code fields of the job with the peak group's
 //   memory slot and LFSR 2 fields, start values from the result); takes the channel unit's
@@ -11,7 +13,8 @@
 // Latency: start to job_valid_o 17 cycles (15 RAM reads, one cycle of read latency, one to
 //   finish the capture); result to handover request 1 cycle; answer to the first record
 //   beat 1 cycle; record 8 consecutive cycles; without a handover the first beat follows the
-//   result by 1 cycle.
+//   result by 1 cycle; an abort before the engine took the job: first beat 2 cycles after
+//   the request.
 // Handshakes: job_valid_o / job_ready_i (job_o held until taken); res_valid_i valid only;
 //   ho_valid_o / ho_ready_i (ho_o held until taken), ho_rsp_i valid only (in or after the
 //   acceptance cycle); rec_o valid only; abort_o a level. The RAM read port is this module's
@@ -78,15 +81,16 @@ module acg_jobq_run #(
   import acg_pkg::*;
   import acg_jobq_pkg::*;
 
-  typedef enum logic [2:0] {
-    R_IDLE   = 3'd0,
-    R_READ   = 3'd1,  // RAM reads of words 0 .. 14
-    R_LAST   = 3'd2,  // capture of word 14
-    R_JOB    = 3'd3,  // job offered to the engine
-    R_ENG    = 3'd4,  // engine running
-    R_HO     = 3'd5,  // handover request raised
-    R_HO_RSP = 3'd6,  // handover accepted, answer pending
-    R_REC    = 3'd7   // record beats
+  typedef enum logic [3:0] {
+    R_IDLE   = 4'd0,
+    R_READ   = 4'd1,  // RAM reads of words 0 .. 14
+    R_LAST   = 4'd2,  // capture of word 14
+    R_JOB    = 4'd3,  // job offered to the engine
+    R_ENG    = 4'd4,  // engine running
+    R_HO     = 4'd5,  // handover request raised
+    R_HO_RSP = 4'd6,  // handover accepted, answer pending
+    R_REC    = 4'd7,  // record beats
+    R_ABT    = 4'd8   // aborted before the engine: capture of the last word read, STATUS 5
   } run_st_e;
 
   run_st_e                  st_q;
@@ -108,6 +112,8 @@ module acg_jobq_run #(
   logic    [          15:0] lat_q;
   logic                     ho_first_q;
   logic                     start;
+  logic                     abort_hit;
+  logic                     abort_early;
   logic                     res_take;
   logic                     ho_need;
   logic                     ho_ans;
@@ -117,12 +123,19 @@ module acg_jobq_run #(
   // ------------------------------------------------------------------------------------------
   // Sequencing
   // ------------------------------------------------------------------------------------------
-  assign start    = (st_q == R_IDLE) && sel_valid_i && fresh_i && !quiesce_i && !hold_i;
+  assign start = (st_q == R_IDLE) && sel_valid_i && fresh_i && !quiesce_i && !hold_i;
+  // A host abort of the running entry; in the start cycle the entry is the one being started.
+  assign abort_hit = abort_req_i && (((st_q == R_IDLE) && start && (abort_idx_i == sel_idx_i)) ||
+      ((st_q != R_IDLE) && (abort_idx_i == entry_q)));
+  // Before the engine has taken the job (read-out or offer): the job ends in the queue. The
+  // offer is withdrawn in the abort's cycle, so the engine never takes an aborted job.
+  assign abort_early = ((st_q == R_READ) || (st_q == R_LAST) || (st_q == R_JOB)) &&
+      (abort_hit || abort_q);
   assign res_take = (st_q == R_ENG) && res_valid_i;
   // Handover only for a confirmed peak of a job with HO_EN and valid start values.
-  assign ho_need  = (res_i.status == ACQ_ST_CONFIRMED) && ho_en_q && res_i.ho_valid;
+  assign ho_need = (res_i.status == ACQ_ST_CONFIRMED) && ho_en_q && res_i.ho_valid;
   // The channel unit's answer: in the acceptance cycle or later.
-  assign ho_ans   = (((st_q == R_HO) && ho_ready_i) || (st_q == R_HO_RSP)) && ho_rsp_i.valid;
+  assign ho_ans = (((st_q == R_HO) && ho_ready_i) || (st_q == R_HO_RSP)) && ho_rsp_i.valid;
   assign rec_last = (st_q == R_REC) && (beat_q == 3'(REC_BEATS - 1));
 
   always_comb begin : p_next
@@ -134,16 +147,21 @@ module acg_jobq_run #(
         end
       end
       R_READ: begin
-        if (rd_word_q == 4'(RD_WORDS - 1)) begin
+        if (abort_early) begin
+          st_d = R_ABT;
+        end else if (rd_word_q == 4'(RD_WORDS - 1)) begin
           st_d = R_LAST;
         end
       end
-      R_LAST:  st_d = R_JOB;
+      R_LAST:  st_d = abort_early ? R_ABT : R_JOB;
       R_JOB: begin
-        if (job_ready_i) begin
+        if (abort_early) begin
+          st_d = R_ABT;
+        end else if (job_ready_i) begin
           st_d = R_ENG;
         end
       end
+      R_ABT:   st_d = R_REC;
       R_ENG: begin
         if (res_valid_i) begin
           st_d = ho_need ? R_HO : R_REC;
@@ -184,14 +202,17 @@ module acg_jobq_run #(
     end
   end
 
-  // Abort: a host abort of this entry before the result; held to the engine until the result.
+  // Abort: a host abort of this entry from its start cycle to the engine's result. Raised in
+  // the start cycle it makes the first read cycle (the CTRL word, for JOB_ID) the only one;
+  // during the engine's job it is held to the engine until the result; it falls with the
+  // record of an aborted job or with the engine's result.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       abort_q <= 1'b0;
-    end else if ((st_q == R_IDLE) || res_take) begin
+    end else if (((st_q == R_IDLE) && !start) || res_take || (st_q == R_REC)) begin
       abort_q <= 1'b0;
-    end else if (abort_req_i && (abort_idx_i == entry_q) &&
-                 ((st_q == R_READ) || (st_q == R_LAST) || (st_q == R_JOB) || (st_q == R_ENG))) begin
+    end else if (abort_hit && ((st_q == R_IDLE) || (st_q == R_READ) || (st_q == R_LAST) ||
+                               (st_q == R_JOB) || (st_q == R_ENG))) begin
       abort_q <= 1'b1;
     end
   end
@@ -301,15 +322,20 @@ module acg_jobq_run #(
     end
   end
 
-  assign job_valid_o = (st_q == R_JOB);
+  assign job_valid_o = (st_q == R_JOB) && !abort_hit;
   assign job_o       = job_q;
 
   // ------------------------------------------------------------------------------------------
   // Result and handover
   // ------------------------------------------------------------------------------------------
+  // An abort before the engine took the job gives a result of STATUS 5 with every other field
+  // 0: no sample was read and no cycle counted.
   always_ff @(posedge clk_i) begin
     if (res_take) begin
       res_q <= res_i;
+    end else if (st_q == R_ABT) begin
+      res_q        <= '0;
+      res_q.status <= ACQ_ST_ABORTED;
     end
   end
 
@@ -320,6 +346,10 @@ module acg_jobq_run #(
       ho_gen_q  <= '0;
     end else if (res_take) begin
       status_q  <= res_i.status;
+      ho_chan_q <= '0;
+      ho_gen_q  <= '0;
+    end else if (st_q == R_ABT) begin
+      status_q  <= ACQ_ST_ABORTED;
       ho_chan_q <= '0;
       ho_gen_q  <= '0;
     end else if (ho_ans) begin
@@ -441,12 +471,35 @@ module acg_jobq_run #(
   // Assertions
   // ------------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // The offer is withdrawn only by an abort of the job.
   a_job_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (job_valid_o && !job_ready_i) |=> (job_valid_o && $stable(
+      (job_valid_o && !job_ready_i) |=> ((job_valid_o || abort_hit) && $stable(
       job_o
   )))
   else $error("acg_jobq_run: job withdrawn or changed before it was taken");
+
+  a_abort_no_offer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_early |-> !job_valid_o)
+  else $error("acg_jobq_run: aborted job offered to the engine");
+
+  a_abort_no_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_early |=> !rd_en_o)
+  else $error("acg_jobq_run: descriptor read after an abort");
+
+  a_abort_first_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (rd_en_o && abort_q) |-> (rd_word_q == W_CTRL))
+  else $error("acg_jobq_run: descriptor read after an abort in the start cycle");
+
+  a_abort_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (st_q == R_ABT) |=> ((st_q == R_REC) && (status_q == 4'(ACQ_ST_ABORTED))))
+  else $error("acg_jobq_run: aborted job without its STATUS 5 record");
+
+  a_abort_engine_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (st_q == R_ABT) |-> !abort_o)
+  else $error("acg_jobq_run: engine abort raised for a job the engine never took");
 
   a_ho_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -501,6 +554,12 @@ module acg_jobq_run #(
 
   cp_jobq_abort_running :
   cover property (@(posedge clk_i) disable iff (!rst_ni) abort_o);
+
+  cp_jobq_abort_read :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_early && (st_q == R_READ));
+
+  cp_jobq_abort_offer :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) abort_early && (st_q == R_JOB));
 `endif
 
 endmodule
