@@ -61,12 +61,14 @@ Features not yet built
   snapshot records are encoded by the test from the formats chapter, the model has no
   snapshot producer), not yet on records the RTL wrote into a ring.
 - make pnr, coverage, formal and mutants targets are not built.
-- Acquisition secondary code: one job searches one secondary phase (SEC_START) and one
-  secondary code (ACQ_SEC_CODE) serves every code group of the job, so groups of satellites
-  with different secondary codes (E5a-Q) need one job per code; the handover start values
-  carry no secondary index (the channel starts with SEC_EN = 0 and synchronizes). The
-  wipe-off is tested with a 150-chip memory code and a 13-chip secondary code (acq_sec), not
-  with E1-C or L5-Q signals over several 4 ms or 1 ms periods (too long a simulation).
+- Acquisition secondary code: one job searches one secondary phase per code group
+  (SEC_START of the descriptor for group 0, of ACQ_SEC_CFG g for group g >= 1); the handover
+  start values carry no secondary index (the channel starts with SEC_EN = 0 and
+  synchronizes). The wipe-off is tested with a 150-chip memory code and a 13-chip secondary
+  code in group 0 (acq_sec), not with E1-C or L5-Q signals over several 4 ms or 1 ms periods
+  (too long a simulation). The per-group secondary codes (ACQ_SEC_CODE g, ACQ_SEC_CFG g) are
+  built; a test with two code groups of different secondary codes is not yet in the suite, and
+  the code chain with them is not yet synthesized.
 - Propagation across an idle gap uses the state's CAR_FW and CODE_STEP (the words of the
   epoch that closed at the park), not the loop engine's write-back for that epoch, which is
   applied only at the first load after the resume: the carrier phase after a gap of N
@@ -214,8 +216,11 @@ Missed targets and measured weaknesses
   computed cell (also invalid cells and the verification pass); verification ties at ph = 0
   follow the candidate order; a list with fewer than eight valid cells is not specified and
   not tested; the peak group's code overrides are checked only for the job's own code source.
-- Job queue: abort_o rises only once the engine has taken the job (a job being read out is
-  handed to the engine first and aborted there); busy_o timing, register access times,
+- Job queue: an abort before the engine has taken the job (start cycle, descriptor read-out,
+  offer) ends it in the queue with a STATUS 5 record; no test drives an abort during the
+  read-out yet, and an offer that waits several cycles for the engine (never at the top
+  level, where the engine is idle whenever the queue offers) is withdrawn by the abort, which
+  the engine's own handshake assertion would flag; busy_o timing, register access times,
   JQ_HO_LAT and a handover answer with a wrong JOB_ID are not tested; resets under traffic
   never fell with a handover outstanding.
 - ``make test-long`` (test_top_ho's main cases), one run each on a shared machine with the

@@ -29,7 +29,10 @@ Function
   one block to the next (same thesis, section 4.4.1). With SEC_EN each section wipes its
   feeder's samples by the secondary chip of their primary period (formats chapter, section
   *Acquisition engine*, secondary code), so a coherent interval may span several primary
-  periods of a pilot code.
+  periods of a pilot code. Each code group has its own secondary code, length and start chip
+  (group 0 from the descriptor and ACQ_SEC_CODE 0, group g >= 1 from ACQ_SEC_CFG g and
+  ACQ_SEC_CODE g), so one job can search groups of satellites with different secondary codes
+  (E1-C, L5-Q and E5a-Q).
 * Sections: ``acq_sections`` x ``acq_taps`` taps; each section produces one partial
   correlation (the sum of ``acq_taps`` sample-by-chip products) a cycle. Grouping: one code
   over all phases of all sections, or up to ``acq_sections`` codes over ``acq_taps`` phases
@@ -65,8 +68,9 @@ acg_acq_blk          double-buffered data block (N complex 4-bit samples) with t
                      ``theta1``; swaps when the computing block ends and the next one is full
 acg_acq_code         S code feeders (``acg_code_feed``), the code holding registers (N replica
                      samples each, one shift a cycle), the secondary-code wipe-off (a copy
-                     of each feeder's position and its secondary index) and the feeders'
-                     code-RAM arbiter
+                     of each feeder's position, its secondary index and the chips of the
+                     present and next index, renewed by one shared round-robin lookup into
+                     the group's code row) and the feeders' code-RAM arbiter
 acg_acq_sec          one section: N products of a 4-bit sample by a replica sign, pipelined
                      adder trees for I and Q (one partial correlation a cycle)
 acg_acq_bin          bin phases ``beta * theta1`` and the S x B rotations with the 64-entry table
@@ -88,9 +92,10 @@ acg_acq_pseq         (in acg_acq_ctl) pass and search sequencing: pass buffers, 
                      bookkeeping, the search passes' window and carrier recurrences, the pass
                      and search commands
 acg_acq_jset         (in acg_acq_ctl) job checks, derived sizes (LC, DS, NW, G N, pass count),
-                     N mod LC and G N mod LC, the MP mod LC count
-acg_acq_pcmd         (in acg_acq_ctl) pass-command builder: section feeder starts, one section
-                     a cycle, the group's code overrides
+                     N mod LC and G N mod LC, the MP mod LC count; per code group SL,
+                     SEC_START and the quotients modulo SL
+acg_acq_pcmd         (in acg_acq_ctl) pass-command builder: section feeder starts and their
+                     secondary indices, one section a cycle, the group's code overrides
 acg_acq_fin          (in acg_acq_ctl) noise and ratio divisions (one ``acg_div``), carrier
                      words of the peaks, verification start phases, HO_STEP product
 acg_acq_regs         engine registers
@@ -102,8 +107,11 @@ Internal interfaces (``rtl/acq/acg_acq_pkg.sv``):
   datapath is idle): band, first input sample, decimation residue and step, carrier word,
   bin step, RQ_SHIFT, COH, NONCOH, pass buffer, one ``acg_feed_init_t`` per section (code
   fields with the group's overrides, SPC and the section's first replica sample) and the
-  secondary code (``acg_acq_sec_t``: SEC_EN, SL, the 128 code bits and each section's
-  secondary index of its first replica sample).
+  secondary code (``acg_acq_sec_t``: SEC_EN; the job's latched code rows, 128 bits per code
+  group; per section its code group, that group's SL and the secondary index of its first
+  replica sample). The code rows are the control's per-job latch, unchanged from the job's
+  acceptance to its result, so the code chain reads them during the pass instead of copying
+  them.
 * Datapath result: ``pass_done`` (one cycle, after the pass's last partial correlation) with
   the reader's end state (next input sample and residue after the last dump), ``overrun``
   (one cycle: a word with overrun was read; the job ends with STATUS 6), ``wait`` (level:
@@ -131,9 +139,12 @@ the writer's ``wr_sidx`` of the job's band in the accepting cycle). The job chec
 cycles (``acg_acq_jset``); a refused job gives its STATUS 7 result in the next cycle without
 any read command. Then ``N mod LC`` and ``G N mod LC`` are formed by restoring subtraction (7
 cycles main, 3 smallest), and MP mod LC is counted (``N mod LC`` added once per block of a pass, one block a
-cycle, with a conditional subtraction) while the first pass runs. Beside them the quotients
-``N div LC`` and ``G N div LC`` modulo SL (SEC_LEN, 1 without SEC_EN) come from the restoring
-steps' quotient bits, and ``floor(MP / LC) mod SL`` from the MP count's wraps.
+cycle, with a conditional subtraction) while the first pass runs. Beside them, for every code
+group g, the quotients ``N div LC`` and ``G N div LC`` modulo SL_g (the group's SEC_LEN, 1
+without SEC_EN) come from the restoring steps' quotient bits (one conditional subtraction of
+SL_g per step and group), and ``floor(MP / LC) mod SL_g`` from the MP count's wraps (one per
+block and group): S small reductions each, no divide. The secondary check (SEC_START_g >=
+SL_g for a group g < NG, STATUS 7) is one of the job checks.
 
 Passes. Pass p (``p = d NW + w``) uses pass buffer ``P0 xor (p mod 2)``, where ``P0`` is the
 buffer after the previous job's last search pass (0 after reset), so a job starts in the buffer
@@ -142,11 +153,14 @@ that the previous job's last map dump does not read. The pass-command builder
 one section a cycle (``u = u_prev + (N mod LC)``, one conditional subtraction) while the
 previous pass computes, and holds the command; the window start advances by ``G N mod LC`` and
 the carrier word by ``B DOP_STEP`` (no multiply, no modulo operator). The secondary index of
-each first replica sample follows the same recurrences: the window's index advances by ``(G N
-div LC) mod SL`` plus one if the window start wraps past LC, a section's by ``(N div LC) mod
-SL`` plus one if its start wraps (one conditional subtraction of SL each); the verification
-pass's index is that of ``PHASE_START + ph - 1`` (SEC_START - 1, SEC_START or SEC_START + 1
-modulo SL) plus ``floor(MP / LC) mod SL`` plus the wrap of U0. A pass is issued as soon
+each first replica sample follows the same recurrences, per code group g: the window's index
+of every group (S registers, each from SEC_START_g at window 0) advances by ``(G N div LC) mod
+SL_g`` plus one if the window start wraps past LC, a section's by ``(N div LC) mod SL_g`` plus
+one if its start wraps (one conditional subtraction of SL_g each, the group's terms selected
+by the section being built); the verification pass's index is that of ``PHASE_START + ph -
+1`` in the best entry's group g (SEC_START_g - 1, SEC_START_g or SEC_START_g + 1 modulo
+SL_g) plus ``floor(MP / LC) mod SL_g`` plus the wrap of U0, and every section runs that
+group's code row and SL_g. A pass is issued as soon
 as the datapath is ready and its buffer is free: with ``split_pbuf`` the search of pass p - 2
 is done (the search of pass p - 1 may run) and no dump reads the buffer, otherwise every
 earlier search is done and no dump runs, so a search or a dump never overlaps a computation of
@@ -186,10 +200,21 @@ Cycle counters. CYC_BUSY counts the job's cycles with ``pi.valid`` (BLOCKS x N f
 job, asserted); CYC_WAIT the cycles with the reader's ``wait``; CYC_JOB the cycles after the
 accepting cycle up to the cycle before the result, less CYC_WAIT.
 
-Settings latched per job. ACQ_GRP_L2, ACQ_SEC_CODE and ACQ_CAR_AID are latched in the cycle
-that accepts a job; the job's pass commands, its result and HO_STEP use the latched values, so
-software may write them for the next job while a job runs. One secondary code serves every
-code group of a job.
+Settings latched per job. ACQ_GRP_L2, ACQ_SEC_CODE (all groups), ACQ_SEC_CFG and ACQ_CAR_AID
+are latched in the cycle that accepts a job; the job's checks, pass commands, its result and
+HO_STEP use the latched values, so software may write them for the next job while a job runs.
+
+Secondary-code wipe-off in the code chain. A section's secondary index changes only when its
+replica position wraps from LC - 1 to 0, at most once every LC >= 32 shifts. Each section keeps
+the chip of its present index and of the next one; the feeder's sample is wiped by the present
+chip (one flop on the feeder path), and at the wrap the next chip becomes the present one. One
+lookup shared by all sections reads, for one section a cycle in round robin, the section's
+group row of the job's codes (an S:1 multiplexer of 128 bits) and both chips (two 128:1
+multiplexers); it renews a section within S <= 16 cycles, so before its next wrap (asserted:
+no shift uses a chip the lookup has not read, no wrap finds its next chip stale). A result is
+not written in a cycle in which that section wraps. After a pass command the code chain is
+ready when the feeders are and, with SEC_EN, the lookup has visited every section (at most S
+cycles, overlapped with the feeders' start).
 
 Ports
 -----
@@ -234,6 +259,12 @@ integration memory  per section: 2 pass buffers x taps      16 x 2 x 128 x 8 x 6
                                                                                     each bank)
 data block          2 x taps x complex sample               flops                   flops
 code holding regs   sections x taps samples                 flops                   flops
+secondary codes     registers: S groups x 128 bits and      main 2,048 + 210 flops  256 + 14
+                    SEC_CFG (7 + 7 bits, g >= 1); per-job   each (registers, latch) flops each
+                    latch of the same; code chain: per      code chain 16 x 16
+                    section group, SL, index, two chips,    flops; one 16:1 x 128
+                    two flags; one shared lookup            and two 128:1
+                                                            multiplexers
 peak lists          sections x 8 entries, merged list       flops                   flops
 =================== ======================================= ======================= ==============
 
@@ -393,6 +424,22 @@ the dump off the busy path main 93.6% with the verification (CYC_BUSY 18,432 of 
 MAP_DUMP; its last record 4,537 cycles after the result, the next job accepted 5 cycles after
 the result); 328 of 2,048 records dropped at a staging whose drain stopped for 3,000 cycles;
 smallest 90.0% and 89.7% (the last record 38 cycles after the result).
+
+Secondary code per code group (this revision): the registers ACQ_SEC_CODE g w and ACQ_SEC_CFG
+g, their per-job latch, the per-group job check, the per-group quotients and recurrences in
+``acg_acq_jset``, ``acg_acq_pseq`` and ``acg_acq_pcmd``, the best group's terms for the
+verification pass, and the round-robin chip lookup of the code chain. Lint and elaboration
+as above; the existing ``test_acq`` cases (``acq_sec`` with one secondary code in group 0) are
+the regression; the test of two code groups with different secondary codes is the
+verification's (see the known issues for its state). Cost against the previous single code:
+the registers and the per-job latch each grow by 15 x 128 + 15 x 14 bits of flops (main); the
+control's per-group terms (SL, SEC_START, the three quotients modulo SL, the window's index)
+and the pass command's per-section SL and window indices add about 1,000 flops and S copies
+of the 8-bit conditional subtractions; the code chain replaces its copy of the 128-bit code
+and 16 per-section 128:1 multiplexers by 16 x 16 flops, one shared 16:1 x 128 multiplexer and
+two 128:1 multiplexers, so no 128-bit multiplexer per section sits on the feeder path (a copy
+of each section's group row would have cost 2,048 flops and 16 x 128-bit 5:1 multiplexers).
+Not yet synthesized.
 
 Top level (``test_top_acq``, case ``top_acq_busy``): one compute-bound job through the job
 queue's descriptor ring with its samples buffered first (64 blocks, GPS C/A code at a test

@@ -116,7 +116,9 @@ module acg_acq #(
   logic            [       23:0]                       car_aid;
   logic            [      S-1:0][  13:0]               grp_l2_init;
   logic            [      S-1:0][  13:0]               grp_l2_out;
-  logic            [      127:0]                       sec_code;
+  logic            [      S-1:0][ 127:0]               sec_code;
+  logic            [      S-1:0][   6:0]               sec_len;
+  logic            [      S-1:0][   6:0]               sec_start;
   logic                                                st_search;
   logic                                                st_verify;
   logic            [        7:0]                       st_pass;
@@ -247,6 +249,8 @@ module acg_acq #(
       .grp_l2_init_i (grp_l2_init),
       .grp_l2_out_i  (grp_l2_out),
       .sec_code_i    (sec_code),
+      .sec_len_i     (sec_len),
+      .sec_start_i   (sec_start),
       .st_search_o   (st_search),
       .st_verify_o   (st_verify),
       .st_pass_o     (st_pass),
@@ -296,6 +300,8 @@ module acg_acq #(
       .grp_l2_init_o(grp_l2_init),
       .grp_l2_out_o (grp_l2_out),
       .sec_code_o   (sec_code),
+      .sec_len_o    (sec_len),
+      .sec_start_o  (sec_start),
       .busy_i       (busy_o),
       .wait_i       (rd_wait),
       .search_i     (st_search),

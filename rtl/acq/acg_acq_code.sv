@@ -7,11 +7,17 @@
 //   preload the registers and one shift per computing cycle sweeps the phase. The feeders'
 //   memory-code clients share one code-RAM client through a round-robin arbiter; a request
 //   that waits for the RAM keeps its selection, so the address stays stable until granted.
-//   Secondary code (sec_i, taken with init_valid_i): per section a copy of the feeder's
-//   position (code index, sample in chip) and the secondary index; the feeder's sample is
-//   wiped by SEC_CODE[index] before it enters the register, and the index steps (modulo SL)
-//   with the shift that moves the position from the period's last sample to code index 0.
-// Latency: ready_o when every feeder is ready (acg_code_feed latency); code_o registered.
+//   Secondary code (sec_i; per section group, SL and first index taken with init_valid_i,
+//   the code rows read during the pass): per section a copy of the feeder's position and its
+//   secondary index, and the chips of the present and the next index; the feeder's sample is
+//   wiped by the present chip before it enters the register, and at the shift that moves the
+//   position from the period's last sample to code index 0 the index steps (modulo SL) and
+//   the next chip becomes the present one. One shared lookup reads both chips of one section
+//   a cycle, round robin, from its group's row: a section's index changes at most once every
+//   LC >= 32 shifts, so both chips are renewed (S <= 16 cycles) before the next wrap.
+// Latency: ready_o when every feeder is ready (acg_code_feed latency) and, with SEC_EN, the
+//   lookup has visited every section since init_valid_i (at most S cycles); code_o
+//   registered.
 //   Code RAM: the grant is combinational through the arbiter, read data return in the cycle
 //   after the grant and go to the feeder that was granted.
 // Handshakes: shift_i only with ready_o (asserted). mem_req_o held until mem_gnt_i, with
@@ -62,24 +68,103 @@ module acg_acq_code
 
   // Secondary code of the pass
   localparam int unsigned SIW = acg_pkg::SEC_IDX_W;
-  logic                               sec_en_q;
-  logic [      acg_acq_pkg::SL_W-1:0] sec_len_q;
-  logic [acg_acq_pkg::SEC_CODE_W-1:0] sec_code_q;
+  localparam int unsigned SLW = acg_acq_pkg::SL_W;
+  localparam int unsigned SCW = acg_acq_pkg::SEC_CODE_W;
+  logic                        sec_en_q;
+  logic [    S-1:0][IDX_W-1:0] sec_grp_q;  // code group of each section
+  logic [    S-1:0][  SLW-1:0] sec_len_q;  // SL of each section's group
+  logic [    S-1:0][  SIW-1:0] sec_idx;  // present secondary index of each section
+  logic [    S-1:0]            sec_wrap;  // the shift moves the section's position to index 0
+  logic [    S-1:0]            sec_cur_q;  // chip of the present index
+  logic [    S-1:0]            sec_nxt_q;  // chip of the next index
+  logic [    S-1:0]            sec_cvld_q;  // sec_cur_q is that of the present index
+  logic [    S-1:0]            sec_nvld_q;  // sec_nxt_q is that of the next index
+  logic [IDX_W-1:0]            lk_sec_q;  // section the lookup reads in this cycle
+  logic [  SCW-1:0]            lk_row;
+  logic [  SIW-1:0]            lk_idx;
+  logic [  SIW-1:0]            lk_idx1;
+  logic                        lk_cur;
+  logic                        lk_nxt;
+  logic                        sec_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sec_en_q <= 1'b0;
-    end else if (init_valid_i) begin
-      sec_en_q <= sec_i.en;
+      lk_sec_q <= '0;
+    end else begin
+      if (init_valid_i) begin
+        sec_en_q <= sec_i.en;
+      end
+      lk_sec_q <= (32'(lk_sec_q) == S - 1) ? '0 : lk_sec_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (init_valid_i) begin
-      sec_len_q  <= sec_i.len;
-      sec_code_q <= sec_i.code;
+      for (int unsigned s = 0; s < S; s++) begin
+        sec_grp_q[s] <= IDX_W'(sec_i.grp[s]);
+        sec_len_q[s] <= sec_i.len[s];
+      end
     end
   end
+
+  // Shared lookup: one section's group row (an S:1 multiplexer of SEC_CODE_W bits, off the
+  // feeder path), then the chips of its present and next index.
+  assign lk_row  = sec_i.code[sec_grp_q[lk_sec_q]];
+  assign lk_idx  = sec_idx[lk_sec_q];
+  assign lk_idx1 = (8'(lk_idx) + 8'd1 == 8'(sec_len_q[lk_sec_q])) ? '0 : lk_idx + 1'b1;
+  assign lk_cur  = lk_row[lk_idx];
+  assign lk_nxt  = lk_row[lk_idx1];
+
+  // A lookup result is written only when the section's index does not change in that cycle;
+  // a wrap takes the next chip as the present one and leaves the next one to the lookup's
+  // following visit.
+  for (genvar s = 0; s < S; s++) begin : g_sec_chip
+    logic lk_wr;
+
+    assign lk_wr = (32'(lk_sec_q) == s) && !sec_wrap[s];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sec_cvld_q[s] <= 1'b0;
+        sec_nvld_q[s] <= 1'b0;
+      end else if (init_valid_i) begin
+        sec_cvld_q[s] <= 1'b0;
+        sec_nvld_q[s] <= 1'b0;
+      end else if (sec_wrap[s]) begin
+        sec_cvld_q[s] <= sec_nvld_q[s];
+        sec_nvld_q[s] <= 1'b0;
+      end else if (lk_wr) begin
+        sec_cvld_q[s] <= 1'b1;
+        sec_nvld_q[s] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!init_valid_i && sec_wrap[s]) begin
+        sec_cur_q[s] <= sec_nxt_q[s];
+      end else if (!init_valid_i && lk_wr) begin
+        sec_cur_q[s] <= lk_cur;
+        sec_nxt_q[s] <= lk_nxt;
+      end
+    end
+  end
+
+  // Filled: the lookup has visited every section since the start (both chips valid). The next
+  // chips are renewed later at every visit; a wrap meanwhile uses the one read before it.
+  logic sec_fill_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sec_fill_q <= 1'b0;
+    end else if (init_valid_i) begin
+      sec_fill_q <= 1'b0;
+    end else if ((&sec_cvld_q) && (&sec_nvld_q)) begin
+      sec_fill_q <= 1'b1;
+    end
+  end
+
+  assign sec_ready = !sec_en_q || sec_fill_q;
 
   // ------------------------------------------------------------------------------------------
   // Feeders and code holding registers
@@ -113,8 +198,10 @@ module acg_acq_code
     logic                           chip_end;
     logic                           per_end;
 
-    assign chip_end = (3'(sub_q) + 3'd1 >= spc_q);
-    assign per_end  = chip_end && (cidx_q + 1'b1 == clen_q);
+    assign chip_end    = (3'(sub_q) + 3'd1 >= spc_q);
+    assign per_end     = chip_end && (cidx_q + 1'b1 == clen_q);
+    assign sec_wrap[s] = shift_i && per_end;
+    assign sec_idx[s]  = sidx_q;
 
     always_ff @(posedge clk_i) begin
       if (init_valid_i) begin
@@ -129,12 +216,12 @@ module acg_acq_code
           cidx_q <= per_end ? '0 : cidx_q + 1'b1;
         end
         if (per_end) begin
-          sidx_q <= (8'(sidx_q) + 8'd1 == sec_len_q) ? '0 : sidx_q + 1'b1;
+          sidx_q <= (8'(sidx_q) + 8'd1 == 8'(sec_len_q[s])) ? '0 : sidx_q + 1'b1;
         end
       end
     end
 
-    assign sec_chip[s] = sec_en_q && sec_code_q[sidx_q];
+    assign sec_chip[s] = sec_en_q && sec_cur_q[s];
 
     always_ff @(posedge clk_i) begin
       if (shift_i) begin
@@ -145,8 +232,22 @@ module acg_acq_code
 `ifndef SYNTHESIS
     a_sidx_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (sec_en_q && shift_i) |-> (8'(sidx_q) < sec_len_q))
+        (sec_en_q && shift_i) |-> (8'(sidx_q) < 8'(sec_len_q[s])))
     else $error("acg_acq_code: secondary index not below SL");
+
+    a_sec_cur_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (sec_en_q && shift_i) |-> sec_cvld_q[s])
+    else $error("acg_acq_code: secondary chip used before the lookup read it");
+
+    a_sec_nxt_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (sec_en_q && sec_wrap[s]) |-> sec_nvld_q[s])
+    else $error("acg_acq_code: secondary index wrapped before the lookup read its next chip");
+
+    a_sec_grp_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        init_valid_i |-> (32'(sec_i.grp[s]) < S))
+    else $error("acg_acq_code: section's code group out of range");
 
     a_pos_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -157,10 +258,20 @@ module acg_acq_code
 
   if (S < acg_acq_pkg::MAX_SEC) begin : g_unused_idx
     logic unused_idx;
-    assign unused_idx = ^sec_i.idx[acg_acq_pkg::MAX_SEC-1:S];
+    assign unused_idx = ^{sec_i.idx[acg_acq_pkg::MAX_SEC-1:S], sec_i.grp[acg_acq_pkg::MAX_SEC-1:S],
+                          sec_i.len[acg_acq_pkg::MAX_SEC-1:S], sec_i.code[acg_acq_pkg::MAX_SEC-1:S]};
+  end
+  if (S < 16) begin : g_unused_grp
+    logic unused_grp;
+    always_comb begin
+      unused_grp = 1'b0;
+      for (int unsigned s = 0; s < S; s++) begin
+        unused_grp ^= ^sec_i.grp[s][3:IDX_W];
+      end
+    end
   end
 
-  assign ready_o    = &feed_ready;
+  assign ready_o    = (&feed_ready) && sec_ready;
   assign code_o     = code_q;
   assign mem_busy_o = |feed_req;
 

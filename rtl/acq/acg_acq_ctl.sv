@@ -1,7 +1,8 @@
 // acg_acq_ctl: control of the group-correlator acquisition engine (formats chapter, section
 //   Acquisition engine; acquisition chapter).
 // Function: accepts a job while idle, latches its start sample and the settings registers
-//   it reads (ACQ_GRP_L2, ACQ_SEC_CODE, ACQ_CAR_AID) and makes the job checks (STATUS 7 at
+//   it reads (ACQ_GRP_L2, ACQ_SEC_CODE, ACQ_SEC_CFG, ACQ_CAR_AID) and makes the job checks
+//   (STATUS 7 at
 //   once). The NW x DOP_PASSES search passes (p = d NW + w) and the verification pass are
 //   built, issued and searched by acg_acq_pseq (pass buffers, map-dump interlock). Counts MP
 //   mod LC. After the last search: NOISE and RATIO (acg_div), detection, the verification
@@ -78,7 +79,9 @@ module acg_acq_ctl #(
     input  logic                         [   23:0]         car_aid_i,
     input  logic                         [  S-1:0][  13:0] grp_l2_init_i,
     input  logic                         [  S-1:0][  13:0] grp_l2_out_i,
-    input  logic                         [  127:0]         sec_code_i,
+    input  logic                         [  S-1:0][ 127:0] sec_code_i,
+    input  logic                         [  S-1:0][   6:0] sec_len_i,
+    input  logic                         [  S-1:0][   6:0] sec_start_i,
     output logic                                           st_search_o,
     output logic                                           st_verify_o,
     output logic                         [    7:0]         st_pass_o,
@@ -195,10 +198,12 @@ module acg_acq_ctl #(
 
   // The settings registers the job reads (pass commands, the result, HO_STEP) are latched
   // with the job, so software may write them for the next job while this one runs.
-  logic [ 23:0]       car_aid_q;
-  logic [S-1:0][13:0] grp_l2_init_q;
-  logic [S-1:0][13:0] grp_l2_out_q;
-  logic [127:0]       sec_code_q;
+  logic [ 23:0]        car_aid_q;
+  logic [S-1:0][ 13:0] grp_l2_init_q;
+  logic [S-1:0][ 13:0] grp_l2_out_q;
+  logic [S-1:0][127:0] sec_code_q;
+  logic [S-1:0][  6:0] sec_len_q;
+  logic [S-1:0][  6:0] sec_start_q;
 
   always_ff @(posedge clk_i) begin
     if (job_valid_i && job_ready_o) begin
@@ -208,52 +213,56 @@ module acg_acq_ctl #(
       grp_l2_init_q <= grp_l2_init_i;
       grp_l2_out_q  <= grp_l2_out_i;
       sec_code_q    <= sec_code_i;
+      sec_len_q     <= sec_len_i;
+      sec_start_q   <= sec_start_i;
     end
   end
 
   // ------------------------------------------------------------------------------------------
   // Job checks, derived sizes, N mod LC, G N mod LC and MP mod LC (acg_acq_jset)
   // ------------------------------------------------------------------------------------------
-  logic            jset_err;
-  logic            mod_last;
-  logic [LC_W-1:0] nmod;
-  logic [LC_W-1:0] gnmod;
-  logic [LC_W-1:0] mp;
-  logic            mp_busy;
-  logic [     7:0] sl;
-  logic [     6:0] sstart;
-  logic [     6:0] nq;
-  logic [     6:0] gnq;
-  logic [     6:0] mpq;
+  logic                 jset_err;
+  logic                 mod_last;
+  logic [LC_W-1:0]      nmod;
+  logic [LC_W-1:0]      gnmod;
+  logic [LC_W-1:0]      mp;
+  logic                 mp_busy;
+  logic [   S-1:0][7:0] sl;  // secondary code per code group
+  logic [   S-1:0][6:0] sstart;
+  logic [   S-1:0][6:0] nq;
+  logic [   S-1:0][6:0] gnq;
+  logic [   S-1:0][6:0] mpq;
 
   acg_acq_jset #(
       .CFG  (CFG),
       .job_t(job_t)
   ) u_jset (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .job_i     (job_q),
-      .check_i   (state_q == J_CHECK),
-      .check2_i  (state_q == J_CHECK2),
-      .mod_i     (state_q == J_MOD),
-      .stop_i    (!active),
-      .err_o     (jset_err),
-      .lc_o      (lc),
-      .ds_o      (ds),
-      .nw_o      (nw),
-      .gn_o      (gn),
-      .rmask_o   (rmask),
-      .npass_o   (npass),
-      .mod_last_o(mod_last),
-      .nmod_o    (nmod),
-      .gnmod_o   (gnmod),
-      .mp_o      (mp),
-      .mp_busy_o (mp_busy),
-      .sl_o      (sl),
-      .sstart_o  (sstart),
-      .nq_o      (nq),
-      .gnq_o     (gnq),
-      .mpq_o     (mpq)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .job_i      (job_q),
+      .check_i    (state_q == J_CHECK),
+      .check2_i   (state_q == J_CHECK2),
+      .mod_i      (state_q == J_MOD),
+      .stop_i     (!active),
+      .sec_len_i  (sec_len_q),
+      .sec_start_i(sec_start_q),
+      .err_o      (jset_err),
+      .lc_o       (lc),
+      .ds_o       (ds),
+      .nw_o       (nw),
+      .gn_o       (gn),
+      .rmask_o    (rmask),
+      .npass_o    (npass),
+      .mod_last_o (mod_last),
+      .nmod_o     (nmod),
+      .gnmod_o    (gnmod),
+      .mp_o       (mp),
+      .mp_busy_o  (mp_busy),
+      .sl_o       (sl),
+      .sstart_o   (sstart),
+      .nq_o       (nq),
+      .gnq_o      (gnq),
+      .mpq_o      (mpq)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -373,6 +382,12 @@ module acg_acq_ctl #(
     end
   end
 
+  // The verification runs the code of the best entry's group, with its secondary code.
+  localparam int unsigned GSEL_W = (S > 1) ? $clog2(S) : 1;
+  logic [GSEL_W-1:0] g_best;
+
+  assign g_best = GSEL_W'(lst0_q.section);
+
   // The verification winner's section and pass are those of the verification pass.
   logic unused_vbest;
   assign unused_vbest = ^{vbest_q.section, vbest_q.pass};
@@ -390,9 +405,9 @@ module acg_acq_ctl #(
       .mp_i       (mp),
       .resv_i     (resv_q),
       .car_aid_i  (car_aid_q),
-      .sl_i       (sl),
-      .sstart_i   (sstart),
-      .mpq_i      (mpq),
+      .sl_i       (sl[g_best]),
+      .sstart_i   (sstart[g_best]),
+      .mpq_i      (mpq[g_best]),
       .noise_go_i (fin_noise_go),
       .sum_i      (sum_i),
       .cnt_i      (cnt_i),

@@ -6,9 +6,12 @@
 //   run the code of group gbest_i. The command is then held: cmd_valid_o = issue_ok_i, until
 //   accepted. The feeder inits carry the job's code with the group's overrides (memory code:
 //   slot MEM_SLOT + g; dual LFSR, g >= 1: LFSR 2 INIT and OUT from ACQ_GRP_L2 g) and split
-//   u[s] into code index u >> LOG2_SPC and sample in chip u mod SPC. Secondary code: the
-//   index of u[s] is wss_i for r = 0 and otherwise that of u[s - 1] plus (N div LC) mod SL,
-//   plus one when u[s - 1] + (N mod LC) wraps past LC (one conditional subtraction of SL).
+//   u[s] into code index u >> LOG2_SPC and sample in chip u mod SPC. Secondary code, per code
+//   group g (the section's group, gbest_i for the verification): the index of u[s] is the
+//   window's index wss_i[g] for r = 0 and otherwise that of u[s - 1] plus (N div LC) mod SL_g,
+//   plus one when u[s - 1] + (N mod LC) wraps past LC (one conditional subtraction of SL_g);
+//   each section carries its group's number and SL_g, and the command carries the job's code
+//   rows of all groups.
 // Latency: S cycles from start_i to a held command.
 // Handshakes: start_i only while idle_o; cmd_valid_o / cmd_ready_i, payload held until
 //   accepted; flush_i drops a command being built or held.
@@ -24,36 +27,36 @@ module acg_acq_pcmd
     localparam int unsigned       LC_W  = 16
 ) (
     // Clock and reset
-    input  logic                                              clk_i,
-    input  logic                                              rst_ni,
+    input  logic                                                  clk_i,
+    input  logic                                                  rst_ni,
     // Job and its derived sizes (stable during the job)
-    input  job_t                                              job_i,
-    input  logic                       [          31:0]       ds_i,
-    input  logic                       [      LC_W-1:0]       lc_i,
-    input  logic                       [      LC_W-1:0]       nmod_i,
-    input  logic                       [           3:0]       rmask_i,
-    input  logic                       [         S-1:0][13:0] grp_l2_init_i,
-    input  logic                       [         S-1:0][13:0] grp_l2_out_i,
-    input  logic                       [SEC_CODE_W-1:0]       sec_code_i,
-    input  logic                       [      SL_W-1:0]       sl_i,
-    input  logic                       [ SEC_IDX_W-1:0]       nq_i,
+    input  job_t                                                  job_i,
+    input  logic                       [    31:0]                 ds_i,
+    input  logic                       [LC_W-1:0]                 lc_i,
+    input  logic                       [LC_W-1:0]                 nmod_i,
+    input  logic                       [     3:0]                 rmask_i,
+    input  logic                       [   S-1:0][          13:0] grp_l2_init_i,
+    input  logic                       [   S-1:0][          13:0] grp_l2_out_i,
+    input  logic                       [   S-1:0][SEC_CODE_W-1:0] sec_code_i,
+    input  logic                       [   S-1:0][      SL_W-1:0] sl_i,
+    input  logic                       [   S-1:0][ SEC_IDX_W-1:0] nq_i,
     // Build request
-    input  logic                                              start_i,
-    input  logic                                              verify_i,
-    input  logic                       [      LC_W-1:0]       ws_i,
-    input  logic                       [ SEC_IDX_W-1:0]       wss_i,
-    input  logic                       [        SW-1:0]       start_sidx_i,
-    input  logic                       [          31:0]       res0_i,
-    input  logic                       [          31:0]       fw_i,
-    input  logic                                              pbuf_i,
-    input  logic                       [           3:0]       gbest_i,
-    input  logic                                              flush_i,
-    output logic                                              idle_o,
+    input  logic                                                  start_i,
+    input  logic                                                  verify_i,
+    input  logic                       [LC_W-1:0]                 ws_i,
+    input  logic                       [   S-1:0][ SEC_IDX_W-1:0] wss_i,
+    input  logic                       [  SW-1:0]                 start_sidx_i,
+    input  logic                       [    31:0]                 res0_i,
+    input  logic                       [    31:0]                 fw_i,
+    input  logic                                                  pbuf_i,
+    input  logic                       [     3:0]                 gbest_i,
+    input  logic                                                  flush_i,
+    output logic                                                  idle_o,
     // Pass command to the datapath
-    output logic                                              cmd_valid_o,
-    input  logic                                              issue_ok_i,
-    input  logic                                              cmd_ready_i,
-    output acg_acq_pkg::acg_acq_pass_t                        cmd_o
+    output logic                                                  cmd_valid_o,
+    input  logic                                                  issue_ok_i,
+    input  logic                                                  cmd_ready_i,
+    output acg_acq_pkg::acg_acq_pass_t                            cmd_o
 );
 
   import acg_pkg::*;
@@ -85,7 +88,12 @@ module acg_acq_pcmd
   logic                                 pbuf_q;
   logic  [          3:0]                gbest_q;
   ph_t                                  ws_q;
-  logic  [SEC_IDX_W-1:0]                wss_q;
+  logic  [        S-1:0][SEC_IDX_W-1:0] wss_q;
+  logic  [        S-1:0][     SL_W-1:0] len_q;
+  logic  [    SEC_W-1:0]                gsel;
+  logic  [     SL_W-1:0]                sl_sel;
+  logic  [SEC_IDX_W-1:0]                nq_sel;
+  logic  [SEC_IDX_W-1:0]                wss_sel;
   logic  [        S-1:0][SEC_IDX_W-1:0] ss_q;
   logic  [SEC_IDX_W-1:0]                ss_prev_q;
   logic  [  SEC_IDX_W:0]                ss_sum;
@@ -156,6 +164,11 @@ module acg_acq_pcmd
   // ------------------------------------------------------------------------------------------
   assign mask = verify_q ? 4'(S - 1) : rmask_i;
   assign rank0 = ((4'(sec_q) & mask) == '0);
+  // Code group of the section being built, and its secondary-code terms.
+  assign gsel = verify_q ? SEC_W'(gbest_q) : SEC_W'(sec_q >> job_i.group);
+  assign sl_sel = sl_i[gsel];
+  assign nq_sel = nq_i[gsel];
+  assign wss_sel = wss_q[gsel];
   assign u_sum = (LC_W + 1)'(u_prev_q) + (LC_W + 1)'(nmod_i);
   assign u_sec = rank0 ? ws_q :
       ((u_sum >= (LC_W + 1)'(lc_i)) ? LC_W'(u_sum - (LC_W + 1)'(lc_i)) : LC_W'(u_sum));
@@ -171,17 +184,18 @@ module acg_acq_pcmd
   logic [SEC_IDX_W-1:0] ss_wrap;
 
   assign u_wrap    = (u_sum >= (LC_W + 1)'(lc_i));
-  assign ss_sum    = (SEC_IDX_W + 1)'(ss_prev_q) + (SEC_IDX_W + 1)'(nq_i);
-  assign ss_nowrap = mod_sl(ss_sum, sl_i);
-  assign ss_wrap   = mod_sl(ss_sum + 1'b1, sl_i);
-  assign ss_sec    = rank0 ? wss_q : (u_wrap ? ss_wrap : ss_nowrap);
+  assign ss_sum    = (SEC_IDX_W + 1)'(ss_prev_q) + (SEC_IDX_W + 1)'(nq_sel);
+  assign ss_nowrap = mod_sl(ss_sum, sl_sel);
+  assign ss_wrap   = mod_sl(ss_sum + 1'b1, sl_sel);
+  assign ss_sec    = rank0 ? wss_sel : (u_wrap ? ss_wrap : ss_nowrap);
 
   always_ff @(posedge clk_i) begin
     if (state_q == PC_BUILD) begin
-      u_q[sec_q]  <= u_sec;
-      u_prev_q    <= u_sec;
-      ss_q[sec_q] <= ss_sec;
-      ss_prev_q   <= ss_sec;
+      u_q[sec_q]   <= u_sec;
+      u_prev_q     <= u_sec;
+      ss_q[sec_q]  <= ss_sec;
+      ss_prev_q    <= ss_sec;
+      len_q[sec_q] <= sl_sel;
     end
   end
 
@@ -207,10 +221,11 @@ module acg_acq_pcmd
     cmd_o.noncoh     = job_i.noncoh;
     cmd_o.pbuf       = pbuf_q;
     cmd_o.sec.en     = job_i.sec_en;
-    cmd_o.sec.len    = sl_i;
-    cmd_o.sec.code   = sec_code_i;
     for (int unsigned s = 0; s < S; s++) begin
-      cmd_o.sec.idx[s] = ss_q[s];
+      cmd_o.sec.code[s] = sec_code_i[s];
+      cmd_o.sec.grp[s]  = grp[s];
+      cmd_o.sec.len[s]  = len_q[s];
+      cmd_o.sec.idx[s]  = ss_q[s];
     end
     for (int unsigned s = 0; s < S; s++) begin
       cmd_o.feed[s].code_len = job_i.code_len;
@@ -265,8 +280,13 @@ module acg_acq_pcmd
 
   a_ss_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (state_q == PC_BUILD) |-> (8'(ss_sec) < sl_i))
+      (state_q == PC_BUILD) |-> (8'(ss_sec) < sl_sel))
   else $error("acg_acq_pcmd: secondary index not below SL");
+
+  a_gsel_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == PC_BUILD) |-> ((32'(gsel) < S) && (gsel == SEC_W'(grp[sec_q]))))
+  else $error("acg_acq_pcmd: section's code group out of range");
 
   a_u_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == PC_BUILD) |-> (u_sec < lc_i))

@@ -23,13 +23,16 @@ package acg_acq_pkg;
   localparam int unsigned SEC_CODE_W = 128;  // secondary code bits (ACQ_SEC_CODE 0 .. 3)
   localparam int unsigned SL_W = 8;  // secondary code length SL, 1 .. 128
 
-  // Secondary code of a pass: the sign of chip SEC_CODE[idx] is applied to every replica
-  // sample of a primary period; idx steps (modulo len) when the replica sample wraps past LC.
+  // Secondary code of a pass: the sign of chip code[grp][idx] is applied to every replica
+  // sample of a primary period of a section; idx steps (modulo len) when the section's replica
+  // sample wraps past LC. The code rows are the job's latched codes of its code groups: they
+  // hold from the job's start to its result, so the datapath reads them during the pass.
   typedef struct packed {
-    logic                              en;
-    logic [SL_W-1:0]                   len;   // SL (1 without SEC_EN)
-    logic [SEC_CODE_W-1:0]             code;
-    logic [MAX_SEC-1:0][SEC_IDX_W-1:0] idx;   // per section: index of the first sample
+    logic                               en;
+    logic [MAX_SEC-1:0][SEC_CODE_W-1:0] code;  // per code group g: SEC_CODE of group g
+    logic [MAX_SEC-1:0][3:0]            grp;   // per section: code group of its code
+    logic [MAX_SEC-1:0][SL_W-1:0]       len;   // per section: SL of its group (1 without SEC_EN)
+    logic [MAX_SEC-1:0][SEC_IDX_W-1:0]  idx;   // per section: index of the first sample
   } acg_acq_sec_t;
 
   // Pass command, control -> datapath.

@@ -7,7 +7,8 @@
 //   goes into the buffer being dumped (any buffer while a dump runs with shared banks).
 //   Issues the search of each pass, in order, once its last post-integrator write is done.
 //   Counts passes issued, last writes done, searches started and done; keeps the reader end
-//   state of the first pass.
+//   state of the first pass. The window's secondary index is kept per code group (each group's
+//   SL, SEC_START and (G N div LC) mod SL).
 // Latency: a pass command S cycles after its build starts; a search command the cycle after
 //   its pi_done.
 // Handshakes: pass and search valid/ready with the payload held until accepted (a pass is
@@ -32,7 +33,7 @@ module acg_acq_pseq #(
     input logic [SW-1:0] start_sidx_i,
     input logic [S-1:0][13:0] grp_l2_init_i,
     input logic [S-1:0][13:0] grp_l2_out_i,
-    input logic [127:0] sec_code_i,
+    input logic [S-1:0][127:0] sec_code_i,
     input logic [LC_W-1:0] lc,
     input logic [31:0] ds,
     input logic [NW_W-1:0] nw,
@@ -41,10 +42,10 @@ module acg_acq_pseq #(
     input logic [PASS_W-1:0] npass,
     input logic [LC_W-1:0] nmod,
     input logic [LC_W-1:0] gnmod,
-    input logic [7:0] sl,
-    input logic [6:0] sstart,
-    input logic [6:0] nq,
-    input logic [6:0] gnq,
+    input logic [S-1:0][7:0] sl,  // per code group
+    input logic [S-1:0][6:0] sstart,
+    input logic [S-1:0][6:0] nq,
+    input logic [S-1:0][6:0] gnq,
     input logic [NCO_W-1:0] bstep,
     // Job state
     input logic chk2_i,  // derived sizes valid
@@ -226,33 +227,37 @@ module acg_acq_pseq #(
   // ------------------------------------------------------------------------------------------
   // Pass commands (acg_acq_pcmd): search passes in order, then the verification pass
   // ------------------------------------------------------------------------------------------
-  logic              pb_start;
-  logic              pb_verify;
-  ph_t               pb_ws;
-  logic  [      6:0] pb_wss;
-  logic  [   SW-1:0] pb_sidx;
-  logic  [NCO_W-1:0] pb_res0;
-  logic  [NCO_W-1:0] pb_fw;
-  logic              pb_pbuf;
-  logic  [      3:0] pb_gbest;
-  logic              pb_ready;
-  pcnt_t             b_cnt_q;  // search passes built
-  logic  [ NW_W-1:0] b_w_q;  // window of the next search pass
-  ph_t               b_ws_q;  // its first replica sample, (PHASE_START + W) mod LC
-  logic  [      6:0] b_wss_q;  // its secondary index
-  logic  [      7:0] b_wss_sum;
-  logic  [NCO_W-1:0] b_fw_q;  // its carrier word
-  logic  [   LC_W:0] b_ws_sum;
+  logic                   pb_start;
+  logic                   pb_verify;
+  ph_t                    pb_ws;
+  logic  [    S-1:0][6:0] pb_wss;
+  logic  [   SW-1:0]      pb_sidx;
+  logic  [NCO_W-1:0]      pb_res0;
+  logic  [NCO_W-1:0]      pb_fw;
+  logic                   pb_pbuf;
+  logic  [      3:0]      pb_gbest;
+  logic                   pb_ready;
+  pcnt_t                  b_cnt_q;  // search passes built
+  logic  [ NW_W-1:0]      b_w_q;  // window of the next search pass
+  ph_t                    b_ws_q;  // its first replica sample, (PHASE_START + W) mod LC
+  logic  [    S-1:0][6:0] b_wss_q;  // its secondary index, per code group
+  logic  [NCO_W-1:0]      b_fw_q;  // its carrier word
+  logic  [   LC_W:0]      b_ws_sum;
 
   assign b_ws_sum = (LC_W + 1)'(b_ws_q) + (LC_W + 1)'(gnmod);
-  // Every term below SL: one conditional subtraction. The sum with the window start's wrap
-  // added is formed beside the one without, and the wrap selects.
-  logic [6:0] b_wss_nowrap;
-  logic [6:0] b_wss_wrap;
+  // Per code group g, every term below SL_g: one conditional subtraction. The sum with the
+  // window start's wrap added is formed beside the one without, and the wrap selects.
+  logic [S-1:0][6:0] b_wss_nowrap;
+  logic [S-1:0][6:0] b_wss_wrap;
 
-  assign b_wss_sum    = 8'(b_wss_q) + 8'(gnq);
-  assign b_wss_nowrap = (b_wss_sum >= sl) ? 7'(b_wss_sum - sl) : 7'(b_wss_sum);
-  assign b_wss_wrap   = (b_wss_sum + 8'd1 >= sl) ? 7'(b_wss_sum + 8'd1 - sl) : 7'(b_wss_sum + 8'd1);
+  for (genvar g = 0; g < S; g++) begin : g_wss
+    logic [7:0] b_wss_sum;
+
+    assign b_wss_sum = 8'(b_wss_q[g]) + 8'(gnq[g]);
+    assign b_wss_nowrap[g] = (b_wss_sum >= sl[g]) ? 7'(b_wss_sum - sl[g]) : 7'(b_wss_sum);
+    assign b_wss_wrap[g] = (b_wss_sum + 8'd1 >= sl[g]) ? 7'(b_wss_sum + 8'd1 - sl[g]) :
+        7'(b_wss_sum + 8'd1);
+  end
 
   always_comb begin
     pb_start  = 1'b0;
@@ -268,7 +273,7 @@ module acg_acq_pseq #(
       pb_start  = 1'b1;
       pb_verify = 1'b1;
       pb_ws     = u0_i;
-      pb_wss    = u0_sec_i;
+      pb_wss    = {S{u0_sec_i}};
       pb_sidx   = sv_q;
       pb_res0   = resv_q;
       pb_fw     = fwv_i;

@@ -2,8 +2,10 @@
 // Function: decodes BASE_ADDR .. BASE_ADDR + 0x7FFF: ACQ_INFO, ACQ_STATUS, ACQ_CAR_AID (RW,
 //   reset 174309), ACQ_JOBS, ACQ_CYC_BUSY, ACQ_CYC_JOB, ACQ_CYC_WAIT, ACQ_MAP_DONE (pass dumps
 //   completed, JOB_ID and PASS of the last one) and ACQ_GRP_L2 g at
-//   0x100 + 4 g for 1 <= g < S (RW), ACQ_SEC_CODE w at 0x040 + 4 w for w = 0 .. 3 (RW,
-//   secondary-code bits 32 w .. 32 w + 31). Any other offset answers err = 1 and changes nothing; a
+//   0x100 + 4 g for 1 <= g < S (RW), ACQ_SEC_CODE g w at 0x200 + 16 g + 4 w for 0 <= g < S,
+//   w = 0 .. 3 (RW, secondary-code bits 32 w .. 32 w + 31 of code group g; 0x040 + 4 w is
+//   the same storage as group 0), ACQ_SEC_CFG g at 0x300 + 4 g for 1 <= g < S (RW, SEC_LEN
+//   and SEC_START of group g). Any other offset answers err = 1 and changes nothing; a
 //   write to an RO register is ignored and answers OKAY; wstrb acts per byte. Keeps the job
 //   counter and the cycle counters of the last job (loaded when a result is issued).
 // Latency: response registered (acg_reg_resp), one cycle after valid; a write acts at the
@@ -17,33 +19,35 @@ module acg_acq_regs #(
     localparam int unsigned                                 S         = CFG.acq_sections
 ) (
     // Clock and reset
-    input  logic               clk_i,
-    input  logic               rst_ni,
+    input  logic                clk_i,
+    input  logic                rst_ni,
     // Register port
-    input  req_t               reg_req_i,
-    output rsp_t               reg_rsp_o,
+    input  req_t                reg_req_i,
+    output rsp_t                reg_rsp_o,
     // Settings
-    output logic [ 23:0]       car_aid_o,
-    output logic [S-1:0][13:0] grp_l2_init_o,  // [0] unused (0): group 0 uses the descriptor
-    output logic [S-1:0][13:0] grp_l2_out_o,
-    output logic [127:0]       sec_code_o,
+    output logic [ 23:0]        car_aid_o,
+    output logic [S-1:0][ 13:0] grp_l2_init_o,  // [0] unused (0): group 0 uses the descriptor
+    output logic [S-1:0][ 13:0] grp_l2_out_o,
+    output logic [S-1:0][127:0] sec_code_o,     // per code group
+    output logic [S-1:0][  6:0] sec_len_o,      // [0] unused (0): group 0 uses the descriptor
+    output logic [S-1:0][  6:0] sec_start_o,
     // Status
-    input  logic               busy_i,
-    input  logic               wait_i,
-    input  logic               search_i,
-    input  logic               verify_i,
-    input  logic [  7:0]       pass_i,
-    input  logic [  7:0]       job_id_i,
+    input  logic                busy_i,
+    input  logic                wait_i,
+    input  logic                search_i,
+    input  logic                verify_i,
+    input  logic [  7:0]        pass_i,
+    input  logic [  7:0]        job_id_i,
     // Map dump: running, and the completion of a pass's dump
-    input  logic               dump_busy_i,
-    input  logic               dump_done_i,
-    input  logic [  7:0]       dump_job_i,
-    input  logic [  7:0]       dump_pass_i,
+    input  logic                dump_busy_i,
+    input  logic                dump_done_i,
+    input  logic [  7:0]        dump_job_i,
+    input  logic [  7:0]        dump_pass_i,
     // Result issued, with the job's cycle counters
-    input  logic               done_i,
-    input  logic [ 31:0]       cyc_busy_i,
-    input  logic [ 31:0]       cyc_job_i,
-    input  logic [ 31:0]       cyc_wait_i
+    input  logic                done_i,
+    input  logic [ 31:0]        cyc_busy_i,
+    input  logic [ 31:0]        cyc_job_i,
+    input  logic [ 31:0]        cyc_wait_i
 );
 
   import acg_pkg::*;
@@ -59,6 +63,8 @@ module acg_acq_regs #(
   localparam logic [SPAN_W-1:0] R_MAP_DONE = 15'h024;
   localparam logic [SPAN_W-1:0] R_GRP_L2 = 15'h100;
   localparam logic [SPAN_W-1:0] R_SEC_CODE = 15'h040;
+  localparam logic [SPAN_W-1:0] R_SEC_CODE_G = 15'h200;
+  localparam logic [SPAN_W-1:0] R_SEC_CFG = 15'h300;
   localparam int unsigned SEC_WORDS = 4;
   localparam logic [23:0] CAR_AID_RESET = 24'd174309;
   localparam logic [31:0] INFO_VAL = {
@@ -75,27 +81,30 @@ module acg_acq_regs #(
     $error("acg_acq_regs: 1 .. 16 sections");
   end
 
-  logic                       access;
-  logic                       in_range;
-  logic [   SPAN_W-1:0]       offset;
-  logic                       mapped;
-  logic [         31:0]       rd_value;
-  logic                       wr_car_aid;
-  logic [        S-1:0]       wr_grp;
-  logic [SEC_WORDS-1:0]       wr_sec;
-  logic [SEC_WORDS-1:0][31:0] sec_code_q;
-  logic [         31:0]       status_val;
-  logic [         23:0]       car_aid_q;
-  logic [        S-1:0][13:0] l2_init_q;
-  logic [        S-1:0][13:0] l2_out_q;
-  logic [         31:0]       jobs_q;
-  logic [         31:0]       cyc_busy_q;
-  logic [         31:0]       cyc_job_q;
-  logic [         31:0]       cyc_wait_q;
-  logic                       unused_wdata;
-  logic [         15:0]       map_cnt_q;
-  logic [          7:0]       map_job_q;
-  logic [          7:0]       map_pass_q;
+  logic                                   access;
+  logic                                   in_range;
+  logic [SPAN_W-1:0]                      offset;
+  logic                                   mapped;
+  logic [      31:0]                      rd_value;
+  logic                                   wr_car_aid;
+  logic [     S-1:0]                      wr_grp;
+  logic [     S-1:0][SEC_WORDS-1:0]       wr_sec;
+  logic [     S-1:0][SEC_WORDS-1:0][31:0] sec_code_q;
+  logic [     S-1:0]                      wr_sec_cfg;
+  logic [     S-1:0][          6:0]       sec_len_q;
+  logic [     S-1:0][          6:0]       sec_start_q;
+  logic [      31:0]                      status_val;
+  logic [      23:0]                      car_aid_q;
+  logic [     S-1:0][         13:0]       l2_init_q;
+  logic [     S-1:0][         13:0]       l2_out_q;
+  logic [      31:0]                      jobs_q;
+  logic [      31:0]                      cyc_busy_q;
+  logic [      31:0]                      cyc_job_q;
+  logic [      31:0]                      cyc_wait_q;
+  logic                                   unused_wdata;
+  logic [      15:0]                      map_cnt_q;
+  logic [       7:0]                      map_job_q;
+  logic [       7:0]                      map_pass_q;
 
   // ------------------------------------------------------------------------------------------
   // Decode
@@ -112,6 +121,7 @@ module acg_acq_regs #(
     wr_car_aid = 1'b0;
     wr_grp     = '0;
     wr_sec     = '0;
+    wr_sec_cfg = '0;
     if (in_range) begin
       unique case (offset)
         R_INFO: begin
@@ -156,11 +166,28 @@ module acg_acq_regs #(
           wr_grp[g] = reg_req_i.write;
         end
       end
+      // Group 0 at 0x040 + 4 w and at 0x200 + 4 w; group g at 0x200 + 16 g + 4 w.
       for (int unsigned w = 0; w < SEC_WORDS; w++) begin
         if (offset == SPAN_W'(R_SEC_CODE + 4 * w)) begin
-          mapped    = 1'b1;
-          rd_value  = sec_code_q[w];
-          wr_sec[w] = reg_req_i.write;
+          mapped       = 1'b1;
+          rd_value     = sec_code_q[0][w];
+          wr_sec[0][w] = reg_req_i.write;
+        end
+      end
+      for (int unsigned g = 0; g < S; g++) begin
+        for (int unsigned w = 0; w < SEC_WORDS; w++) begin
+          if (offset == SPAN_W'(32'(R_SEC_CODE_G) + 16 * g + 4 * w)) begin
+            mapped       = 1'b1;
+            rd_value     = sec_code_q[g][w];
+            wr_sec[g][w] = reg_req_i.write;
+          end
+        end
+      end
+      for (int unsigned g = 1; g < S; g++) begin
+        if (offset == SPAN_W'(R_SEC_CFG + 4 * g)) begin
+          mapped        = 1'b1;
+          rd_value      = {17'd0, sec_start_q[g], 1'b0, sec_len_q[g]};
+          wr_sec_cfg[g] = reg_req_i.write;
         end
       end
     end
@@ -219,24 +246,48 @@ module acg_acq_regs #(
     end
   end
 
-  for (genvar w = 0; w < SEC_WORDS; w++) begin : g_sec
+  for (genvar g = 0; g < S; g++) begin : g_sec
+    for (genvar w = 0; w < SEC_WORDS; w++) begin : g_word
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          sec_code_q[g][w] <= '0;
+        end else if (access && wr_sec[g][w]) begin
+          for (int i = 0; i < 4; i++) begin
+            if (reg_req_i.wstrb[i]) begin
+              sec_code_q[g][w][8*i+:8] <= reg_req_i.wdata[8*i+:8];
+            end
+          end
+        end
+      end
+    end
+    assign sec_code_o[g] = sec_code_q[g];
+  end
+
+  assign sec_len_q[0]   = '0;
+  assign sec_start_q[0] = '0;
+
+  for (genvar g = 1; g < S; g++) begin : g_sec_cfg
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        sec_code_q[w] <= '0;
-      end else if (access && wr_sec[w]) begin
-        for (int i = 0; i < 4; i++) begin
-          if (reg_req_i.wstrb[i]) begin
-            sec_code_q[w][8*i+:8] <= reg_req_i.wdata[8*i+:8];
-          end
+        sec_len_q[g]   <= '0;
+        sec_start_q[g] <= '0;
+      end else if (access && wr_sec_cfg[g]) begin
+        if (reg_req_i.wstrb[0]) begin
+          sec_len_q[g] <= reg_req_i.wdata[6:0];
+        end
+        if (reg_req_i.wstrb[1]) begin
+          sec_start_q[g] <= reg_req_i.wdata[14:8];
         end
       end
     end
   end
 
-  assign sec_code_o    = sec_code_q;
+  assign sec_len_o     = sec_len_q;
+  assign sec_start_o   = sec_start_q;
 
-  // Reserved fields: ACQ_GRP_L2 [15:14] and [31:30], ACQ_CAR_AID [31:24].
-  assign unused_wdata  = ^{reg_req_i.wdata[31:30], reg_req_i.wdata[15:14]};
+  // Reserved fields: ACQ_GRP_L2 [15:14] and [31:30], ACQ_CAR_AID [31:24], ACQ_SEC_CFG [7],
+  // [31:15].
+  assign unused_wdata  = ^{reg_req_i.wdata[31:30], reg_req_i.wdata[15:14], reg_req_i.wdata[7]};
   assign car_aid_o     = car_aid_q;
   assign grp_l2_init_o = l2_init_q;
   assign grp_l2_out_o  = l2_out_q;
@@ -289,7 +340,7 @@ module acg_acq_regs #(
   else $error("acg_acq_regs: more than one group register selected");
 
   a_sec_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wr_sec))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({wr_sec, wr_sec_cfg}))
   else $error("acg_acq_regs: more than one secondary-code register selected");
 `endif
 
