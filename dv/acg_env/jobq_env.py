@@ -14,9 +14,11 @@ output is checked against the model (acg_model.jobq):
   abort_o); a confirmed result of a job with HO_EN must raise ho_valid_o within 4 cycles with
   the model's request fields; the channel answer (random ok, channel, generation) is given in
   the acceptance cycle or up to 3 cycles later;
-* the record on rec_o: 8 consecutive beats, bit-exact against the model's record, starting one
-  cycle after the answer (or after the result without a handover); JOB_DONE with the last
-  beat, JOB_ERR with it for STATUS 4 to 7.
+* the record on rec_o: 8 + ceil(S / 2) consecutive beats (S the engine's sections: beats 8 and
+  up carry the group bests), bit-exact against the model's record (PEAKS, the list entries,
+  SRCH_STALL saturated in beat 6, the group bests), starting one cycle after the answer (or
+  after the result without a handover); JOB_DONE with the last beat, JOB_ERR with it for
+  STATUS 4 to 7.
 """
 
 import cocotb
@@ -45,6 +47,9 @@ PEAK_FIELDS = [("phase", 16), ("bin", 8), ("section", 4), ("pass", 8), ("mag", 3
 RES_W = dict(status=4, sat=1, nc_sat=1, start_sidx=48, noise=32, best_fw=32, best_ratio=32,
              ho_valid=1, ho_sidx=48, ho_cp_frac=32, ho_step=32, ho_fw=32, ho_mem_slot=6,
              ho_l2_init=14, ho_l2_out=14, cyc_busy=32, cyc_job=32, blocks=32)
+# Result fields of the distinct list and the search stall (flat bench inputs res_peaks_i,
+# res_srch_stall_i, res_bests_<field>_i with S entries packed like res_top_*)
+NEW_RES_W = dict(peaks=4, srch_stall=32)
 RAM_CLEAR_WAIT = 300  # cycles after reset release (RAM clear: 256 main, 64 smallest)
 
 
@@ -62,6 +67,8 @@ class JobqTestBase(AcgTestBase):
         self.cfg_name, self.hw = acg_cfg.current()
         self.NCH = self.hw["num_chan"]
         self.D = jm.jq_depth(self.NCH)
+        self.S = self.hw["acq_sections"]
+        self.missing_ports = None
         jm.self_check()
         self.model = jm.JobqModel(self.D)
         self.reg = RegPortMaster(self.dut, "reg", self.dut.clk_i, limit=80)
@@ -120,6 +127,22 @@ class JobqTestBase(AcgTestBase):
             for q in range(8):
                 v |= r["top"][q][n] << (q * dict(PEAK_FIELDS)[n])
             getattr(d, f"res_top_{n}_i").value = v
+        if self.missing_ports is None:
+            names = [f"res_{n}_i" for n in NEW_RES_W] + [f"res_bests_{n}_i" for n, _ in
+                                                         PEAK_FIELDS]
+            self.missing_ports = [n for n in names if not hasattr(d, n)]
+            if self.missing_ports:
+                self.error(f"the bench has no result inputs {self.missing_ports}: PEAKS, "
+                           f"SRCH_STALL and the group bests of the record cannot be driven")
+        if self.missing_ports:
+            return
+        for n in NEW_RES_W:
+            getattr(d, f"res_{n}_i").value = r[n]
+        for n, w in PEAK_FIELDS:
+            v = 0
+            for g in range(self.S):
+                v |= r["bests"][g][n] << (g * w)
+            getattr(d, f"res_bests_{n}_i").value = v
 
     def drive_hrsp(self, rsp):
         d = self.dut
@@ -130,11 +153,13 @@ class JobqTestBase(AcgTestBase):
         d.hrsp_gen_i.value = r["gen"]
         d.hrsp_job_id_i.value = r["job_id"]
 
-    @staticmethod
-    def zero_res():
+    def zero_res(self):
         r = {n: 0 for n in RES_SCALARS}
         r["best"] = {n: 0 for n, _ in PEAK_FIELDS}
         r["top"] = [{n: 0 for n, _ in PEAK_FIELDS} for _ in range(8)]
+        r["peaks"] = 0
+        r["srch_stall"] = 0
+        r["bests"] = [{n: 0 for n, _ in PEAK_FIELDS} for _ in range(self.S)]
         return r
 
     def rbits(self, w):
@@ -154,7 +179,14 @@ class JobqTestBase(AcgTestBase):
         r = {n: self.rbits(w) for n, w in RES_W.items()}
         r["status"] = status
         r["best"] = self.rand_peak()
-        r["top"] = [self.rand_peak() for _ in range(8)]
+        # PEAKS 0 .. 8; the engine gives 0 in the entries at and above PEAKS
+        r["peaks"] = int(self.rng.integers(0, 9))
+        r["top"] = [self.rand_peak() if q < r["peaks"] else {n: 0 for n, _ in PEAK_FIELDS}
+                    for q in range(8)]
+        # SRCH_STALL up to 2^32 - 1: the record field saturates at 2^15 - 1
+        r["srch_stall"] = int(self.rng.choice([0, self.rbits(10), self.rbits(15),
+                                               self.rbits(32)]))
+        r["bests"] = [self.rand_peak() for _ in range(self.S)]
         if status == jm.ST_CONF:
             r["ho_valid"] = int(self.rng.random() < 0.8)
         return r
@@ -380,10 +412,15 @@ class JobqTestBase(AcgTestBase):
                 self.error(f"entry {exp[0]}: record beats not consecutive")
             self.rec_last_cycle = c
             data = int(self.dut.rec_data_o.value)
-            if k < 8 and data != exp[1][k]:
+            nb = len(exp[1])
+            if k < nb and data != exp[1][k]:
                 self.error(f"entry {exp[0]} record beat {k}: 0x{data:032x}, expected "
                            f"0x{exp[1][k]:032x}")
-            if rec_last != int(k == 7):
+            if k >= nb:
+                self.error(f"entry {exp[0]}: record beat {k} beyond its {nb} beats")
+            if k == 6 and exp[1][6] >> 113 == jm.SRCH_STALL_MAX:
+                self.cov("cp_jobq_stall_saturated")
+            if rec_last != int(k == nb - 1):
                 self.error(f"entry {exp[0]} record beat {k}: last = {rec_last}")
             self.rec_beats.append(data)
         elif exp is not None and self.rec_beats:

@@ -18,7 +18,28 @@ from acg_model.smp import level_from_code
 
 MASK32 = (1 << 32) - 1
 RING1 = DMA_BASE + 0x140
-REC_BYTES = 128
+BEAT_BYTES = 16
+
+
+def rec_bytes(hw):
+    """Bytes of one acquisition result record: 8 + ceil(S / 2) beats."""
+    return am.res_beats(hw["acq_sections"]) * BEAT_BYTES
+
+
+def split_records(data, wr):
+    """Records in ring bytes [0, wr) (contiguous, no padding), each as its beat list, split by
+    beat 0's LEN_M1; returns (records, bytes left over: a partial record)."""
+    recs = []
+    k = 0
+    while k + BEAT_BYTES <= wr:
+        b0 = int.from_bytes(data[k:k + BEAT_BYTES], "little")
+        n = ((b0 >> 8) & 0xF) + 1
+        if k + n * BEAT_BYTES > wr:
+            break
+        recs.append([int.from_bytes(data[k + BEAT_BYTES * b:k + BEAT_BYTES * (b + 1)], "little")
+                     for b in range(n)])
+        k += n * BEAT_BYTES
+    return recs, wr - k
 
 
 def ring_writes(r, blk):
@@ -136,8 +157,9 @@ class TopAcqTestBase(TopTrkTestBase):
         """Records committed in ring 1 (offsets [0, WR_IDX)), as beat lists, ring order."""
         wr = await self.rd(RING1 + R_WR_IDX)
         data = self.mem.read(self.RING1.base, wr)
-        recs = [tm.beats_from_bytes(data[k:k + REC_BYTES])
-                for k in range(0, wr - wr % REC_BYTES, REC_BYTES)]
+        recs, rest = split_records(data, wr)
+        if rest:
+            self.error(f"ring 1: {rest} bytes after the last whole record (WR_IDX {wr})")
         drop = await self.rd(RING1 + R_DROP)
         if drop:
             self.error(f"ring 1 DROP 0x{drop:08x}")
@@ -146,7 +168,10 @@ class TopAcqTestBase(TopTrkTestBase):
     def check_record(self, name, got, exp):
         """Beat-by-beat comparison; returns the number of differing beats."""
         bad = 0
-        for b in range(8):
+        if len(got) != len(exp):
+            bad += 1
+            self.error(f"{name}: record of {len(got)} beats, expected {len(exp)}")
+        for b in range(min(len(got), len(exp))):
             if got[b] != exp[b]:
                 bad += 1
                 self.error(f"{name}: record beat {b} 0x{got[b]:032x}, expected 0x{exp[b]:032x} "

@@ -17,6 +17,7 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from acg_env.top_trk_env import DMA_BASE, TopTrkTestBase
+from acg_env.top_acq_env import split_records
 from acg_model import chan as chm
 from acg_model import jobq as jm
 from acg_model import top as tm
@@ -27,6 +28,7 @@ R_DROP = 0x30
 ACQ_BASE = 0x70000
 ACQ_CYC_BUSY = ACQ_BASE + 0x014
 ACQ_CYC_JOB = ACQ_BASE + 0x018
+ACQ_SRCH_STALL = ACQ_BASE + 0x020
 ACQ_CAR_AID = ACQ_BASE + 0x008
 JQ_GLB = 0x7F000
 ACCUM_LAT = 6  # word entry to accumulation (lane header)
@@ -201,7 +203,10 @@ class TopHoTestBase(TopTrkTestBase):
     async def read_ring1(self):
         wr = await self.rd(RING1 + R_WR_IDX)
         data = self.mem.read(self.ring1.base, wr)
-        return [tm.beats_from_bytes(data[k:k + 128]) for k in range(0, wr - wr % 128, 128)], wr
+        recs, rest = split_records(data, wr)
+        if rest:
+            self.error(f"ring 1: {rest} bytes after the last whole record (WR_IDX {wr})")
+        return recs, wr
 
     async def submit_job(self, entry, words):
         """Words 1 .. 14, then CTRL with VALID (the submit)."""

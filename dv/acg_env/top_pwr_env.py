@@ -17,6 +17,7 @@ from acg_env import top_pwr_stim as ps
 from acg_env.acq_stim import ca_job, fw_of
 from acg_env.top_acq_env import TopAcqTestBase, cell_phase, res_dict, rq_for_band
 from acg_env.top_trk_env import DMA_BASE, R_DROP, R_WR_IDX, RING0, TopTrkTestBase
+from acg_model import acq as am
 from acg_model import jobq as jm
 from acg_model import pwr as pwrm
 from acg_model import sbuf as sbm
@@ -430,7 +431,8 @@ class TopPwrAcqTestBase(TopPwrTestBase, TopAcqTestBase):
         cyc_job = jm.bits(got[7], 32, 32)
         if not cyc_busy <= cyc_job <= 4 * cyc_busy + 4000:
             self.error(f"{name}: CYC_JOB {cyc_job} outside [{cyc_busy}, {4 * cyc_busy + 4000}]")
-        exp = jm.record(words, res_dict(r, cyc_busy, cyc_job), None)
+        # SRCH_STALL depends on timing: the record's own field
+        exp = jm.record(words, res_dict(r, cyc_busy, cyc_job, jm.record_srch_stall(got)), None)
         return self.check_record(name, got, exp)
 
     def check_aborted(self, got, job):
@@ -446,11 +448,15 @@ class TopPwrAcqTestBase(TopPwrTestBase, TopAcqTestBase):
             self.error(f"aborted job record START_SIDX {sidx}, {job.start_sidx} expected")
         if busy != blocks * N:
             self.error(f"aborted job record CYC_BUSY {busy}, BLOCKS {blocks} x {N} expected")
-        b0_mask = (0xFF | 0xFF << 8 | 0xFF << 16 | 0xF << 24 | jm.MASK48 << 48)
+        b0_mask = (0xFF | 0xF << 8 | 0xFF << 16 | 0xF << 24 | jm.MASK48 << 48)
         if got[0] & ~b0_mask & ((1 << 128) - 1):
             self.error(f"aborted job record beat 0 0x{got[0]:032x}: fields other than the "
                        f"type, length, JOB_ID, STATUS and START_SIDX set")
-        for b in range(1, 7):
+        nb = am.res_beats(self.cfg["acq_sections"])
+        if len(got) != nb or jm.bits(got[0], 8, 4) != nb - 1:
+            self.error(f"aborted job record of {len(got)} beats, LEN_M1 "
+                       f"{jm.bits(got[0], 8, 4)}: {nb} beats expected")
+        for b in list(range(1, 7)) + list(range(8, len(got))):
             if got[b]:
                 self.error(f"aborted job record beat {b} 0x{got[b]:032x}, 0 expected")
         if got[7] >> 96:

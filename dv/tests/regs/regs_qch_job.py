@@ -24,6 +24,8 @@ from acg_env.acq_stim import ca_job, fw_of
 from acg_env.regs_env import (A_QCH_ACC, A_QCH_CTRL, A_QCH_DENY, A_QCH_STATUS, OKAY,
                               RegsTestBase)
 from acg_env.top_acq_env import desc_words
+from acg_model import acq as am
+from acg_model import cfg as acg_cfg
 from acg_model import jobq as jm
 
 DMA_BASE = 0x01000
@@ -31,7 +33,7 @@ RING1 = DMA_BASE + 0x140
 R_CTRL, R_STATUS, R_BASE_LO, R_BASE_HI, R_SIZE = 0x00, 0x04, 0x08, 0x0C, 0x10
 R_WR_IDX, R_RD_IDX, R_BURST, R_DROP, R_COMMIT = 0x14, 0x18, 0x1C, 0x30, 0x34
 RING1_BASE = 0x1_2340_0000
-REC_BYTES = 128
+BEAT_BYTES = 16
 FS = 81.84e6 / 20
 FAR_START = 1 << 40  # a first sample the writer does not reach in this test
 CAUSE_JOB, CAUSE_RING_FULL = 1, 2
@@ -130,13 +132,15 @@ class RegsQchJob(RegsTestBase):
         if int(self.dut.qdeny.value):
             self.error("second job aborted: QDENY high")
         aw_stop = int(self.dut.chk_axi_aw_cnt.value)
-        await self.expect_read(RING1 + R_WR_IDX, REC_BYTES, "ring 1 WR_IDX when stopped")
+        # one acquisition result record: 8 + ceil(S / 2) beats
+        rec_bytes = am.res_beats(acg_cfg.CONFIGS[self.cfg]["acq_sections"]) * BEAT_BYTES
+        await self.expect_read(RING1 + R_WR_IDX, rec_bytes, "ring 1 WR_IDX when stopped")
         await self.expect_read(RING1 + R_COMMIT, 1, "ring 1 COMMIT when stopped")
         await self.expect_read(A_QCH_ACC, 1, "QCH_ACC_COUNT")
         st = await self.expect_read(A_QCH_STATUS, 0, "QCH_STATUS", mask=0)
         if (st & 0x7BF) != 0x782:
             self.error(f"QCH_STATUS 0x{st:08x} when stopped, 0x782 expected (QACTIVE ignored)")
-        rec = self.mem.read(RING1_BASE, REC_BYTES)
+        rec = self.mem.read(RING1_BASE, rec_bytes)
         status = await self.expect_read(jm.desc_addr(1, 15), 0, "entry 1 word 15", mask=0)
         if (status >> 4) & 0xF != 5:
             self.error(f"entry 1 word 15 0x{status:08x}: last STATUS 5 (aborted) expected")

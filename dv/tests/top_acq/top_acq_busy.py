@@ -21,7 +21,8 @@ from cocotb.triggers import RisingEdge
 
 from acg_env import top_trk_stim as stim
 from acg_env.acq_stim import bin_of, ca_job, fw_of, near_phase
-from acg_env.top_acq_env import TopAcqTestBase, cell_phase, desc_words, res_dict, rq_for_band
+from acg_env.top_acq_env import (TopAcqTestBase, cell_phase, desc_words, rec_bytes, res_dict,
+                                 rq_for_band)
 from acg_model import acq as am
 from acg_model import codes
 from acg_model import jobq as jm
@@ -86,7 +87,7 @@ class TopAcqBusy(TopAcqTestBase):
             self.error(f"model: {band.end()} band samples, the job needs {START + n_dec}")
         wbin = round(bin_of(sats[0].doppler_hz, fs, job, B))
         r = am.AcqModel(cfg).run_job(job, band)
-        top = r.top[0] if r.top else None
+        top = r.search_best
         if r.status != am.ST_DETECTED or top is None or top.bin != wbin or \
                 not near_phase(top.phase, want, job.lc()):
             self.error(f"model: status {r.status}, best {top}; the satellite is at cell phase "
@@ -112,7 +113,7 @@ class TopAcqBusy(TopAcqTestBase):
         if st & 0xF3 != exp_st:
             self.error(f"descriptor STATUS 0x{st:08x}, expected 0x{exp_st:02x}")
         recs, wr = await self.read_ring1()
-        if len(recs) != 1 or wr != 128:
+        if len(recs) != 1 or wr != rec_bytes(cfg):
             self.error(f"ring 1: WR_IDX 0x{wr:x}, {len(recs)} records, 1 expected")
             return
         got = recs[0]
@@ -120,7 +121,10 @@ class TopAcqBusy(TopAcqTestBase):
         cyc_job = jm.bits(got[7], 32, 32)
         if not cyc_busy <= cyc_job <= 2 * cyc_busy + 4000:
             self.error(f"CYC_JOB {cyc_job} outside [{cyc_busy}, {2 * cyc_busy + 4000}]")
-        exp = jm.record(words, res_dict(r, cyc_busy, cyc_job), None)
+        stall = await self.rd(am.ACQ_BASE + am.ACQ_SRCH_STALL)
+        if jm.record_srch_stall(got) != min(stall, am.SRCH_STALL_MAX):
+            self.error(f"record SRCH_STALL {jm.record_srch_stall(got)}, ACQ_SRCH_STALL {stall}")
+        exp = jm.record(words, res_dict(r, cyc_busy, cyc_job, stall), None)
         bad = self.check_record("job 0x61", got, exp)
         busy = await self.rd(am.ACQ_BASE + am.ACQ_CYC_BUSY)
         cjob = await self.rd(am.ACQ_BASE + am.ACQ_CYC_JOB)
@@ -140,7 +144,8 @@ class TopAcqBusy(TopAcqTestBase):
             f"{job.phase_count} phases, {blocks} blocks of {N}: {pcb:.0f} partial correlations "
             f"per busy cycle, CYC_BUSY {got_busy} / CYC_JOB {cyc_job} = {100 * frac:.1f}% busy, "
             f"CYC_WAIT {cwait}; record {'bit-exact' if not bad else f'{bad} beats differ'}, best "
-            f"phase {r.top[0].phase} bin {r.top[0].bin} ratio {r.best_ratio / 256:.1f}")
+            f"phase {r.best.phase} bin {r.best.bin} ratio {r.best_ratio / 256:.1f}, SRCH_STALL "
+            f"{stall}")
         if main:
             if pcb < PCB_MIN:
                 self.error(f"{pcb:.0f} partial correlations per busy cycle, target {PCB_MIN}")

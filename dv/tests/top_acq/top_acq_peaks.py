@@ -4,7 +4,7 @@ ring 1 and two search jobs (one per wanted PRN, GPS C/A from the dual LFSR, SPC 
 over all sections, every code phase of the main configuration or a 256-phase window around
 the satellite in the smallest, one Doppler pass, a 0.5 ms coherent dwell, no verification,
 no map dump) written into the job queue's descriptor ring through AXI4-Lite once the samples
-are in the buffer, with different PRIO. Each job's 8-beat result record in ring 1
+are in the buffer, with different PRIO. Each job's result record (8 + ceil(S / 2) beats) in ring 1
 (cocotbext-axi memory) is compared bit for bit with the models: the engine model on the band
 samples of the front-end model of the RF codes sent, and the record layout of the job queue
 model. CYC_BUSY must be BLOCKS x N (acquisition chapter, cycle counters); CYC_JOB is measured
@@ -21,7 +21,8 @@ from cocotb.triggers import RisingEdge
 
 from acg_env import top_trk_stim as stim
 from acg_env.acq_stim import bin_of, ca_job, fw_of, near_phase
-from acg_env.top_acq_env import TopAcqTestBase, cell_phase, desc_words, res_dict, rq_for_band
+from acg_env.top_acq_env import (TopAcqTestBase, cell_phase, desc_words, rec_bytes, res_dict,
+                                 rq_for_band)
 from acg_model import acq as am
 from acg_model import jobq as jm
 from acg_model import signal as sg
@@ -79,7 +80,7 @@ class TopAcqPeaks(TopAcqTestBase):
         for e, prio, job, want, wbin in cases:
             r = m.run_job(job, band)
             models[job.job_id] = r
-            top = r.top[0] if r.top else None
+            top = r.search_best
             if r.status != am.ST_DETECTED or top is None or top.bin != wbin or \
                     not near_phase(top.phase, want, job.lc()):
                 self.error(f"model, job 0x{job.job_id:02x}: status {r.status}, best {top}; the "
@@ -112,7 +113,7 @@ class TopAcqPeaks(TopAcqTestBase):
             if st & 0xF3 != exp_st:
                 self.error(f"descriptor {e} STATUS 0x{st:08x}, expected 0x{exp_st:02x}")
         recs, wr = await self.read_ring1()
-        if len(recs) != len(cases) or wr != len(cases) * 128:
+        if len(recs) != len(cases) or wr != len(cases) * rec_bytes(cfg):
             self.error(f"ring 1: WR_IDX 0x{wr:x}, {len(recs)} records, {len(cases)} expected")
         seen = set()
         meas = []
@@ -132,7 +133,10 @@ class TopAcqPeaks(TopAcqTestBase):
             if not cyc_busy <= cyc_job <= 4 * cyc_busy + 4000:
                 self.error(f"job 0x{jid:02x}: CYC_JOB {cyc_job} outside [{cyc_busy}, "
                            f"{4 * cyc_busy + 4000}]")
-            exp = jm.record(words[jid], res_dict(r, cyc_busy, cyc_job), None)
+            # SRCH_STALL depends on timing: the record's own field (the last job's is checked
+            # against ACQ_SRCH_STALL below)
+            exp = jm.record(words[jid], res_dict(r, cyc_busy, cyc_job,
+                                                 jm.record_srch_stall(got)), None)
             bad = self.check_record(f"job 0x{jid:02x}", got, exp)
             got_busy = jm.bits(got[7], 0, 32)
             blocks = jm.bits(got[7], 64, 32)
@@ -141,7 +145,7 @@ class TopAcqPeaks(TopAcqTestBase):
             meas.append(f"job 0x{jid:02x} CYC_BUSY {got_busy} / CYC_JOB {cyc_job} = "
                         f"{100 * frac:.1f}%, BLOCKS {blocks}, {pcb:.0f} partial correlations "
                         f"per busy cycle")
-            tp = r.top[0]
+            tp = r.search_best
             self.logger.info(
                 f"job 0x{jid:02x} (PRN {next(p for p, j, _ in JOBS if j == jid)}): record "
                 f"{'bit-exact' if not bad else f'{bad} beats differ'}; best phase {tp.phase} "
@@ -159,6 +163,10 @@ class TopAcqPeaks(TopAcqTestBase):
         if recs and (busy, cjob) != (jm.bits(recs[-1][7], 0, 32), jm.bits(recs[-1][7], 32, 32)):
             self.error(f"ACQ_CYC_BUSY {busy} / ACQ_CYC_JOB {cjob} differ from the last record's "
                        f"beat 7 0x{recs[-1][7]:032x}")
+        stall = await self.rd(am.ACQ_BASE + am.ACQ_SRCH_STALL)
+        if recs and jm.record_srch_stall(recs[-1]) != min(stall, am.SRCH_STALL_MAX):
+            self.error(f"ACQ_SRCH_STALL {stall}, the last record's SRCH_STALL "
+                       f"{jm.record_srch_stall(recs[-1])}")
         meas.append(f"last job CYC_WAIT {cwait}")
         self.logger.info(f"TOP_ACQ_MEAS {name}: " + "; ".join(meas)
                          + f" (S x N = {S * N} products per busy cycle, samples buffered)")

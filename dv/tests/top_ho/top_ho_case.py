@@ -36,8 +36,8 @@ from cocotb.triggers import RisingEdge
 
 from acg_env import top_trk_stim as stim
 from acg_env.acq_stim import ca_job, fw_of, rq_for
-from acg_env.top_ho_env import (ACCUM_LAT, ACQ_CYC_BUSY, ACQ_CYC_JOB, JQ_GLB, RING1,
-                                TopHoTestBase, desc_words, template_writes)
+from acg_env.top_ho_env import (ACCUM_LAT, ACQ_CYC_BUSY, ACQ_CYC_JOB, ACQ_SRCH_STALL, JQ_GLB,
+                                RING1, TopHoTestBase, desc_words, template_writes)
 from acg_env.top_trk_env import R_DROP, RING0
 from acg_model import acq as am
 from acg_model import chan as chm
@@ -185,6 +185,7 @@ class TopHoCase(TopHoTestBase):
                        f"{(st >> 4) & 0xF}, 3 expected")
         cyc_busy = await self.rd(ACQ_CYC_BUSY)
         cyc_job = await self.rd(ACQ_CYC_JOB)
+        srch_stall = await self.rd(ACQ_SRCH_STALL)
         await self.wait_dma_idle()
         recs, wr1 = await self.read_ring1()
         if len(recs) != 1:
@@ -204,8 +205,10 @@ class TopHoCase(TopHoTestBase):
             raise AssertionError("channel model: no free channel")
         exp_rec = am.result_record(replace(res, status=jm.ST_HO), JOB_ID, cyc_busy=cyc_busy,
                                    cyc_job=cyc_job, ho_chan=c_exp, ho_gen=g_exp, ho_valid=1,
-                                   ho_sidx=ho_sidx, ho_cp_frac=ho_cp)
-        for k in range(8):
+                                   ho_sidx=ho_sidx, ho_cp_frac=ho_cp, srch_stall=srch_stall)
+        if len(got) != len(exp_rec):
+            self.error(f"ring 1 record of {len(got)} beats, expected {len(exp_rec)}")
+        for k in range(min(len(got), len(exp_rec))):
             if got[k] != exp_rec[k]:
                 self.error(f"ring 1 record beat {k}: 0x{got[k]:032x}, expected "
                            f"0x{exp_rec[k]:032x}")

@@ -31,7 +31,8 @@ from cocotb.triggers import RisingEdge
 
 from acg_env import top_trk_stim as stim
 from acg_env.acq_stim import ca_job, fw_of, rq_for
-from acg_env.top_ho_env import (ACCUM_LAT, JQ_GLB, desc_words, template_writes)
+from acg_env.top_ho_env import (ACCUM_LAT, ACQ_SRCH_STALL, JQ_GLB, desc_words,
+                                template_writes)
 from acg_env.top_trk_env import R_DROP, RING0
 from acg_model import acq as am
 from acg_model import chan as chm
@@ -140,6 +141,7 @@ class TopHoMulti(TopHoCase):
                 self.error(f"descriptor {1 + k} STATUS word 0x{st:08x}: last STATUS "
                            f"{(st >> 4) & 0xF}, 3 expected")
         await self.wait_dma_idle()
+        srch_stall_last = await self.rd(ACQ_SRCH_STALL)
         recs, wr1 = await self.read_ring1()
         pr = self.ho_probe
         rsp = pr.ho_rsp_job
@@ -182,11 +184,18 @@ class TopHoMulti(TopHoCase):
             if not cyc_busy <= cyc_job <= t_hi - t_lo:
                 self.error(f"record {k}: CYC_JOB {cyc_job} outside [CYC_BUSY {cyc_busy}, "
                            f"{t_hi - t_lo} cycles since the previous result]")
+            # SRCH_STALL depends on timing: the record's own field, and the last job's equal
+            # to ACQ_SRCH_STALL (saturated)
+            srch = got[6] >> 113
+            if k == len(self.jobs) - 1 and srch != min(srch_stall_last, am.SRCH_STALL_MAX):
+                self.error(f"record {k}: SRCH_STALL {srch}, ACQ_SRCH_STALL {srch_stall_last}")
             exp_rec = am.result_record(replace(res, status=jm.ST_HO), job.job_id,
                                        cyc_busy=cyc_busy, cyc_job=cyc_job, ho_chan=c_exp,
                                        ho_gen=g_exp, ho_valid=1, ho_sidx=ho_sidx,
-                                       ho_cp_frac=ho_cp)
-            for b in range(8):
+                                       ho_cp_frac=ho_cp, srch_stall=srch)
+            if len(got) != len(exp_rec):
+                self.error(f"record {k}: {len(got)} beats, expected {len(exp_rec)}")
+            for b in range(min(len(got), len(exp_rec))):
                 if got[b] != exp_rec[b]:
                     self.error(f"record {k} beat {b}: 0x{got[b]:032x}, expected "
                                f"0x{exp_rec[b]:032x}")

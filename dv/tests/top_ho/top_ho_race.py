@@ -42,7 +42,8 @@ from dataclasses import replace
 import pyuvm
 from cocotb.triggers import RisingEdge
 
-from acg_env.top_ho_env import ACQ_CYC_BUSY, ACQ_CYC_JOB, JQ_GLB, OwnProbe, desc_words
+from acg_env.top_ho_env import (ACQ_CYC_BUSY, ACQ_CYC_JOB, ACQ_SRCH_STALL, JQ_GLB, OwnProbe,
+                                desc_words)
 from acg_env.top_ho_env import template_writes
 from acg_model import acq as am
 from acg_model import chan as chm
@@ -212,6 +213,7 @@ class TopHoRace(TopHoCase):
             return None
         cyc_busy = await self.rd(ACQ_CYC_BUSY)
         cyc_job = await self.rd(ACQ_CYC_JOB)
+        srch_stall = await self.rd(ACQ_SRCH_STALL)
         await self.wait_dma_idle()
         # ---- what the arbiter did
         reqs = op.ho_req[n_req:]
@@ -291,11 +293,13 @@ class TopHoRace(TopHoCase):
         exp_rec = am.result_record(replace(res, status=status), self.job_id, cyc_busy=cyc_busy,
                                    cyc_job=cyc_job, ho_chan=c_exp if ok else 0,
                                    ho_gen=g_exp if ok else 0, ho_valid=1, ho_sidx=ho_sidx,
-                                   ho_cp_frac=ho_cp)
-        bad = [b for b in range(8) if got[b] != exp_rec[b]]
+                                   ho_cp_frac=ho_cp, srch_stall=srch_stall)
+        bad = [b for b in range(max(len(got), len(exp_rec)))
+               if b >= len(got) or b >= len(exp_rec) or got[b] != exp_rec[b]]
         for b in bad[:3]:
-            self.error(f"{scen} offset {k}: ring-1 record beat {b}: 0x{got[b]:032x}, expected "
-                       f"0x{exp_rec[b]:032x}")
+            gv = f"0x{got[b]:032x}" if b < len(got) else "none"
+            ev = f"0x{exp_rec[b]:032x}" if b < len(exp_rec) else "none"
+            self.error(f"{scen} offset {k}: ring-1 record beat {b}: {gv}, expected {ev}")
         if not bad:
             self.n_rec1 += 1
         else:
