@@ -551,11 +551,27 @@ int acg_parse_epoch(const uint8_t *rec, uint32_t len, acg_epoch_rec_t *o)
   return ACG_OK;
 }
 
+static void parse_peak(const uint8_t *rec, uint32_t b, acg_peak_t *p)
+{
+  p->phase = bits32(rec, b + ACG_AREC_TOP_PHASE_OFS, ACG_AREC_TOP_PHASE_W);
+  p->bin = sbits(rec, b + ACG_AREC_TOP_BIN_OFS, ACG_AREC_TOP_BIN_W);
+  p->section = bits32(rec, b + ACG_AREC_TOP_SECTION_OFS, ACG_AREC_TOP_SECTION_W);
+  p->pass = bits32(rec, b + ACG_AREC_TOP_PASS_OFS, ACG_AREC_TOP_PASS_W);
+  p->mag = bits32(rec, b + ACG_AREC_TOP_MAG_OFS, ACG_AREC_TOP_MAG_W);
+}
+
 int acg_parse_acq(const uint8_t *rec, uint32_t len, acg_acq_rec_t *o)
 {
   uint32_t q;
+  uint32_t beats;
 
-  if (rec_check(rec, len, ACG_REC_TYPE_ACQ, ACG_AREC_BEATS)) {
+  /* 8 + ceil(S / 2) beats: LEN_M1 from 8 (S = 2) to 15 (S = 16), two group bests a beat */
+  if (len < ACG_BEAT_BYTES) {
+    return ACG_E_FORMAT;
+  }
+  beats = bits32(rec, ACG_REC_LEN_M1_LSB, ACG_REC_LEN_M1_W) + 1u;
+  if (beats <= ACG_AREC_BEATS_MIN || beats > ACG_AREC_BEATS(ACG_AREC_BEST_COUNT_MAX) ||
+      rec_check(rec, len, ACG_REC_TYPE_ACQ, beats)) {
     return ACG_E_FORMAT;
   }
   o->job_id = bits32(rec, ACG_AREC_JOB_ID_LSB, ACG_AREC_JOB_ID_W);
@@ -573,22 +589,31 @@ int acg_parse_acq(const uint8_t *rec, uint32_t len, acg_acq_rec_t *o)
   o->best.mag = bits32(rec, ACG_AREC_MAG_LSB, ACG_AREC_MAG_W);
   o->car_fw = bits32(rec, ACG_AREC_CAR_FW_LSB, ACG_AREC_CAR_FW_W);
   o->ratio = bits32(rec, ACG_AREC_RATIO_LSB, ACG_AREC_RATIO_W);
+  o->peaks = bits32(rec, ACG_AREC_PEAKS_LSB, ACG_AREC_PEAKS_W);
   for (q = 0u; q < ACG_AREC_TOP_COUNT; q++) {
-    uint32_t b = ACG_AREC_TOP_LSB(q);
-    o->top[q].phase = bits32(rec, b + ACG_AREC_TOP_PHASE_OFS, ACG_AREC_TOP_PHASE_W);
-    o->top[q].bin = sbits(rec, b + ACG_AREC_TOP_BIN_OFS, ACG_AREC_TOP_BIN_W);
-    o->top[q].section = bits32(rec, b + ACG_AREC_TOP_SECTION_OFS, ACG_AREC_TOP_SECTION_W);
-    o->top[q].pass = bits32(rec, b + ACG_AREC_TOP_PASS_OFS, ACG_AREC_TOP_PASS_W);
-    o->top[q].mag = bits32(rec, b + ACG_AREC_TOP_MAG_OFS, ACG_AREC_TOP_MAG_W);
+    parse_peak(rec, ACG_AREC_TOP_LSB(q), &o->top[q]);
   }
   o->ho_sidx = acg_rec_bits(rec, ACG_AREC_HO_SIDX_LSB, ACG_AREC_HO_SIDX_W);
   o->ho_step = bits32(rec, ACG_AREC_HO_STEP_LSB, ACG_AREC_HO_STEP_W);
   o->ho_fw = bits32(rec, ACG_AREC_HO_FW_LSB, ACG_AREC_HO_FW_W);
   o->ho_valid = bits32(rec, ACG_AREC_HO_VALID_LSB, 1u);
+  o->srch_stall = bits32(rec, ACG_AREC_SRCH_STALL_LSB, ACG_AREC_SRCH_STALL_W);
   o->cyc_busy = bits32(rec, ACG_AREC_CYC_BUSY_LSB, ACG_AREC_CYC_BUSY_W);
   o->cyc_job = bits32(rec, ACG_AREC_CYC_JOB_LSB, ACG_AREC_CYC_JOB_W);
   o->blocks = bits32(rec, ACG_AREC_BLOCKS_LSB, ACG_AREC_BLOCKS_W);
   o->ho_cp_frac = bits32(rec, ACG_AREC_HO_CP_FRAC_LSB, ACG_AREC_HO_CP_FRAC_W);
+  o->groups = 2u * (beats - ACG_AREC_BEATS_MIN);
+  for (q = 0u; q < ACG_AREC_BEST_COUNT_MAX; q++) {
+    if (q < o->groups) {
+      parse_peak(rec, ACG_AREC_BEST_LSB(q), &o->best_g[q]);
+    } else {
+      o->best_g[q].phase = 0u;
+      o->best_g[q].bin = 0;
+      o->best_g[q].section = 0u;
+      o->best_g[q].pass = 0u;
+      o->best_g[q].mag = 0u;
+    }
+  }
   return ACG_OK;
 }
 

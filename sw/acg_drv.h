@@ -158,9 +158,12 @@ typedef struct {
   uint32_t noise;
   acg_peak_t best; /* section is not part of the best peak */
   uint32_t car_fw, ratio;
-  acg_peak_t top[ACG_AREC_TOP_COUNT];
+  uint32_t peaks;                      /* entries of the distinct peak list */
+  acg_peak_t top[ACG_AREC_TOP_COUNT];  /* the list; entries at and above peaks are 0 */
   uint64_t ho_sidx;
-  uint32_t ho_step, ho_fw, ho_valid, cyc_busy, cyc_job, blocks, ho_cp_frac;
+  uint32_t ho_step, ho_fw, ho_valid, srch_stall, cyc_busy, cyc_job, blocks, ho_cp_frac;
+  uint32_t groups;                     /* group bests in the record: 2 (LEN_M1 - 7) */
+  acg_peak_t best_g[ACG_AREC_BEST_COUNT_MAX]; /* BEST[g]; 0 for code groups at or above NG */
 } acg_acq_rec_t;
 int acg_parse_acq(const uint8_t *rec, uint32_t len, acg_acq_rec_t *out);
 

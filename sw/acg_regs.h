@@ -1043,6 +1043,9 @@
 #define ACG_ACQ_CYC_JOB_RESET    0x00000000u
 #define ACG_ACQ_CYC_WAIT         0x01Cu /* RO */
 #define ACG_ACQ_CYC_WAIT_RESET   0x00000000u
+/* Cycles the last job's search waited on its candidate queue (the record field saturates) */
+#define ACG_ACQ_SRCH_STALL       0x020u /* RO */
+#define ACG_ACQ_SRCH_STALL_RESET 0x00000000u
 
 /* Map dumps: a job's dump is complete once MAP_DONE shows its JOB_ID with its last pass */
 #define ACG_ACQ_MAP_DONE               0x024u /* RO */
@@ -1054,17 +1057,42 @@
 #define ACG_ACQ_MAP_DONE_PASS_SHIFT    24u
 #define ACG_ACQ_MAP_DONE_PASS_MASK     0xFF000000u
 
-/* Code group g (1 <= g < sections): LFSR 2 INIT and OUT of dual-LFSR jobs */
+/* Distinct peak list: exclusion zone (ZC code cells, ZB bins) and the candidate floor */
+#define ACG_ACQ_PEAK_CFG               0x028u /* RW */
+#define ACG_ACQ_PEAK_CFG_RESET         0x00000102u
+#define ACG_ACQ_PEAK_CFG_ZC_SHIFT      0u
+#define ACG_ACQ_PEAK_CFG_ZC_MASK       0x00000007u
+#define ACG_ACQ_PEAK_CFG_ZB_SHIFT      8u
+#define ACG_ACQ_PEAK_CFG_ZB_MASK       0x00000300u
+#define ACG_ACQ_PEAK_FLOOR             0x02Cu /* RW */
+#define ACG_ACQ_PEAK_FLOOR_RESET       0x00000000u
+
+/* Secondary code of code group 0, chips 32 w .. 32 w + 31 (the storage of
+ * ACG_ACQ_SEC_CODE_G(0, w)) */
 #define ACG_ACQ_SEC_CODE(w)            (0x040u + 4u * (uint32_t)(w)) /* RW (w = 0 .. 3) */
 #define ACG_ACQ_SEC_CODE_RESET         0x00000000u
 #define ACG_ACQ_SEC_CODE_WORDS         4u
 
+/* Code group g (1 <= g < sections): LFSR 2 INIT and OUT of dual-LFSR jobs */
 #define ACG_ACQ_GRP_L2(g)              (0x100u + 4u * (uint32_t)(g)) /* RW */
 #define ACG_ACQ_GRP_L2_RESET           0x00000000u
 #define ACG_ACQ_GRP_L2_INIT_SHIFT      0u
 #define ACG_ACQ_GRP_L2_INIT_MASK       0x00003FFFu
 #define ACG_ACQ_GRP_L2_OUT_SHIFT       16u
 #define ACG_ACQ_GRP_L2_OUT_MASK        0x3FFF0000u
+
+/* Secondary code of code group g (0 <= g < sections), chips 32 w .. 32 w + 31 */
+#define ACG_ACQ_SEC_CODE_G(g, w) (0x200u + 16u * (uint32_t)(g) + 4u * (uint32_t)(w)) /* RW */
+#define ACG_ACQ_SEC_CODE_G_RESET       0x00000000u
+
+/* Code group g (1 <= g < sections): SEC_LEN (0 means 128) and SEC_START; group 0 takes them
+ * from the descriptor */
+#define ACG_ACQ_SEC_CFG(g)             (0x300u + 4u * (uint32_t)(g)) /* RW */
+#define ACG_ACQ_SEC_CFG_RESET          0x00000000u
+#define ACG_ACQ_SEC_CFG_SEC_LEN_SHIFT  0u
+#define ACG_ACQ_SEC_CFG_SEC_LEN_MASK   0x0000007Fu
+#define ACG_ACQ_SEC_CFG_SEC_START_SHIFT 8u
+#define ACG_ACQ_SEC_CFG_SEC_START_MASK 0x00007F00u
 
 /* ======================================================================================
  * Core domain: job queue descriptors (0x78000 + 0x40 i, i < JQ_DEPTH) and global
@@ -1530,8 +1558,12 @@
 #define ACG_EREC_ACC_Q_LSB(f) (544u + 64u * (uint32_t)(f))
 #define ACG_EREC_ACC_W        32u
 
-/* Acquisition result record, ring 1, 8 beats */
-#define ACG_AREC_BEATS 8u
+/* Acquisition result record, ring 1, 8 + ceil(S / 2) beats (S sections: main 16 beats,
+ * smallest 9); beats 8 and up hold the group bests */
+#define ACG_AREC_BEATS_MIN       8u
+#define ACG_AREC_BEATS(s)        (8u + ((uint32_t)(s) + 1u) / 2u)
+#define ACG_AREC_PEAKS_LSB       12u
+#define ACG_AREC_PEAKS_W         4u
 #define ACG_AREC_JOB_ID_LSB      16u
 #define ACG_AREC_JOB_ID_W        8u
 #define ACG_AREC_STATUS_LSB      24u
@@ -1558,7 +1590,8 @@
 #define ACG_AREC_MAG_W           32u
 #define ACG_AREC_RATIO_LSB       224u
 #define ACG_AREC_RATIO_W         32u
-/* Top-eight entry q (0 .. 7): 64 bits from ACG_AREC_TOP_LSB(q) */
+/* Distinct peak list entry q (0 .. 7, 0 for q >= PEAKS): 64 bits from ACG_AREC_TOP_LSB(q);
+ * the group best of code group g (0 for g >= NG): the same layout from ACG_AREC_BEST_LSB(g) */
 #define ACG_AREC_TOP_LSB(q)      (256u + 64u * (uint32_t)(q))
 #define ACG_AREC_TOP_PHASE_OFS   0u
 #define ACG_AREC_TOP_PHASE_W     16u
@@ -1578,6 +1611,9 @@
 #define ACG_AREC_HO_FW_LSB       848u
 #define ACG_AREC_HO_FW_W         32u
 #define ACG_AREC_HO_VALID_LSB    880u
+#define ACG_AREC_SRCH_STALL_LSB  881u
+#define ACG_AREC_SRCH_STALL_W    15u
+#define ACG_AREC_SRCH_STALL_MAX  0x7FFFu
 #define ACG_AREC_CYC_BUSY_LSB    896u
 #define ACG_AREC_CYC_BUSY_W      32u
 #define ACG_AREC_CYC_JOB_LSB     928u
@@ -1586,6 +1622,8 @@
 #define ACG_AREC_BLOCKS_W        32u
 #define ACG_AREC_HO_CP_FRAC_LSB  992u
 #define ACG_AREC_HO_CP_FRAC_W    32u
+#define ACG_AREC_BEST_LSB(g)     (1024u + 64u * (uint32_t)(g))
+#define ACG_AREC_BEST_COUNT_MAX  16u
 
 /* Acquisition result STATUS */
 #define ACG_AREC_STATUS_NONE      0u

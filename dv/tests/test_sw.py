@@ -90,9 +90,11 @@ def epoch_record(rng):
     return beats, line
 
 
-def acq_record(rng):
-    """A job queue result record (model acg_model.jobq.record) of a random result; every
-    handover case (none, handed over, no free channel) occurs."""
+def acq_record(rng, sections):
+    """A job queue result record (model acg_model.jobq.record) of a random result for an engine
+    of 'sections' sections (8 + ceil(S / 2) beats); every handover case (none, handed over, no
+    free channel) occurs, PEAKS 0 .. 8 with the entries above it 0, SRCH_STALL beyond the
+    record field's range."""
     r = lambda w: int(rng.integers(0, 1 << w))  # noqa: E731
     job_id = r(8)
     ho_en = r(1)
@@ -101,19 +103,22 @@ def acq_record(rng):
     status = int(rng.choice([0, 1, 2, 5, 6, 7]))
     peak = lambda: dict(phase=r(16), bin=sx(r(8), 8), section=r(4), pass_=r(8),  # noqa: E731
                         mag=r(32))
+    zero = dict(phase=0, bin=0, section=0, pass_=0, mag=0)
     best = peak()
-    top = [peak() for _ in range(8)]
+    peaks = int(rng.integers(0, 9))
+    top = [peak() if q < peaks else dict(zero) for q in range(8)]
+    bests = [peak() for _ in range(sections)]
     res = dict(status=status, sat=r(1), nc_sat=r(1), start_sidx=r(48), noise=r(32),
                best=dict(phase=best["phase"], bin=best["bin"], pass_=best["pass_"],
                          mag=best["mag"]),
-               best_fw=r(32), best_ratio=r(32),
-               top=[dict(phase=p["phase"], bin=p["bin"], section=p["section"], pass_=p["pass_"],
-                         mag=p["mag"]) for p in top],
+               best_fw=r(32), best_ratio=r(32), peaks=peaks,
+               top=[dict(p) for p in top], bests=[dict(p) for p in bests],
+               srch_stall=int(rng.choice([0, r(8), r(15), r(32)])),
                ho_valid=r(1) if status == 2 else 0, ho_sidx=r(48), ho_step=r(32), ho_fw=r(32),
                ho_cp_frac=r(32), cyc_busy=r(32), cyc_job=r(32), blocks=r(32))
     # the model's record builder names the pass field "pass"
     res["best"]["pass"] = res["best"].pop("pass_")
-    for p in res["top"]:
+    for p in res["top"] + res["bests"]:
         p["pass"] = p.pop("pass_")
     ho_rsp = None
     if jobq.wants_handover(words, res):
@@ -127,13 +132,16 @@ def acq_record(rng):
     line = (f"rec acq job_id={job_id} status={st} sat={res['sat']} nc_sat={res['nc_sat']} "
             f"ho_chan={ho_chan} ho_gen={ho_gen} start_sidx={res['start_sidx']} "
             f"noise={res['noise']} best={b['phase']},{b['bin']},0,{b['pass']},{b['mag']} "
-            f"car_fw={res['best_fw']} ratio={res['best_ratio']}")
+            f"car_fw={res['best_fw']} ratio={res['best_ratio']} peaks={peaks}")
     for q, p in enumerate(res["top"]):
         line += f" top{q}={p['phase']},{p['bin']},{p['section']},{p['pass'] & 0xF},{p['mag']}"
     line += (f" ho_sidx={res['ho_sidx'] if ho else 0} ho_step={res['ho_step'] if ho else 0} "
              f"ho_fw={res['ho_fw'] if ho else 0} ho_valid={1 if ho else 0} "
+             f"srch_stall={min(res['srch_stall'], 0x7FFF)} "
              f"cyc_busy={res['cyc_busy']} cyc_job={res['cyc_job']} blocks={res['blocks']} "
-             f"ho_cp_frac={res['ho_cp_frac'] if ho else 0}")
+             f"ho_cp_frac={res['ho_cp_frac'] if ho else 0} groups={sections}")
+    for g, p in enumerate(res["bests"]):
+        line += f" bg{g}={p['phase']},{p['bin']},{p['section']},{p['pass'] & 0xF},{p['mag']}"
     return beats, line
 
 
@@ -234,7 +242,7 @@ def test_sw_records():
         if k == 0:
             stream.append(epoch_record(rng))
         elif k == 1:
-            stream.append(acq_record(rng))
+            stream.append(acq_record(rng, int(rng.choice([16, 2]))))
         elif k == 2:
             stream += snap_records(rng)
         else:

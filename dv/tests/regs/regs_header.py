@@ -222,6 +222,9 @@ class RegsHeader(RegsTestBase):
             "ACG_SCHED_CHAN_PTR_BEST_HI": [(c,) for c in chans],
             "ACG_ACQ_GRP_L2": [(g,) for g in sorted({1, n["sections"] - 1})],
             "ACG_ACQ_SEC_CODE": [(0,), (3,)],
+            "ACG_ACQ_SEC_CODE_G": [(g, w) for g in sorted({0, n["sections"] - 1})
+                                   for w in (0, 3)],
+            "ACG_ACQ_SEC_CFG": [(g,) for g in sorted({1, n["sections"] - 1})],
             "ACG_PROF_COEF": [(b, j) for b in (0, 1) for j in range(7)],
             "ACG_LOCK_CHG_MASK": words,
             "ACG_LOCK_CH_LOCK": [(c,) for c in chans],

@@ -119,22 +119,29 @@ static void print_peak(const char *name, const acg_peak_t *p)
 static void print_acq(const acg_acq_rec_t *a)
 {
   uint32_t q;
-  char name[8];
+  char name[16];
 
   printf("rec acq job_id=%" PRIu32 " status=%" PRIu32 " sat=%" PRIu32 " nc_sat=%" PRIu32
          " ho_chan=%" PRIu32 " ho_gen=%" PRIu32 " start_sidx=%" PRIu64 " noise=%" PRIu32,
          a->job_id, a->status, a->sat, a->nc_sat, a->ho_chan, a->ho_gen, a->start_sidx,
          a->noise);
   print_peak("best", &a->best);
-  printf(" car_fw=%" PRIu32 " ratio=%" PRIu32, a->car_fw, a->ratio);
+  printf(" car_fw=%" PRIu32 " ratio=%" PRIu32 " peaks=%" PRIu32, a->car_fw, a->ratio,
+         a->peaks);
   for (q = 0u; q < ACG_AREC_TOP_COUNT; q++) {
     snprintf(name, sizeof name, "top%" PRIu32, q);
     print_peak(name, &a->top[q]);
   }
   printf(" ho_sidx=%" PRIu64 " ho_step=%" PRIu32 " ho_fw=%" PRIu32 " ho_valid=%" PRIu32
-         " cyc_busy=%" PRIu32 " cyc_job=%" PRIu32 " blocks=%" PRIu32 " ho_cp_frac=%" PRIu32 "\n",
-         a->ho_sidx, a->ho_step, a->ho_fw, a->ho_valid, a->cyc_busy, a->cyc_job, a->blocks,
-         a->ho_cp_frac);
+         " srch_stall=%" PRIu32 " cyc_busy=%" PRIu32 " cyc_job=%" PRIu32 " blocks=%" PRIu32
+         " ho_cp_frac=%" PRIu32 " groups=%" PRIu32,
+         a->ho_sidx, a->ho_step, a->ho_fw, a->ho_valid, a->srch_stall, a->cyc_busy, a->cyc_job,
+         a->blocks, a->ho_cp_frac, a->groups);
+  for (q = 0u; q < a->groups; q++) {
+    snprintf(name, sizeof name, "bg%" PRIu32, q);
+    print_peak(name, &a->best_g[q]);
+  }
+  printf("\n");
 }
 
 static void print_map(const uint8_t *rec, const acg_map_rec_t *m)
