@@ -7,8 +7,8 @@ phase N - 1 (section 0, last phase index) and phase N (section 1, phase index 0)
 one zone (ph includes the rank offset r N): the model must list one entry for the pair.
 Job 2: two Doppler passes, PRN 9 half-way between bin B - 1 of Doppler pass 0 and bin 0 of pass 1
 (absolute bins B - 1 and B, one zone): one entry for the pair.
-Job 3: job 2 again with ACQ_PEAK_CFG ZC 5, ZB 0 and ACQ_PEAK_FLOOR between the noise and the
-second entry's MAG: with ZB 0 the two cells across the pass edge are two entries, nothing below
+Job 3: job 2 again with ACQ_PEAK_CFG ZC 5, ZB 0 and ACQ_PEAK_FLOOR at the second entry's MAG of
+job 2's list: with ZB 0 the two cells across the pass edge are two entries, nothing below
 FLOOR is listed and the list is shorter than eight; the model's list must differ from the reset
 setting's. Every job bit-exact against the model (list, PEAKS, group bests, result)."""
 
@@ -91,7 +91,7 @@ class AcqZone(AcqTestBase):
             self.cov("cp_acq_zone_pass_edge")
         # job 3: ZC 5, ZB 0 and a FLOOR
         j3 = replace(p.cases[1].job, job_id=0xB3)
-        floor = (e2.noise + second) // 2
+        floor = second  # the second entry's MAG with the reset setting
         await self.set_peak_cfg(5, 0)
         await self.set_peak_floor(floor)
         run3 = await self.run_job(j3)
