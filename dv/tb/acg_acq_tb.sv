@@ -2,8 +2,9 @@
 // Function: acg_sbuf (write ports driven by the test, BASE_ADDR 0x20000), acg_code_ram (host
 //   window at 0x80000 on its own register port, the engine on read client num_lanes) and
 //   acg_acq (BASE_ADDR 0x70000) on sample-buffer read port num_lanes. The job and result
-//   structs are opened into flat fields (job_<field>_i, res_<field>_o; the top-eight fields
-//   are [8][w] arrays, entry q in bits [w q +: w]). The lanes' and the snapshot reader's
+//   structs are opened into flat fields (job_<field>_i, res_<field>_o; the list fields are
+//   [8][w] arrays, entry q in bits [w q +: w], the group-best fields res_bests_<field>_o
+//   [S][w] arrays, group g in bits [w g +: w]). The lanes' and the snapshot reader's
 //   buffer ports and the lanes' code RAM clients are idle. The engine's read command
 //   handshake is copied to outputs for the test's monitor.
 // Latency: none (wiring only).
@@ -20,6 +21,7 @@ module acg_acq_tb #(
     localparam int unsigned NCR = CFG.num_lanes + 1,
     localparam int unsigned SMP_W = acg_pkg::SMP_PER_WORD * acg_pkg::SMP_IQ_W,
     localparam int unsigned TOP = acg_pkg::ACQ_TOP,
+    localparam int unsigned NS = CFG.acq_sections,
     localparam int unsigned CR_W = $clog2(
         CFG.code_slots * CFG.code_chips / acg_codegen_pkg::MEM_WORD_W
     )
@@ -100,6 +102,13 @@ module acg_acq_tb #(
     output logic [              TOP*4-1:0] res_top_section_o,
     output logic [              TOP*8-1:0] res_top_pass_o,
     output logic [             TOP*32-1:0] res_top_mag_o,
+    output logic [                    3:0] res_peaks_o,
+    output logic [                   31:0] res_srch_stall_o,
+    output logic [              NS*16-1:0] res_bests_phase_o,
+    output logic [               NS*8-1:0] res_bests_bin_o,
+    output logic [               NS*4-1:0] res_bests_section_o,
+    output logic [               NS*8-1:0] res_bests_pass_o,
+    output logic [              NS*32-1:0] res_bests_mag_o,
     output logic                           res_ho_valid_o,
     output logic [                   47:0] res_ho_sidx_o,
     output logic [                   31:0] res_ho_cp_frac_o,
@@ -390,6 +399,15 @@ module acg_acq_tb #(
     assign res_top_section_o[4*q+:4] = res.top[q].section;
     assign res_top_pass_o[8*q+:8]    = res.top[q].pass;
     assign res_top_mag_o[32*q+:32]   = res.top[q].mag;
+  end
+  assign res_peaks_o      = res.peaks;
+  assign res_srch_stall_o = res.srch_stall;
+  for (genvar g = 0; g < NS; g++) begin : g_bests
+    assign res_bests_phase_o[16*g+:16] = res.gbest[g].phase;
+    assign res_bests_bin_o[8*g+:8]     = res.gbest[g].bin;
+    assign res_bests_section_o[4*g+:4] = res.gbest[g].section;
+    assign res_bests_pass_o[8*g+:8]    = res.gbest[g].pass;
+    assign res_bests_mag_o[32*g+:32]   = res.gbest[g].mag;
   end
   assign res_ho_valid_o    = res.ho_valid;
   assign res_ho_sidx_o     = res.ho_sidx;

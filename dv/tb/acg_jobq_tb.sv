@@ -2,8 +2,9 @@
 // Function: acg_jobq (CFG = `ACG_CFG, BASE_ADDR 0x78000) alone, with every struct port opened
 //   into flat fields so that the test drives and reads them by name and not by struct layout:
 //   the engine side (job, abort, result), the handover side (request and answer), the result
-//   records, the events, quiesce and busy, and the register port. The result's top-eight list
-//   is res_top_<field>_i[q], q = 0 the largest.
+//   records, the events, quiesce and busy, and the register port. The result's distinct peak
+//   list is res_top_<field>_i[q], q = 0 first in key order; the group bests are
+//   res_bests_<field>_i[g], g < S (groups S and up of the struct are 0).
 // Latency: none (wiring only).
 // Handshakes: those of acg_jobq; clock and reset come from the test.
 `ifndef ACG_CFG
@@ -12,7 +13,8 @@
 
 module acg_jobq_tb #(
     parameter  acg_pkg::acg_cfg_t CFG = `ACG_CFG,
-    localparam int unsigned       NT  = acg_pkg::ACQ_TOP
+    localparam int unsigned       NT  = acg_pkg::ACQ_TOP,
+    localparam int unsigned       NS  = CFG.acq_sections
 ) (
     // Clock and reset
     input  logic                                 clk_i,
@@ -74,6 +76,13 @@ module acg_jobq_tb #(
     input  logic [                 NT-1:0][ 3:0] res_top_section_i,
     input  logic [                 NT-1:0][ 7:0] res_top_pass_i,
     input  logic [                 NT-1:0][31:0] res_top_mag_i,
+    input  logic [                    3:0]       res_peaks_i,
+    input  logic [                   31:0]       res_srch_stall_i,
+    input  logic [                 NS-1:0][15:0] res_bests_phase_i,
+    input  logic [                 NS-1:0][ 7:0] res_bests_bin_i,
+    input  logic [                 NS-1:0][ 3:0] res_bests_section_i,
+    input  logic [                 NS-1:0][ 7:0] res_bests_pass_i,
+    input  logic [                 NS-1:0][31:0] res_bests_mag_i,
     input  logic                                 res_ho_valid_i,
     input  logic [                   47:0]       res_ho_sidx_i,
     input  logic [                   31:0]       res_ho_cp_frac_i,
@@ -179,6 +188,15 @@ module acg_jobq_tb #(
       res.top[q].section = res_top_section_i[q];
       res.top[q].pass    = res_top_pass_i[q];
       res.top[q].mag     = res_top_mag_i[q];
+    end
+    res.peaks      = res_peaks_i;
+    res.srch_stall = res_srch_stall_i;
+    for (int g = 0; g < NS; g++) begin
+      res.gbest[g].phase   = res_bests_phase_i[g];
+      res.gbest[g].bin     = res_bests_bin_i[g];
+      res.gbest[g].section = res_bests_section_i[g];
+      res.gbest[g].pass    = res_bests_pass_i[g];
+      res.gbest[g].mag     = res_bests_mag_i[g];
     end
     res.ho_valid    = res_ho_valid_i;
     res.ho_sidx     = res_ho_sidx_i;
