@@ -176,11 +176,31 @@ Unit tests
    verification dwell; secondary-code wipe-off of a pilot code over coherent intervals of
    several primary periods (acq_sec); map dump with the DMA's ring-2 staging full, records
    dropped and counted (acq_map_full); busy fraction from CYC_BUSY / CYC_JOB on a 64-block
-   and on the longest prebuffered dwell (acq_meas, acq_meas_long; target at least 90%, main)
+   and on the longest prebuffered dwell (acq_meas, acq_meas_long; target at least 90%, main).
+   Distinct peak list, group bests and per-group secondary codes, bit-exact against the model
+   (PEAKS, the list with 0 above PEAKS, every group best with 0 for groups at or above NG,
+   SRCH_STALL equal to ACQ_SRCH_STALL): several strong cells of one zone give one entry and
+   equal MAG is resolved by the key (acq_peaks); exclusion across a section boundary (phases
+   N - 1 and N of one group) and across a Doppler-pass bin edge, ZC 5 / ZB 0 and
+   ACQ_PEAK_FLOOR (acq_zone); data whose MAG rises along the visiting order so that every cell
+   is a candidate, SRCH_STALL > 0 in the result and the register with the list exact, and a
+   FLOOR above every MAG with no candidate, SRCH_STALL 0 (acq_stall); every grouping mode
+   GROUP 0 .. log2 S (acq_group_modes); two code groups with different secondary codes, each
+   finding its satellite only with its own (acq_sec_groups); the new registers' reset values,
+   read-back, the group-0 alias and the unmapped offsets around them (acq_regs); a three-pass
+   busy measurement, 1 ms coherent, four non-coherent, samples buffered, ACQ_MEAS line, at
+   least 90% on both configurations (acq_meas3). The model's list is checked without a
+   simulator against a slow evaluation of the list definition on noise jobs and hand-built
+   MAG arrays (zone, ties, lag DL = 3, shrinking zone replacement, FLOOR, every cell a
+   candidate), and its per-group secondary codes against per-cell loops
+   (test_acq_model_list_slow, test_acq_model_list_cases, test_acq_model_slow_cells_sec_groups,
+   test_acq_model_sec_checks, test_acq_model_record)
 
 ``test_jobq`` (built; configurations: main, small)
-   job queue with an engine model: priority and age order, refused writes, result records,
-   handover requests, no free channel
+   job queue with an engine model: priority and age order, refused writes, result records
+   of 8 + ceil(S / 2) beats (random PEAKS with the entries above it 0, group bests, SRCH_STALL
+   beyond the 15-bit record field: saturated, cp_jobq_stall_saturated), handover requests, no
+   free channel
 
 Top-level tests
 ---------------
@@ -264,7 +284,14 @@ not by make test)
    the engine and job-queue models. top_acq_busy: the signal buffered first, then one
    compute-bound 64-block job whose samples are already buffered; its result record against
    the model, partial correlations per busy cycle (from the record's block count and
-   CYC_BUSY) against 2,048 and the busy fraction CYC_BUSY / CYC_JOB against 90% (main). The
+   CYC_BUSY) against 2,048 and the busy fraction CYC_BUSY / CYC_JOB against 90% (main).
+   top_acq_multi: PRN 7 twice far apart in phase and PRN 12 and 21 in other code groups of one
+   job, plus noise: each satellite its own entry of the distinct list, the record bit-exact.
+   top_acq_mapfull: a map dump while the AXI memory holds AWREADY and WREADY low, so that ring
+   2's staging is full: DROP.STAGE > 0, COMMIT + drops equal to the dump's records, the
+   committed records exact and in order, the job's record exact and its busy fraction that of
+   the same job without the dump. top_acq_abort: JQ_ABORT while the job queue reads the
+   descriptor out of its RAM (probed): a STATUS 5 record at once, no engine read command. The
    handover with its latency (cp_handover_latency) and the release race
    (cp_handover_vs_release) are test_top_ho's.
 
@@ -398,7 +425,13 @@ The cover points of each unit are listed in its chapter. They are collected by:
   the pull-in flip are reached in test_trk.
 * test_acq (and test_top_acq): cp_acq_group_1, cp_acq_group_16, cp_acq_multi_pass,
   cp_acq_wait_writer, cp_acq_overwritten, cp_acq_detect_no_confirm, cp_acq_confirm,
-  cp_acq_abort, cp_acq_map_dump (with ring 2 staging full: acq_map_full).
+  cp_acq_abort, cp_acq_map_dump (with ring 2 staging full: acq_map_full), cp_acq_list_full,
+  cp_acq_list_short, cp_acq_list_zone and cp_acq_list_tie (acq_peaks), cp_acq_zone_section,
+  cp_acq_zone_pass_edge, cp_acq_zone_cfg and cp_acq_floor (acq_zone), cp_acq_srch_stall and
+  cp_acq_floor_empty (acq_stall), cp_acq_group_mode_0 .. cp_acq_group_mode_4 (acq_group_modes;
+  0 .. 1 in the smallest configuration), cp_acq_sec_groups (acq_sec_groups), cp_acq_meas3
+  (acq_meas3). These list, zone and stall points are counted by the test environment
+  (dv/acg_env/acq_env.py and the modules); the acquisition chapter does not list them yet.
 * test_jobq (and test_top_acq): cp_jobq_priority_order, cp_jobq_age_order,
   cp_jobq_write_running, cp_handover_ok, cp_handover_no_free, cp_jobq_quiesce,
   cp_jobq_rec_drop; test_top_acq: cp_handover_latency.
