@@ -11,7 +11,10 @@ output is checked against the model (acg_model.jobq):
 * the job offered to the engine equals the model's decode of the started descriptor, and is
   held until taken;
 * the engine's answer is a result built here (random STATUS and fields; STATUS 5 after
-  abort_o); a confirmed result of a job with HO_EN must raise ho_valid_o within 4 cycles with
+  abort_o); a host abort (JQ_ABORT, run["abort_req"] the cycle of its register answer) before
+  the engine has taken the job ends it in the queue: the offer is withdrawn in the request
+  cycle, abort_o stays low, and the record (STATUS 5, JOB_ID, every other field 0) starts two
+  cycles after the request; a confirmed result of a job with HO_EN must raise ho_valid_o within 4 cycles with
   the model's request fields; the channel answer (random ok, channel, generation) is given in
   the acceptance cycle or up to 3 cycles later;
 * the record on rec_o: 8 + ceil(S / 2) consecutive beats (S the engine's sections: beats 8 and
@@ -273,11 +276,28 @@ class JobqTestBase(AcgTestBase):
                     self.job_seen = fields
                 elif fields != self.job_seen:
                     self.error(f"cycle {c}: job fields changed while offered")
-                if cur["job_ready"]:
+                if run.get("abort_req") is not None and c >= run["abort_req"]:
+                    self.error(f"cycle {c}: job still offered after the abort request in cycle "
+                               f"{run['abort_req']} (withdrawn in the request cycle)")
+                elif cur["job_ready"]:
                     run["accepted"] = c
                     run["res_at"] = c + int(self.rng.integers(*self.RES_DELAY))
-        elif run is not None and run["offer"] is not None and run["accepted"] is None:
+        elif run is not None and run["offer"] is not None and run["accepted"] is None \
+                and not run.get("abort_pending"):
             self.error(f"cycle {c}: job_valid_o dropped before the engine took it")
+        # a host abort before the engine took the job ends it in the queue
+        if run is not None and run.get("abort_req") is not None and run["accepted"] is None \
+                and run["res"] is None:
+            res = self.zero_res()
+            res["status"] = jm.ST_ABORT
+            run["res"] = res
+            run["res_cycle"] = run["abort_req"]
+            run["q_abort"] = True
+            self.rec_exp = (run["entry"], jm.record(run["words"], res, None),
+                            run["abort_req"] + 2)
+            self.cov("cp_jobq_abort_in_queue")
+            if run["offer"] is None:
+                self.cov("cp_jobq_abort_read_out")
         if run is not None and run["offer"] is not None and run["accepted"] is None:
             self.nx["job_ready"] = int(self.rng.random() < self.JOB_RDY_PROB)
 

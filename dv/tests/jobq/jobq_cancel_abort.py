@@ -3,7 +3,9 @@ JQ_CANCELLED; it never starts and writes no record), a cancel of an entry that i
 is ignored; the running job is aborted through JQ_ABORT while the engine holds it (abort_o
 rises, the engine answers STATUS 5, the record carries STATUS 5 with JOB_ERR), and an abort
 that names another entry leaves abort_o low. Also an abort while the job is still being read
-out (abort_o rises once the engine has taken the job, and the result is STATUS 5)."""
+out or offered (job queue chapter, host rules): the job ends in the queue, the offer is
+withdrawn, abort_o stays low, and the STATUS 5 record (JOB_ID, every other field 0) starts two
+cycles after the request (cp_jobq_abort_in_queue, cp_jobq_abort_read_out)."""
 
 import pyuvm
 
@@ -61,14 +63,20 @@ class JobqCancelAbort(JobqTestBase):
             await self.wait_cycles(30 if not early else 2)
             if self.run is not None and self.run["abort_seen"]:
                 self.error(f"abort naming entry {wrong} raised abort_o for entry {e}")
+            self.run["abort_pending"] = True
             await self.wr(g + jm.GLB_ABORT, 1 | e << 8)
-            self.run["abort_req"] = self.cycle
-            st = await self.rd(g + jm.GLB_STATUS)
-            if not st >> 4 & 1:
-                self.error(f"JQ_STATUS 0x{st:x}: ABORT not set after the abort")
+            engine = self.run is not None and self.run["accepted"] is not None
+            if self.run is not None:
+                self.run["abort_req"] = self.cycle
+            if engine:
+                # the engine holds the job: ABORT reads 1 until its result
+                st = await self.rd(g + jm.GLB_STATUS)
+                if not st >> 4 & 1:
+                    self.error(f"JQ_STATUS 0x{st:x}: ABORT not set after the abort")
             self.engine_hold = False
             n_rec = len(self.records)
             await self.wait_idle()
             if len(self.records) != n_rec + 1 or self.records[-1] != (e, jm.ST_ABORT):
                 self.error(f"aborted entry {e}: records {self.records[n_rec:]}")
         await self.check_globals()
+        self.require_cover(["cp_jobq_abort_in_queue", "cp_jobq_abort_read_out"])

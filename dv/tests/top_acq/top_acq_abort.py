@@ -4,12 +4,14 @@ record). Ring 1 started, no samples streamed (a job that reached the sample buff
 for the writer). With JQ_CTRL HOLD set a job is submitted; then HOLD is cleared and, a few bus
 cycles later, JQ_ABORT names the entry, both writes in flight at once; the job queue's run
 sequencer (probed) must see the abort request while it reads the descriptor words (states
-READ or LAST). Trials with other delays run until one lands in the read-out (at least one must;
-each trial whatever its timing must give the record below). Checked per trial: a STATUS 5
-record in ring 1 within ABORT_LIMIT core cycles of the abort request, 8 + ceil(S / 2) beats,
-JOB_ID, START_SIDX of the descriptor, every other field 0 but CYC_JOB (BLOCKS 0, CYC_BUSY 0);
-the descriptor DONE with last STATUS 5; and no sample-buffer read command of the engine from
-the submit to the record."""
+READ or LAST). Trials with other delays run until one lands in the read-out (at least one must).
+An abort in the read-out ends the job in the queue at once: the record's first beat two core
+cycles after the request, STATUS 5, JOB_ID, every other field 0 (START_SIDX, CYC_BUSY, CYC_JOB
+and BLOCKS included), no further descriptor read by the run sequencer, no job offered to the
+engine and no sample-buffer read command. A trial whose abort lands later (the engine has the
+job, waiting for samples) must give the engine's STATUS 5 record (START_SIDX of the
+descriptor, BLOCKS and CYC_BUSY 0) within ABORT_LIMIT core cycles. Every trial: 8 + ceil(S / 2)
+beats, the descriptor DONE with last STATUS 5."""
 
 import cocotb
 import pyuvm
@@ -21,7 +23,7 @@ from acg_model import acq as am
 from acg_model import jobq as jm
 
 ABORT_LIMIT = 200  # core cycles from the abort request to the record's first beat
-R_READ, R_LAST = 1, 2  # run sequencer states of the descriptor read-out
+R_IDLE, R_READ, R_LAST, R_JOB, R_ENG = 0, 1, 2, 3, 4  # run sequencer states
 DELAYS = (0, 1, 2, 3, 4, 6, 8, 12)  # bus cycles from the HOLD clear to the abort write
 
 
@@ -45,6 +47,10 @@ class TopAcqAbort(TopAcqTestBase):
                 self.abort_seen.append((cyc, int(run.st_q.value)))
             if (int(cmd.value) >> nl) & 1:
                 self.rd_cmds.append(cyc)
+            if int(run.rd_en_o.value):
+                self.rd_words.append(cyc)
+            if int(run.job_valid_o.value):
+                self.offers.append(cyc)
             rec = run.rec_o.value
             if int(rec) >> (len(rec) - 1):  # acg_rec_beat_t: valid is the top bit
                 self.rec_cycles.append(cyc)
@@ -55,6 +61,8 @@ class TopAcqAbort(TopAcqTestBase):
         self.abort_seen = []
         self.rd_cmds = []
         self.rec_cycles = []
+        self.rd_words = []
+        self.offers = []
         cocotb.start_soon(self.probe())
         await self.start_ring1()
         hit = False
@@ -75,25 +83,39 @@ class TopAcqAbort(TopAcqTestBase):
                 await RisingEdge(self.dut.clk_bus)
             await self.wr(jm.GLB_BASE + jm.GLB_ABORT, 1 | entry << 8)
             await hold_clr
-            await self.wait_finished(n_rec + 1, 40000)
+            where = f"trial {t} (delay {delay})"
+            if not await self.poll_finished(n_rec + 1, 4000):
+                # the abort came before the start and named a pending entry (ignored): abort
+                # the job again, now held by the engine (it waits for samples)
+                self.logger.info(f"{where}: abort before the start, ignored; aborting again")
+                await self.wr(jm.GLB_BASE + jm.GLB_ABORT, 1 | entry << 8)
+                if not await self.poll_finished(n_rec + 1, 40000):
+                    self.error(f"{where}: no record after a second abort")
+                    return
             n_rec += 1
             await self.wait_dma_idle(20000)
-            where = f"trial {t} (delay {delay})"
             seen = self.abort_seen[n_abort:]
-            if len(seen) != 1:
+            if not seen or len(seen) > 2:
                 self.error(f"{where}: {len(seen)} abort requests at the run sequencer")
                 continue
-            a_cyc, a_st = seen[0]
+            a_cyc, a_st = seen[-1]
             in_read = a_st in (R_READ, R_LAST)
+            in_queue = a_st in (R_IDLE, R_READ, R_LAST, R_JOB)
             hit |= in_read
             recs = [c for c in self.rec_cycles if c >= a_cyc]
-            if not recs or recs[0] - a_cyc > ABORT_LIMIT:
-                self.error(f"{where}: record {recs[0] - a_cyc if recs else None} cycles after the "
-                           f"abort request, at most {ABORT_LIMIT}")
+            lat = recs[0] - a_cyc if recs else None
+            if lat is None or lat > ABORT_LIMIT or (in_queue and lat != 2):
+                self.error(f"{where}: record {lat} cycles after the abort request in run state "
+                           f"{a_st} ({'2' if in_queue else f'at most {ABORT_LIMIT}'} expected)")
             cmds = self.rd_cmds[n_cmd:]
-            if in_read and cmds:
+            late_rd = [c for c in self.rd_words if c > a_cyc and (not recs or c < recs[0])]
+            if a_st == R_IDLE:  # an abort in the start cycle: the CTRL word is still read
+                late_rd = [c for c in late_rd if c != a_cyc + 1]
+            offers = [c for c in self.offers if c >= a_cyc and (not recs or c < recs[0])]
+            if in_queue and (cmds or late_rd or offers):
                 self.error(f"{where}: abort during the descriptor read-out, but {len(cmds)} "
-                           f"engine read commands")
+                           f"engine read commands, {len(late_rd)} descriptor reads after the "
+                           f"request, {len(offers)} cycles of job offer")
             st = await self.rd(jm.desc_addr(entry, 15))
             if st & 0xF3 != (jm.DONE | jm.ST_ABORT << 4):
                 self.error(f"{where}: descriptor STATUS 0x{st:08x}, DONE with last STATUS 5 "
@@ -103,7 +125,7 @@ class TopAcqAbort(TopAcqTestBase):
                 self.error(f"{where}: ring 1 WR_IDX 0x{wr:x}, {len(rs)} records, {n_rec} "
                            f"expected")
                 continue
-            self.check_aborted(rs[-1], job, where, allow_engine=not in_read)
+            self.check_aborted(rs[-1], job, where, allow_engine=not in_queue)
             self.logger.info(f"{where}: abort request in run state {a_st}, record "
                              f"{recs[0] - a_cyc if recs else None} cycles later, "
                              f"{len(cmds)} engine read commands")
@@ -116,23 +138,34 @@ class TopAcqAbort(TopAcqTestBase):
                          f"{'reached' if hit else 'not reached'} in {len(self.abort_seen)} "
                          f"trials")
 
+    async def poll_finished(self, n, limit):
+        """JQ_FINISHED reaching n within limit bus cycles (no error at the limit)."""
+        for _ in range(limit // 100):
+            if await self.rd(jm.GLB_BASE + jm.GLB_FINISHED) >= n:
+                return True
+            for _ in range(100):
+                await RisingEdge(self.dut.clk_bus)
+        return False
+
     def check_aborted(self, got, job, where, allow_engine):
-        """STATUS 5: STATUS, START_SIDX, CYC_BUSY, CYC_JOB and BLOCKS only (formats chapter);
-        aborted before the engine took it: BLOCKS and CYC_BUSY 0."""
+        """STATUS 5 (formats chapter, job queue chapter): in the queue, JOB_ID and every other
+        field 0; by the engine, STATUS, START_SIDX, CYC_BUSY, CYC_JOB and BLOCKS only (BLOCKS
+        and CYC_BUSY 0 here: no sample was written)."""
         nb = am.res_beats(self.cfg["acq_sections"])
         if len(got) != nb:
             self.error(f"{where}: record of {len(got)} beats, {nb} expected")
             return
         b0 = got[0]
-        want0 = (am.RES_TYPE | (nb - 1) << 8 | job.job_id << 16 | jm.ST_ABORT << 24
-                 | (job.start_sidx & jm.MASK48) << 48)
+        want0 = am.RES_TYPE | (nb - 1) << 8 | job.job_id << 16 | jm.ST_ABORT << 24
+        if allow_engine:
+            want0 |= (job.start_sidx & jm.MASK48) << 48
         if b0 != want0:
             self.error(f"{where}: beat 0 0x{b0:032x}, expected 0x{want0:032x}")
         for b in list(range(1, 7)) + list(range(8, nb)):
             if got[b]:
                 self.error(f"{where}: beat {b} 0x{got[b]:032x}, 0 expected with STATUS 5")
-        busy, blocks, cp = (jm.bits(got[7], 0, 32), jm.bits(got[7], 64, 32),
-                            jm.bits(got[7], 96, 32))
-        if cp or (not allow_engine and (busy or blocks)):
-            self.error(f"{where}: beat 7 0x{got[7]:032x}: CYC_BUSY {busy}, BLOCKS {blocks}, "
-                       f"HO_CP_FRAC {cp} (0 expected: no block processed)")
+        busy, cjob, blocks, cp = (jm.bits(got[7], 0, 32), jm.bits(got[7], 32, 32),
+                                  jm.bits(got[7], 64, 32), jm.bits(got[7], 96, 32))
+        if busy or blocks or cp or (not allow_engine and cjob):
+            self.error(f"{where}: beat 7 0x{got[7]:032x}: CYC_BUSY {busy}, CYC_JOB {cjob}, "
+                       f"BLOCKS {blocks}, HO_CP_FRAC {cp}")
