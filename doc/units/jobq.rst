@@ -21,7 +21,8 @@ Function
 * Start: the chosen descriptor's fields go to the engine (``acg_acq_job_t``); VALID clears
   and the entry's state becomes RUNNING.
 * Result: the engine's result, completed with JOB_ID and the handover result, becomes the
-  8-beat acquisition result record on ring 1; JOB_DONE event; JOB_ERR event for statuses 4 to
+  acquisition result record of 8 + ceil(S / 2) beats (main 16, smallest 9) on ring 1; JOB_DONE
+  event; JOB_ERR event for statuses 4 to
   7.
 * Handover: a confirmed peak of a job with HO_EN becomes an ``acg_ho_req_t`` (channel
   chapter) with the job's template, band, code fields and the engine's start values; the
@@ -130,7 +131,7 @@ acg_jobq_ent       entry table: per entry state, PRIO, age rank (sequence number
 acg_jobq_sel       pipelined comparator tree over the JQ_DEPTH entries
 acg_jobq_run       run sequencer: descriptor read-out into ``acg_acq_job_t``, job handshake,
                    abort, result capture, handover request and answer, record beats, events
-acg_jobq_rec       record formatter (combinational): the 8 beats of the acquisition result record
+acg_jobq_rec       record formatter (combinational): the 8 + ceil(S / 2) beats of the result record
 acg_jobq_regs      descriptor windows (RAM access with read-modify-write for byte strobes), global
                    registers, counters, RAM clear after reset
 ================== ==============================================================================
@@ -231,8 +232,11 @@ The engine's result is captured in the cycle ``res_valid_i`` is high. Then:
 * otherwise the engine's STATUS stands (a confirmed peak without HO_EN or without valid start
   values stays STATUS 2).
 
-The record follows one cycle after the answer (or after the result, without a handover): 8
-beats on 8 consecutive cycles, ``last`` on beat 7, bit-exact to the formats chapter. HO_CHAN
+The record follows one cycle after the answer (or after the result, without a handover): 8 +
+ceil(S / 2) beats (16 main, 9 smallest) on consecutive cycles, ``last`` on beat 7 + ceil(S /
+2), bit-exact to the formats chapter: beat 0 carries PEAKS, beat 6 SRCH_STALL (saturated to 15
+bits), beats 8 and up the group bests. Ring 1's staging (``dma_stage_beats``: 64 main, 16
+smallest) holds a whole record in both configurations. HO_CHAN
 and HO_GEN are 0 unless STATUS is 3. Beat 6 and HO_CP_FRAC (beat 7 [127:96]) carry the
 engine's start values when it reported them valid for a confirmed peak (STATUS 2 to 4), else
 they are 0. ``job_done_evt_o`` pulses with the last beat of every record and

@@ -111,7 +111,8 @@ tests through AXI4-Lite and the AXI4 memory model):
 - group-correlator acquisition engine (input reader with carrier removal and
   integrate-and-dump decimation, double-buffered data block, one code feeder and holding
   register per section, section grouping, Doppler bin mixer bank, post-integrator on
-  single-port parity banks with two pass buffers, top-eight search and noise floor,
+  single-port parity banks with two pass buffers, distinct peak list with exclusion zone,
+  group bests and noise floor,
   verification dwell, handover start-value trackers, map dump off the job's busy path,
   secondary-code wipe-off) and
   the job queue
