@@ -971,9 +971,11 @@ module acg_acq_peak #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) ((ev_q & (ev_q + TOP'(1))) == '0))
   else $error("acg_acq_peak: list entries not a prefix");
 
-  a_list_sorted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ev_q[1] |-> key_gt(e_q[0], e_q[1]))
-  else $error("acg_acq_peak: list out of key order");
+  for (genvar i = 1; i < TOP; i++) begin : g_sorted_chk
+    a_list_sorted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ev_q[i] |-> key_gt(e_q[i-1], e_q[i]))
+    else $error("acg_acq_peak: list out of key order");
+  end
 
   a_take_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(take_first))
