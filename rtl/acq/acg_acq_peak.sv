@@ -617,7 +617,9 @@ module acg_acq_peak #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Used words: their cells in a register (one cycle), then the sums and the section bests.
+  // Used words: their cells in a register, then the sums and the section bests. The register
+  // takes the presented word in every cycle it is presented (the word does not change until
+  // the next read), so its enable is a flop and not the end of the word's last entry.
   // ------------------------------------------------------------------------------------------
   logic                               uw_v_q;  // search word
   logic                               uv_v_q;  // verification word
@@ -637,7 +639,7 @@ module acg_acq_peak #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (use_word) begin
+    if (pres_q) begin
       uw_mag_q <= w_mag;
       uw_ph_q  <= w_ph;
       uw_lv_q  <= w_lv;
@@ -645,20 +647,29 @@ module acg_acq_peak #(
     end
   end
 
-  // Sums: per section (stage 1), over the sections (stage 2), then SUM and CNT (stage 3).
-  logic [     S-1:0][SSUM_W-1:0] ssum_q;
-  logic [     S-1:0]             s_lv_q;
-  logic                          s1_v_q;
-  logic [WSUM_W-1:0]             wsum_q;
-  logic [WCNT_W-1:0]             wcnt_q;
-  logic                          s2_v_q;
+  // Sums: half a section's bins (stage 0), the section (stage 1), over the sections (stage
+  // 2), then SUM and CNT (stage 3).
+  localparam int unsigned HB = B / 2;  // bins of a half
+  localparam int unsigned HSUM_W = NC_W + LOG2B - 1;
+
+  logic [     S-1:0][       1:0][HSUM_W-1:0] hsum_q;
+  logic [     S-1:0]                         h_lv_q;
+  logic                                      s0_v_q;
+  logic [     S-1:0][SSUM_W-1:0]             ssum_q;
+  logic [     S-1:0]                         s_lv_q;
+  logic                                      s1_v_q;
+  logic [WSUM_W-1:0]                         wsum_q;
+  logic [WCNT_W-1:0]                         wcnt_q;
+  logic                                      s2_v_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      s0_v_q <= 1'b0;
       s1_v_q <= 1'b0;
       s2_v_q <= 1'b0;
     end else begin
-      s1_v_q <= uw_v_q && !abort_i;
+      s0_v_q <= uw_v_q && !abort_i;
+      s1_v_q <= s0_v_q && !abort_i;
       s2_v_q <= s1_v_q && !abort_i;
     end
   end
@@ -666,14 +677,22 @@ module acg_acq_peak #(
   always_ff @(posedge clk_i) begin
     if (uw_v_q) begin
       for (int s = 0; s < S; s++) begin
-        logic [SSUM_W-1:0] a;
-        a = '0;
-        for (int b = 0; b < B; b++) begin
-          a += SSUM_W'(uw_mag_q[s][b]);
+        for (int h = 0; h < 2; h++) begin
+          logic [HSUM_W-1:0] a;
+          a = '0;
+          for (int b = 0; b < HB; b++) begin
+            a += HSUM_W'(uw_mag_q[s][h*HB+b]);
+          end
+          hsum_q[s][h] <= uw_lv_q[s] ? a : '0;
         end
-        ssum_q[s] <= uw_lv_q[s] ? a : '0;
       end
-      s_lv_q <= uw_lv_q;
+      h_lv_q <= uw_lv_q;
+    end
+    if (s0_v_q) begin
+      for (int s = 0; s < S; s++) begin
+        ssum_q[s] <= SSUM_W'(hsum_q[s][0]) + SSUM_W'(hsum_q[s][1]);
+      end
+      s_lv_q <= h_lv_q;
     end
     if (s1_v_q) begin
       logic [WSUM_W-1:0] a;
@@ -722,32 +741,50 @@ module acg_acq_peak #(
   assign sum_o = {sum_hi_q, sum_lo_q};
   assign cnt_o = cnt_q;
 
-  // Section bests of the pass: the word's best cell (lower b on equal MAG), then a strictly
-  // larger MAG replaces the kept one (earlier steps have the lower phase).
-  logic [S-1:0][ NC_W-1:0] wb_mag_q;
-  logic [S-1:0][LOG2B-1:0] wb_b_q;
-  logic [S-1:0][ PH_W-1:0] wb_ph_q;
-  logic [S-1:0]            sb_v_q;
-  logic [S-1:0][ NC_W-1:0] sb_mag_q;
-  logic [S-1:0][LOG2B-1:0] sb_b_q;
-  logic [S-1:0][ PH_W-1:0] sb_ph_q;
+  // Section bests of the pass: the best cell of each half of the word's bins (stage 0), the
+  // word's best cell (stage 1; lower b on equal MAG), then a strictly larger MAG replaces the
+  // kept one (stage 2; earlier steps have the lower phase).
+  logic [S-1:0][      1:0][ NC_W-1:0] hb_mag_q;
+  logic [S-1:0][      1:0][LOG2B-1:0] hb_b_q;
+  logic [S-1:0][ PH_W-1:0]            hb_ph_q;
+  logic [S-1:0][ NC_W-1:0]            wb_mag_q;
+  logic [S-1:0][LOG2B-1:0]            wb_b_q;
+  logic [S-1:0][ PH_W-1:0]            wb_ph_q;
+  logic [S-1:0]                       sb_v_q;
+  logic [S-1:0][ NC_W-1:0]            sb_mag_q;
+  logic [S-1:0][LOG2B-1:0]            sb_b_q;
+  logic [S-1:0][ PH_W-1:0]            sb_ph_q;
 
   always_ff @(posedge clk_i) begin
     if (uw_v_q) begin
       for (int s = 0; s < S; s++) begin
-        logic [ NC_W-1:0] m;
-        logic [LOG2B-1:0] bb;
-        m  = uw_mag_q[s][0];
-        bb = '0;
-        for (int b = 1; b < B; b++) begin
-          if (uw_mag_q[s][b] > m) begin
-            m  = uw_mag_q[s][b];
-            bb = LOG2B'(b);
+        for (int h = 0; h < 2; h++) begin
+          logic [ NC_W-1:0] m;
+          logic [LOG2B-1:0] bb;
+          m  = uw_mag_q[s][h*HB];
+          bb = LOG2B'(h * HB);
+          for (int b = 1; b < HB; b++) begin
+            if (uw_mag_q[s][h*HB+b] > m) begin
+              m  = uw_mag_q[s][h*HB+b];
+              bb = LOG2B'(h * HB + b);
+            end
           end
+          hb_mag_q[s][h] <= m;
+          hb_b_q[s][h]   <= bb;
         end
-        wb_mag_q[s] <= m;
-        wb_b_q[s]   <= bb;
-        wb_ph_q[s]  <= uw_ph_q[s];
+        hb_ph_q[s] <= uw_ph_q[s];
+      end
+    end
+    if (s0_v_q) begin
+      for (int s = 0; s < S; s++) begin
+        if (hb_mag_q[s][1] > hb_mag_q[s][0]) begin
+          wb_mag_q[s] <= hb_mag_q[s][1];
+          wb_b_q[s]   <= hb_b_q[s][1];
+        end else begin
+          wb_mag_q[s] <= hb_mag_q[s][0];
+          wb_b_q[s]   <= hb_b_q[s][0];
+        end
+        wb_ph_q[s] <= hb_ph_q[s];
       end
     end
   end
@@ -779,8 +816,8 @@ module acg_acq_peak #(
   end
 
   // Drain: scan done, queue, inserter, threshold push and the sum pipeline empty.
-  assign drained = !q_out_valid && !cur_v_q && !thr_push_q && !uw_v_q && !uv_v_q && !s1_v_q &&
-      !s2_v_q && !sum_cy_q && !pres_q;
+  assign drained = !q_out_valid && !cur_v_q && !thr_push_q && !uw_v_q && !uv_v_q && !s0_v_q &&
+      !s1_v_q && !s2_v_q && !sum_cy_q && !pres_q;
 
   // ------------------------------------------------------------------------------------------
   // Fold: section i's best of the pass against BEST[i >> group] and the job's best entry.
