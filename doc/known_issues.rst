@@ -188,14 +188,14 @@ Missed targets and measured weaknesses
   the false-lock window running whatever FL_EN, symbol and block alignment epochs); the
   formats chapter does not state them yet.
 - Acquisition engine, last pass: the search after the last pass is not overlapped: at least
-  N + S + 10 cycles, plus the cycles its candidates need (acquisition chapter, peak search).
+  N + S + 9 cycles, plus the cycles its candidates need (acquisition chapter, peak search).
   A job's first DL + 1 = 4 steps are filtered with FLOOR (0 by default), so a one-pass job
   searches its pass with every cell of those steps a candidate: test_acq acq_meas (main, one
   64-block pass) measured CYC_JOB 8,831 for CYC_BUSY 8,192, busy 92.8% (92.9% with the
   earlier top-eight search); acq_meas3 (main, three Doppler passes of 1 ms coherent, four
   non-coherent, samples buffered) CYC_JOB 25,605 for CYC_BUSY 24,576, busy 96.0%, SRCH_STALL
-  53. The worst case of a pass (every cell a candidate and inserted one by one) is N S B +
-  S + 10 = 16,410 cycles (main); it needs MAG values rising along the visiting order
+  53. The worst case of a pass (every cell a candidate and inserted one by one) is about
+  N S B + S + 9 = 16,409 cycles (main); it needs MAG values rising along the visiting order
   (test_acq acq_stall). Busy measured on prebuffered dwells only (the sample buffer holds
   16 ms, so a 20 ms dwell runs only real-time bound, with waits).
 - Acquisition map dump: a dump reads S (N / 4) (1 + B) = 4,608 cycles (main) at the ring-2

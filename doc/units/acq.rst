@@ -285,7 +285,7 @@ Throughput and busy budget
 * Overheads that are not overlapped: the code feeders' start (fast-forward to the sweep's
   first phase: at most 1,283 cycles for a 10,230-chip code, 132 for C/A), the first chain
   preload (``acq_taps`` = 128 cycles), the pipeline fill (about 40 cycles) and the last pass's
-  search (section *Peak search*: at least N + S + 10 = 154 cycles, main, plus the cycles its
+  search (section *Peak search*: at least N + S + 9 = 153 cycles, main, plus the cycles its
   candidates need). Block loads, later chain preloads, pass buffer clears and the searches of
   earlier passes overlap computation: one search per job is exposed, not one per pass.
 * Example, GPS C/A, SPC = 2 (2,046 phases in one pass of 2,048), 8 bins, 20 ms of data:
@@ -338,9 +338,10 @@ computation of pass p + 1, so only the last pass's search adds to the job's cycl
 * Stall. The scan waits when the candidate queue is full or the step's threshold is not yet
   in the FIFO; never is a candidate dropped for room. SRCH_STALL (record beat 6, register
   ACQ_SRCH_STALL, full count) counts the cycles in which a presented search word waits.
-* Sums and bests. Every used search word goes through a register stage, then per-section
-  sums, the sum over the sections, SUM (two 32-bit halves) and CNT; the word's best cell per
-  section (lower b on equal MAG) replaces the section's best of the pass when its MAG is
+* Sums and bests. Every used search word goes through a register (loaded in each cycle the
+  word is presented, so that its enable is a flop), then the sums and best cells of each half
+  of a section's bins, the section sums, the sum over the sections, SUM (two 32-bit halves)
+  and CNT; the word's best cell per section (lower b on equal MAG) replaces the section's best of the pass when its MAG is
   strictly larger (later steps have the higher phase). After the pass's drain, S cycles fold
   section s's best into BEST[s >> GROUP] and into the job's best entry (full key compare: the
   earlier pass wins a tie). The job's best entry gives detection, RATIO and the verification's
@@ -349,11 +350,12 @@ computation of pass p + 1, so only the last pass's search adds to the job's cycl
 Cycle counts (main, S x B = 128 cells a step; smallest 8):
 
 * A pass: N steps; at least one cycle per step, one more cycle per further section entry of a
-  step and per further insertion within an entry; then 4 cycles of drain (register, sum
-  stages, carry) and S fold cycles: at least N + S + 10 = 154 cycles (main; 84 smallest) from
+  step and per further insertion within an entry; then up to 6 cycles of drain (register,
+  three sum stages, carry) and S fold cycles: at least N + S + 9 = 153 cycles (main; 75
+  smallest; counted from the RTL's stages) from
   the command to ``srch_done``.
 * Worst case: every cell a candidate and every candidate inserted one by one, S x B cycles a
-  step, N S B + S + 10 = 16,410 cycles a pass (main; 530 smallest). The queue holds two
+  step, about N S B + S + 9 = 16,409 cycles a pass (main; 523 smallest). The queue holds two
   section entries (S B cells); the scan then waits on the queue, and those cycles are
   SRCH_STALL.
 * The job's first DL + 1 = 4 steps are filtered with FLOOR (0 by default): every valid cell is

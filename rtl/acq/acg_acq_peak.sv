@@ -12,7 +12,7 @@
 //   folded into the group bests (S cycles) and the job's best entry. Verification (verify = 1):
 //   section 0, j 0 .. 2, beta -1 .. 1, the largest MAG (ties: lower j, lower beta) is vbest_o.
 //   first = 1 clears L, the group bests, the sums, the SAT flags and the threshold FIFO.
-// Latency: srch_done_o at least N + S + 10 cycles after the accepting cycle (one step a cycle
+// Latency: srch_done_o at least N + S + 9 cycles after the accepting cycle (one step a cycle
 //   while every step has at most one section with candidates; each further section entry and
 //   each further insertion of an entry one cycle); verification 9.
 // Handshakes: srch_valid_i / srch_ready_o, ready only while idle; srch_done_o one cycle, with
