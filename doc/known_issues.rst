@@ -474,30 +474,35 @@ Missed targets and measured weaknesses
 
 - Acquisition engine timing (``make synth SYN_CFG=main SYN_UNITS=<unit> SYN_CORES=2``, one
   submodule at a time, floorplan stage, slow corner): the input reader (acq_rd) 33,815 cells,
-  2,689 flops, core +592.6 ps; one sorted list of the search at the widest key (acq_top8,
-  ``acg_acq_top8`` with KEY_W 63, the list of which the search holds 149: 128 bin lists of
-  48-bit keys, 16 section lists, 4 group lists and the job list) 4,440 cells, 512 flops,
-  core +1,329.5 ps; one section (acq_sec) 9,103 cells, 247
+  2,689 flops, core +592.6 ps; one section (acq_sec) 9,103 cells, 247
   flops, core +1,178.4 ps; one section's bin rotations (acq_rot) 22,816 cells, 800 flops,
   core +932.2 ps; the code chain (acq_code: 16 feeders, holding registers, secondary
   wipe-off) 168,747 cells, 14,120 flops, core +812.9 ps; the control (acq_ctl, with the
   pass-command builder and the secondary-index additions) 48,480 cells, 5,816 flops, core
   +805.6 ps; the data block (acq_blk) 10,783 cells, 2,293 flops, core +1,161.6 ps; the
   handover trackers (acq_ho) 13,379 cells, 730 flops, core +831.9 ps; no failing path in
-  what was run.
+  those runs (the search, acq_peak, below). The earlier search's sorted list (acq_top8) is
+  gone with that search.
   The whole engine was not run (about 16 x 32,000 cells for the sections and rotations
   alone; the bin mixer as one unit spent over an hour in technology mapping on the shared
   machine and was stopped, hence acq_rot).
-- Acquisition search (acq_peak) not timed: its run (``make synth SYN_CFG=main
-  SYN_UNITS=acq_peak SYN_CORES=2``) was stopped after 37 minutes of Yosys, 16 of them in
-  technology mapping (ABC) on a machine loaded about five times over, at 3.6 GB, to let the
-  other units through. Only its sorted list is timed (acq_top8 above); its bin and group
-  merge multiplexers (64 and 32 entries of each section's or group's lists), sums, map dump
-  and verification winner are not. The verification winner (best of the three candidate
-  cells of a word against the kept best) was changed from a chain of three 32-bit compares
-  to one level of six parallel compares, by the 409.2 MHz budget alone, without a measured
-  failing path (test_acq passes on both configurations). Splitting the search for
-  synthesis (one section's lists and sums as a module) is not done.
+- Acquisition search (acq_peak, ``make synth SYN_CFG=main SYN_UNITS=acq_peak SYN_CORES=2``),
+  the distinct peak list: 115,627 cells, 9,648 flops, core -418.7 ps at the floorplan stage
+  before repair (5,167 violating endpoints; worst path the section-best tree from the
+  used-word register into ``wb_mag_q``; the run was stopped during the floorplan's repair,
+  32 minutes of Yosys on the shared machine). The target of at most 60,000 cells is missed by
+  almost a factor of two: a generic Yosys statistic of the module (``synth -run begin:fine``)
+  shows 330 comparisons of 32 bits (128 step-threshold compares, 128 in the section-best
+  trees and their registers, 64 in the inserter's candidate lanes, the rest in the fold and
+  the verification winner), 128 of 13 bits (bin zone), 21 multi-operand sums (the per-section
+  and per-word noise sums) and 9,648 flops, of which 4,096 hold the used word's MAG values;
+  each 32-bit comparison maps to a parallel-prefix carry chain. What would bring it within
+  the target is not built: a scan of half a word a cycle (halving the S x B comparators and
+  sums, one more cycle a step), candidate lanes of B / 2, and the section bests and sums from
+  the read port without the 4,096-bit used-word register. The failing paths were pipelined
+  (the used-word register loaded in every presented cycle, so its enable is a flop rather
+  than the end of the word's last entry; section sums and bests over half a section's bins
+  first); the timing of that version is below if its run finished.
 - Acquisition post-integrator (acq_pi) not timed: its run (``make synth SYN_CFG=main
   SYN_UNITS=acq_pi SYN_CORES=2``) was stopped after 21 minutes of Yosys, 17 of them in
   technology mapping (ABC, unfinished), at the end of the working time; an earlier run was

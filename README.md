@@ -203,11 +203,12 @@ capture; the clock-gate enable is a clock-gating setup check of the ICG cell.
 | acquisition: data block (acq_blk) | 10,783 | 2,293 | 0 | core +1,162 |
 | acquisition: handover trackers (acq_ho) | 13,379 | 730 | 0 | core +832 |
 | acquisition: input reader (acq_rd) | 33,815 | 2,689 | 0 | core +593 |
-| acquisition: one sorted list of the search, 63-bit key, of 149 (acq_top8) | 4,440 | 512 | 0 | core +1,330 |
+| acquisition: search, distinct peak list (acq_peak; first run, floorplan stage before repair; target at most 60,000 cells) | 115,627 | 9,648 | 0 | core -419 |
 
 The channel unit's earlier failure on the state RAM's read address and its fix are in
-doc/known_issues.rst. The search (acq_peak) and the post-integrator (acq_pi) have no figure:
-a run of the search was stopped in technology mapping. `acg_top` is not timed whole.
+doc/known_issues.rst. The search (acq_peak) misses its cell target and failed timing in its
+first run (doc/known_issues.rst); the post-integrator (acq_pi) has no figure. `acg_top` is not
+timed whole.
 
 Storage of the smallest configuration: the RAM wrapper keeps arrays of at most 4,096 bits in
 flops, which made most of that configuration's cells. The DMA's bus-side buffers now share one
