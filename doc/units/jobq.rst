@@ -174,14 +174,18 @@ Host rules (register access answers):
   cycle of the request (the cycle of its register answer, or a cycle of the quiesce abort):
 
   - Before the engine has taken the job (start cycle, descriptor read-out, or the job offered
-    and not yet taken): the job ends in the queue. No further descriptor word is read (an
-    abort in the start cycle lets the CTRL word, read in the first read-out cycle, be the
-    only one), the offer ``job_valid_o`` is withdrawn in the request cycle, so the engine never
-    takes the job and no sample is read for it. The record follows at once (its first beat
-    two cycles after the request): STATUS 5, JOB_ID of the descriptor's CTRL word, every
-    other field 0 (START_SIDX, CYC_BUSY, CYC_JOB and BLOCKS included); JOB_DONE and JOB_ERR
-    are raised, the entry becomes DONE with STATUS 5 and the next job may start as after any
-    record.
+    and not yet taken): the job ends in the queue. The read-out stops (an abort in the start
+    cycle still reads the CTRL word, in the first read-out cycle), the offer ``job_valid_o``
+    is withdrawn in the request cycle, so the engine never takes the job and issues no
+    sample-buffer read command for it. The queue then reads the two START words again (the
+    only descriptor reads after the abort) and writes the record at once, its first beat five
+    cycles after the request: STATUS 5, JOB_ID of the descriptor's CTRL word, START_SIDX the
+    descriptor's START field as written (all ones for START all ones: no start sample was
+    taken), every other field 0 (CYC_BUSY, CYC_JOB and BLOCKS included); JOB_DONE and
+    JOB_ERR are raised, the entry becomes DONE with STATUS 5 and the next job may start as
+    after any record. ``job_valid_o`` falls without ``job_ready_i`` only in the cycle of such
+    an abort (the engine's ready does not depend on valid); at the top level the offer lasts
+    one cycle, since the engine is idle whenever the queue offers.
   - Once the engine has taken the job: the queue raises ``abort_o`` from then until the
     engine's result; the engine ends the job with STATUS 5 (acquisition chapter, abort) and
     the record is written as usual.

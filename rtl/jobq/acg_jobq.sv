@@ -7,8 +7,8 @@
 //   JOB_ERR events, and for a confirmed peak of a job with HO_EN requests the handover of a
 //   free tracking channel from the channel unit. Host cancel of a pending job and abort of
 //   the running one through the global registers at 0x7F000: an abort before the engine has
-//   taken the job ends it in the queue at once (no further descriptor read, no job offer,
-//   a STATUS 5 record), later ones go to the engine as abort_o. quiesce_i holds new starts;
+//   taken the job ends it in the queue at once (read-out stopped, no job offer, a STATUS 5
+//   record with the descriptor's START), later ones go to the engine as abort_o. quiesce_i holds new starts;
 //   with quiesce_abort_i also high the running job is aborted as by a host abort.
 // Latency: submit (applied in the cycle of its register answer) to start, no job running:
 //   tree latency + 1 cycles; start to job_valid_o 17 cycles; result to handover request 1

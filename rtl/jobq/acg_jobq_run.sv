@@ -2,9 +2,9 @@
 // Function: starts the selected pending entry (the tree's result, when current, with no
 //   quiesce and no HOLD); reads descriptor words 0 .. 14 out of the descriptor RAM into
 //   acg_acq_job_t (START all ones: start_now); hands the job to the engine. A host abort of
-//   this entry before the engine has taken the job ends it at once: no further descriptor
-//   read, no job offer, a STATUS 5 record; after that abort_o is raised until the engine's
-//   result. Captures the result; for a
+//   this entry before the engine has taken the job ends it at once: the read-out stops, the
+//   offer is withdrawn, the START words are read again for a STATUS 5 record; after that
+//   abort_o is raised until the engine's result. Captures the result; for a
 //   confirmed result (STATUS 2) of a job with HO_EN and valid start values raises the
 //   handover request (template TPL, band and code fields of the job with the peak group's
 //   memory slot and LFSR 2 fields, start values from the result); takes the channel unit's
@@ -15,7 +15,7 @@
 //   finish the capture); result to handover request 1 cycle; answer to the first record
 //   beat 1 cycle; record 8 + ceil(S / 2) consecutive cycles; without a handover the first
 //   beat follows the result by 1 cycle; an abort before the engine took the job: first beat
-//   2 cycles after the request.
+//   5 cycles after the request.
 // Handshakes: job_valid_o / job_ready_i (job_o held until taken); res_valid_i valid only;
 //   ho_valid_o / ho_ready_i (ho_o held until taken), ho_rsp_i valid only (in or after the
 //   acceptance cycle); rec_o valid only; abort_o a level. The RAM read port is this module's
@@ -85,14 +85,17 @@ module acg_jobq_run #(
 
   typedef enum logic [3:0] {
     R_IDLE   = 4'd0,
-    R_READ   = 4'd1,  // RAM reads of words 0 .. 14
-    R_LAST   = 4'd2,  // capture of word 14
-    R_JOB    = 4'd3,  // job offered to the engine
-    R_ENG    = 4'd4,  // engine running
-    R_HO     = 4'd5,  // handover request raised
-    R_HO_RSP = 4'd6,  // handover accepted, answer pending
-    R_REC    = 4'd7,  // record beats
-    R_ABT    = 4'd8   // aborted before the engine: capture of the last word read, STATUS 5
+    R_READ   = 4'd1,   // RAM reads of words 0 .. 14
+    R_LAST   = 4'd2,   // capture of word 14
+    R_JOB    = 4'd3,   // job offered to the engine
+    R_ENG    = 4'd4,   // engine running
+    R_HO     = 4'd5,   // handover request raised
+    R_HO_RSP = 4'd6,   // handover accepted, answer pending
+    R_REC    = 4'd7,   // record beats
+    R_ABT_LO = 4'd8,   // aborted before the engine: read of START_LO for the record
+    R_ABT_HI = 4'd9,   // read of START_HI
+    R_ABT_C  = 4'd10,  // capture of START_HI
+    R_ABT    = 4'd11   // STATUS 5 result of the aborted job
   } run_st_e;
 
   run_st_e                  st_q;
@@ -150,20 +153,23 @@ module acg_jobq_run #(
       end
       R_READ: begin
         if (abort_early) begin
-          st_d = R_ABT;
+          st_d = R_ABT_LO;
         end else if (rd_word_q == 4'(RD_WORDS - 1)) begin
           st_d = R_LAST;
         end
       end
-      R_LAST:  st_d = abort_early ? R_ABT : R_JOB;
+      R_LAST:   st_d = abort_early ? R_ABT_LO : R_JOB;
       R_JOB: begin
         if (abort_early) begin
-          st_d = R_ABT;
+          st_d = R_ABT_LO;
         end else if (job_ready_i) begin
           st_d = R_ENG;
         end
       end
-      R_ABT:   st_d = R_REC;
+      R_ABT_LO: st_d = R_ABT_HI;
+      R_ABT_HI: st_d = R_ABT_C;
+      R_ABT_C:  st_d = R_ABT;
+      R_ABT:    st_d = R_REC;
       R_ENG: begin
         if (res_valid_i) begin
           st_d = ho_need ? R_HO : R_REC;
@@ -184,7 +190,7 @@ module acg_jobq_run #(
           st_d = R_IDLE;
         end
       end
-      default: st_d = R_IDLE;
+      default:  st_d = R_IDLE;
     endcase
   end
 
@@ -230,9 +236,9 @@ module acg_jobq_run #(
       cap_vld_q  <= 1'b0;
       cap_word_q <= '0;
     end else begin
-      cap_vld_q <= (st_q == R_READ);
-      if (st_q == R_READ) begin
-        cap_word_q <= rd_word_q;
+      cap_vld_q <= rd_en_o;
+      if (rd_en_o) begin
+        cap_word_q <= rd_addr_o[WORD_IDX_W-1:0];
       end
       if (st_q == R_READ) begin
         rd_word_q <= rd_word_q + WORD_IDX_W'(1);
@@ -242,8 +248,13 @@ module acg_jobq_run #(
     end
   end
 
-  assign rd_en_o   = (st_q == R_READ);
-  assign rd_addr_o = {entry_q, rd_word_q};
+  // An aborted job reads only its START words again (for the record's START_SIDX), whatever
+  // the read-out had reached.
+  logic [WORD_IDX_W-1:0] rd_word;
+
+  assign rd_word = (st_q == R_ABT_LO) ? W_START_LO : ((st_q == R_ABT_HI) ? W_START_HI : rd_word_q);
+  assign rd_en_o = (st_q == R_READ) || (st_q == R_ABT_LO) || (st_q == R_ABT_HI);
+  assign rd_addr_o = {entry_q, rd_word};
 
   // The running job's identifier as the host reads it (JQ_STATUS.JOB_ID): reset, unlike the
   // datapath copy in job_q, because the register reads 0 after reset.
@@ -330,14 +341,15 @@ module acg_jobq_run #(
   // ------------------------------------------------------------------------------------------
   // Result and handover
   // ------------------------------------------------------------------------------------------
-  // An abort before the engine took the job gives a result of STATUS 5 with every other field
-  // 0: no sample was read and no cycle counted.
+  // An abort before the engine took the job gives a result of STATUS 5 with the descriptor's
+  // START and every other field 0: no sample was read and no cycle counted.
   always_ff @(posedge clk_i) begin
     if (res_take) begin
       res_q <= res_i;
     end else if (st_q == R_ABT) begin
-      res_q        <= '0;
-      res_q.status <= ACQ_ST_ABORTED;
+      res_q            <= '0;
+      res_q.status     <= ACQ_ST_ABORTED;
+      res_q.start_sidx <= job_q.start_sidx;
     end
   end
 
@@ -487,12 +499,18 @@ module acg_jobq_run #(
   else $error("acg_jobq_run: aborted job offered to the engine");
 
   a_abort_no_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_early |=> !rd_en_o)
-  else $error("acg_jobq_run: descriptor read after an abort");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_early |=> (st_q == R_ABT_LO))
+  else $error("acg_jobq_run: read-out continued after an abort");
+
+  a_abort_reads :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (rd_en_o && (st_q != R_READ)) |->
+      ((rd_addr_o[WORD_IDX_W-1:0] == W_START_LO) || (rd_addr_o[WORD_IDX_W-1:0] == W_START_HI)))
+  else $error("acg_jobq_run: descriptor read after an abort other than the START words");
 
   a_abort_first_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (rd_en_o && abort_q) |-> (rd_word_q == W_CTRL))
+      (rd_en_o && abort_q && (st_q == R_READ)) |-> (rd_word_q == W_CTRL))
   else $error("acg_jobq_run: descriptor read after an abort in the start cycle");
 
   a_abort_record :
@@ -501,7 +519,9 @@ module acg_jobq_run #(
   else $error("acg_jobq_run: aborted job without its STATUS 5 record");
 
   a_abort_engine_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (st_q == R_ABT) |-> !abort_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((st_q == R_ABT_LO) || (st_q == R_ABT_HI) || (st_q == R_ABT_C) || (st_q == R_ABT)) |->
+      (!abort_o && !job_valid_o))
   else $error("acg_jobq_run: engine abort raised for a job the engine never took");
 
   a_ho_hold :
@@ -540,7 +560,8 @@ module acg_jobq_run #(
   else $error("acg_jobq_run: handover request later than 4 cycles after the result");
 
   a_rd_only_reading :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_en_o |-> (32'(rd_word_q) < RD_WORDS))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_en_o |-> (32'(rd_addr_o[WORD_IDX_W-1:0]) < RD_WORDS))
   else $error("acg_jobq_run: descriptor read beyond word 14");
 
   a_rec_consecutive :
