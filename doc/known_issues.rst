@@ -217,10 +217,15 @@ Missed targets and measured weaknesses
   follow the candidate order; a list with fewer than eight valid cells is not specified and
   not tested; the peak group's code overrides are checked only for the job's own code source.
 - Job queue: an abort before the engine has taken the job (start cycle, descriptor read-out,
-  offer) ends it in the queue with a STATUS 5 record; no test drives an abort during the
-  read-out yet, and an offer that waits several cycles for the engine (never at the top
-  level, where the engine is idle whenever the queue offers) is withdrawn by the abort, which
-  the engine's own handshake assertion would flag; busy_o timing, register access times,
+  offer) ends it in the queue with a STATUS 5 record (job queue chapter, host rules). The
+  unit test test_jobq jobq_cancel_abort (both configurations) fails: its case of an abort
+  during the read-out and its job-queue model still expect the previous rule (the job handed
+  to the engine and aborted there, JQ_STATUS.ABORT still set when read back), so the model
+  sees a record it does not expect; the test and the model are to follow the chapter.
+  test_top_acq's top_acq_abort checks the new rule at the top level. An offer that waits
+  several cycles for the engine (never at the top level, where the engine is idle whenever
+  the queue offers) is withdrawn by the abort, which the engine's own handshake assertion
+  would flag; busy_o timing, register access times,
   JQ_HO_LAT and a handover answer with a wrong JOB_ID are not tested; resets under traffic
   never fell with a handover outstanding.
 - ``make test-long`` (test_top_ho's main cases), one run each on a shared machine with the

@@ -425,7 +425,7 @@ MAP_DUMP; its last record 4,537 cycles after the result, the next job accepted 5
 the result); 328 of 2,048 records dropped at a staging whose drain stopped for 3,000 cycles;
 smallest 90.0% and 89.7% (the last record 38 cycles after the result).
 
-Secondary code per code group (this revision): the registers ACQ_SEC_CODE g w and ACQ_SEC_CFG
+Secondary code per code group: the registers ACQ_SEC_CODE g w and ACQ_SEC_CFG
 g, their per-job latch, the per-group job check, the per-group quotients and recurrences in
 ``acg_acq_jset``, ``acg_acq_pseq`` and ``acg_acq_pcmd``, the best group's terms for the
 verification pass, and the round-robin chip lookup of the code chain. Lint and elaboration
