@@ -222,7 +222,13 @@ Missed targets and measured weaknesses
   during the read-out and its job-queue model still expect the previous rule (the job handed
   to the engine and aborted there, JQ_STATUS.ABORT still set when read back), so the model
   sees a record it does not expect; the test and the model are to follow the chapter.
-  test_top_acq's top_acq_abort checks the new rule at the top level. An offer that waits
+  test_top_acq's top_acq_abort (smallest configuration run) fails: in its first trial (delay
+  0) the JQ_ABORT write reaches the run sequencer while the entry is still PENDING (probed: the
+  request 17 cycles before the start), where the chapter ignores an abort (a pending entry is
+  cancelled, not aborted); the job then starts and waits for samples that are never written
+  (START 2^40), so no record comes and every later trial finds the queue busy. The test's
+  claim that every trial gives a STATUS 5 record does not hold for an abort before the start;
+  the test is to place its abort after the start (or cancel a pending entry). An offer that waits
   several cycles for the engine (never at the top level, where the engine is idle whenever
   the queue offers) is withdrawn by the abort, which the engine's own handshake assertion
   would flag; busy_o timing, register access times,
