@@ -216,6 +216,12 @@ Missed targets and measured weaknesses
   computed cell (also invalid cells and the verification pass); verification ties at ph = 0
   follow the candidate order; a list with fewer than eight valid cells is not specified and
   not tested; the peak group's code overrides are checked only for the job's own code source.
+- Acquisition unit test acq_group_modes fails in the main configuration (passes in the
+  smallest): its GROUP 4 job asks for more phases than the C/A code period has, so the model
+  refuses it (STATUS 7) and the test's own check of its stimulus fails; beside it
+  ACQ_SRCH_STALL reads the stall count of the previous job (40) after that refused job while
+  the record's SRCH_STALL is 0 (the register takes the search's raw count, not the result's
+  field). Neither check involves the secondary code.
 - Job queue: an abort before the engine has taken the job (start cycle, descriptor read-out,
   offer) ends it in the queue with a STATUS 5 record (job queue chapter, host rules). The
   unit test test_jobq jobq_cancel_abort (both configurations) fails: its case of an abort

@@ -428,10 +428,12 @@ smallest 90.0% and 89.7% (the last record 38 cycles after the result).
 Secondary code per code group: the registers ACQ_SEC_CODE g w and ACQ_SEC_CFG
 g, their per-job latch, the per-group job check, the per-group quotients and recurrences in
 ``acg_acq_jset``, ``acg_acq_pseq`` and ``acg_acq_pcmd``, the best group's terms for the
-verification pass, and the round-robin chip lookup of the code chain. Lint and elaboration
-as above; the existing ``test_acq`` cases (``acq_sec`` with one secondary code in group 0) are
-the regression; the test of two code groups with different secondary codes is the
-verification's (see the known issues for its state). Cost against the previous single code:
+verification pass, and the round-robin chip lookup of the code chain. ``make lint`` and
+``make elab`` pass on both configurations; ``test_acq`` on both configurations with the
+per-group model: ``acq_sec`` (one 13-chip code in group 0, the other groups on the reset
+ACQ_SEC_CFG) and ``acq_sec_groups`` (two code groups with a 13-chip and an 11-chip code, and
+the codes exchanged) pass bit for bit, as does every other case but ``acq_group_modes`` main
+(known issues: its stimulus, not the secondary code). Cost against the previous single code:
 the registers and the per-job latch each grow by 15 x 128 + 15 x 14 bits of flops (main); the
 control's per-group terms (SL, SEC_START, the three quotients modulo SL, the window's index)
 and the pass command's per-section SL and window indices add about 1,000 flops and S copies

@@ -313,6 +313,14 @@ requests within 4 cycles (measured 1), quiesce hold, reset under traffic. The co
 written as SystemVerilog cover properties in the RTL (``cp_jobq_rec_drop`` is the DMA's
 staging drop counter; ``cp_handover_vs_release`` is in the channel unit's tests).
 
+Abort before the engine (the rule under *Host rules*): built in ``acg_jobq_run`` with
+assertions (no job offered in or after the abort's cycle, no descriptor read after it but the
+START words, a STATUS 5 record follows, no engine abort for a job the engine never took) and
+cover points ``cp_jobq_abort_read`` and ``cp_jobq_abort_offer``. ``test_jobq`` passes on both
+configurations except ``jobq_cancel_abort``, whose case of an abort during the read-out still
+expects the previous rule; ``test_top_acq``'s ``top_acq_abort`` fails on an abort that lands
+before the start (known issues, both).
+
 Clarifications
 --------------
 
