@@ -766,7 +766,10 @@ class AcqTestBase(AcgTestBase):
         stall = await self.rd(am.ACQ_BASE + am.ACQ_SRCH_STALL)
         got = run.res
         run.srch_stall_reg = stall
-        if got["srch_stall"] is not None and got["srch_stall"] != min(stall, am.SRCH_STALL_MAX):
+        # STATUS 5, 6 and 7 give 0 in the result (checked with the other fields)
+        if got["srch_stall"] is not None and got["status"] not in (
+                am.ST_ABORTED, am.ST_OVERRUN, am.ST_DESC_ERR) and \
+                got["srch_stall"] != min(stall, am.SRCH_STALL_MAX):
             self.error(f"{where}: SRCH_STALL {got['srch_stall']} in the result, ACQ_SRCH_STALL "
                        f"{stall} (the field saturates at {am.SRCH_STALL_MAX})")
         if busy != got["cyc_busy"] or cjob != got["cyc_job"]:

@@ -1,6 +1,6 @@
 """Every grouping mode GROUP 0 .. log2 S on the configuration: one GPS L1 C/A job per GROUP value,
 code group g on PRN g + 1 (group 0 from the descriptor, g >= 1 from ACQ_GRP_L2 g), one phase
-window of G N phases; the signal carries PRN 1, 2, 4, .. S (one satellite for the last group of
+window of G N phases (at most LC = 2,046); the signal carries PRN 1, 2, 4, .. S (one satellite for the last group of
 every mode) at distinct phases below N plus noise. Each job bit-exact against the model (list,
 PEAKS, every group best and 0 for groups at or above NG, result); the model's group best of
 every group whose PRN is in the signal must be at that satellite's phase."""
@@ -24,7 +24,7 @@ def plan(hw):
     for gr in range(S.bit_length()):
         G = 1 << gr
         job = ca_job(1, FS, job_id=0xC0 + gr, log2_spc=1, group=gr, phase_start=0,
-                     phase_count=G * N, dop_step=fw_of(dstep, FS), coh=8 if main else 4,
+                     phase_count=min(G * N, 2 * 1023), dop_step=fw_of(dstep, FS), coh=8 if main else 4,
                      noncoh=2, det_thr=3 * 256, start_sidx=0)
         job.rq_shift = rq_for(hw, job)
         cases.append(JobCase(f"GROUP {gr}", job, want_status=1))
