@@ -13,8 +13,8 @@ output is checked against the model (acg_model.jobq):
 * the engine's answer is a result built here (random STATUS and fields; STATUS 5 after
   abort_o); a host abort (JQ_ABORT, run["abort_req"] the cycle of its register answer) before
   the engine has taken the job ends it in the queue: the offer is withdrawn in the request
-  cycle, abort_o stays low, and the record (STATUS 5, JOB_ID, every other field 0) starts two
-  cycles after the request; a confirmed result of a job with HO_EN must raise ho_valid_o within 4 cycles with
+  cycle, abort_o stays low, and the record (STATUS 5, JOB_ID, START_SIDX the descriptor's START
+  field, every other field 0) starts five cycles after the request; a confirmed result of a job with HO_EN must raise ho_valid_o within 4 cycles with
   the model's request fields; the channel answer (random ok, channel, generation) is given in
   the acceptance cycle or up to 3 cycles later;
 * the record on rec_o: 8 + ceil(S / 2) consecutive beats (S the engine's sections: beats 8 and
@@ -290,11 +290,12 @@ class JobqTestBase(AcgTestBase):
                 and run["res"] is None:
             res = self.zero_res()
             res["status"] = jm.ST_ABORT
+            res["start_sidx"] = jm.decode_job(run["words"])["start_sidx"]  # START as written
             run["res"] = res
             run["res_cycle"] = run["abort_req"]
             run["q_abort"] = True
             self.rec_exp = (run["entry"], jm.record(run["words"], res, None),
-                            run["abort_req"] + 2)
+                            run["abort_req"] + 5)
             self.cov("cp_jobq_abort_in_queue")
             if run["offer"] is None:
                 self.cov("cp_jobq_abort_read_out")

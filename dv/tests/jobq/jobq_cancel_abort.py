@@ -4,8 +4,9 @@ is ignored; the running job is aborted through JQ_ABORT while the engine holds i
 rises, the engine answers STATUS 5, the record carries STATUS 5 with JOB_ERR), and an abort
 that names another entry leaves abort_o low. Also an abort while the job is still being read
 out or offered (job queue chapter, host rules): the job ends in the queue, the offer is
-withdrawn, abort_o stays low, and the STATUS 5 record (JOB_ID, every other field 0) starts two
-cycles after the request (cp_jobq_abort_in_queue, cp_jobq_abort_read_out)."""
+withdrawn, abort_o stays low, and the STATUS 5 record (JOB_ID, START_SIDX the descriptor's
+START field, every other field 0) starts five cycles after the request (cp_jobq_abort_in_queue,
+cp_jobq_abort_read_out)."""
 
 import pyuvm
 

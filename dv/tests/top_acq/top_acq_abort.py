@@ -5,10 +5,11 @@ for the writer). With JQ_CTRL HOLD set a job is submitted; then HOLD is cleared 
 cycles later, JQ_ABORT names the entry, both writes in flight at once; the job queue's run
 sequencer (probed) must see the abort request while it reads the descriptor words (states
 READ or LAST). Trials with other delays run until one lands in the read-out (at least one must).
-An abort in the read-out ends the job in the queue at once: the record's first beat two core
-cycles after the request, STATUS 5, JOB_ID, every other field 0 (START_SIDX, CYC_BUSY, CYC_JOB
-and BLOCKS included), no further descriptor read by the run sequencer, no job offered to the
-engine and no sample-buffer read command. A trial whose abort lands later (the engine has the
+An abort in the read-out ends the job in the queue at once: the record's first beat five core
+cycles after the request, STATUS 5, JOB_ID, START_SIDX the descriptor's START field, every
+other field 0 (CYC_BUSY, CYC_JOB and BLOCKS included), no descriptor read by the run sequencer
+after the request but the two START words, no job offered to the engine and no sample-buffer
+read command. A trial whose abort lands later (the engine has the
 job, waiting for samples) must give the engine's STATUS 5 record (START_SIDX of the
 descriptor, BLOCKS and CYC_BUSY 0) within ABORT_LIMIT core cycles. Every trial: 8 + ceil(S / 2)
 beats, the descriptor DONE with last STATUS 5."""
@@ -23,6 +24,7 @@ from acg_model import acq as am
 from acg_model import jobq as jm
 
 ABORT_LIMIT = 200  # core cycles from the abort request to the record's first beat
+Q_ABORT_LAT = 5  # the same for an abort before the engine has taken the job
 R_IDLE, R_READ, R_LAST, R_JOB, R_ENG = 0, 1, 2, 3, 4  # run sequencer states
 DELAYS = (0, 1, 2, 3, 4, 6, 8, 12)  # bus cycles from the HOLD clear to the abort write
 
@@ -104,15 +106,17 @@ class TopAcqAbort(TopAcqTestBase):
             hit |= in_read
             recs = [c for c in self.rec_cycles if c >= a_cyc]
             lat = recs[0] - a_cyc if recs else None
-            if lat is None or lat > ABORT_LIMIT or (in_queue and lat != 2):
+            if lat is None or lat > ABORT_LIMIT or (in_queue and lat != Q_ABORT_LAT):
                 self.error(f"{where}: record {lat} cycles after the abort request in run state "
-                           f"{a_st} ({'2' if in_queue else f'at most {ABORT_LIMIT}'} expected)")
+                           f"{a_st} ({Q_ABORT_LAT if in_queue else f'at most {ABORT_LIMIT}'} "
+                           f"expected)")
             cmds = self.rd_cmds[n_cmd:]
             late_rd = [c for c in self.rd_words if c > a_cyc and (not recs or c < recs[0])]
-            if a_st == R_IDLE:  # an abort in the start cycle: the CTRL word is still read
-                late_rd = [c for c in late_rd if c != a_cyc + 1]
+            # the two START words are read again; an abort in the start cycle still reads the
+            # CTRL word
+            n_rd_ok = 2 + (a_st == R_IDLE)
             offers = [c for c in self.offers if c >= a_cyc and (not recs or c < recs[0])]
-            if in_queue and (cmds or late_rd or offers):
+            if in_queue and (cmds or len(late_rd) > n_rd_ok or offers):
                 self.error(f"{where}: abort during the descriptor read-out, but {len(cmds)} "
                            f"engine read commands, {len(late_rd)} descriptor reads after the "
                            f"request, {len(offers)} cycles of job offer")
@@ -148,17 +152,16 @@ class TopAcqAbort(TopAcqTestBase):
         return False
 
     def check_aborted(self, got, job, where, allow_engine):
-        """STATUS 5 (formats chapter, job queue chapter): in the queue, JOB_ID and every other
-        field 0; by the engine, STATUS, START_SIDX, CYC_BUSY, CYC_JOB and BLOCKS only (BLOCKS
+        """STATUS 5 (formats chapter, job queue chapter): in the queue, JOB_ID, START_SIDX the
+        descriptor's START and every other field 0; by the engine, STATUS, START_SIDX, CYC_BUSY, CYC_JOB and BLOCKS only (BLOCKS
         and CYC_BUSY 0 here: no sample was written)."""
         nb = am.res_beats(self.cfg["acq_sections"])
         if len(got) != nb:
             self.error(f"{where}: record of {len(got)} beats, {nb} expected")
             return
         b0 = got[0]
-        want0 = am.RES_TYPE | (nb - 1) << 8 | job.job_id << 16 | jm.ST_ABORT << 24
-        if allow_engine:
-            want0 |= (job.start_sidx & jm.MASK48) << 48
+        want0 = (am.RES_TYPE | (nb - 1) << 8 | job.job_id << 16 | jm.ST_ABORT << 24
+                 | (job.start_sidx & jm.MASK48) << 48)
         if b0 != want0:
             self.error(f"{where}: beat 0 0x{b0:032x}, expected 0x{want0:032x}")
         for b in list(range(1, 7)) + list(range(8, nb)):
