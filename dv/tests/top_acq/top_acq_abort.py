@@ -38,6 +38,7 @@ class TopAcqAbort(TopAcqTestBase):
         """Per core cycle: the run sequencer's state at each abort request, the engine's read
         commands, the record beats."""
         run = self.dut.u_top.u_jobq.u_run
+        rsp = self.dut.u_top.u_jobq.reg_rsp_o  # acg_reg_rsp_t: ready is the top bit
         nl = self.cfg["num_lanes"]
         cmd = self.dut.u_top.sbuf_cmd_valid
         cyc = 0
@@ -51,6 +52,9 @@ class TopAcqAbort(TopAcqTestBase):
                 self.rd_cmds.append(cyc)
             if int(run.rd_en_o.value):
                 self.rd_words.append(cyc)
+            v = rsp.value
+            if int(v) >> (len(v) - 1):
+                self.answers.append(cyc)
             if int(run.job_valid_o.value):
                 self.offers.append(cyc)
             rec = run.rec_o.value
@@ -65,6 +69,7 @@ class TopAcqAbort(TopAcqTestBase):
         self.rec_cycles = []
         self.rd_words = []
         self.offers = []
+        self.answers = []  # cycles of the job queue's register answers
         cocotb.start_soon(self.probe())
         await self.start_ring1()
         hit = False
@@ -104,18 +109,21 @@ class TopAcqAbort(TopAcqTestBase):
             in_read = a_st in (R_READ, R_LAST)
             in_queue = a_st in (R_IDLE, R_READ, R_LAST, R_JOB)
             hit |= in_read
+            # the request takes effect in the cycle of its register answer (job queue chapter)
+            ans = [c for c in self.answers if c >= a_cyc]
+            a_ans = ans[0] if ans else a_cyc
             recs = [c for c in self.rec_cycles if c >= a_cyc]
-            lat = recs[0] - a_cyc if recs else None
+            lat = recs[0] - a_ans if recs else None
             if lat is None or lat > ABORT_LIMIT or (in_queue and lat != Q_ABORT_LAT):
                 self.error(f"{where}: record {lat} cycles after the abort request in run state "
                            f"{a_st} ({Q_ABORT_LAT if in_queue else f'at most {ABORT_LIMIT}'} "
                            f"expected)")
             cmds = self.rd_cmds[n_cmd:]
-            late_rd = [c for c in self.rd_words if c > a_cyc and (not recs or c < recs[0])]
+            late_rd = [c for c in self.rd_words if c > a_ans and (not recs or c < recs[0])]
             # the two START words are read again; an abort in the start cycle still reads the
             # CTRL word
             n_rd_ok = 2 + (a_st == R_IDLE)
-            offers = [c for c in self.offers if c >= a_cyc and (not recs or c < recs[0])]
+            offers = [c for c in self.offers if c >= a_ans and (not recs or c < recs[0])]
             if in_queue and (cmds or len(late_rd) > n_rd_ok or offers):
                 self.error(f"{where}: abort during the descriptor read-out, but {len(cmds)} "
                            f"engine read commands, {len(late_rd)} descriptor reads after the "
@@ -130,8 +138,9 @@ class TopAcqAbort(TopAcqTestBase):
                            f"expected")
                 continue
             self.check_aborted(rs[-1], job, where, allow_engine=not in_queue)
-            self.logger.info(f"{where}: abort request in run state {a_st}, record "
-                             f"{recs[0] - a_cyc if recs else None} cycles later, "
+            self.logger.info(f"{where}: abort request in run state {a_st} (decoded in cycle "
+                             f"{a_cyc}, answered in {a_ans}), record {lat} cycles after the "
+                             f"answer, "
                              f"{len(cmds)} engine read commands")
             if hit:
                 break
