@@ -67,8 +67,9 @@ Features not yet built
   synchronizes). The wipe-off is tested with a 150-chip memory code and a 13-chip secondary
   code in group 0 (acq_sec), not with E1-C or L5-Q signals over several 4 ms or 1 ms periods
   (too long a simulation). The per-group secondary codes (ACQ_SEC_CODE g, ACQ_SEC_CFG g) are
-  built; a test with two code groups of different secondary codes is not yet in the suite, and
-  the code chain with them is not yet synthesized.
+  built and tested with two code groups of different secondary codes (acq_sec_groups: 150-chip
+  memory codes, 13- and 11-chip secondary codes); the code chain with them is not yet
+  synthesized.
 - Propagation across an idle gap uses the state's CAR_FW and CODE_STEP (the words of the
   epoch that closed at the park), not the loop engine's write-back for that epoch, which is
   applied only at the first load after the resume: the carrier phase after a gap of N
@@ -217,8 +218,9 @@ Missed targets and measured weaknesses
   follow the candidate order; a list with fewer than eight valid cells is not specified and
   not tested; the peak group's code overrides are checked only for the job's own code source.
 - Job queue: an abort before the engine has taken the job (start cycle, descriptor read-out,
-  offer) ends it in the queue with a STATUS 5 record; no test drives an abort during the
-  read-out yet, and an offer that waits several cycles for the engine (never at the top
+  offer) ends it in the queue with a STATUS 5 record; an abort during the read-out is driven by
+  test_jobq (jobq_cancel_abort) and at the top level (top_acq_abort, the read-out probed); an
+  offer that waits several cycles for the engine (never at the top
   level, where the engine is idle whenever the queue offers) is withdrawn by the abort, which
   the engine's own handshake assertion would flag; busy_o timing, register access times,
   JQ_HO_LAT and a handover answer with a wrong JOB_ID are not tested; resets under traffic

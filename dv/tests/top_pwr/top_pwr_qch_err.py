@@ -13,7 +13,8 @@ Checked against the power and results DMA chapters:
   into the SLVERR region (bursts need not start on a record) with RESP = SLVERR, raises
   RING_ERR; WR_IDX covers the records whose last beat came before that burst, and they are
   bit-exact against the model;
-- ring 1 drains: its staged record is written and committed (WR_IDX 128) before QACCEPTn
+- ring 1 drains: its staged record is written and committed (WR_IDX one record, 8 + ceil(S / 2)
+  beats) before QACCEPTn
   falls, bit-exact against the acquisition models;
 - every record the loop engine presented (REC_CNT) is committed (COMMIT), counted as dropped
   (DROP.STAGE + DROP.RING) or lost in the failed or a later burst of ring 0, and the lost
@@ -31,7 +32,7 @@ from cocotb.triggers import RisingEdge
 
 from acg_agents.axi_mem import RESP_SLVERR
 from acg_env import top_pwr_stim as ps
-from acg_env.top_acq_env import RING1, desc_words
+from acg_env.top_acq_env import RING1, desc_words, rec_bytes
 from acg_env.top_pwr_env import TopPwrAcqTestBase
 from acg_env.top_trk_env import R_COMMIT, R_CTRL, R_DROP, R_ERR_HI, R_ERR_LO, R_WR_IDX, RING0
 from acg_model import acq as am
@@ -136,7 +137,7 @@ class TopPwrQchErr(TopPwrAcqTestBase):
             self.error(f"ring 0 WR_IDX 0x{wr0:x}, 0x{n_commit * 128:x} expected (the failing "
                        f"burst at ring offset 0x{fail_addr - base:x})")
         wr1 = await self.rd(RING1 + R_WR_IDX)
-        if wr1 != 128:
+        if wr1 != rec_bytes(cfg):
             self.error(f"ring 1 WR_IDX 0x{wr1:x} in Q_STOPPED: its staged record was not "
                        f"written")
         rec_cnt = await self.rd(tm.TRK_GLB + trkm.GLB_REC_CNT)

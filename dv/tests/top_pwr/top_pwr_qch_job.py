@@ -23,7 +23,7 @@ import pyuvm
 from cocotb.triggers import RisingEdge
 
 from acg_env import top_trk_stim as stim
-from acg_env.top_acq_env import RING1, desc_words
+from acg_env.top_acq_env import RING1, desc_words, rec_bytes
 from acg_env.top_pwr_env import (DENY_JOB, QCH_CTRL, QCH_CTRL_ABORT, QCH_DENY_COUNT,
                                  QCH_STATUS, TopPwrAcqTestBase, deny_cause)
 from acg_env.top_trk_env import R_WR_IDX
@@ -103,7 +103,7 @@ class TopPwrQchJob(TopPwrAcqTestBase):
                            f"expected")
             meas.append(f"abort and accept after {n}")
             wr1 = await self.rd(RING1 + R_WR_IDX)
-            if wr1 != 2 * 128:
+            if wr1 != 2 * rec_bytes(self.cfg):
                 self.error(f"stopped: ring-1 WR_IDX 0x{wr1:x}, both records expected")
             st = await self.rd(jm.desc_addr(1, 15))
             if st & 0xF3 != jm.DONE | jm.ST_ABORT << 4:
