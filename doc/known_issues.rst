@@ -67,8 +67,9 @@ Features not yet built
   synchronizes). The wipe-off is tested with a 150-chip memory code and a 13-chip secondary
   code in group 0 (acq_sec), not with E1-C or L5-Q signals over several 4 ms or 1 ms periods
   (too long a simulation). The per-group secondary codes (ACQ_SEC_CODE g, ACQ_SEC_CFG g) are
-  built; a test with two code groups of different secondary codes is not yet in the suite, and
-  the code chain with them is not yet synthesized.
+  built and tested with two code groups of different secondary codes (acq_sec_groups: 150-chip
+  memory codes, 13- and 11-chip secondary codes); the code chain with them is not yet
+  synthesized.
 - Propagation across an idle gap uses the state's CAR_FW and CODE_STEP (the words of the
   epoch that closed at the park), not the loop engine's write-back for that epoch, which is
   applied only at the first load after the resume: the carrier phase after a gap of N
@@ -87,6 +88,19 @@ Features not yet built
 
 Failing tests
 -------------
+
+- test_jobq jobq_cancel_abort (smallest configuration; main not run) and test_top_acq
+  top_acq_abort (smallest; main not run): an abort that lands before the engine has taken the
+  job (here during the descriptor read-out) gives its STATUS 5 record's first beat four cycles
+  after the register answer of the JQ_ABORT write, not five as the job queue chapter (host
+  rules, Abort) states with the request cycle defined as the cycle of the register answer.
+  The queue acts on the abort in the register block's decode cycle, one cycle before its
+  answer (``abort_req_o`` of acg_jobq_regs, from the write decode in its H_IDLE state,
+  rtl/jobq/acg_jobq_regs.sv line 214; taken by acg_jobq_run's ``abort_hit``, line 133, which
+  also withdraws ``job_valid_o``, line 338). Everything else of the case passes: the offer is
+  withdrawn, no engine read command, only the two START words read again, the record's
+  fields (STATUS 5, JOB_ID, START_SIDX, the rest 0). Either the chapter's latency or the
+  register decode has to change by one cycle.
 
 - test_top_pwr, state of the runs on the integrated design (CI pre-check on a clean clone,
   ``make test``, smallest configuration and the main-configuration idle quiesce and test-mode
@@ -223,21 +237,11 @@ Missed targets and measured weaknesses
   the record's SRCH_STALL is 0 (the register takes the search's raw count, not the result's
   field). Neither check involves the secondary code.
 - Job queue: an abort before the engine has taken the job (start cycle, descriptor read-out,
-  offer) ends it in the queue with a STATUS 5 record (job queue chapter, host rules). The
-  unit test test_jobq jobq_cancel_abort (both configurations) fails: its case of an abort
-  during the read-out and its job-queue model still expect the previous rule (the job handed
-  to the engine and aborted there, JQ_STATUS.ABORT still set when read back), so the model
-  sees a record it does not expect; the test and the model are to follow the chapter.
-  test_top_acq's top_acq_abort (smallest configuration run) fails: in its first trial (delay
-  0) the JQ_ABORT write reaches the run sequencer while the entry is still PENDING (probed: the
-  request 17 cycles before the start), where the chapter ignores an abort (a pending entry is
-  cancelled, not aborted); the job then starts and waits for samples that are never written
-  (START 2^40), so no record comes and every later trial finds the queue busy. The test's
-  claim that every trial gives a STATUS 5 record does not hold for an abort before the start;
-  the test is to place its abort after the start (or cancel a pending entry). An offer that waits
-  several cycles for the engine (never at the top level, where the engine is idle whenever
-  the queue offers) is withdrawn by the abort, which the engine's own handshake assertion
-  would flag; busy_o timing, register access times,
+  offer) ends it in the queue with a STATUS 5 record; an abort during the read-out is driven by
+  test_jobq (jobq_cancel_abort) and at the top level (top_acq_abort, the read-out probed); an
+  offer that waits several cycles for the engine (never at the top
+  level, where the engine is idle whenever the queue offers) is withdrawn by the abort, which
+  the engine's own handshake assertion would flag; busy_o timing, register access times,
   JQ_HO_LAT and a handover answer with a wrong JOB_ID are not tested; resets under traffic
   never fell with a handover outstanding.
 - ``make test-long`` (test_top_ho's main cases), one run each on a shared machine with the

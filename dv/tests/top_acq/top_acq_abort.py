@@ -4,12 +4,15 @@ record). Ring 1 started, no samples streamed (a job that reached the sample buff
 for the writer). With JQ_CTRL HOLD set a job is submitted; then HOLD is cleared and, a few bus
 cycles later, JQ_ABORT names the entry, both writes in flight at once; the job queue's run
 sequencer (probed) must see the abort request while it reads the descriptor words (states
-READ or LAST). Trials with other delays run until one lands in the read-out (at least one must;
-each trial whatever its timing must give the record below). Checked per trial: a STATUS 5
-record in ring 1 within ABORT_LIMIT core cycles of the abort request, 8 + ceil(S / 2) beats,
-JOB_ID, START_SIDX of the descriptor, every other field 0 but CYC_JOB (BLOCKS 0, CYC_BUSY 0);
-the descriptor DONE with last STATUS 5; and no sample-buffer read command of the engine from
-the submit to the record."""
+READ or LAST). Trials with other delays run until one lands in the read-out (at least one must).
+An abort in the read-out ends the job in the queue at once: the record's first beat five core
+cycles after the request, STATUS 5, JOB_ID, START_SIDX the descriptor's START field, every
+other field 0 (CYC_BUSY, CYC_JOB and BLOCKS included), no descriptor read by the run sequencer
+after the request but the two START words, no job offered to the engine and no sample-buffer
+read command. A trial whose abort lands later (the engine has the
+job, waiting for samples) must give the engine's STATUS 5 record (START_SIDX of the
+descriptor, BLOCKS and CYC_BUSY 0) within ABORT_LIMIT core cycles. Every trial: 8 + ceil(S / 2)
+beats, the descriptor DONE with last STATUS 5."""
 
 import cocotb
 import pyuvm
@@ -21,7 +24,8 @@ from acg_model import acq as am
 from acg_model import jobq as jm
 
 ABORT_LIMIT = 200  # core cycles from the abort request to the record's first beat
-R_READ, R_LAST = 1, 2  # run sequencer states of the descriptor read-out
+Q_ABORT_LAT = 5  # the same for an abort before the engine has taken the job
+R_IDLE, R_READ, R_LAST, R_JOB, R_ENG = 0, 1, 2, 3, 4  # run sequencer states
 DELAYS = (0, 1, 2, 3, 4, 6, 8, 12)  # bus cycles from the HOLD clear to the abort write
 
 
@@ -34,6 +38,7 @@ class TopAcqAbort(TopAcqTestBase):
         """Per core cycle: the run sequencer's state at each abort request, the engine's read
         commands, the record beats."""
         run = self.dut.u_top.u_jobq.u_run
+        rsp = self.dut.u_top.u_jobq.reg_rsp_o  # acg_reg_rsp_t: ready is the top bit
         nl = self.cfg["num_lanes"]
         cmd = self.dut.u_top.sbuf_cmd_valid
         cyc = 0
@@ -45,6 +50,13 @@ class TopAcqAbort(TopAcqTestBase):
                 self.abort_seen.append((cyc, int(run.st_q.value)))
             if (int(cmd.value) >> nl) & 1:
                 self.rd_cmds.append(cyc)
+            if int(run.rd_en_o.value):
+                self.rd_words.append(cyc)
+            v = rsp.value
+            if int(v) >> (len(v) - 1):
+                self.answers.append(cyc)
+            if int(run.job_valid_o.value):
+                self.offers.append(cyc)
             rec = run.rec_o.value
             if int(rec) >> (len(rec) - 1):  # acg_rec_beat_t: valid is the top bit
                 self.rec_cycles.append(cyc)
@@ -55,6 +67,9 @@ class TopAcqAbort(TopAcqTestBase):
         self.abort_seen = []
         self.rd_cmds = []
         self.rec_cycles = []
+        self.rd_words = []
+        self.offers = []
+        self.answers = []  # cycles of the job queue's register answers
         cocotb.start_soon(self.probe())
         await self.start_ring1()
         hit = False
@@ -75,25 +90,44 @@ class TopAcqAbort(TopAcqTestBase):
                 await RisingEdge(self.dut.clk_bus)
             await self.wr(jm.GLB_BASE + jm.GLB_ABORT, 1 | entry << 8)
             await hold_clr
-            await self.wait_finished(n_rec + 1, 40000)
+            where = f"trial {t} (delay {delay})"
+            if not await self.poll_finished(n_rec + 1, 4000):
+                # the abort came before the start and named a pending entry (ignored): abort
+                # the job again, now held by the engine (it waits for samples)
+                self.logger.info(f"{where}: abort before the start, ignored; aborting again")
+                await self.wr(jm.GLB_BASE + jm.GLB_ABORT, 1 | entry << 8)
+                if not await self.poll_finished(n_rec + 1, 40000):
+                    self.error(f"{where}: no record after a second abort")
+                    return
             n_rec += 1
             await self.wait_dma_idle(20000)
-            where = f"trial {t} (delay {delay})"
             seen = self.abort_seen[n_abort:]
-            if len(seen) != 1:
+            if not seen or len(seen) > 2:
                 self.error(f"{where}: {len(seen)} abort requests at the run sequencer")
                 continue
-            a_cyc, a_st = seen[0]
+            a_cyc, a_st = seen[-1]
             in_read = a_st in (R_READ, R_LAST)
+            in_queue = a_st in (R_IDLE, R_READ, R_LAST, R_JOB)
             hit |= in_read
+            # the request takes effect in the cycle of its register answer (job queue chapter)
+            ans = [c for c in self.answers if c >= a_cyc]
+            a_ans = ans[0] if ans else a_cyc
             recs = [c for c in self.rec_cycles if c >= a_cyc]
-            if not recs or recs[0] - a_cyc > ABORT_LIMIT:
-                self.error(f"{where}: record {recs[0] - a_cyc if recs else None} cycles after the "
-                           f"abort request, at most {ABORT_LIMIT}")
+            lat = recs[0] - a_ans if recs else None
+            if lat is None or lat > ABORT_LIMIT or (in_queue and lat != Q_ABORT_LAT):
+                self.error(f"{where}: record {lat} cycles after the abort request in run state "
+                           f"{a_st} ({Q_ABORT_LAT if in_queue else f'at most {ABORT_LIMIT}'} "
+                           f"expected)")
             cmds = self.rd_cmds[n_cmd:]
-            if in_read and cmds:
+            late_rd = [c for c in self.rd_words if c > a_ans and (not recs or c < recs[0])]
+            # the two START words are read again; an abort in the start cycle still reads the
+            # CTRL word
+            n_rd_ok = 2 + (a_st == R_IDLE)
+            offers = [c for c in self.offers if c >= a_ans and (not recs or c < recs[0])]
+            if in_queue and (cmds or len(late_rd) > n_rd_ok or offers):
                 self.error(f"{where}: abort during the descriptor read-out, but {len(cmds)} "
-                           f"engine read commands")
+                           f"engine read commands, {len(late_rd)} descriptor reads after the "
+                           f"request, {len(offers)} cycles of job offer")
             st = await self.rd(jm.desc_addr(entry, 15))
             if st & 0xF3 != (jm.DONE | jm.ST_ABORT << 4):
                 self.error(f"{where}: descriptor STATUS 0x{st:08x}, DONE with last STATUS 5 "
@@ -103,9 +137,10 @@ class TopAcqAbort(TopAcqTestBase):
                 self.error(f"{where}: ring 1 WR_IDX 0x{wr:x}, {len(rs)} records, {n_rec} "
                            f"expected")
                 continue
-            self.check_aborted(rs[-1], job, where, allow_engine=not in_read)
-            self.logger.info(f"{where}: abort request in run state {a_st}, record "
-                             f"{recs[0] - a_cyc if recs else None} cycles later, "
+            self.check_aborted(rs[-1], job, where, allow_engine=not in_queue)
+            self.logger.info(f"{where}: abort request in run state {a_st} (decoded in cycle "
+                             f"{a_cyc}, answered in {a_ans}), record {lat} cycles after the "
+                             f"answer, "
                              f"{len(cmds)} engine read commands")
             if hit:
                 break
@@ -116,9 +151,19 @@ class TopAcqAbort(TopAcqTestBase):
                          f"{'reached' if hit else 'not reached'} in {len(self.abort_seen)} "
                          f"trials")
 
+    async def poll_finished(self, n, limit):
+        """JQ_FINISHED reaching n within limit bus cycles (no error at the limit)."""
+        for _ in range(limit // 100):
+            if await self.rd(jm.GLB_BASE + jm.GLB_FINISHED) >= n:
+                return True
+            for _ in range(100):
+                await RisingEdge(self.dut.clk_bus)
+        return False
+
     def check_aborted(self, got, job, where, allow_engine):
-        """STATUS 5: STATUS, START_SIDX, CYC_BUSY, CYC_JOB and BLOCKS only (formats chapter);
-        aborted before the engine took it: BLOCKS and CYC_BUSY 0."""
+        """STATUS 5 (formats chapter, job queue chapter): in the queue, JOB_ID, START_SIDX the
+        descriptor's START and every other field 0; by the engine, STATUS, START_SIDX, CYC_BUSY, CYC_JOB and BLOCKS only (BLOCKS
+        and CYC_BUSY 0 here: no sample was written)."""
         nb = am.res_beats(self.cfg["acq_sections"])
         if len(got) != nb:
             self.error(f"{where}: record of {len(got)} beats, {nb} expected")
@@ -131,8 +176,8 @@ class TopAcqAbort(TopAcqTestBase):
         for b in list(range(1, 7)) + list(range(8, nb)):
             if got[b]:
                 self.error(f"{where}: beat {b} 0x{got[b]:032x}, 0 expected with STATUS 5")
-        busy, blocks, cp = (jm.bits(got[7], 0, 32), jm.bits(got[7], 64, 32),
-                            jm.bits(got[7], 96, 32))
-        if cp or (not allow_engine and (busy or blocks)):
-            self.error(f"{where}: beat 7 0x{got[7]:032x}: CYC_BUSY {busy}, BLOCKS {blocks}, "
-                       f"HO_CP_FRAC {cp} (0 expected: no block processed)")
+        busy, cjob, blocks, cp = (jm.bits(got[7], 0, 32), jm.bits(got[7], 32, 32),
+                                  jm.bits(got[7], 64, 32), jm.bits(got[7], 96, 32))
+        if busy or blocks or cp or (not allow_engine and cjob):
+            self.error(f"{where}: beat 7 0x{got[7]:032x}: CYC_BUSY {busy}, CYC_JOB {cjob}, "
+                       f"BLOCKS {blocks}, HO_CP_FRAC {cp}")
