@@ -210,8 +210,26 @@ module acg_jobq #(
   // A quiesce with QCH_CTRL.ABORT aborts the running job (power chapter, Quiesce): the same
   // request as a host abort of the running entry, raised until the abort is pending; a host
   // abort in the same cycle takes the request port.
-  assign run_abort_req = abort_req || (quiesce_i && quiesce_abort_i && run_busy && !abort_pend);
-  assign run_abort_idx = abort_req ? abort_idx : run_entry;
+  // The register block decodes a JQ_ABORT write one cycle before its answer; the request is
+  // registered so that it acts in the cycle of the register answer, as a submit does, and the
+  // job offer's withdrawal starts from a flop.
+  logic          abort_req_q;
+  logic [IW-1:0] abort_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_req_q <= 1'b0;
+      abort_idx_q <= '0;
+    end else begin
+      abort_req_q <= abort_req;
+      if (abort_req) begin
+        abort_idx_q <= abort_idx;
+      end
+    end
+  end
+
+  assign run_abort_req = abort_req_q || (quiesce_i && quiesce_abort_i && run_busy && !abort_pend);
+  assign run_abort_idx = abort_req_q ? abort_idx_q : run_entry;
 
   acg_jobq_regs #(
       .D        (D),
