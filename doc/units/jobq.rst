@@ -175,14 +175,18 @@ Host rules (register access answers):
   cycle of the request (the cycle of its register answer, or a cycle of the quiesce abort):
 
   - Before the engine has taken the job (start cycle, descriptor read-out, or the job offered
-    and not yet taken): the job ends in the queue. No further descriptor word is read (an
-    abort in the start cycle lets the CTRL word, read in the first read-out cycle, be the
-    only one), the offer ``job_valid_o`` is withdrawn in the request cycle, so the engine never
-    takes the job and no sample is read for it. The record follows at once (its first beat
-    two cycles after the request): STATUS 5, JOB_ID of the descriptor's CTRL word, every
-    other field 0 (START_SIDX, CYC_BUSY, CYC_JOB and BLOCKS included); JOB_DONE and JOB_ERR
-    are raised, the entry becomes DONE with STATUS 5 and the next job may start as after any
-    record.
+    and not yet taken): the job ends in the queue. The read-out stops (an abort in the start
+    cycle still reads the CTRL word, in the first read-out cycle), the offer ``job_valid_o``
+    is withdrawn in the request cycle, so the engine never takes the job and issues no
+    sample-buffer read command for it. The queue then reads the two START words again (the
+    only descriptor reads after the abort) and writes the record at once, its first beat five
+    cycles after the request: STATUS 5, JOB_ID of the descriptor's CTRL word, START_SIDX the
+    descriptor's START field as written (all ones for START all ones: no start sample was
+    taken), every other field 0 (CYC_BUSY, CYC_JOB and BLOCKS included); JOB_DONE and
+    JOB_ERR are raised, the entry becomes DONE with STATUS 5 and the next job may start as
+    after any record. ``job_valid_o`` falls without ``job_ready_i`` only in the cycle of such
+    an abort (the engine's ready does not depend on valid); at the top level the offer lasts
+    one cycle, since the engine is idle whenever the queue offers.
   - Once the engine has taken the job: the queue raises ``abort_o`` from then until the
     engine's result; the engine ends the job with STATUS 5 (acquisition chapter, abort) and
     the record is written as usual.
@@ -312,6 +316,14 @@ cancel and abort, full ring and refused writes, records of every STATUS bit-exac
 requests within 4 cycles (measured 1), quiesce hold, reset under traffic. The cover points are
 written as SystemVerilog cover properties in the RTL (``cp_jobq_rec_drop`` is the DMA's
 staging drop counter; ``cp_handover_vs_release`` is in the channel unit's tests).
+
+Abort before the engine (the rule under *Host rules*): built in ``acg_jobq_run`` with
+assertions (no job offered in or after the abort's cycle, no descriptor read after it but the
+START words, a STATUS 5 record follows, no engine abort for a job the engine never took) and
+cover points ``cp_jobq_abort_read`` and ``cp_jobq_abort_offer``. ``test_jobq`` passes on both
+configurations except ``jobq_cancel_abort``, whose case of an abort during the read-out still
+expects the previous rule; ``test_top_acq``'s ``top_acq_abort`` fails on an abort that lands
+before the start (known issues, both).
 
 Clarifications
 --------------

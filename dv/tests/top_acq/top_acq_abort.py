@@ -5,10 +5,11 @@ for the writer). With JQ_CTRL HOLD set a job is submitted; then HOLD is cleared 
 cycles later, JQ_ABORT names the entry, both writes in flight at once; the job queue's run
 sequencer (probed) must see the abort request while it reads the descriptor words (states
 READ or LAST). Trials with other delays run until one lands in the read-out (at least one must).
-An abort in the read-out ends the job in the queue at once: the record's first beat two core
-cycles after the request, STATUS 5, JOB_ID, every other field 0 (START_SIDX, CYC_BUSY, CYC_JOB
-and BLOCKS included), no further descriptor read by the run sequencer, no job offered to the
-engine and no sample-buffer read command. A trial whose abort lands later (the engine has the
+An abort in the read-out ends the job in the queue at once: the record's first beat five core
+cycles after the request, STATUS 5, JOB_ID, START_SIDX the descriptor's START field, every
+other field 0 (CYC_BUSY, CYC_JOB and BLOCKS included), no descriptor read by the run sequencer
+after the request but the two START words, no job offered to the engine and no sample-buffer
+read command. A trial whose abort lands later (the engine has the
 job, waiting for samples) must give the engine's STATUS 5 record (START_SIDX of the
 descriptor, BLOCKS and CYC_BUSY 0) within ABORT_LIMIT core cycles. Every trial: 8 + ceil(S / 2)
 beats, the descriptor DONE with last STATUS 5."""
@@ -23,6 +24,7 @@ from acg_model import acq as am
 from acg_model import jobq as jm
 
 ABORT_LIMIT = 200  # core cycles from the abort request to the record's first beat
+Q_ABORT_LAT = 5  # the same for an abort before the engine has taken the job
 R_IDLE, R_READ, R_LAST, R_JOB, R_ENG = 0, 1, 2, 3, 4  # run sequencer states
 DELAYS = (0, 1, 2, 3, 4, 6, 8, 12)  # bus cycles from the HOLD clear to the abort write
 
@@ -36,6 +38,7 @@ class TopAcqAbort(TopAcqTestBase):
         """Per core cycle: the run sequencer's state at each abort request, the engine's read
         commands, the record beats."""
         run = self.dut.u_top.u_jobq.u_run
+        rsp = self.dut.u_top.u_jobq.reg_rsp_o  # acg_reg_rsp_t: ready is the top bit
         nl = self.cfg["num_lanes"]
         cmd = self.dut.u_top.sbuf_cmd_valid
         cyc = 0
@@ -49,6 +52,9 @@ class TopAcqAbort(TopAcqTestBase):
                 self.rd_cmds.append(cyc)
             if int(run.rd_en_o.value):
                 self.rd_words.append(cyc)
+            v = rsp.value
+            if int(v) >> (len(v) - 1):
+                self.answers.append(cyc)
             if int(run.job_valid_o.value):
                 self.offers.append(cyc)
             rec = run.rec_o.value
@@ -63,6 +69,7 @@ class TopAcqAbort(TopAcqTestBase):
         self.rec_cycles = []
         self.rd_words = []
         self.offers = []
+        self.answers = []  # cycles of the job queue's register answers
         cocotb.start_soon(self.probe())
         await self.start_ring1()
         hit = False
@@ -102,17 +109,22 @@ class TopAcqAbort(TopAcqTestBase):
             in_read = a_st in (R_READ, R_LAST)
             in_queue = a_st in (R_IDLE, R_READ, R_LAST, R_JOB)
             hit |= in_read
+            # the request takes effect in the cycle of its register answer (job queue chapter)
+            ans = [c for c in self.answers if c >= a_cyc]
+            a_ans = ans[0] if ans else a_cyc
             recs = [c for c in self.rec_cycles if c >= a_cyc]
-            lat = recs[0] - a_cyc if recs else None
-            if lat is None or lat > ABORT_LIMIT or (in_queue and lat != 2):
+            lat = recs[0] - a_ans if recs else None
+            if lat is None or lat > ABORT_LIMIT or (in_queue and lat != Q_ABORT_LAT):
                 self.error(f"{where}: record {lat} cycles after the abort request in run state "
-                           f"{a_st} ({'2' if in_queue else f'at most {ABORT_LIMIT}'} expected)")
+                           f"{a_st} ({Q_ABORT_LAT if in_queue else f'at most {ABORT_LIMIT}'} "
+                           f"expected)")
             cmds = self.rd_cmds[n_cmd:]
-            late_rd = [c for c in self.rd_words if c > a_cyc and (not recs or c < recs[0])]
-            if a_st == R_IDLE:  # an abort in the start cycle: the CTRL word is still read
-                late_rd = [c for c in late_rd if c != a_cyc + 1]
-            offers = [c for c in self.offers if c >= a_cyc and (not recs or c < recs[0])]
-            if in_queue and (cmds or late_rd or offers):
+            late_rd = [c for c in self.rd_words if c > a_ans and (not recs or c < recs[0])]
+            # the two START words are read again; an abort in the start cycle still reads the
+            # CTRL word
+            n_rd_ok = 2 + (a_st == R_IDLE)
+            offers = [c for c in self.offers if c >= a_ans and (not recs or c < recs[0])]
+            if in_queue and (cmds or len(late_rd) > n_rd_ok or offers):
                 self.error(f"{where}: abort during the descriptor read-out, but {len(cmds)} "
                            f"engine read commands, {len(late_rd)} descriptor reads after the "
                            f"request, {len(offers)} cycles of job offer")
@@ -126,8 +138,9 @@ class TopAcqAbort(TopAcqTestBase):
                            f"expected")
                 continue
             self.check_aborted(rs[-1], job, where, allow_engine=not in_queue)
-            self.logger.info(f"{where}: abort request in run state {a_st}, record "
-                             f"{recs[0] - a_cyc if recs else None} cycles later, "
+            self.logger.info(f"{where}: abort request in run state {a_st} (decoded in cycle "
+                             f"{a_cyc}, answered in {a_ans}), record {lat} cycles after the "
+                             f"answer, "
                              f"{len(cmds)} engine read commands")
             if hit:
                 break
@@ -148,17 +161,16 @@ class TopAcqAbort(TopAcqTestBase):
         return False
 
     def check_aborted(self, got, job, where, allow_engine):
-        """STATUS 5 (formats chapter, job queue chapter): in the queue, JOB_ID and every other
-        field 0; by the engine, STATUS, START_SIDX, CYC_BUSY, CYC_JOB and BLOCKS only (BLOCKS
+        """STATUS 5 (formats chapter, job queue chapter): in the queue, JOB_ID, START_SIDX the
+        descriptor's START and every other field 0; by the engine, STATUS, START_SIDX, CYC_BUSY, CYC_JOB and BLOCKS only (BLOCKS
         and CYC_BUSY 0 here: no sample was written)."""
         nb = am.res_beats(self.cfg["acq_sections"])
         if len(got) != nb:
             self.error(f"{where}: record of {len(got)} beats, {nb} expected")
             return
         b0 = got[0]
-        want0 = am.RES_TYPE | (nb - 1) << 8 | job.job_id << 16 | jm.ST_ABORT << 24
-        if allow_engine:
-            want0 |= (job.start_sidx & jm.MASK48) << 48
+        want0 = (am.RES_TYPE | (nb - 1) << 8 | job.job_id << 16 | jm.ST_ABORT << 24
+                 | (job.start_sidx & jm.MASK48) << 48)
         if b0 != want0:
             self.error(f"{where}: beat 0 0x{b0:032x}, expected 0x{want0:032x}")
         for b in list(range(1, 7)) + list(range(8, nb)):
