@@ -10,7 +10,10 @@ ACQ_MEAS).
 The model self-checks need no simulator: an injected satellite's peak position, Doppler bin,
 confirmation and handover phase, and a slow per-cell evaluation of the formulas (loops over
 samples, taps and blocks, written out directly from the formats chapter) against the model's
-vectorized passes."""
+vectorized passes, with per-group secondary codes; the distinct peak list against a slow
+evaluation of its definition (every cell in visiting order, a copy of the list after every step,
+the zone rule per candidate) on noise jobs and hand-built MAG arrays, the group bests against a
+brute-force minimum, the per-group job checks and the record layout."""
 
 import sys
 from dataclasses import replace
