@@ -507,23 +507,27 @@ Missed targets and measured weaknesses
   The whole engine was not run (about 16 x 32,000 cells for the sections and rotations
   alone; the bin mixer as one unit spent over an hour in technology mapping on the shared
   machine and was stopped, hence acq_rot).
-- Acquisition search (acq_peak, ``make synth SYN_CFG=main SYN_UNITS=acq_peak SYN_CORES=2``),
-  the distinct peak list: 115,627 cells, 9,648 flops, core -418.7 ps at the floorplan stage
-  before repair (5,167 violating endpoints; worst path the section-best tree from the
-  used-word register into ``wb_mag_q``; the run was stopped during the floorplan's repair,
-  32 minutes of Yosys on the shared machine). The target of at most 60,000 cells is missed by
-  almost a factor of two: a generic Yosys statistic of the module (``synth -run begin:fine``)
-  shows 330 comparisons of 32 bits (128 step-threshold compares, 128 in the section-best
-  trees and their registers, 64 in the inserter's candidate lanes, the rest in the fold and
-  the verification winner), 128 of 13 bits (bin zone), 21 multi-operand sums (the per-section
-  and per-word noise sums) and 9,648 flops, of which 4,096 hold the used word's MAG values;
-  each 32-bit comparison maps to a parallel-prefix carry chain. What would bring it within
-  the target is not built: a scan of half a word a cycle (halving the S x B comparators and
-  sums, one more cycle a step), candidate lanes of B / 2, and the section bests and sums from
-  the read port without the 4,096-bit used-word register. The failing paths were pipelined
-  (the used-word register loaded in every presented cycle, so its enable is a flop rather
-  than the end of the word's last entry; section sums and bests over half a section's bins
-  first); the timing of that version is below if its run finished.
+- Acquisition search (acq_peak, ``make synth SYN_CFG=main SYN_UNITS=acq_peak SYN_CORES=2``,
+  floorplan stage, slow corner), the distinct peak list: 113,709 cells, 11,958 flops, core
+  -14.1 ps, one failing endpoint (-127.7 ps before the floorplan's repair): the read request
+  ``rd_o``, from the read data ``rd_word_i`` through the step-threshold compare, the choice of
+  the section to queue and the end of the word (the next word is read in the cycle the
+  presented one is used), each port with its 20% delay. Not fixed: registering the read
+  decision needs a capture register for the presented word (or a second held word on the
+  post-integrator's read port) so that the next read depends on flops only. A first run
+  (before the used-word register took the presented word in every presented cycle and before
+  the half-section stage of the sums and bests) gave 115,627 cells, 9,648 flops and core
+  -418.7 ps before repair at 5,167 endpoints (the section-best tree and the fan-out of the
+  word's end into the used-word register's enables). The target of at most 60,000 cells is
+  missed by almost a factor of two: a generic Yosys statistic of the module (``synth -run
+  begin:fine``) shows 330 comparisons of 32 bits (128 step-threshold compares, 128 in the
+  section-best trees and their registers, 64 in the inserter's candidate lanes, the rest in
+  the fold and the verification winner), 128 of 13 bits (bin zone), 21 multi-operand sums
+  (the per-section and per-word noise sums) and the used word's 4,096 MAG bits in flops; each
+  comparison maps to a parallel-prefix carry chain. What would bring it within the target is
+  not built: a scan of half a word a cycle (halving the S x B comparators and sums, one more
+  cycle a step), candidate lanes of B / 2, and the sums and bests taken from the read port
+  without the used-word register.
 - Acquisition post-integrator (acq_pi) not timed: its run (``make synth SYN_CFG=main
   SYN_UNITS=acq_pi SYN_CORES=2``) was stopped after 21 minutes of Yosys, 17 of them in
   technology mapping (ABC, unfinished), at the end of the working time; an earlier run was
