@@ -155,9 +155,10 @@ end under "Measured figures"). Targets are the requirements'.
 | epoch records in memory bit-exact against the model, closed-loop tracking | all | all (L1 C/A, L5, E1-C) / all (L1 C/A) | test_top_trk |
 | lock unit response latency, one request per 8 cycles | fixed 96 cycles | 96 at every response / 96 | test_lock |
 | acquisition partial correlations per busy cycle | 2,048 (main) | 2,048 / 128 | test_acq |
-| acquisition engine busy, C/A, SPC 2, samples buffered, 64-block pass (a shortened dwell) | at least 90% (main) | 92.9% / 93.5% | test_acq |
-| acquisition engine busy, as above, 240 blocks (15 ms) / 120 blocks | at least 90% (main) | 98.0% / 96.4% | test_acq (acq_meas_long) |
-| acquisition engine busy with the map dump, two 48-block passes and the verification | at least 90% (main) | 93.6% / 90.0% | test_acq (acq_map_full) |
+| acquisition engine busy, C/A, SPC 2, samples buffered, 64-block pass (a shortened dwell) | at least 90% (main) | 92.8% / 93.6% | test_acq (acq_meas) |
+| acquisition engine busy, three Doppler passes of 1 ms coherent x 4 non-coherent, samples buffered | at least 90% (main) | 96.0% / 95.3% | test_acq (acq_meas3) |
+| acquisition engine busy, as above, 240 blocks (15 ms) / 120 blocks | at least 90% (main) | 98.0% (earlier top-eight search; not rerun) / 96.4% | test_acq (acq_meas_long) |
+| acquisition engine busy with the map dump, two 48-block passes and the verification | at least 90% (main) | 93.6% (earlier top-eight search; not rerun) / 89.6% | test_acq (acq_map_full) |
 | acquisition at the top level, one 64-block job through the job queue, samples buffered: partial correlations per busy cycle, busy | 2,048 and at least 90% (main) | 2,048, 92.8% / 128, 92.6% | test_top_acq (top_acq_busy) |
 | job queue: engine result to handover request | at most 4 cycles | 1 / 1 | test_jobq |
 | confirmation to the handed-over channel's first prompt accumulation | one epoch plus 200 cycles | 201 / 183 cycles (epoch 13,200); three handovers 191, 201, 187 / 183 each | test_top_ho (top_ho_l1ca, top_ho_multi; main in make test-long) |
