@@ -528,11 +528,14 @@ Missed targets and measured weaknesses
   not built: a scan of half a word a cycle (halving the S x B comparators and sums, one more
   cycle a step), candidate lanes of B / 2, and the sums and bests taken from the read port
   without the used-word register.
-- Acquisition post-integrator (acq_pi) not timed: its run (``make synth SYN_CFG=main
-  SYN_UNITS=acq_pi SYN_CORES=2``) was stopped after 21 minutes of Yosys, 17 of them in
-  technology mapping (ABC, unfinished), at the end of the working time; an earlier run was
-  stopped after 5 minutes. Its read-modify-write paths (RAM read data through the bank
-  select, the 17-bit saturating additions, magnitude and non-coherent sum) are unchecked.
+- Acquisition post-integrator (acq_pi) not timed as a whole: earlier runs sat in technology
+  mapping for over 20 minutes; a run this time was ended after 7 minutes, still in Yosys's
+  techmap, when its shell was restarted. Synthesis split: one section's banks and
+  read-modify-write pipeline are the module ``acg_acq_pi_sec`` (16 instances in
+  ``acg_acq_pi``, which keeps the shared stage control, bank requests and clamp flags) and
+  its own unit, ``make synth SYN_CFG=main SYN_UNITS=acq_pi_sec SYN_CORES=2``; its figure is in
+  the README table if that run finished. The shared control of ``acg_acq_pi`` (stage
+  registers, bank request decode) is not run on its own.
 
 Software header against the RTL
 -------------------------------
