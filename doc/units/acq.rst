@@ -76,6 +76,8 @@ acg_acq_sec          one section: N products of a 4-bit sample by a replica sign
 acg_acq_bin          bin phases ``beta * theta1`` and the S x B rotations with the 64-entry table
 acg_acq_pi           post-integrator: per section two parity banks per pass buffer (main), the
                      read-modify-write pipeline, the search read port
+acg_acq_pi_sec       (in acg_acq_pi) one section: its banks and read-modify-write pipeline, its
+                     search read data; a synthesis unit of its own (acq_pi_sec)
 acg_acq_post         post-integrator, pass search and map dump, and the pass-buffer read port
                      they share (the search first)
 acg_acq_peak         pass search: step filter against the step threshold, candidate queue,
