@@ -533,9 +533,10 @@ Missed targets and measured weaknesses
   techmap, when its shell was restarted. Synthesis split: one section's banks and
   read-modify-write pipeline are the module ``acg_acq_pi_sec`` (16 instances in
   ``acg_acq_pi``, which keeps the shared stage control, bank requests and clamp flags) and
-  its own unit, ``make synth SYN_CFG=main SYN_UNITS=acq_pi_sec SYN_CORES=2``; its figure is in
-  the README table if that run finished. The shared control of ``acg_acq_pi`` (stage
-  registers, bank request decode) is not run on its own.
+  its own unit, ``make synth SYN_CFG=main SYN_UNITS=acq_pi_sec SYN_CORES=2``: 30,919 cells,
+  4,838 flops, 76 RAM macro tiles, core +992.5 ps (floorplan stage, slow corner; a few
+  minutes of Yosys). The shared control of ``acg_acq_pi`` (stage registers, bank request
+  decode) is not run on its own.
 
 Software header against the RTL
 -------------------------------

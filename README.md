@@ -205,13 +205,15 @@ capture; the clock-gate enable is a clock-gating setup check of the ICG cell.
 | acquisition: handover trackers (acq_ho) | 13,379 | 730 | 0 | core +832 |
 | acquisition: input reader (acq_rd) | 33,815 | 2,689 | 0 | core +593 |
 | acquisition: search, distinct peak list (acq_peak; target at most 60,000 cells) | 113,709 | 11,958 | 0 | core -14 (one endpoint, the read request port) |
+| acquisition: one post-integrator section, banks and read-modify-write pipeline, of 16 (acq_pi_sec) | 30,919 | 4,838 | 76 | core +993 |
 
 The channel unit's earlier failure on the state RAM's read address and its fix are in
 doc/known_issues.rst. The search (acq_peak) misses its cell target and fails timing on one
-port path by 14 ps (doc/known_issues.rst); the post-integrator (acq_pi) has no figure. Sum of
-the acquisition rows above, the repeated ones multiplied (16 x acq_sec, 16 x acq_rot, acq_code,
-acq_ctl, acq_blk, acq_ho, acq_rd, acq_peak): 899,617 cells; a sum of separate runs, not a run
-of the engine, and without the post-integrator, the map dump and the registers. `acg_top` is
+port path by 14 ps (doc/known_issues.rst); the post-integrator is timed by its section
+(acq_pi_sec), not whole. Sum of the acquisition rows above, the repeated ones multiplied (16 x
+acq_sec, 16 x acq_rot, 16 x acq_pi_sec, acq_code, acq_ctl, acq_blk, acq_ho, acq_rd, acq_peak):
+1,394,321 cells; a sum of separate runs, not a run of the engine, and without the
+post-integrator's shared control, the map dump and the registers. `acg_top` is
 not timed whole.
 
 Storage of the smallest configuration: the RAM wrapper keeps arrays of at most 4,096 bits in
