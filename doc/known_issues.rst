@@ -208,7 +208,9 @@ Missed targets and measured weaknesses
   64-block pass) measured CYC_JOB 8,831 for CYC_BUSY 8,192, busy 92.8% (92.9% with the
   earlier top-eight search); acq_meas3 (main, three Doppler passes of 1 ms coherent, four
   non-coherent, samples buffered) CYC_JOB 25,605 for CYC_BUSY 24,576, busy 96.0%, SRCH_STALL
-  53. The worst case of a pass (every cell a candidate and inserted one by one) is about
+  53; test_top_acq top_acq_busy (the same one-pass job through the job queue) 92.5% main,
+  92.6% smallest. The main figures were measured before the search's last pipeline stage
+  (one more cycle a search); test_acq acq_meas main was rerun after it. The worst case of a pass (every cell a candidate and inserted one by one) is about
   N S B + S + 9 = 16,409 cycles (main); it needs MAG values rising along the visiting order
   (test_acq acq_stall). Busy measured on prebuffered dwells only (the sample buffer holds
   16 ms, so a 20 ms dwell runs only real-time bound, with waits).
