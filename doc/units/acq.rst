@@ -503,6 +503,17 @@ two 128:1 multiplexers, so no 128-bit multiplexer per section sits on the feeder
 of each section's group row would have cost 2,048 flops and 16 x 128-bit 5:1 multiplexers).
 Not yet synthesized.
 
+Distinct peak list (``acg_acq_peak``, section *Peak search*): ``test_acq`` with the model's
+list, group bests, PEAKS and SRCH_STALL: all 24 modules pass on the smallest configuration;
+on the main configuration acq_meas, acq_peaks, acq_stall and acq_zone pass on the final RTL
+and acq_ca, acq_groups, acq_meas3, acq_regs and acq_verify passed one commit before its last
+pipeline stage (acq_group_modes main fails on its stimulus, known issues). Measured: one
+64-block pass, main CYC_JOB 8,832 for CYC_BUSY 8,192, busy 92.8% (smallest 93.6%); three
+Doppler passes (acq_meas3) main 96.0%, SRCH_STALL 53 (smallest 95.3%); top_acq_busy main
+92.5%, SRCH_STALL 57, smallest 92.6%. Synthesis: acq_peak 113,709 cells (target at most
+60,000: missed), core -14.1 ps on the read request port path; acq_pi_sec 30,919 cells, core
++992.5 ps (known issues).
+
 Top level (``test_top_acq``, case ``top_acq_busy``): one compute-bound job through the job
 queue's descriptor ring with its samples buffered first (64 blocks, GPS C/A code at a test
 chip rate of 10.225 Mcps on a 20.46 Msps band, SPC 2), the ring-1 record bit-exact against the
@@ -513,6 +524,8 @@ models: main 2,048 partial correlations per busy cycle, CYC_BUSY 8,192 of CYC_JO
 Synthesis (``make synth SYN_CFG=main``, floorplan-stage timing): the engine's submodules are
 make synth units, a repeated one once (one section ``acg_acq_sec``, one section's bin
 rotations ``acg_acq_rot``, the post-integrator, the search, the reader, the code chain, the
-control, the trackers, the data block). Run so far: the section, the rotations, the code
-chain, the control, the data block and the trackers, with positive slack at 409.2 MHz; the others are not
-yet run (figures in the README's Synthesis table and the known issues).
+control, the trackers, the data block; the post-integrator by one section, acg_acq_pi_sec).
+Run so far: the section, the rotations, the code chain, the control, the data block, the
+trackers and the post-integrator section with positive slack at 409.2 MHz; the search with
+one failing port path (-14.1 ps); the post-integrator whole is not run (figures in the
+README's Synthesis table and the known issues).
