@@ -210,7 +210,8 @@ Missed targets and measured weaknesses
   non-coherent, samples buffered) CYC_JOB 25,605 for CYC_BUSY 24,576, busy 96.0%, SRCH_STALL
   53; test_top_acq top_acq_busy (the same one-pass job through the job queue) 92.5% main,
   92.6% smallest. The main figures were measured before the search's last pipeline stage
-  (one more cycle a search); test_acq acq_meas main was rerun after it. The worst case of a pass (every cell a candidate and inserted one by one) is about
+  (one more cycle a search); test_acq acq_meas (8,832) and acq_meas3 (25,606, 96.0%) main
+  were rerun after it. The worst case of a pass (every cell a candidate and inserted one by one) is about
   N S B + S + 9 = 16,409 cycles (main); it needs MAG values rising along the visiting order
   (test_acq acq_stall). Busy measured on prebuffered dwells only (the sample buffer holds
   16 ms, so a 20 ms dwell runs only real-time bound, with waits).

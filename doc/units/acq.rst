@@ -505,12 +505,13 @@ Not yet synthesized.
 
 Distinct peak list (``acg_acq_peak``, section *Peak search*): ``test_acq`` with the model's
 list, group bests, PEAKS and SRCH_STALL: all 24 modules pass on the smallest configuration;
-on the main configuration acq_meas, acq_peaks, acq_stall and acq_zone pass on the final RTL
-and acq_ca, acq_groups, acq_meas3, acq_regs and acq_verify passed one commit before its last
-pipeline stage (acq_group_modes main fails on its stimulus, known issues). Measured: one
+on the main configuration acq_meas, acq_peaks, acq_stall, acq_zone, acq_abort, acq_latch,
+acq_group_modes, acq_ca, acq_groups, acq_regs, acq_meas3, acq_verify and acq_sec_groups pass.
+Measured: one
 64-block pass, main CYC_JOB 8,832 for CYC_BUSY 8,192, busy 92.8% (smallest 93.6%); three
-Doppler passes (acq_meas3) main 96.0%, SRCH_STALL 53 (smallest 95.3%); top_acq_busy main
-92.5%, SRCH_STALL 57, smallest 92.6%. Synthesis: acq_peak 113,709 cells (target at most
+Doppler passes (acq_meas3) main CYC_JOB 25,606 for 24,576, 96.0%, SRCH_STALL 53 (smallest
+95.3%); top_acq_busy main 92.5%, SRCH_STALL 57, smallest 92.6% (one pipeline stage before the
+final search). Synthesis: acq_peak 113,709 cells (target at most
 60,000: missed), core -14.1 ps on the read request port path; acq_pi_sec 30,919 cells, core
 +992.5 ps (known issues).
 
