@@ -504,14 +504,13 @@ of each section's group row would have cost 2,048 flops and 16 x 128-bit 5:1 mul
 Not yet synthesized.
 
 Distinct peak list (``acg_acq_peak``, section *Peak search*): ``test_acq`` with the model's
-list, group bests, PEAKS and SRCH_STALL: all 24 modules pass on the smallest configuration;
-on the main configuration acq_meas, acq_peaks, acq_stall, acq_zone, acq_abort, acq_latch,
-acq_group_modes, acq_ca, acq_groups, acq_regs, acq_meas3, acq_verify and acq_sec_groups pass.
+list, group bests, PEAKS and SRCH_STALL: all 24 modules pass on both configurations.
 Measured: one
 64-block pass, main CYC_JOB 8,832 for CYC_BUSY 8,192, busy 92.8% (smallest 93.6%); three
 Doppler passes (acq_meas3) main CYC_JOB 25,606 for 24,576, 96.0%, SRCH_STALL 53 (smallest
 95.3%); top_acq_busy main 92.5%, SRCH_STALL 57, smallest 92.6% (one pipeline stage before the
-final search). Synthesis: acq_peak 113,709 cells (target at most
+final search); 240 blocks (acq_meas_long) main 97.9%; with the map dump (acq_map_full) main
+94.2% with the verification and 94.1% without it, smallest 89.6% and 89.8%. Synthesis: acq_peak 113,709 cells (target at most
 60,000: missed), core -14.1 ps on the read request port path; acq_pi_sec 30,919 cells, core
 +992.5 ps (known issues).
 

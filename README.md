@@ -157,8 +157,8 @@ end under "Measured figures"). Targets are the requirements'.
 | acquisition partial correlations per busy cycle | 2,048 (main) | 2,048 / 128 | test_acq |
 | acquisition engine busy, C/A, SPC 2, samples buffered, 64-block pass (a shortened dwell) | at least 90% (main) | 92.8% / 93.6% | test_acq (acq_meas) |
 | acquisition engine busy, three Doppler passes of 1 ms coherent x 4 non-coherent, samples buffered | at least 90% (main) | 96.0% / 95.3% | test_acq (acq_meas3) |
-| acquisition engine busy, as above, 240 blocks (15 ms) / 120 blocks | at least 90% (main) | 98.0% (earlier top-eight search; not rerun) / 96.4% | test_acq (acq_meas_long) |
-| acquisition engine busy with the map dump, two 48-block passes and the verification | at least 90% (main) | 93.6% (earlier top-eight search; not rerun) / 89.6% | test_acq (acq_map_full) |
+| acquisition engine busy, as above, 240 blocks (15 ms) / 120 blocks | at least 90% (main) | 97.9% / 96.4% | test_acq (acq_meas_long) |
+| acquisition engine busy with the map dump, two 48-block passes and the verification | at least 90% (main) | 94.2% / 89.6% | test_acq (acq_map_full) |
 | acquisition at the top level, one 64-block job through the job queue, samples buffered: partial correlations per busy cycle, busy | 2,048 and at least 90% (main) | 2,048, 92.5% / 128, 92.6% (distinct peak list; SRCH_STALL 57 / 31) | test_top_acq (top_acq_busy) |
 | job queue: engine result to handover request | at most 4 cycles | 1 / 1 | test_jobq |
 | confirmation to the handed-over channel's first prompt accumulation | one epoch plus 200 cycles | 201 / 183 cycles (epoch 13,200); three handovers 191, 201, 187 / 183 each | test_top_ho (top_ho_l1ca, top_ho_multi; main in make test-long) |
