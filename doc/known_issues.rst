@@ -66,12 +66,15 @@ Features not yet built
   a 4 KiB ring; it takes the
   W engine and the B path as a model; the DMA as a whole (four rings, staging, AW and W
   engines) is not in a proof. No proof covers liveness.
-- Acquisition secondary code: one job searches one secondary phase (SEC_START) and one
-  secondary code (ACQ_SEC_CODE) serves every code group of the job, so groups of satellites
-  with different secondary codes (E5a-Q) need one job per code; the handover start values
-  carry no secondary index (the channel starts with SEC_EN = 0 and synchronizes). The
-  wipe-off is tested with a 150-chip memory code and a 13-chip secondary code (acq_sec), not
-  with E1-C or L5-Q signals over several 4 ms or 1 ms periods (too long a simulation).
+- Acquisition secondary code: one job searches one secondary phase per code group
+  (SEC_START of the descriptor for group 0, of ACQ_SEC_CFG g for group g >= 1); the handover
+  start values carry no secondary index (the channel starts with SEC_EN = 0 and
+  synchronizes). The wipe-off is tested with a 150-chip memory code and a 13-chip secondary
+  code in group 0 (acq_sec), not with E1-C or L5-Q signals over several 4 ms or 1 ms periods
+  (too long a simulation). The per-group secondary codes (ACQ_SEC_CODE g, ACQ_SEC_CFG g) are
+  built and tested with two code groups of different secondary codes (acq_sec_groups: 150-chip
+  memory codes, 13- and 11-chip secondary codes); the code chain with them is not yet
+  synthesized.
 - Propagation across an idle gap uses the state's CAR_FW and CODE_STEP (the words of the
   epoch that closed at the park), not the loop engine's write-back for that epoch, which is
   applied only at the first load after the resume: the carrier phase after a gap of N
@@ -90,6 +93,19 @@ Features not yet built
 
 Failing tests
 -------------
+
+- test_jobq jobq_cancel_abort (smallest configuration; main not run) and test_top_acq
+  top_acq_abort (smallest; main not run): an abort that lands before the engine has taken the
+  job (here during the descriptor read-out) gives its STATUS 5 record's first beat four cycles
+  after the register answer of the JQ_ABORT write, not five as the job queue chapter (host
+  rules, Abort) states with the request cycle defined as the cycle of the register answer.
+  The queue acts on the abort in the register block's decode cycle, one cycle before its
+  answer (``abort_req_o`` of acg_jobq_regs, from the write decode in its H_IDLE state,
+  rtl/jobq/acg_jobq_regs.sv line 214; taken by acg_jobq_run's ``abort_hit``, line 133, which
+  also withdraws ``job_valid_o``, line 338). Everything else of the case passes: the offer is
+  withdrawn, no engine read command, only the two START words read again, the record's
+  fields (STATUS 5, JOB_ID, START_SIDX, the rest 0). Either the chapter's latency or the
+  register decode has to change by one cycle.
 
 - test_top_pwr, state of the runs on the integrated design (CI pre-check on a clean clone,
   ``make test``, smallest configuration and the main-configuration idle quiesce and test-mode
@@ -201,12 +217,20 @@ Missed targets and measured weaknesses
   synchronization scale from LI/LQ after the epoch's update, detectors held while disabled,
   the false-lock window running whatever FL_EN, symbol and block alignment epochs); the
   formats chapter does not state them yet.
-- Acquisition engine, last pass: the search after the last pass takes N + 8 B + 8 S / 4 + 32
-  + 9 = 265 cycles (main; was 327): the scan of the pass buffer (N) is not overlapped, and the
-  merge (8 B + 8 S / 4 + 32 = 128 cycles) meets the chapter's merge budget only with the
-  scan counted apart (the chapter now lists both). Busy measured on prebuffered dwells only:
-  92.9% on 64 blocks and 98.0% on 240 blocks (15 ms of 4.092 Msps data: the sample buffer
-  holds 16 ms, so a 20 ms dwell runs only real-time bound, with waits), test_acq.
+- Acquisition engine, last pass: the search after the last pass is not overlapped: at least
+  N + S + 9 cycles, plus the cycles its candidates need (acquisition chapter, peak search).
+  A job's first DL + 1 = 4 steps are filtered with FLOOR (0 by default), so a one-pass job
+  searches its pass with every cell of those steps a candidate: test_acq acq_meas (main, one
+  64-block pass) measured CYC_JOB 8,831 for CYC_BUSY 8,192, busy 92.8% (92.9% with the
+  earlier top-eight search); acq_meas3 (main, three Doppler passes of 1 ms coherent, four
+  non-coherent, samples buffered) CYC_JOB 25,605 for CYC_BUSY 24,576, busy 96.0%, SRCH_STALL
+  53; test_top_acq top_acq_busy (the same one-pass job through the job queue) 92.5% main,
+  92.6% smallest. The main figures were measured before the search's last pipeline stage
+  (one more cycle a search); test_acq acq_meas (8,832) and acq_meas3 (25,606, 96.0%) main
+  were rerun after it. The worst case of a pass (every cell a candidate and inserted one by one) is about
+  N S B + S + 9 = 16,409 cycles (main); it needs MAG values rising along the visiting order
+  (test_acq acq_stall). Busy measured on prebuffered dwells only (the sample buffer holds
+  16 ms, so a 20 ms dwell runs only real-time bound, with waits).
 - Acquisition map dump: a dump reads S (N / 4) (1 + B) = 4,608 cycles (main) at the ring-2
   record rate, one beat a cycle, so any ring-2 stall drops records. The dump is off the busy
   path, but it still costs a job time where it cannot overlap: passes shorter than a dump (36
@@ -230,8 +254,18 @@ Missed targets and measured weaknesses
   computed cell (also invalid cells and the verification pass); verification ties at ph = 0
   follow the candidate order; a list with fewer than eight valid cells is not specified and
   not tested; the peak group's code overrides are checked only for the job's own code source.
-- Job queue: abort_o rises only once the engine has taken the job (a job being read out is
-  handed to the engine first and aborted there); busy_o timing, register access times,
+- Acquisition unit test acq_group_modes fails in the main configuration (passes in the
+  smallest): its GROUP 4 job asks for more phases than the C/A code period has, so the model
+  refuses it (STATUS 7) and the test's own check of its stimulus fails; beside it
+  ACQ_SRCH_STALL reads the stall count of the previous job (40) after that refused job while
+  the record's SRCH_STALL is 0 (the register takes the search's raw count, not the result's
+  field). Neither check involves the secondary code.
+- Job queue: an abort before the engine has taken the job (start cycle, descriptor read-out,
+  offer) ends it in the queue with a STATUS 5 record; an abort during the read-out is driven by
+  test_jobq (jobq_cancel_abort) and at the top level (top_acq_abort, the read-out probed); an
+  offer that waits several cycles for the engine (never at the top
+  level, where the engine is idle whenever the queue offers) is withdrawn by the abort, which
+  the engine's own handshake assertion would flag; busy_o timing, register access times,
   JQ_HO_LAT and a handover answer with a wrong JOB_ID are not tested; resets under traffic
   never fell with a handover outstanding.
 - ``make test-long`` (test_top_ho's main cases), one run each on a shared machine with the
@@ -502,35 +536,48 @@ Missed targets and measured weaknesses
 
 - Acquisition engine timing (``make synth SYN_CFG=main SYN_UNITS=<unit> SYN_CORES=2``, one
   submodule at a time, floorplan stage, slow corner): the input reader (acq_rd) 33,815 cells,
-  2,689 flops, core +592.6 ps; one sorted list of the search at the widest key (acq_top8,
-  ``acg_acq_top8`` with KEY_W 63, the list of which the search holds 149: 128 bin lists of
-  48-bit keys, 16 section lists, 4 group lists and the job list) 4,440 cells, 512 flops,
-  core +1,329.5 ps; one section (acq_sec) 9,103 cells, 247
+  2,689 flops, core +592.6 ps; one section (acq_sec) 9,103 cells, 247
   flops, core +1,178.4 ps; one section's bin rotations (acq_rot) 22,816 cells, 800 flops,
   core +932.2 ps; the code chain (acq_code: 16 feeders, holding registers, secondary
   wipe-off) 168,747 cells, 14,120 flops, core +812.9 ps; the control (acq_ctl, with the
   pass-command builder and the secondary-index additions) 48,480 cells, 5,816 flops, core
   +805.6 ps; the data block (acq_blk) 10,783 cells, 2,293 flops, core +1,161.6 ps; the
   handover trackers (acq_ho) 13,379 cells, 730 flops, core +831.9 ps; no failing path in
-  what was run.
+  those runs (the search, acq_peak, below). The earlier search's sorted list (acq_top8) is
+  gone with that search.
   The whole engine was not run (about 16 x 32,000 cells for the sections and rotations
   alone; the bin mixer as one unit spent over an hour in technology mapping on the shared
   machine and was stopped, hence acq_rot).
-- Acquisition search (acq_peak) not timed: its run (``make synth SYN_CFG=main
-  SYN_UNITS=acq_peak SYN_CORES=2``) was stopped after 37 minutes of Yosys, 16 of them in
-  technology mapping (ABC) on a machine loaded about five times over, at 3.6 GB, to let the
-  other units through. Only its sorted list is timed (acq_top8 above); its bin and group
-  merge multiplexers (64 and 32 entries of each section's or group's lists), sums, map dump
-  and verification winner are not. The verification winner (best of the three candidate
-  cells of a word against the kept best) was changed from a chain of three 32-bit compares
-  to one level of six parallel compares, by the 409.2 MHz budget alone, without a measured
-  failing path (test_acq passes on both configurations). Splitting the search for
-  synthesis (one section's lists and sums as a module) is not done.
-- Acquisition post-integrator (acq_pi) not timed: its run (``make synth SYN_CFG=main
-  SYN_UNITS=acq_pi SYN_CORES=2``) was stopped after 21 minutes of Yosys, 17 of them in
-  technology mapping (ABC, unfinished), at the end of the working time; an earlier run was
-  stopped after 5 minutes. Its read-modify-write paths (RAM read data through the bank
-  select, the 17-bit saturating additions, magnitude and non-coherent sum) are unchecked.
+- Acquisition search (acq_peak, ``make synth SYN_CFG=main SYN_UNITS=acq_peak SYN_CORES=2``,
+  floorplan stage, slow corner), the distinct peak list: 113,709 cells, 11,958 flops, core
+  -14.1 ps, one failing endpoint (-127.7 ps before the floorplan's repair): the read request
+  ``rd_o``, from the read data ``rd_word_i`` through the step-threshold compare, the choice of
+  the section to queue and the end of the word (the next word is read in the cycle the
+  presented one is used), each port with its 20% delay. Not fixed: registering the read
+  decision needs a capture register for the presented word (or a second held word on the
+  post-integrator's read port) so that the next read depends on flops only. A first run
+  (before the used-word register took the presented word in every presented cycle and before
+  the half-section stage of the sums and bests) gave 115,627 cells, 9,648 flops and core
+  -418.7 ps before repair at 5,167 endpoints (the section-best tree and the fan-out of the
+  word's end into the used-word register's enables). The target of at most 60,000 cells is
+  missed by almost a factor of two: a generic Yosys statistic of the module (``synth -run
+  begin:fine``) shows 330 comparisons of 32 bits (128 step-threshold compares, 128 in the
+  section-best trees and their registers, 64 in the inserter's candidate lanes, the rest in
+  the fold and the verification winner), 128 of 13 bits (bin zone), 21 multi-operand sums
+  (the per-section and per-word noise sums) and the used word's 4,096 MAG bits in flops; each
+  comparison maps to a parallel-prefix carry chain. What would bring it within the target is
+  not built: a scan of half a word a cycle (halving the S x B comparators and sums, one more
+  cycle a step), candidate lanes of B / 2, and the sums and bests taken from the read port
+  without the used-word register.
+- Acquisition post-integrator (acq_pi) not timed as a whole: earlier runs sat in technology
+  mapping for over 20 minutes; a run this time was ended after 7 minutes, still in Yosys's
+  techmap, when its shell was restarted. Synthesis split: one section's banks and
+  read-modify-write pipeline are the module ``acg_acq_pi_sec`` (16 instances in
+  ``acg_acq_pi``, which keeps the shared stage control, bank requests and clamp flags) and
+  its own unit, ``make synth SYN_CFG=main SYN_UNITS=acq_pi_sec SYN_CORES=2``: 30,919 cells,
+  4,838 flops, 76 RAM macro tiles, core +992.5 ps (floorplan stage, slow corner; a few
+  minutes of Yosys). The shared control of ``acg_acq_pi`` (stage registers, bank request
+  decode) is not run on its own.
 
 Software header against the RTL
 -------------------------------

@@ -29,7 +29,10 @@ Function
   one block to the next (same thesis, section 4.4.1). With SEC_EN each section wipes its
   feeder's samples by the secondary chip of their primary period (formats chapter, section
   *Acquisition engine*, secondary code), so a coherent interval may span several primary
-  periods of a pilot code.
+  periods of a pilot code. Each code group has its own secondary code, length and start chip
+  (group 0 from the descriptor and ACQ_SEC_CODE 0, group g >= 1 from ACQ_SEC_CFG g and
+  ACQ_SEC_CODE g), so one job can search groups of satellites with different secondary codes
+  (E1-C, L5-Q and E5a-Q).
 * Sections: ``acq_sections`` x ``acq_taps`` taps; each section produces one partial
   correlation (the sum of ``acq_taps`` sample-by-chip products) a cycle. Grouping: one code
   over all phases of all sections, or up to ``acq_sections`` codes over ``acq_taps`` phases
@@ -39,10 +42,10 @@ Function
 * Post-integrator: coherent accumulation per phase and bin over the coherent interval, then
   amplitude detection and non-coherent accumulation; two pass buffers, so one pass computes
   while the previous one is searched and dumped.
-* Peak search: top-eight list (bin lists merged into section lists, section lists into the
-  job list through four group lists after the pass), noise floor sum,
-  detection by a ratio to the floor, confirmation by an automatic verification dwell around
-  the peak.
+* Peak search: the distinct peak list L of the job (at most eight entries, no two in one
+  exclusion zone), built from the cells at or above each step's threshold in visiting order
+  (section *Peak search* below), the group bests, the noise floor sum, detection by a ratio to
+  the floor, confirmation by an automatic verification dwell around the peak.
 * For a confirmed peak with handover: the most recent code epoch start of the peak that is
   still in the buffer, tracked incrementally as the writer advances, with the peak's carrier
   word and the aided code step, for the job queue's handover request.
@@ -65,18 +68,21 @@ acg_acq_blk          double-buffered data block (N complex 4-bit samples) with t
                      ``theta1``; swaps when the computing block ends and the next one is full
 acg_acq_code         S code feeders (``acg_code_feed``), the code holding registers (N replica
                      samples each, one shift a cycle), the secondary-code wipe-off (a copy
-                     of each feeder's position and its secondary index) and the feeders'
-                     code-RAM arbiter
+                     of each feeder's position, its secondary index and the chips of the
+                     present and next index, renewed by one shared round-robin lookup into
+                     the group's code row) and the feeders' code-RAM arbiter
 acg_acq_sec          one section: N products of a 4-bit sample by a replica sign, pipelined
                      adder trees for I and Q (one partial correlation a cycle)
 acg_acq_bin          bin phases ``beta * theta1`` and the S x B rotations with the 64-entry table
 acg_acq_pi           post-integrator: per section two parity banks per pass buffer (main), the
                      read-modify-write pipeline, the search read port
+acg_acq_pi_sec       (in acg_acq_pi) one section: its banks and read-modify-write pipeline, its
+                     search read data; a synthesis unit of its own (acq_pi_sec)
 acg_acq_post         post-integrator, pass search and map dump, and the pass-buffer read port
                      they share (the search first)
-acg_acq_peak         pass search: per-section top-eight and noise sums over valid cells, merge
-                     into the job's list in two levels (four group lists, main); it ignores
-                     MAP_DUMP (the map is acg_acq_dump's)
+acg_acq_peak         pass search: step filter against the step threshold, candidate queue,
+                     inserter of the distinct peak list, threshold FIFO, noise sums, section
+                     and group bests; it ignores MAP_DUMP (the map is acg_acq_dump's)
 acg_acq_dump         map dump of one search pass: reads one section's words, four (one record)
                      every 1 + B cycles, section after section, pausing while the search holds
                      the read port
@@ -88,9 +94,10 @@ acg_acq_pseq         (in acg_acq_ctl) pass and search sequencing: pass buffers, 
                      bookkeeping, the search passes' window and carrier recurrences, the pass
                      and search commands
 acg_acq_jset         (in acg_acq_ctl) job checks, derived sizes (LC, DS, NW, G N, pass count),
-                     N mod LC and G N mod LC, the MP mod LC count
-acg_acq_pcmd         (in acg_acq_ctl) pass-command builder: section feeder starts, one section
-                     a cycle, the group's code overrides
+                     N mod LC and G N mod LC, the MP mod LC count; per code group SL,
+                     SEC_START and the quotients modulo SL
+acg_acq_pcmd         (in acg_acq_ctl) pass-command builder: section feeder starts and their
+                     secondary indices, one section a cycle, the group's code overrides
 acg_acq_fin          (in acg_acq_ctl) noise and ratio divisions (one ``acg_div``), carrier
                      words of the peaks, verification start phases, HO_STEP product
 acg_acq_regs         engine registers
@@ -102,8 +109,11 @@ Internal interfaces (``rtl/acq/acg_acq_pkg.sv``):
   datapath is idle): band, first input sample, decimation residue and step, carrier word,
   bin step, RQ_SHIFT, COH, NONCOH, pass buffer, one ``acg_feed_init_t`` per section (code
   fields with the group's overrides, SPC and the section's first replica sample) and the
-  secondary code (``acg_acq_sec_t``: SEC_EN, SL, the 128 code bits and each section's
-  secondary index of its first replica sample).
+  secondary code (``acg_acq_sec_t``: SEC_EN; the job's latched code rows, 128 bits per code
+  group; per section its code group, that group's SL and the secondary index of its first
+  replica sample). The code rows are the control's per-job latch, unchanged from the job's
+  acceptance to its result, so the code chain reads them during the pass instead of copying
+  them.
 * Datapath result: ``pass_done`` (one cycle, after the pass's last partial correlation) with
   the reader's end state (next input sample and residue after the last dump), ``overrun``
   (one cycle: a word with overrun was read; the job ends with STATUS 6), ``wait`` (level:
@@ -131,9 +141,12 @@ the writer's ``wr_sidx`` of the job's band in the accepting cycle). The job chec
 cycles (``acg_acq_jset``); a refused job gives its STATUS 7 result in the next cycle without
 any read command. Then ``N mod LC`` and ``G N mod LC`` are formed by restoring subtraction (7
 cycles main, 3 smallest), and MP mod LC is counted (``N mod LC`` added once per block of a pass, one block a
-cycle, with a conditional subtraction) while the first pass runs. Beside them the quotients
-``N div LC`` and ``G N div LC`` modulo SL (SEC_LEN, 1 without SEC_EN) come from the restoring
-steps' quotient bits, and ``floor(MP / LC) mod SL`` from the MP count's wraps.
+cycle, with a conditional subtraction) while the first pass runs. Beside them, for every code
+group g, the quotients ``N div LC`` and ``G N div LC`` modulo SL_g (the group's SEC_LEN, 1
+without SEC_EN) come from the restoring steps' quotient bits (one conditional subtraction of
+SL_g per step and group), and ``floor(MP / LC) mod SL_g`` from the MP count's wraps (one per
+block and group): S small reductions each, no divide. The secondary check (SEC_START_g >=
+SL_g for a group g < NG, STATUS 7) is one of the job checks.
 
 Passes. Pass p (``p = d NW + w``) uses pass buffer ``P0 xor (p mod 2)``, where ``P0`` is the
 buffer after the previous job's last search pass (0 after reset), so a job starts in the buffer
@@ -142,11 +155,14 @@ that the previous job's last map dump does not read. The pass-command builder
 one section a cycle (``u = u_prev + (N mod LC)``, one conditional subtraction) while the
 previous pass computes, and holds the command; the window start advances by ``G N mod LC`` and
 the carrier word by ``B DOP_STEP`` (no multiply, no modulo operator). The secondary index of
-each first replica sample follows the same recurrences: the window's index advances by ``(G N
-div LC) mod SL`` plus one if the window start wraps past LC, a section's by ``(N div LC) mod
-SL`` plus one if its start wraps (one conditional subtraction of SL each); the verification
-pass's index is that of ``PHASE_START + ph - 1`` (SEC_START - 1, SEC_START or SEC_START + 1
-modulo SL) plus ``floor(MP / LC) mod SL`` plus the wrap of U0. A pass is issued as soon
+each first replica sample follows the same recurrences, per code group g: the window's index
+of every group (S registers, each from SEC_START_g at window 0) advances by ``(G N div LC) mod
+SL_g`` plus one if the window start wraps past LC, a section's by ``(N div LC) mod SL_g`` plus
+one if its start wraps (one conditional subtraction of SL_g each, the group's terms selected
+by the section being built); the verification pass's index is that of ``PHASE_START + ph -
+1`` in the best entry's group g (SEC_START_g - 1, SEC_START_g or SEC_START_g + 1 modulo
+SL_g) plus ``floor(MP / LC) mod SL_g`` plus the wrap of U0, and every section runs that
+group's code row and SL_g. A pass is issued as soon
 as the datapath is ready and its buffer is free: with ``split_pbuf`` the search of pass p - 2
 is done (the search of pass p - 1 may run) and no dump reads the buffer, otherwise every
 earlier search is done and no dump runs, so a search or a dump never overlaps a computation of
@@ -165,14 +181,14 @@ Confirmed: the writer index is taken, the control waits until the trackers' posi
 checks HO_VALID and gives the result. Overhead after the last search: about 75 cycles without
 verification, about 120 cycles plus the verification pass with it.
 
-Result fields. STATUS 0 and 1: the search's best entry with its CAR_FW and RATIO, the top-eight
-list, NOISE, SAT, NC_SAT; no handover values (HO_VALID 0, values 0). STATUS 2: the best peak
-fields of the verification cell (SECTION stays the code group of the search's best entry), the
-group's code in HO_MEM_SLOT, HO_L2_INIT and HO_L2_OUT (memory code: slot MEM_SLOT + g and the
-descriptor's LFSR 2 fields; dual LFSR: MEM_SLOT and, for g >= 1, ACQ_GRP_L2 g), and with
-HO_VALID the start values (otherwise HO_SIDX, HO_CP_FRAC, HO_STEP and HO_FW are 0). STATUS 5,
-6 and 7: STATUS, START_SIDX, CYC_BUSY, CYC_JOB and BLOCKS only; every other field is 0. The map
-dump covers the search passes, not the verification pass.
+Result fields. STATUS 0 and 1: the search's best entry with its CAR_FW and RATIO, the list L
+with PEAKS, the group bests, SRCH_STALL, NOISE, SAT, NC_SAT; no handover values (HO_VALID 0,
+values 0). STATUS 2: the best peak fields of the verification cell (SECTION stays the code
+group of the search's best entry), the group's code in HO_MEM_SLOT, HO_L2_INIT and HO_L2_OUT
+(memory code: slot MEM_SLOT + g and the descriptor's LFSR 2 fields; dual LFSR: MEM_SLOT and,
+for g >= 1, ACQ_GRP_L2 g), and with HO_VALID the start values (otherwise HO_SIDX, HO_CP_FRAC,
+HO_STEP and HO_FW are 0). STATUS 5, 6 and 7: STATUS, START_SIDX, CYC_BUSY, CYC_JOB and BLOCKS
+only; every other field is 0. The map dump covers the search passes, not the verification pass.
 
 Abort and overrun. ``abort_i`` during a job (not in the result cycle) aborts the datapath and
 the search; a datapath overrun aborts the search (the datapath drops its pass itself). The
@@ -186,10 +202,22 @@ Cycle counters. CYC_BUSY counts the job's cycles with ``pi.valid`` (BLOCKS x N f
 job, asserted); CYC_WAIT the cycles with the reader's ``wait``; CYC_JOB the cycles after the
 accepting cycle up to the cycle before the result, less CYC_WAIT.
 
-Settings latched per job. ACQ_GRP_L2, ACQ_SEC_CODE and ACQ_CAR_AID are latched in the cycle
-that accepts a job; the job's pass commands, its result and HO_STEP use the latched values, so
-software may write them for the next job while a job runs. One secondary code serves every
-code group of a job.
+Settings latched per job. ACQ_GRP_L2, ACQ_SEC_CODE (all groups), ACQ_SEC_CFG, ACQ_CAR_AID,
+ACQ_PEAK_CFG and ACQ_PEAK_FLOOR are latched in the cycle that accepts a job; the job's checks,
+pass commands, its search, its result and HO_STEP use the latched values, so software may
+write them for the next job while a job runs.
+
+Secondary-code wipe-off in the code chain. A section's secondary index changes only when its
+replica position wraps from LC - 1 to 0, at most once every LC >= 32 shifts. Each section keeps
+the chip of its present index and of the next one; the feeder's sample is wiped by the present
+chip (one flop on the feeder path), and at the wrap the next chip becomes the present one. One
+lookup shared by all sections reads, for one section a cycle in round robin, the section's
+group row of the job's codes (an S:1 multiplexer of 128 bits) and both chips (two 128:1
+multiplexers); it renews a section within S <= 16 cycles, so before its next wrap (asserted:
+no shift uses a chip the lookup has not read, no wrap finds its next chip stale). A result is
+not written in a cycle in which that section wraps. After a pass command the code chain is
+ready when the feeders are and, with SEC_EN, the lookup has visited every section (at most S
+cycles, overlapped with the feeders' start).
 
 Ports
 -----
@@ -206,7 +234,8 @@ job_ready_o         out  1                              engine idle
 job_i               in   ``acg_acq_job_t``              descriptor fields (job queue chapter)
 abort_i             in   1                              abort the running job
 res_valid_o         out  1                              job finished (valid only)
-res_o               out  ``acg_acq_res_t``              status, best peak, top eight, noise,
+res_o               out  ``acg_acq_res_t``              status, best peak, list L and PEAKS,
+                                                        group bests, SRCH_STALL, noise,
                                                         handover start values, cycle counters
 map_o               out  ``acg_rec_beat_t``             correlation-map dump records (DMA ring 2)
 reg_req_i           in   req_t                          register port, 0x70000 .. 0x77FFF
@@ -234,7 +263,15 @@ integration memory  per section: 2 pass buffers x taps      16 x 2 x 128 x 8 x 6
                                                                                     each bank)
 data block          2 x taps x complex sample               flops                   flops
 code holding regs   sections x taps samples                 flops                   flops
-peak lists          sections x 8 entries, merged list       flops                   flops
+secondary codes     registers: S groups x 128 bits and      main 2,048 + 210 flops  256 + 14
+                    SEC_CFG (7 + 7 bits, g >= 1); per-job   each (registers, latch) flops each
+                    latch of the same; code chain: per      code chain 16 x 16
+                    section group, SL, index, two chips,    flops; one 16:1 x 128
+                    two flags; one shared lookup            and two 128:1
+                                                            multiplexers
+peak list           8 entries, candidate queue of 2 section flops                   flops
+                    entries, threshold FIFO of 4, section
+                    and group bests
 =================== ======================================= ======================= ==============
 
 Throughput and busy budget
@@ -250,14 +287,9 @@ Throughput and busy budget
 * Overheads that are not overlapped: the code feeders' start (fast-forward to the sweep's
   first phase: at most 1,283 cycles for a 10,230-chip code, 132 for C/A), the first chain
   preload (``acq_taps`` = 128 cycles), the pipeline fill (about 40 cycles) and the last pass's
-  search: its scan of the pass buffer (N = 128 cycles, one word of B cells a cycle per
-  section) and its peak merge (bin lists into section lists, 8 B = 64 cycles; section lists
-  into four group lists, 8 S / 4 = 32 cycles; group lists into the job list, 32 cycles; 128
-  cycles in all), 265 cycles with the pipeline stages (main). Block loads, later chain
-  preloads, pass buffer clears and the searches of earlier passes overlap computation. The
-  scan of the last pass was not counted in an earlier version of this budget; with it the
-  overlap argument is unchanged (one search per job is exposed, not one per pass) and the
-  examples below still meet the target.
+  search (section *Peak search*: at least N + S + 9 = 153 cycles, main, plus the cycles its
+  candidates need). Block loads, later chain preloads, pass buffer clears and the searches of
+  earlier passes overlap computation: one search per job is exposed, not one per pass.
 * Example, GPS C/A, SPC = 2 (2,046 phases in one pass of 2,048), 8 bins, 20 ms of data:
   40,920 compute cycles and about 570 overhead cycles: 98.6% busy. Example, GPS L5, SPC = 2,
   a 2,048-phase window per pass, 2 ms of data per pass, 10 passes: 409,200 compute cycles
@@ -275,6 +307,65 @@ Throughput and busy budget
   read-modify-write), so a pass ends with a search of 2 x 64 x 4 entries; the 90% target is
   the main configuration's.
 
+Peak search
+-----------
+
+``acg_acq_peak`` builds the distinct peak list L, the group bests and the noise sums of a job
+(formats chapter, sections *Peak list and noise* to *Distinct peak list L*) from the pass
+buffer after each search pass's last write (``pi_done``): the choice of a scan after the pass,
+not of a selection while the post-integrator writes the last non-coherent sums, keeps the
+post-integrator free of back-pressure; with ``split_pbuf`` the scan of pass p overlaps the
+computation of pass p + 1, so only the last pass's search adds to the job's cycles.
+
+* Step filter. A search word (phase j of every section, S x B cells) is read when the previous
+  one is used; the pass buffer holds it on the read port until the next read. Each valid cell
+  is compared with the step threshold T_t (S x B comparators); the sections with candidates
+  go, in section order, one a cycle, into the candidate queue as section entries (B MAG
+  values, candidate mask, phase, group; a marker entry for a step without candidates; the
+  step's last entry flagged). A step is used when its last entry is queued: one cycle for a
+  step with at most one section of candidates.
+* Threshold FIFO (``acg_fifo_sync``, DL + 1 = 4 entries). When the inserter releases a step's
+  last entry, ``max(FLOOR, MAG of L[7])`` (0 while L has fewer than eight entries) of the list
+  as that entry left it enters the FIFO. The job's first DL + 1 steps are filtered with FLOOR;
+  step t >= DL + 1 takes the FIFO's head, which is the value after step t - 1 - DL, so the
+  list does not depend on timing. At most DL + 1 values are ever held (asserted).
+* Inserter. It holds one section entry. In each cycle every remaining candidate of the entry
+  is decided against L as it stands (zone test against the eight entries: same group,
+  ``|ph_c - ph_e| <= ZC``, ``|x_c - x_e| <= ZB``; key compares; B x 8 of each): the
+  candidates before the first one L takes are dropped, as the sequential rule would drop them
+  against the same list, and that one is inserted (the entries of its zone, or L[7] when L is
+  full and no entry shares its zone, are removed; the kept entries keep their order and the
+  candidate goes after those that beat it). The entry is released in the cycle in which no
+  candidate remains, and the next one is taken from the queue in the same cycle.
+* Stall. The scan waits when the candidate queue is full or the step's threshold is not yet
+  in the FIFO; never is a candidate dropped for room. SRCH_STALL (record beat 6, register
+  ACQ_SRCH_STALL, full count) counts the cycles in which a presented search word waits.
+* Sums and bests. Every used search word goes through a register (loaded in each cycle the
+  word is presented, so that its enable is a flop), then the sums and best cells of each half
+  of a section's bins, the section sums, the sum over the sections, SUM (two 32-bit halves)
+  and CNT; the word's best cell per section (lower b on equal MAG) replaces the section's best of the pass when its MAG is
+  strictly larger (later steps have the higher phase). After the pass's drain, S cycles fold
+  section s's best into BEST[s >> GROUP] and into the job's best entry (full key compare: the
+  earlier pass wins a tie). The job's best entry gives detection, RATIO and the verification's
+  code group; the verification search (three words of section 0) is unchanged.
+
+Cycle counts (main, S x B = 128 cells a step; smallest 8):
+
+* A pass: N steps; at least one cycle per step, one more cycle per further section entry of a
+  step and per further insertion within an entry; then up to 6 cycles of drain (register,
+  three sum stages, carry) and S fold cycles: at least N + S + 9 = 153 cycles (main; 75
+  smallest; counted from the RTL's stages) from
+  the command to ``srch_done``.
+* Worst case: every cell a candidate and every candidate inserted one by one, S x B cycles a
+  step, about N S B + S + 9 = 16,409 cycles a pass (main; 523 smallest). The queue holds two
+  section entries (S B cells); the scan then waits on the queue, and those cycles are
+  SRCH_STALL.
+* The job's first DL + 1 = 4 steps are filtered with FLOOR (0 by default): every valid cell is
+  a candidate; each non-empty section entry takes at least one cycle (the dropped candidates
+  of an entry cost nothing), so such a step takes S cycles plus its insertions beyond the
+  first one of each entry. Afterwards the threshold is the eighth distinct peak's MAG and few
+  cells pass it. Measured figures: acquisition chapter, status, and the README.
+
 Map dump
 --------
 
@@ -282,8 +373,8 @@ A search pass of a job with MAP_DUMP sends S N / 4 records on ring 2 (formats ch
 correlation-map dump). When the search of the pass is accepted, ``acg_acq_dump`` takes the pass
 buffer and reads it one section's words at a time, four (one record) every 1 + B cycles, the
 rate at which a record's 1 + B beats leave: S (N / 4) (1 + B) = 4,608 cycles a pass (main; 160
-smallest). The search has the read port first: while it reads (its scan, N + 3 cycles) the
-dump pauses, and records never come closer than 1 + B cycles. Ordering and hazards:
+smallest). The search has the read port first: while it reads (its scan, at least N + 1
+cycles, longer while it waits on its candidate queue) the dump pauses, and records never come closer than 1 + B cycles. Ordering and hazards:
 
 * The search of a pass with MAP_DUMP waits while the previous pass's dump runs (one dump at a
   time); the verification search, and any search without MAP_DUMP, runs during a dump.
@@ -296,10 +387,10 @@ dump pauses, and records never come closer than 1 + B cycles. Ordering and hazar
   (smallest) the verification pass, or the next job's first pass, waits for the dump.
 * Order the host sees for a job with MAP_DUMP (main): the result record on ring 1 and the
   job-done interrupt come from the result; the last pass's last map record leaves the engine
-  later: the dump starts after the search's scan (N + 3 cycles) and takes S (N / 4) (1 + B)
-  cycles, while the search's merge and the final computations take about 215 cycles without
-  verification, so the last record leaves about 4,500 cycles after the result (4,537
-  measured, main; later if searches of the next job hold the read port; with verification the
+  later: the dump starts after the search's scan (at least N + 1 cycles) and takes S (N / 4)
+  (1 + B) cycles, while the search's drain and fold and the final computations take about 100
+  cycles without verification, so the last record leaves about 4,500 cycles after the result
+  (4,537 measured, main, with the earlier search; later if searches of the next job hold the read port; with verification the
   dump runs beside the verification pass). Software knows that a job's dump is
   complete when ACQ_MAP_DONE shows the job's JOB_ID with PASS equal to its last search pass
   (or a later dump): every record of the job has then been offered to ring 2's staging, which
@@ -394,6 +485,35 @@ MAP_DUMP; its last record 4,537 cycles after the result, the next job accepted 5
 the result); 328 of 2,048 records dropped at a staging whose drain stopped for 3,000 cycles;
 smallest 90.0% and 89.7% (the last record 38 cycles after the result).
 
+Secondary code per code group: the registers ACQ_SEC_CODE g w and ACQ_SEC_CFG
+g, their per-job latch, the per-group job check, the per-group quotients and recurrences in
+``acg_acq_jset``, ``acg_acq_pseq`` and ``acg_acq_pcmd``, the best group's terms for the
+verification pass, and the round-robin chip lookup of the code chain. ``make lint`` and
+``make elab`` pass on both configurations; ``test_acq`` on both configurations with the
+per-group model: ``acq_sec`` (one 13-chip code in group 0, the other groups on the reset
+ACQ_SEC_CFG) and ``acq_sec_groups`` (two code groups with a 13-chip and an 11-chip code, and
+the codes exchanged) pass bit for bit, as does every other case but ``acq_group_modes`` main
+(known issues: its stimulus, not the secondary code). Cost against the previous single code:
+the registers and the per-job latch each grow by 15 x 128 + 15 x 14 bits of flops (main); the
+control's per-group terms (SL, SEC_START, the three quotients modulo SL, the window's index)
+and the pass command's per-section SL and window indices add about 1,000 flops and S copies
+of the 8-bit conditional subtractions; the code chain replaces its copy of the 128-bit code
+and 16 per-section 128:1 multiplexers by 16 x 16 flops, one shared 16:1 x 128 multiplexer and
+two 128:1 multiplexers, so no 128-bit multiplexer per section sits on the feeder path (a copy
+of each section's group row would have cost 2,048 flops and 16 x 128-bit 5:1 multiplexers).
+Not yet synthesized.
+
+Distinct peak list (``acg_acq_peak``, section *Peak search*): ``test_acq`` with the model's
+list, group bests, PEAKS and SRCH_STALL: all 24 modules pass on both configurations.
+Measured: one
+64-block pass, main CYC_JOB 8,832 for CYC_BUSY 8,192, busy 92.8% (smallest 93.6%); three
+Doppler passes (acq_meas3) main CYC_JOB 25,606 for 24,576, 96.0%, SRCH_STALL 53 (smallest
+95.3%); top_acq_busy main 92.5%, SRCH_STALL 57, smallest 92.6% (one pipeline stage before the
+final search); 240 blocks (acq_meas_long) main 97.9%; with the map dump (acq_map_full) main
+94.2% with the verification and 94.1% without it, smallest 89.6% and 89.8%. Synthesis: acq_peak 113,709 cells (target at most
+60,000: missed), core -14.1 ps on the read request port path; acq_pi_sec 30,919 cells, core
++992.5 ps (known issues).
+
 Top level (``test_top_acq``, case ``top_acq_busy``): one compute-bound job through the job
 queue's descriptor ring with its samples buffered first (64 blocks, GPS C/A code at a test
 chip rate of 10.225 Mcps on a 20.46 Msps band, SPC 2), the ring-1 record bit-exact against the
@@ -404,6 +524,8 @@ models: main 2,048 partial correlations per busy cycle, CYC_BUSY 8,192 of CYC_JO
 Synthesis (``make synth SYN_CFG=main``, floorplan-stage timing): the engine's submodules are
 make synth units, a repeated one once (one section ``acg_acq_sec``, one section's bin
 rotations ``acg_acq_rot``, the post-integrator, the search, the reader, the code chain, the
-control, the trackers, the data block). Run so far: the section, the rotations, the code
-chain, the control, the data block and the trackers, with positive slack at 409.2 MHz; the others are not
-yet run (figures in the README's Synthesis table and the known issues).
+control, the trackers, the data block; the post-integrator by one section, acg_acq_pi_sec).
+Run so far: the section, the rotations, the code chain, the control, the data block, the
+trackers and the post-integrator section with positive slack at 409.2 MHz; the search with
+one failing port path (-14.1 ps); the post-integrator whole is not run (figures in the
+README's Synthesis table and the known issues).

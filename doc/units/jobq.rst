@@ -21,7 +21,8 @@ Function
 * Start: the chosen descriptor's fields go to the engine (``acg_acq_job_t``); VALID clears
   and the entry's state becomes RUNNING.
 * Result: the engine's result, completed with JOB_ID and the handover result, becomes the
-  8-beat acquisition result record on ring 1; JOB_DONE event; JOB_ERR event for statuses 4 to
+  acquisition result record of 8 + ceil(S / 2) beats (main 16, smallest 9) on ring 1; JOB_DONE
+  event; JOB_ERR event for statuses 4 to
   7.
 * Handover: a confirmed peak of a job with HO_EN becomes an ``acg_ho_req_t`` (channel
   chapter) with the job's template, band, code fields and the engine's start values; the
@@ -130,7 +131,7 @@ acg_jobq_ent       entry table: per entry state, PRIO, age rank (sequence number
 acg_jobq_sel       pipelined comparator tree over the JQ_DEPTH entries
 acg_jobq_run       run sequencer: descriptor read-out into ``acg_acq_job_t``, job handshake,
                    abort, result capture, handover request and answer, record beats, events
-acg_jobq_rec       record formatter (combinational): the 8 beats of the acquisition result record
+acg_jobq_rec       record formatter (combinational): the 8 + ceil(S / 2) beats of the result record
 acg_jobq_regs      descriptor windows (RAM access with read-modify-write for byte strobes), global
                    registers, counters, RAM clear after reset
 ================== ==============================================================================
@@ -169,11 +170,29 @@ Host rules (register access answers):
   submit (indeed any descriptor write) answers err = 1.
 * Cancel (JQ_CANCEL): a PENDING entry becomes EMPTY without a record; the request is ignored
   (answered OKAY) for an entry in another state.
-* Abort (JQ_ABORT): if the running job is in the named entry, the queue raises ``abort_o``
-  from then until the engine's result (if the job is still being read out or offered, it is
-  handed to the engine first and aborted there); the engine ends the job with STATUS 5 and the record
-  is written as usual. An abort that names another entry, or arrives after the engine's result,
-  is ignored.
+* Abort (JQ_ABORT): aborts the running job if it is in the named entry, from the start cycle
+  (the cycle in which the entry leaves PENDING) to the engine's result. It takes effect in the
+  cycle of the request (the cycle of its register answer, or a cycle of the quiesce abort):
+
+  - Before the engine has taken the job (start cycle, descriptor read-out, or the job offered
+    and not yet taken): the job ends in the queue. The read-out stops (an abort in the start
+    cycle still reads the CTRL word, in the first read-out cycle), the offer ``job_valid_o``
+    is withdrawn in the request cycle, so the engine never takes the job and issues no
+    sample-buffer read command for it. The queue then reads the two START words again (the
+    only descriptor reads after the abort) and writes the record at once, its first beat five
+    cycles after the request: STATUS 5, JOB_ID of the descriptor's CTRL word, START_SIDX the
+    descriptor's START field as written (all ones for START all ones: no start sample was
+    taken), every other field 0 (CYC_BUSY, CYC_JOB and BLOCKS included); JOB_DONE and
+    JOB_ERR are raised, the entry becomes DONE with STATUS 5 and the next job may start as
+    after any record. ``job_valid_o`` falls without ``job_ready_i`` only in the cycle of such
+    an abort (the engine's ready does not depend on valid); at the top level the offer lasts
+    one cycle, since the engine is idle whenever the queue offers.
+  - Once the engine has taken the job: the queue raises ``abort_o`` from then until the
+    engine's result; the engine ends the job with STATUS 5 (acquisition chapter, abort) and
+    the record is written as usual.
+
+  An abort that names another entry, or arrives after the engine's result, is ignored.
+  JQ_STATUS.ABORT reads 1 from the cycle after the request to the record (or the result).
 
 Sequence numbers are kept as the age rank among the pending entries (0 the oldest): a
 submitted entry gets the number of entries already pending, and an entry leaving PENDING
@@ -217,8 +236,11 @@ The engine's result is captured in the cycle ``res_valid_i`` is high. Then:
 * otherwise the engine's STATUS stands (a confirmed peak without HO_EN or without valid start
   values stays STATUS 2).
 
-The record follows one cycle after the answer (or after the result, without a handover): 8
-beats on 8 consecutive cycles, ``last`` on beat 7, bit-exact to the formats chapter. HO_CHAN
+The record follows one cycle after the answer (or after the result, without a handover): 8 +
+ceil(S / 2) beats (16 main, 9 smallest) on consecutive cycles, ``last`` on beat 7 + ceil(S /
+2), bit-exact to the formats chapter: beat 0 carries PEAKS, beat 6 SRCH_STALL (saturated to 15
+bits), beats 8 and up the group bests. Ring 1's staging (``dma_stage_beats``: 64 main, 16
+smallest) holds a whole record in both configurations. HO_CHAN
 and HO_GEN are 0 unless STATUS is 3. Beat 6 and HO_CP_FRAC (beat 7 [127:96]) carry the
 engine's start values when it reported them valid for a confirmed peak (STATUS 2 to 4), else
 they are 0. ``job_done_evt_o`` pulses with the last beat of every record and
@@ -294,6 +316,14 @@ cancel and abort, full ring and refused writes, records of every STATUS bit-exac
 requests within 4 cycles (measured 1), quiesce hold, reset under traffic. The cover points are
 written as SystemVerilog cover properties in the RTL (``cp_jobq_rec_drop`` is the DMA's
 staging drop counter; ``cp_handover_vs_release`` is in the channel unit's tests).
+
+Abort before the engine (the rule under *Host rules*): built in ``acg_jobq_run`` with
+assertions (no job offered in or after the abort's cycle, no descriptor read after it but the
+START words, a STATUS 5 record follows, no engine abort for a job the engine never took) and
+cover points ``cp_jobq_abort_read`` and ``cp_jobq_abort_offer``. ``test_jobq`` passes on both
+configurations except ``jobq_cancel_abort``, whose case of an abort during the read-out still
+expects the previous rule; ``test_top_acq``'s ``top_acq_abort`` fails on an abort that lands
+before the start (known issues, both).
 
 Clarifications
 --------------

@@ -6,7 +6,9 @@
 //   turns the engine's result into the 8-beat result record on ring 1 with JOB_DONE and
 //   JOB_ERR events, and for a confirmed peak of a job with HO_EN requests the handover of a
 //   free tracking channel from the channel unit. Host cancel of a pending job and abort of
-//   the running one through the global registers at 0x7F000. quiesce_i holds new starts;
+//   the running one through the global registers at 0x7F000: an abort before the engine has
+//   taken the job ends it in the queue at once (read-out stopped, no job offer, a STATUS 5
+//   record with the descriptor's START), later ones go to the engine as abort_o. quiesce_i holds new starts;
 //   with quiesce_abort_i also high the running job is aborted as by a host abort.
 // Latency: submit (applied in the cycle of its register answer) to start, no job running:
 //   tree latency + 1 cycles; start to job_valid_o 17 cycles; result to handover request 1
@@ -158,6 +160,7 @@ module acg_jobq #(
 
   acg_jobq_run #(
       .D       (D),
+      .S       (CFG.acq_sections),
       .job_t   (job_t),
       .res_t   (res_t),
       .ho_req_t(ho_req_t),
@@ -207,8 +210,26 @@ module acg_jobq #(
   // A quiesce with QCH_CTRL.ABORT aborts the running job (power chapter, Quiesce): the same
   // request as a host abort of the running entry, raised until the abort is pending; a host
   // abort in the same cycle takes the request port.
-  assign run_abort_req = abort_req || (quiesce_i && quiesce_abort_i && run_busy && !abort_pend);
-  assign run_abort_idx = abort_req ? abort_idx : run_entry;
+  // The register block decodes a JQ_ABORT write one cycle before its answer; the request is
+  // registered so that it acts in the cycle of the register answer, as a submit does, and the
+  // job offer's withdrawal starts from a flop.
+  logic          abort_req_q;
+  logic [IW-1:0] abort_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_req_q <= 1'b0;
+      abort_idx_q <= '0;
+    end else begin
+      abort_req_q <= abort_req;
+      if (abort_req) begin
+        abort_idx_q <= abort_idx;
+      end
+    end
+  end
+
+  assign run_abort_req = abort_req_q || (quiesce_i && quiesce_abort_i && run_busy && !abort_pend);
+  assign run_abort_idx = abort_req_q ? abort_idx_q : run_entry;
 
   acg_jobq_regs #(
       .D        (D),
@@ -278,6 +299,12 @@ module acg_jobq #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (run_rd_en && ram_wr_en) |-> (run_rd_addr[AW-1:WORD_IDX_W] != ram_wr_addr[AW-1:WORD_IDX_W]))
   else $error("acg_jobq: descriptor read-out and host write of the same entry");
+
+  // An abort of the running entry is never offered to the engine with the job.
+  a_abort_withdraws :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (run_abort_req && (run_abort_idx == run_entry)) |-> !job_valid_o)
+  else $error("acg_jobq: job offered to the engine in the cycle of its abort");
 
   a_start_fresh :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> (ent_fresh && !ent_change))
