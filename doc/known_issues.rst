@@ -89,19 +89,6 @@ Features not yet built
 Failing tests
 -------------
 
-- test_jobq jobq_cancel_abort (smallest configuration; main not run) and test_top_acq
-  top_acq_abort (smallest; main not run): an abort that lands before the engine has taken the
-  job (here during the descriptor read-out) gives its STATUS 5 record's first beat four cycles
-  after the register answer of the JQ_ABORT write, not five as the job queue chapter (host
-  rules, Abort) states with the request cycle defined as the cycle of the register answer.
-  The queue acts on the abort in the register block's decode cycle, one cycle before its
-  answer (``abort_req_o`` of acg_jobq_regs, from the write decode in its H_IDLE state,
-  rtl/jobq/acg_jobq_regs.sv line 214; taken by acg_jobq_run's ``abort_hit``, line 133, which
-  also withdraws ``job_valid_o``, line 338). Everything else of the case passes: the offer is
-  withdrawn, no engine read command, only the two START words read again, the record's
-  fields (STATUS 5, JOB_ID, START_SIDX, the rest 0). Either the chapter's latency or the
-  register decode has to change by one cycle.
-
 - test_top_pwr, state of the runs on the integrated design (CI pre-check on a clean clone,
   ``make test``, smallest configuration and the main-configuration idle quiesce and test-mode
   cases): every case passed but top_pwr_qch_deny, whose ring-full request now lands in the
@@ -230,12 +217,6 @@ Missed targets and measured weaknesses
   computed cell (also invalid cells and the verification pass); verification ties at ph = 0
   follow the candidate order; a list with fewer than eight valid cells is not specified and
   not tested; the peak group's code overrides are checked only for the job's own code source.
-- Acquisition unit test acq_group_modes fails in the main configuration (passes in the
-  smallest): its GROUP 4 job asks for more phases than the C/A code period has, so the model
-  refuses it (STATUS 7) and the test's own check of its stimulus fails; beside it
-  ACQ_SRCH_STALL reads the stall count of the previous job (40) after that refused job while
-  the record's SRCH_STALL is 0 (the register takes the search's raw count, not the result's
-  field). Neither check involves the secondary code.
 - Job queue: an abort before the engine has taken the job (start cycle, descriptor read-out,
   offer) ends it in the queue with a STATUS 5 record; an abort during the read-out is driven by
   test_jobq (jobq_cancel_abort) and at the top level (top_acq_abort, the read-out probed); an

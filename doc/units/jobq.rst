@@ -316,10 +316,11 @@ staging drop counter; ``cp_handover_vs_release`` is in the channel unit's tests)
 Abort before the engine (the rule under *Host rules*): built in ``acg_jobq_run`` with
 assertions (no job offered in or after the abort's cycle, no descriptor read after it but the
 START words, a STATUS 5 record follows, no engine abort for a job the engine never took) and
-cover points ``cp_jobq_abort_read`` and ``cp_jobq_abort_offer``. ``test_jobq`` passes on both
-configurations except ``jobq_cancel_abort``, whose case of an abort during the read-out still
-expects the previous rule; ``test_top_acq``'s ``top_acq_abort`` fails on an abort that lands
-before the start (known issues, both).
+cover points ``cp_jobq_abort_read`` and ``cp_jobq_abort_offer``. The JQ_ABORT request is
+registered in ``acg_jobq`` (the register block decodes it one cycle before its answer), so it
+acts in the cycle of its register answer. ``test_jobq`` passes on both configurations
+(``jobq_cancel_abort`` with an abort during the read-out) and ``test_top_acq``'s
+``top_acq_abort`` on the smallest configuration (main not run).
 
 Clarifications
 --------------
