@@ -489,8 +489,9 @@ verification pass, and the round-robin chip lookup of the code chain. ``make lin
 per-group model: ``acq_sec`` (one 13-chip code in group 0, the other groups on the reset
 ACQ_SEC_CFG) and ``acq_sec_groups`` (two code groups with a 13-chip and an 11-chip code, and
 the codes exchanged) pass bit for bit, as does every other case of ``test_acq`` (main and
-smallest; run before the search's post-integrator split was merged, after which only
-``acq_group_modes`` main was run again, and passed). ``make synth`` of the code chain with the lookup was started and not completed
+smallest; run before the search's post-integrator split was merged, after which
+``acq_group_modes`` main and ``acq_sec`` and ``acq_sec_groups`` on both configurations were run
+again, and passed). ``make synth`` of the code chain with the lookup was started and not completed
 (no figures). Cost against the previous single code:
 the registers and the per-job latch each grow by 15 x 128 + 15 x 14 bits of flops (main); the
 control's per-group terms (SL, SEC_START, the three quotients modulo SL, the window's index)
