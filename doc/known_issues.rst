@@ -113,6 +113,21 @@ Failing tests
 Missed targets and measured weaknesses
 --------------------------------------
 
+- Distinct peak list, group bests, per-group secondary codes and the longer result record
+  (runs on the merged search, secondary-code and job-queue RTL): test_acq's 24 modules pass
+  on the smallest configuration; on the main configuration the 20 modules that do not need
+  the per-group secondary codes passed on the search RTL alone, and acq_regs, acq_sec,
+  acq_group_modes and acq_sec_groups were rerun on the merged RTL (results in the session's
+  report, not repeated here). test_top_acq (top_acq_peaks, top_acq_multi, top_acq_mapfull,
+  top_acq_busy), test_top_ho's smallest cases, test_top_pwr top_pwr_cg, test_regs
+  regs_header and regs_qch_job and test_sw pass on the smallest configuration; top_acq_abort
+  fails there (failing tests above). Not run on the main configuration: test_top_acq,
+  test_top_ho, test_top_pwr, test_regs, test_jobq and test_sw's driver case (a main
+  top-level build takes most of an hour on the loaded machine). The list's cover points
+  (cp_acq_list_*, cp_acq_zone_*, cp_acq_srch_stall, cp_acq_floor*, cp_acq_group_mode_*,
+  cp_acq_sec_groups, cp_jobq_abort_in_queue, cp_jobq_abort_read_out, cp_jobq_stall_saturated)
+  are counted by the test environments; the unit chapters do not list them.
+
 - Power tests, what they do not check: the quiesce gap G is read from PWR_GAP and checked
   only against a window from the write index read over AXI4-Lite around the accept and the
   exit (the bus reads take tens of bus cycles, so the window is a few epochs wide); the time
