@@ -117,8 +117,7 @@ Missed targets and measured weaknesses
   (runs on the merged search, secondary-code and job-queue RTL): test_acq's 24 modules pass
   on the smallest configuration; on the main configuration the 20 modules that do not need
   the per-group secondary codes passed on the search RTL alone, and acq_regs, acq_sec,
-  acq_group_modes and acq_sec_groups were rerun on the merged RTL (results in the session's
-  report, not repeated here). test_top_acq (top_acq_peaks, top_acq_multi, top_acq_mapfull,
+  acq_group_modes and acq_sec_groups were rerun on the merged RTL. test_top_acq (top_acq_peaks, top_acq_multi, top_acq_mapfull,
   top_acq_busy), test_top_ho's smallest cases, test_top_pwr top_pwr_cg, test_regs
   regs_header and regs_qch_job and test_sw pass on the smallest configuration; top_acq_abort
   fails there (failing tests above). Not run on the main configuration: test_top_acq,
