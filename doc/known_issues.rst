@@ -89,8 +89,8 @@ Features not yet built
 Failing tests
 -------------
 
-- test_jobq jobq_cancel_abort (smallest configuration; main not run) and test_top_acq
-  top_acq_abort (smallest; main not run): an abort that lands before the engine has taken the
+- test_jobq jobq_cancel_abort (both configurations) and test_top_acq top_acq_abort (smallest
+  configuration; main not run): an abort that lands before the engine has taken the
   job (here during the descriptor read-out) gives its STATUS 5 record's first beat four cycles
   after the register answer of the JQ_ABORT write, not five as the job queue chapter (host
   rules, Abort) states with the request cycle defined as the cycle of the register answer.
@@ -116,12 +116,14 @@ Missed targets and measured weaknesses
 - Distinct peak list, group bests, per-group secondary codes and the longer result record
   (runs on the merged search, secondary-code and job-queue RTL): test_acq's 24 modules pass
   on the smallest configuration; on the main configuration the 20 modules that do not need
-  the per-group secondary codes passed on the search RTL alone, and acq_regs, acq_sec,
-  acq_group_modes and acq_sec_groups were rerun on the merged RTL. test_top_acq (top_acq_peaks, top_acq_multi, top_acq_mapfull,
+  the per-group secondary codes passed on the search RTL alone (before the secondary-code
+  and job-queue changes were merged, not rerun after), and acq_regs, acq_sec, acq_group_modes
+  and acq_sec_groups pass on the merged RTL. test_jobq: every module passes on both
+  configurations but jobq_cancel_abort (failing tests above). test_top_acq (top_acq_peaks, top_acq_multi, top_acq_mapfull,
   top_acq_busy), test_top_ho's smallest cases, test_top_pwr top_pwr_cg, test_regs
   regs_header and regs_qch_job and test_sw pass on the smallest configuration; top_acq_abort
   fails there (failing tests above). Not run on the main configuration: test_top_acq,
-  test_top_ho, test_top_pwr, test_regs, test_jobq and test_sw's driver case (a main
+  test_top_ho, test_top_pwr, test_regs and test_sw's driver case (a main
   top-level build takes most of an hour on the loaded machine). The list's cover points
   (cp_acq_list_*, cp_acq_zone_*, cp_acq_srch_stall, cp_acq_floor*, cp_acq_group_mode_*,
   cp_acq_sec_groups, cp_jobq_abort_in_queue, cp_jobq_abort_read_out, cp_jobq_stall_saturated)
