@@ -79,9 +79,8 @@ Features not yet built
 - Power-control timing (``make synth SYN_CFG=main SYN_UNITS=<unit>``): the core-domain
   power controller (pwr_core, 3,270 cells, 364 flops) meets core +1,262.7 ps and the register
   block with the Q-Channel controller (regs) meets every clock (known-issues timing line);
-  the channel unit with ``acg_chan_prop`` meets core +404.4 ps (its own line). The scheduler's
-  park terms are not timed: the scheduler was not re-run (its last run took 1 h 44 min in
-  Yosys).
+  the channel unit with ``acg_chan_prop`` meets core +404.4 ps (its own line). The
+  scheduler with its park terms: see the scheduler storage line below.
 
 Failing tests
 -------------
@@ -408,6 +407,20 @@ Missed targets and measured weaknesses
   held write-back beat whose channel's generation changes before its write (START or
   handover in that cycle or while INIT holds the write port) is dropped, asserted
   (``a_no_stale_wb_write``); no directed test makes that case.
+- Scheduler storage (doc/units/sched.rst, Per-channel storage): START, the epoch start and
+  EPS are in RAM banks read by the refresh sweep, START, BEST and the slot limit of the last
+  clean refresh in a grant store read by the issue stage; only the state, flags and the
+  comparator tree's keys are flops. The unit tests (``test_sched``, both configurations,
+  every module) pass with the figures unchanged (lane busy 27.5% and 23.5%, no overrun).
+  Size and timing of the new storage: SCHED_SYN_MAIN. Smallest configuration, scheduler
+  alone: SCHED_SYN_SMALL.
+- Scheduler deadline keys stay 32 bits: a key narrowed to a 16-bit relative deadline does not
+  keep the order that ``test_sched`` checks (module ``sched_edf`` programs per-band T0 values
+  up to 2^20 apart with DECIM 2 and 10, so candidate keys differ by more than 2^16 sample
+  clocks, and every stable decision must be the model's order on the full 32-bit wrapping
+  keys). The narrowing of the scheduler's widths from the configuration (channel ids are
+  already log2(num_chan) bits inside the unit; sample indexes, counters and keys are the
+  register map's and the shared types' widths) has not been done.
 - Timing not measured as a whole: no run times ``acg_top`` whole, so paths that cross unit
   boundaries inside ``acg_top`` are timed only in pieces, each side against a 20% port
   delay. Floorplan-stage timing has no wire parasitics and no buffering of high-fanout nets
