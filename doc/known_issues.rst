@@ -412,8 +412,14 @@ Missed targets and measured weaknesses
   clean refresh in a grant store read by the issue stage; only the state, flags and the
   comparator tree's keys are flops. The unit tests (``test_sched``, both configurations,
   every module) pass with the figures unchanged (lane busy 27.5% and 23.5%, no overrun).
-  Size and timing of the new storage: SCHED_SYN_MAIN. Smallest configuration, scheduler
-  alone: SCHED_SYN_SMALL.
+  Size and timing of the new storage are not measured: a run of ``make synth SYN_CFG=main
+  SYN_UNITS=sched SYN_CORES=2`` was still in technology mapping (ABC) after 60 minutes on a
+  machine shared with other synthesis runs, and the scheduler-only synthesis of the smallest
+  configuration (``make synth SYN_CFG=small SYN_UNITS=sched SYN_STAGE=1_synth``) was not
+  started beside it. The README rows of the scheduler are those of the storage in flops
+  (main 298,091 cells, 36,255 flops, core +372.7 ps before the park terms; smallest 33,797
+  cells); the target is at most 100,000 cells and 409.2 MHz met in the main configuration,
+  and the park terms are still not timed.
 - Scheduler deadline keys stay 32 bits: a key narrowed to a 16-bit relative deadline does not
   keep the order that ``test_sched`` checks (module ``sched_edf`` programs per-band T0 values
   up to 2^20 apart with DECIM 2 and 10, so candidate keys differ by more than 2^16 sample
