@@ -412,14 +412,19 @@ Missed targets and measured weaknesses
   clean refresh in a grant store read by the issue stage; only the state, flags and the
   comparator tree's keys are flops. The unit tests (``test_sched``, both configurations,
   every module) pass with the figures unchanged (lane busy 27.5% and 23.5%, no overrun).
-  Size and timing of the new storage are not measured: a run of ``make synth SYN_CFG=main
-  SYN_UNITS=sched SYN_CORES=2`` was still in technology mapping (ABC) after 60 minutes on a
-  machine shared with other synthesis runs, and the scheduler-only synthesis of the smallest
-  configuration (``make synth SYN_CFG=small SYN_UNITS=sched SYN_STAGE=1_synth``) was not
-  started beside it. The README rows of the scheduler are those of the storage in flops
-  (main 298,091 cells, 36,255 flops, core +372.7 ps before the park terms; smallest 33,797
-  cells); the target is at most 100,000 cells and 409.2 MHz met in the main configuration,
-  and the park terms are still not timed.
+  Size and timing (``make synth SYN_CFG=main SYN_UNITS=sched SYN_CORES=2``, floorplan
+  stage, with the park terms): 120,288 cells after synthesis, 128,402 after floorplan-stage
+  repair, 17,144 flops, 48 RAM macros (32 fakeregfile_128x64 for the START, epoch start
+  and EPS banks, 16 fakeregfile_64x64 for the grant store), core worst setup slack
+  +460.6 ps (``lane_busy_i`` to the lane busy counter), no failing setup path; Yosys took
+  1 h 05 min on a shared machine. Before: 298,091 cells, 36,255 flops, core +372.7 ps
+  (without the park terms). The target of at most 100,000 cells is missed by 28,402 cells
+  (an estimate of the 17,144 flops from the RTL: about 8,900 in the 32-bit keys and the
+  tree, 2,700 in the sweep's pipeline, 2,240 in the RAM wrappers' read-hold registers, 1,800
+  per-channel flags, 800 counters and settings; the eight sweep datapaths and the tree's
+  32-bit comparators are most of the logic).
+  The floorplan report's hold check at the fast corner before clock-tree synthesis shows
+  -2.3 ps on a grant-store macro's write data (ideal clocks; not a setup path).
 - Scheduler deadline keys stay 32 bits: a key narrowed to a 16-bit relative deadline does not
   keep the order that ``test_sched`` checks (module ``sched_edf`` programs per-band T0 values
   up to 2^20 apart with DECIM 2 and 10, so candidate keys differ by more than 2^16 sample
