@@ -425,6 +425,14 @@ Missed targets and measured weaknesses
   32-bit comparators are most of the logic).
   The floorplan report's hold check at the fast corner before clock-tree synthesis shows
   -2.3 ps on a grant-store macro's write data (ideal clocks; not a setup path).
+- Scheduler, smallest configuration (``make synth SYN_CFG=small SYN_UNITS=sched
+  SYN_STAGE=1_synth SYN_CORES=2``, the scheduler alone after synthesis): 51,640 cells, 5,738
+  flops, no macro, against the guide budget of 10,000 cells; the figure of the storage in
+  flops was 33,797 cells and 4,598 flops (measured inside ``acg_top``, SYN_CFG=small). With
+  8 channels the store's banks have one word each and are registers, so the two copies of
+  START and ESTART and the 112-bit grant store cost flops and multiplexers instead of
+  saving them; a register-only store for one-word banks (one copy, no grant store) and the
+  narrowed widths are not done.
 - Scheduler deadline keys stay 32 bits: a key narrowed to a 16-bit relative deadline does not
   keep the order that ``test_sched`` checks (module ``sched_edf`` programs per-band T0 values
   up to 2^20 apart with DECIM 2 and 10, so candidate keys differ by more than 2^16 sample

@@ -225,7 +225,7 @@ after synthesis, per-unit cells from the Yosys statistics), after these changes:
 | front end | 47,395 | 5,697 | 3 |
 | code generator | 43,160 | 2,925 | 0 |
 | channel unit | 41,997 | 5,352 | 4 |
-| scheduler (before the storage in RAM banks; not re-run since) | 33,797 | 4,598 | 0 |
+| scheduler (before the storage in RAM banks; in this configuration its banks are registers: see doc/known_issues.rst) | 33,797 | 4,598 | 0 |
 | lane | 33,406 | 4,380 | 0 |
 | job queue | 17,780 | 3,809 | 0 |
 | sample buffer | 10,386 | 1,669 | 1 |
