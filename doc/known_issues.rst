@@ -413,9 +413,10 @@ Missed targets and measured weaknesses
   comparator tree's keys are flops. The unit tests (``test_sched``, both configurations,
   every module) pass with the figures unchanged (lane busy 27.5% and 23.5%, no overrun).
   Top-level tests run after the change, smallest configuration: test_top_trk 5 of 5 and
-  test_top_load 2 of 2 passed, test_top_pwr 6 passed (cg, cg_test_mode, duty, lane_skip,
-  qch_deny, qch_idle) and 10 not run to the end (a time limit stopped the run); the main
-  configuration's top_load case was not run.
+  test_top_load 2 of 2 passed, test_top_pwr 9 of 16 passed (cg, cg_test_mode, duty,
+  lane_skip, qch_deny, qch_err, qch_idle, qch_job, reset_duty) and 7 not run (reset_qch,
+  reset_snap and the five snapshot cases); the main configuration's top_load case was not
+  run.
   Size and timing (``make synth SYN_CFG=main SYN_UNITS=sched SYN_CORES=2``, floorplan
   stage, with the park terms): 120,288 cells after synthesis, 128,402 after floorplan-stage
   repair, 17,144 flops, 48 RAM macros (32 fakeregfile_128x64 for the START, epoch start
