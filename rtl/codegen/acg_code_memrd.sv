@@ -4,7 +4,8 @@
 //   requests the next word while at most 64 chips are buffered, counting the word in flight;
 //   the words follow the code with wrap at CODE_LEN: a word contributes the chips from the
 //   reader position to its end or to CODE_LEN - 1, whichever comes first, then chip 0
-//   follows. pop_i consumes pop_cnt_i (0 .. 8) chips; chips_o[u] is the u-th oldest chip.
+//   follows. pop_i consumes pop_cnt_i (0 .. STEPS, at most 8) chips; chips_o[u] is the u-th
+//   oldest chip.
 // Latency: a word granted in cycle t arrives in t + 1 and its chips are at chips_o from
 //   t + 2. For words of 64 chips a request is raised at 57 .. 64 chips, so 8 chips a cycle
 //   never empty the FIFO while the grant comes within 5 cycles.
@@ -13,10 +14,11 @@
 module acg_code_memrd
   import acg_codegen_pkg::*;
 #(
-    parameter  acg_pkg::acg_cfg_t CFG    = acg_pkg::ACG_CFG_MAIN,
-    localparam int unsigned       WORDS  = CFG.code_slots * CFG.code_chips / MEM_WORD_W,
-    localparam int unsigned       ADDR_W = $clog2(WORDS),
-    localparam int unsigned       CIW    = acg_pkg::CODE_IDX_W
+    parameter acg_pkg::acg_cfg_t CFG = acg_pkg::ACG_CFG_MAIN,
+    parameter int unsigned STEPS = MAX_STEP,  // most chips popped in one cycle
+    localparam int unsigned WORDS = CFG.code_slots * CFG.code_chips / MEM_WORD_W,
+    localparam int unsigned ADDR_W = $clog2(WORDS),
+    localparam int unsigned CIW = acg_pkg::CODE_IDX_W
 ) (
     // Clock and reset
     input  logic                  clk_i,
@@ -31,7 +33,7 @@ module acg_code_memrd
     // Chip output
     input  logic                  pop_i,
     input  logic [    STEP_W-1:0] pop_cnt_i,
-    output logic [  MAX_STEP-1:0] chips_o,
+    output logic [     STEPS-1:0] chips_o,
     output logic [CHIP_CNT_W-1:0] count_o,
     // Memory-code RAM client
     output logic                  mem_req_o,
@@ -48,7 +50,8 @@ module acg_code_memrd
 
   if (!acg_pkg::cfg_ok(
           CFG
-      ) || (CFG.code_chips < 2 * MEM_WORD_W) || (CFG.code_slots < 2)) begin : g_cfg_check
+      ) || (CFG.code_chips < 2 * MEM_WORD_W) || (CFG.code_slots < 2) || (STEPS < 1) ||
+          (STEPS > MAX_STEP)) begin : g_cfg_check
     $error("acg_code_memrd: invalid configuration");
   end
 
@@ -146,7 +149,7 @@ module acg_code_memrd
     end
   end
 
-  assign chips_o = buf_q[MAX_STEP-1:0];
+  assign chips_o = buf_q[STEPS-1:0];
   assign count_o = cnt_q;
 
   // Assertions
@@ -167,9 +170,8 @@ module acg_code_memrd
   else $error("acg_code_memrd: chip FIFO written over 128 chips");
 
   a_pop_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pop_i |-> (pop_cnt_i <= STEP_W'(MAX_STEP)))
-  else $error("acg_code_memrd: more than 8 chips popped");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> (pop_cnt_i <= STEP_W'(STEPS)))
+  else $error("acg_code_memrd: more than STEPS chips popped");
 
   a_one_word_per_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mem_rvalid_i |-> inflight_q)
