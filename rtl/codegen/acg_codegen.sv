@@ -68,8 +68,17 @@ module acg_codegen
   localparam int unsigned EPW = EPCHIP_W;
   localparam int unsigned NW = NCO_W;
   localparam int unsigned MW = NW + 3;  // n * CODE_STEP, n <= L <= 8
-  localparam int unsigned OFS_W = 10;  // B >> 27: -224 .. 287
-  localparam int unsigned JW = 6;  // window index arithmetic, signed
+  localparam int unsigned JW = 6;  // window index arithmetic, signed (assertion)
+  localparam int unsigned VIEW_W = WIN_PROMPT + POS_PROMPT + 2;  // W[j + c[n]], j = 0 .. 17
+
+  // Offset of position k at spacing s, (8 - k) * 2^(5 - s) = 32 q + r: q (-7 .. 8) and r.
+  function automatic int ofs_quo(int k, int s);
+    return (int'(POS_PROMPT) - k) >>> s;
+  endfunction
+
+  function automatic int ofs_rem(int k, int s);
+    return ((int'(POS_PROMPT) - k) & ((1 << s) - 1)) << (SPC_MAX + 1 - s);
+  endfunction
 
   typedef logic [STEP_W-1:0] step_t;
 
@@ -163,6 +172,7 @@ module acg_codegen
   logic [L-1:0][NUM_POS-1:0] c1_pos;  // r[k][n] at [n][k]
   logic [L-1:0][NUM_POS-1:0] c1_half;  // h of position k at sample n
   logic [L-1:0] c1_mask;
+  logic [NUM_POS-1:0][FRAC_TOP_W-1:0] pos_r;  // r of each delay-line position
 
   logic c2_valid_q;
   logic c2_bank_q;
@@ -366,7 +376,7 @@ module acg_codegen
 
   // ------------------------------------------------------------------------------------------
   // C1: delay-line positions. B / 2^27 = frac[31:27] + (8 - k) * 2^(5 - SPACING);
-  // o = B >>> 32 and h = B[31]; the chip is W[8 + c[n] + o].
+  // o = B >>> 32 and h = B[31]; the chip is W[8 + c[n] + o] (below).
   // ------------------------------------------------------------------------------------------
   logic [WIN_W-1:0] c1_win;
   logic [      2:0] c1_spacing;
@@ -403,23 +413,68 @@ module acg_codegen
   assign c1_src_chips = b_code_src[c1_bank_q] ? b_mem_chips[c1_bank_q] : c1_lfsr_chips;
   assign c1_win_d     = WIN_W'({c1_src_chips, c1_win} >> c1_cadv_q);
 
-  for (genvar k = 0; k < NUM_POS; k++) begin : g_pos
-    logic signed [OFS_W-1:0] ofs;  // (8 - k) * 2^(5 - SPACING)
+  // Position k at spacing s: (8 - k) * 2^(5 - s) = 32 q + r with 0 <= r < 32, so
+  // B / 2^27 = 32 q + (frac[31:27] + r): o = q + carry and h = bit 4 of frac[31:27] + r. The
+  // chip W[8 + c[n] + o] is taken from the sample's view of the window, W[j + c[n]], at
+  // index 8 + q or 9 + q (q a constant of k and s), so no index adder is needed.
+  for (genvar k = 0; k < NUM_POS; k++) begin : g_pos_r
+    always_comb begin
+      pos_r[k] = FRAC_TOP_W'(ofs_rem(k, 0));
+      for (int s = 1; s <= SPC_MAX; s++) begin
+        if (c1_spacing == 3'(s)) begin
+          pos_r[k] = FRAC_TOP_W'(ofs_rem(k, s));
+        end
+      end
+    end
+  end
 
-    assign ofs = OFS_W'(POS_PROMPT - k) <<< (3'(SPC_MAX + 1) - c1_spacing);
+  for (genvar n = 0; n < L; n++) begin : g_smp
+    logic [VIEW_W-1:0] view;  // view[j] = W[j + c[n]]; c[n] <= n
 
-    for (genvar n = 0; n < L; n++) begin : g_smp
-      logic signed [OFS_W-1:0] bsum;
-      logic signed [   JW-1:0] widx;
-      logic                    half;
+    always_comb begin
+      view = c1_win[VIEW_W-1:0];
+      for (int c = 1; c <= n; c++) begin
+        if (c1_chip_adv_q[n] == STEP_W'(c)) begin
+          view = c1_win[c+:VIEW_W];
+        end
+      end
+    end
 
-      assign bsum = $signed({{(OFS_W - FRAC_TOP_W) {1'b0}}, c1_frac_top_q[n]}) + ofs;
-      assign half = bsum[FRAC_TOP_W-1];
+    for (genvar k = 0; k < NUM_POS; k++) begin : g_pos
+      logic [FRAC_TOP_W:0] tsum;  // frac[31:27] + r
+      logic                lo;  // chip at o = q
+      logic                hi;  // chip at o = q + 1
+      logic                carry;
+      logic                half;
+
+      always_comb begin
+        lo = view[WIN_PROMPT+ofs_quo(k, 0)];
+        hi = view[WIN_PROMPT+ofs_quo(k, 0)+1];
+        for (int s = 1; s <= SPC_MAX; s++) begin
+          if (c1_spacing == 3'(s)) begin
+            lo = view[WIN_PROMPT+ofs_quo(k, s)];
+            hi = view[WIN_PROMPT+ofs_quo(k, s)+1];
+          end
+        end
+      end
+
+      assign tsum          = {1'b0, c1_frac_top_q[n]} + {1'b0, pos_r[k]};
+      assign carry         = tsum[FRAC_TOP_W];
+      assign half          = tsum[FRAC_TOP_W-1];
       assign c1_half[n][k] = half;
-      assign widx = JW'(WIN_PROMPT) + $signed({2'b00, c1_chip_adv_q[n]}) + JW'(bsum >>> FRAC_TOP_W);
-      assign c1_pos[n][k] = c1_win[widx[4:0]] ^ c1_sec_chip_q[n] ^ (c1_boc_en && half);
+      assign c1_pos[n][k]  = (carry ? hi : lo) ^ c1_sec_chip_q[n] ^ (c1_boc_en && half);
 
 `ifndef SYNTHESIS
+      logic signed [JW-1:0] widx;
+      always_comb begin
+        widx = JW'(WIN_PROMPT) + $signed({2'b00, c1_chip_adv_q[n]}) + JW'(carry);
+        for (int s = 0; s <= SPC_MAX; s++) begin
+          if (c1_spacing == 3'(s)) begin
+            widx = widx + JW'(ofs_quo(k, s));
+          end
+        end
+      end
+
       a_win_index :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           c1_valid_q |-> ((widx >= JW'(1)) && (widx <= JW'(WIN_HEAD))))
