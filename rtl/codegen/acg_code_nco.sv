@@ -56,6 +56,7 @@ module acg_code_nco
 );
 
   localparam int unsigned AW = NW + STEP_W;  // A[n]
+  localparam int unsigned IW = $clog2(L);  // k - TO_WRAP after a wrap, 0 .. L - 1
 
   if (!acg_pkg::cfg_ok(CFG) || (L > MAX_STEP)) begin : g_cfg_check
     $error("acg_code_nco: invalid configuration");
@@ -82,7 +83,8 @@ module acg_code_nco
   logic                        sec_cur;
   logic                        sec_nxt;
   logic  [    L:0][   CIW-1:0] idx_inc;  // CP_IDX + k
-  logic  [    L:0][   CIW-1:0] idx_wrp;  // CP_IDX + k - CODE_LEN
+  logic  [    L:0][   CIW-1:0] idx_wrp;  // CP_IDX + k - CODE_LEN = k - TO_WRAP (0 .. L - 1)
+  logic  [  L-1:0][   CIW-1:0] len_dec;  // CODE_LEN - j, j = 0 .. L - 1
   logic  [    L:0][   CIW-1:0] tw_dec;  // CODE_LEN - CP_IDX - k
   logic  [    L:0][   CIW-1:0] tw_wrp;  // 2 CODE_LEN - CP_IDX - k
   logic  [    L:0][   EPW-1:0] ep_inc;  // EP_CHIP + k
@@ -154,11 +156,21 @@ module acg_code_nco
   // ------------------------------------------------------------------------------------------
   // State after the word
   // ------------------------------------------------------------------------------------------
+  for (genvar j = 0; j < L; j++) begin : g_len_dec
+    assign len_dec[j] = code_len_i - CIW'(j);
+  end
+
+  // With a wrap TO_WRAP <= k, so the index after it is the small k - TO_WRAP (computed
+  // modulo L) and the chips to the next wrap CODE_LEN - (k - TO_WRAP): no adder of two
+  // register values.
   for (genvar k = 0; k <= L; k++) begin : g_cand
+    logic [IW-1:0] wrp_idx;  // k - TO_WRAP, modulo L
+
+    assign wrp_idx    = IW'(k) - IW'(to_wrap_q);
     assign idx_inc[k] = cp_idx_q + CIW'(k);
-    assign idx_wrp[k] = idx_inc[k] - code_len_i;
+    assign idx_wrp[k] = CIW'(wrp_idx);
     assign tw_dec[k]  = to_wrap_q - CIW'(k);
-    assign tw_wrp[k]  = tw_dec[k] + code_len_i;
+    assign tw_wrp[k]  = len_dec[wrp_idx];
     assign ep_inc[k]  = ep_chip_q + EPW'(k);
     assign rem_dec[k] = rem_q - EPW'(k);
   end
