@@ -47,6 +47,7 @@ module acg_code_memrd
   localparam int unsigned WORD_IDX_W = $clog2(WPS);
   localparam int unsigned SLOT_W = ADDR_W - WORD_IDX_W;
   localparam int unsigned NCH_W = MEM_WORD_SH + 1;  // 1 .. 64 chips of a word
+  localparam int unsigned POP_W = $clog2(STEPS + 1);  // 0 .. STEPS chips a pop
 
   if (!acg_pkg::cfg_ok(
           CFG
@@ -75,6 +76,8 @@ module acg_code_memrd
   logic [  CHIP_FIFO-1:0] buf_d;
   logic [ CHIP_CNT_W-1:0] cnt_d;
   logic [ CHIP_CNT_W-1:0] kept;  // chips left after the pop
+  logic [      POP_W-1:0] pop_n;  // chips popped, 0 .. STEPS
+  logic [  MEM_WORD_SH:0] put_pos;  // position of a new word: kept, at most 64
 
   // ------------------------------------------------------------------------------------------
   // Request: one word in flight at most
@@ -118,15 +121,19 @@ module acg_code_memrd
   // count left after the pop.
   // ------------------------------------------------------------------------------------------
   // A word arriving in the cycle of start_i is dropped with the FIFO contents.
-  assign push = mem_rvalid_i && inflight_q;
-  assign word = (mem_rdata_i >> first_q) & vmask_q;
-  assign kept = cnt_q - (pop_i ? CHIP_CNT_W'(pop_cnt_i) : '0);
+  assign push    = mem_rvalid_i && inflight_q;
+  assign word    = (mem_rdata_i >> first_q) & vmask_q;
+  assign pop_n   = pop_i ? POP_W'(pop_cnt_i) : '0;
+  assign kept    = cnt_q - CHIP_CNT_W'(pop_n);
+  // A word is requested at 64 chips or fewer, counting the word in flight, so it is placed
+  // at a position of at most 64 (asserted): the shifter takes 7 bits of the count.
+  assign put_pos = kept[MEM_WORD_SH:0];
 
   always_comb begin
-    buf_d = buf_q >> (pop_i ? pop_cnt_i : '0);
+    buf_d = buf_q >> pop_n;
     cnt_d = kept;
     if (push) begin
-      buf_d = buf_d | (CHIP_FIFO'(word) << kept);
+      buf_d = buf_d | (CHIP_FIFO'(word) << put_pos);
       cnt_d = kept + CHIP_CNT_W'(nch_q);
     end
   end
@@ -163,6 +170,11 @@ module acg_code_memrd
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pop_i |-> (CHIP_CNT_W'(pop_cnt_i) <= cnt_q))
   else $error("acg_code_memrd: chip FIFO underflow");
+
+  a_put_pos :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push |-> (kept <= CHIP_CNT_W'(MEM_REFILL)))
+  else $error("acg_code_memrd: word placed above 64 chips");
 
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
