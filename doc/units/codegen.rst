@@ -290,6 +290,57 @@ cp_init_fast_forward            a start with fast-forward of more than 1,000 chi
 cp_boc_half_chip                BOC second half-chip on early and late positions
 =============================== =======================================================
 
+Area
+----
+
+Cells and flops per part of ``acg_codegen`` in a generic Yosys synthesis with the hierarchy
+kept (``read_slang --keep-hierarchy`` of ``rtl/common/common.f`` and
+``rtl/codegen/codegen.f``, ``-G CFG=acg_pkg::ACG_CFG_MAIN`` or ``_SMALL``, top
+``acg_codegen``, ``synth``, ``stat``; no technology mapping), before and after the sharing
+of the run-time logic between the banks. Before, each bank had its own NCO, LFSR (advance,
+fast-forward, tap rows) and memory reader and the generator its C1; after, the banks keep
+registers, preparation and readers, and one NCO and one LFSR advance serve both.
+
+Cells (flops), smallest configuration:
+
+=========================================== ================ ================
+Part, smallest                              before           after
+=========================================== ================ ================
+dual LFSR advance (per bank before, shared) 2 x 7,285 (324)  2,214 (0)
+LFSR tap rows and INIT terms, per bank      (in the above)   2 x 684 (128)
+code NCO, C0 (per bank before, shared)      2 x 3,779 (200)  2,806 (0)
+memory reader, per bank                     2 x 2,508 (227)  2 x 2,375 (227)
+bank registers and sequence, per bank       2 x 1,278 (471)  2 x 2,800 (744)
+finger combiner, C2                         2,348 (0)        2,363 (0)
+C1 positions, selects, pipeline, outputs    5,308 (520)      3,038 (512)
+whole                                       37,356 (2,964)   22,142 (2,710)
+=========================================== ================ ================
+
+Cells (flops), main configuration:
+
+=========================================== ================ ================
+Part, main                                  before           after
+=========================================== ================ ================
+dual LFSR advance (per bank before, shared) 2 x 7,109 (324)  4,693 (0)
+LFSR tap rows and INIT terms, per bank      (in the above)   2 x 2,187 (256)
+code NCO, C0 (per bank before, shared)      2 x 6,815 (266)  5,177 (0)
+memory reader, per bank                     2 x 2,505 (227)  2 x 2,557 (227)
+bank registers and sequence, per bank       2 x 1,436 (583)  2 x 3,358 (922)
+finger combiner, C2                         9,180 (0)        9,182 (0)
+C1 positions, selects, pipeline, outputs    10,402 (870)     5,679 (858)
+whole                                       55,312 (3,670)   40,936 (3,668)
+=========================================== ================ ================
+
+After the sharing the bank registers include the NCO state, step multiples and LFSR state
+that were counted with the NCO and LFSR before, and the bank's one-step LFSR of the channel
+start. Flattened (the same run without ``--keep-hierarchy``), smallest configuration: 34,329
+cells and 2,932 flops before, 21,032 and 2,678 after. With the ASAP7 flow (``make synth
+SYN_CFG=small SYN_UNITS=codegen SYN_STAGE=1_synth SYN_CORES=2``): 43,737 cells and 2,933
+flops before, 32,402 and 2,683 with the shared NCO and LFSR advance but before the C1
+select, the NCO wrap candidates and the reader's narrower shifts (not re-run; the flattened
+generic figure of that step is 23,457 cells). The budget of
+the smallest configuration is 12,000 cells; doc/known_issues.rst lists what remains.
+
 Status
 ------
 

@@ -248,7 +248,20 @@ multipliers shared with the K2 products; doc/units/lock.rst):
 | after | 59,140 | 8,450 | 13 |
 
 The same changes in the main configuration are in the first table (`make synth SYN_CFG=main
-SYN_UNITS=lock`). The code generator is not reduced (doc/known_issues.rst).
+SYN_UNITS=lock`).
+
+The code generator alone in the smallest configuration (`make synth SYN_CFG=small
+SYN_UNITS=codegen SYN_STAGE=1_synth SYN_CORES=2`, `acg_codegen` with the parameters the lane
+gives it, after synthesis), before and after one code NCO and one LFSR advance shared by its
+two context banks and the advance limited to the lane's samples a cycle (doc/units/codegen.rst;
+the later C1 select, NCO wrap candidates and memory-reader shifts were measured only by a
+generic Yosys synthesis: 34,329 cells before, 21,032 after, against 23,457 at the measured
+step; the budget is 12,000 cells, doc/known_issues.rst):
+
+| code generator, smallest configuration | cells | flops | RAM macros |
+|---|---|---|---|
+| before | 43,737 | 2,933 | 0 |
+| after the shared NCO and LFSR advance | 32,402 | 2,683 | 0 |
 
 Before them the same target gave 444,442 cells, but that run predates the lock unit, the
 acquisition engine and the job queue in `acg_top`; its loop engine had 184,704 cells and
