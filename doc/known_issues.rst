@@ -369,6 +369,13 @@ Missed targets and measured weaknesses
   with 1,283 for the fast-forward) grows by up to 8,978 cycles, still inside its one-epoch
   target; the acquisition feeders keep their eight-chip fast-forward. The top-level load
   figures (test_top_load idle cycles between slots) were not re-measured with it.
+- Code generator timing, main configuration: met with almost no margin after the shared
+  logic. ``make synth SYN_CFG=main SYN_UNITS=lane SYN_CORES=2`` (floorplan stage, slow
+  corner): the generator's worst setup slack is +2.9 ps (before +554.7 ps; 52,810 cells and
+  3,589 flops, before 65,673 and 3,591), the lane's own logic +683.5 ps, no negative slack.
+  The worst path was not extracted; the new terms on the generator's paths are the bank
+  select ahead of the code NCO (``swap_i`` chooses the ready bank) and the bank select
+  ahead of the LFSR advance and the window, each a 2-to-1 multiplexer with a wide fan-out.
 - Common FIFO: the RAM storage of ``acg_fifo_sync`` (parameter ``RAM``) is exercised only
   through the DMA staging (test_dma, both configurations; test_sbuf, whose bench holds an
   ``acg_dma_stage``; the top-level tests); test_cc checks the flop storage only.
@@ -391,7 +398,8 @@ Missed targets and measured weaknesses
   own line below). Worst setup slack per clock: fe sample +8,641.8 ps, core +1,625.8 ps, crossings
   +1,747.6 ps; timebase sample +9,387.1 ps; sbuf (harness with snapshot capture and the
   clock gate) sample +9,464.1 ps, core +608.4 ps, crossings +1,361.7 ps, gate enable
-  +1,900.4 ps; lane core +589.6 ps, its code generator +554.7 ps; code_ram core +1,322.9 ps;
+  +1,900.4 ps; lane core +683.5 ps, its code generator +2.9 ps (after the shared NCO and
+  LFSR advance; before +589.6 and +554.7 ps); code_ram core +1,322.9 ps;
   chan see below; sched core +372.7 ps (before the park terms); trk core +421.2 ps (after its RAM changes, below); lock core +784.2 ps (after its storage and sharing changes); jobq
   core +1,139.5 ps; dma (harness with its two clock gates, after the shared bus-side buffer
   RAM and the W queue) core +1,492.9 ps, bus +1,251.4 ps, crossings +2,020.2 ps, gate

@@ -338,7 +338,11 @@ cells and 2,932 flops before, 21,032 and 2,678 after. With the ASAP7 flow (``mak
 SYN_CFG=small SYN_UNITS=codegen SYN_STAGE=1_synth SYN_CORES=2``): 43,737 cells and 2,933
 flops before, 32,402 and 2,683 with the shared NCO and LFSR advance but before the C1
 select, the NCO wrap candidates and the reader's narrower shifts (not re-run; the flattened
-generic figure of that step is 23,457 cells). The budget of
+generic figure of that step is 23,457 cells). In the main configuration the lane run (``make synth
+SYN_CFG=main SYN_UNITS=lane SYN_CORES=2``, the lane's generator) gives 65,673 cells and
+3,591 flops before, 52,810 and 3,589 after (all changes), with the generator's worst setup
+slack at the floorplan stage +2.9 ps against +554.7 ps before: 409.2 MHz is met, with
+little margin (doc/known_issues.rst). The budget of
 the smallest configuration is 12,000 cells; doc/known_issues.rst lists what remains.
 
 Status
