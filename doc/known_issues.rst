@@ -207,7 +207,7 @@ Missed targets and measured weaknesses
   parameter sets of its users: corners, saturation, zero divisor and 3,000 random operands at
   the highest start rate, bit-exact against an independent model, latency checked); in the lock
   unit a pipelined ``acg_div`` beside each divider still compares every result in simulation.
-  The acquisition control's noise and ratio divider is still the pipelined ``acg_div``.
+  The acquisition control's noise and ratio divider (one unit) is checked by test_acq only.
 - Lock unit, top level: the closed-loop lock test (top_trk_lock) runs a 32-chip test code at
   10.23 Mchip/s with 5-epoch data bits and 66 dB-Hz, not 1 ms L1 C/A epochs at 45 and 35
   dB-Hz; its 2 dB C/N0 check has 0.6 to 0.7 dB to spare after the front end's 1.2 dB (main)

@@ -98,7 +98,7 @@ acg_acq_jset         (in acg_acq_ctl) job checks, derived sizes (LC, DS, NW, G N
                      SEC_START and the quotients modulo SL
 acg_acq_pcmd         (in acg_acq_ctl) pass-command builder: section feeder starts and their
                      secondary indices, one section a cycle, the group's code overrides
-acg_acq_fin          (in acg_acq_ctl) noise and ratio divisions (one ``acg_div``), carrier
+acg_acq_fin          (in acg_acq_ctl) noise and ratio divisions (one ``acg_div_iter`` unit), carrier
                      words of the peaks, verification start phases, HO_STEP product
 acg_acq_regs         engine registers
 ==================== ===========================================================================
@@ -170,7 +170,7 @@ the same banks. The search of a pass is issued when its ``pi_done`` has come and
 the previous search is done. The control asserts that no computation into a buffer overlaps
 its search.
 
-After the last search: NOISE, then RATIO of the best entry (35 cycles each, one ``acg_div``
+After the last search: NOISE, then RATIO of the best entry (35 cycles each, one ``acg_div_iter`` unit
 with a 65-bit dividend), the entry's carrier word ``FW(p) + BIN DOP_STEP`` (``p div NW`` by
 repeated subtraction, at most d cycles). Detection is ``RATIO >= DET``, which is exactly
 ``MAG * 256 >= DET * NOISE`` (DET is an integer; RATIO saturates only above 2^32 - 1).

@@ -510,7 +510,9 @@ quotient bit a cycle for ``Q_W`` cycles (the overflow compare beside the first),
 output stage applies sign and saturation to the finishing unit. A unit is busy ``Q_W + 1``
 cycles, so starts ``II`` cycles apart always find their unit free. ``II >= Q_W + 1`` gives one
 unit for a caller that starts one division at a time. Users: the loop engine's DLL divider
-(``II = 8``, three units for ``Q_W = 17``), the lock unit's two C/N0 dividers (``LOCK_II = 8``).
+(``II = 8``, three units for ``Q_W = 17``), the lock unit's two C/N0 dividers (``LOCK_II = 8``)
+and the acquisition control's noise and ratio divider (one unit: its divisions run one at a
+time).
 Assertions: a start finds its unit idle or finishing; at most one unit finishes in a cycle;
 divide by zero always saturates.
 

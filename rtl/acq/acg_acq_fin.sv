@@ -1,7 +1,7 @@
 // acg_acq_fin: final computations of the acquisition control (acg_acq_ctl), formats chapter,
 //   section Acquisition engine.
 // Function: one step at a time, each started by its go input:
-//   noise:  NOISE = trunc(SUM / CNT), saturated to 32 bits (acg_div).
+//   noise:  NOISE = trunc(SUM / CNT), saturated to 32 bits (acg_div_iter, one unit).
 //   ratio:  RATIO = trunc(MAG * 256 / NOISE), saturated (2^32 - 1 for NOISE = 0), of the best
 //           entry; beside it the entry's carrier word FW(p) + BIN * DOP_STEP, with
 //           FW(p) = DOP_CENTRE + d B DOP_STEP and d = p div NW found by subtracting NW (d
@@ -126,11 +126,14 @@ module acg_acq_fin #(
     end
   end
 
-  acg_div #(
+  // The steps run one at a time (a go only while done_o), so the divisions start at least
+  // DIV_LAT cycles apart: one iterative unit (II = Q_W + 1).
+  acg_div_iter #(
       .NUM_W(DIV_NUM_W),
       .DEN_W(32),
       .Q_W  (DIV_Q_W),
       .FRAC (0),
+      .II   (DIV_Q_W + 1),
       .tag_t(div_tag_e)
   ) u_div (
       .clk_i        (clk_i),
