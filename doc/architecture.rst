@@ -281,9 +281,10 @@ code over 2,048 phases, or up to 16 codes over 128 phases each.
 Each section's partial correlation goes through the Doppler bin mixer bank (8 bins) into the
 post-integrator: coherent accumulation per phase and bin, then amplitude detection and
 non-coherent accumulation. The integration memory (256 KiB) is two pass buffers, so one pass
-computes while the previous one is searched and dumped. Peak search keeps a top-eight list
-and a noise-floor sum; a peak above the programmed ratio is confirmed by an automatic
-verification dwell. The engine is busy at least 90% of a job's cycles (block loads, chain
+computes while the previous one is searched and dumped. Peak search keeps a list of the
+eight highest distinct peaks (at most one entry per programmable exclusion zone of code cells
+and bins), each code group's best cell and a noise-floor sum; a peak above the programmed
+ratio is confirmed by an automatic verification dwell. The engine is busy at least 90% of a job's cycles (block loads, chain
 preloads and peak searches overlap the computation).
 
 Job queue and handover

@@ -337,7 +337,7 @@ module acg_acq #(
       .cyc_busy_i   (cyc_busy),
       .cyc_job_i    (cyc_job),
       .cyc_wait_i   (cyc_wait),
-      .srch_stall_i (srch_stall)
+      .srch_stall_i (res_o.srch_stall)
   );
 
   // Assertions

@@ -156,10 +156,11 @@ tests through AXI4-Lite and the AXI4 memory model):
   single-port parity banks with two pass buffers, distinct peak list with exclusion zone,
   group bests and noise floor,
   verification dwell, handover start-value trackers, map dump off the job's busy path,
-  secondary-code wipe-off) and
+  secondary-code wipe-off with a secondary code per code group) and
   the job queue
   (descriptor ring, priority and age selection by a comparator tree, result records on
-  ring 1, hardware handover through the channel unit's ownership arbiter);
+  ring 1, a host abort that ends a job at once also before the engine has taken it, hardware
+  handover through the channel unit's ownership arbiter);
 - core-side power control (`acg_pwr_core`: duty-cycled tracking idle with the scheduler
   parking every channel at its epoch boundary, gap measurement on the reference band,
   propagation of every running channel's NCO phases across the gap by the channel unit,
