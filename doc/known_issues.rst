@@ -416,9 +416,11 @@ Missed targets and measured weaknesses
 - Code generator: a channel start (INIT_PENDING) fast-forwards at one chip a cycle (the
   bank's one-step LFSR) instead of eight, ``X + 32`` cycles after the preparation (X = (P -
   8) mod CODE_LEN): at most 10,261 cycles for a 10,230-chip code and 1,054 for C/A, against
-  1,283 and 132 before. The channel unit's handover budget (doc/units/chan.rst, 3,418 cycles
-  with 1,283 for the fast-forward) grows by up to 8,978 cycles, still inside its one-epoch
-  target; the acquisition feeders keep their eight-chip fast-forward. The top-level load
+  1,283 and 132 before. The channel unit's handover budget (doc/units/chan.rst) grows by up to
+  8,978 cycles to 12,396 for a 10,230-chip code, still inside its one-epoch target (its
+  figure is from the chapter's budget table, not measured with a 10,230-chip code), and after
+  a duty-cycle resume the fast-forwards of 64 channels a lane on 10,230-chip codes take up to
+  about 1.6 ms of lane time (power chapter; under 0.5 ms before); the acquisition feeders keep their eight-chip fast-forward. The top-level load
   figures (test_top_load idle cycles between slots) were not re-measured with it.
 - Code generator timing, main configuration: met with almost no margin after the shared
   logic. ``make synth SYN_CFG=main SYN_UNITS=lane SYN_CORES=2`` (floorplan stage, slow
@@ -606,6 +608,9 @@ Missed targets and measured weaknesses
   The whole engine was not run (about 16 x 32,000 cells for the sections and rotations
   alone; the bin mixer as one unit spent over an hour in technology mapping on the shared
   machine and was stopped, hence acq_rot).
+- ``acg_acq_peak`` (the search with the distinct peak list) is 1,041 lines, past the coding
+  standard's split point of about 600 lines of logic; its scan, inserter and bests are not yet
+  modules of their own.
 - Acquisition search (acq_peak, ``make synth SYN_CFG=main SYN_UNITS=acq_peak SYN_CORES=2``,
   floorplan stage, slow corner), the distinct peak list: 113,709 cells, 11,958 flops, core
   -14.1 ps, one failing endpoint (-127.7 ps before the floorplan's repair): the read request
