@@ -4,7 +4,8 @@ of PRN 7 far apart in code phase (code group 0, the descriptor's code) and one e
 and PRN 21 in code groups 1 and 2 (ACQ_GRP_L2 g written over AXI4-Lite); in the smallest
 configuration (two code groups) PRN 7 twice in group 0 and PRN 12 in group 1. One search job
 (SPC 1, GROUP log2 S - 2 in main: four groups of four sections, 512 phases each; GROUP 0 in the
-smallest: two groups of 64 phases), one Doppler pass, no verification. The model must list
+smallest: two groups of 64 phases), one Doppler pass, no verification; in the main
+configuration ACQ_PEAK_CFG sets a zone of +-3 bins (the Doppler sidelobes). The model must list
 every satellite as its own entry of the distinct peak list (the entry in the satellite's code
 group within 1.5 cells of its phase) and the engine's record (8 + ceil(S / 2) beats: PEAKS,
 the list, the group bests, SRCH_STALL against ACQ_SRCH_STALL) must be bit-exact against the
@@ -25,6 +26,10 @@ from acg_model import top as tm
 START = 64
 COH = {"main": 4, "small": 8}  # 512 decimated samples at SPC 1: 0.5 ms
 DSTEP = {"main": 1000.0, "small": 2000.0}
+# ACQ_PEAK_CFG: in the main configuration the zone spans +-3 bins, the first Doppler sidelobes
+# of a 0.5 ms coherent interval at 1 kHz bins (1.5 / 0.5 ms), which the reset zone of +-1 bin
+# keeps as entries of their own; the smallest configuration keeps the reset zone.
+PEAK_CFG = {"main": 0x302, "small": am.PEAK_CFG_RESET}
 
 
 @pyuvm.test()
@@ -69,7 +74,7 @@ class TopAcqMulti(TopAcqTestBase):
         job.rq_shift = rq_for_band(si, sq, cfg["smp_bits"], job, START, 4 * mp)
         job.check_fields()
         regs = {g: init | out << 16 for g, (init, out) in grp_l2.items()}
-        r = am.AcqModel(cfg, grp_l2=regs).run_job(job, band)
+        r = am.AcqModel(cfg, grp_l2=regs, peak_cfg=PEAK_CFG[name]).run_job(job, band)
         for (prn, g, ph, _, _), sat in zip(want, sats):
             got_ph = cell_phase(sat, port, P, START, job)
             hit = [e for e in r.top if e.section == g and near_phase(e.phase, got_ph, job.lc())]
@@ -80,6 +85,7 @@ class TopAcqMulti(TopAcqTestBase):
         # program: code groups, ring 1, front end, stream
         for g, v in regs.items():
             await self.wr(am.ACQ_BASE + am.ACQ_GRP_L2 + 4 * g, v)
+        await self.wr(am.ACQ_BASE + am.ACQ_PEAK_CFG, PEAK_CFG[name])
         await self.start_ring1()
         writes, enable = tm.fe_writes(port, P)
         await self.wr_list(writes)
