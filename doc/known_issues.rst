@@ -100,6 +100,21 @@ Failing tests
   configuration). Its main-configuration cases now all run in ``make test-long``;
   each was run once on the main configuration with read-only design visibility, one or two at
   a time on a loaded machine, and each passed.
+- test_top_acq_list[top_acq.top_acq_abort-main] (``make test-long``) fails; it passes in the
+  smallest configuration (``make test``). In the main run the first trial's abort came while
+  the entry was still pending (ignored, as specified), so the test aborted again once the
+  engine held the job (it waits for samples: 4,904 cycles with the acquisition reader's command
+  valid); the second trial's abort then landed in the descriptor read-out and gave its
+  STATUS 5 record five cycles after the register answer, as specified, but the probe saw 180
+  cycles of the acquisition reader's command valid after that trial's submit, which the test
+  takes as engine read commands. Not yet determined: whether the engine's reader still presents
+  a command after the engine's abort of the previous job (an RTL fault) or the probe counts
+  valid cycles of a command that belongs to the previous trial.
+- test_top_acq_list[top_acq.top_acq_multi-main] (``make test-long``, now passing) failed its first main run
+  on the model's own list (PRN 12 listed twice: its Doppler sidelobe three bins from the peak
+  lies outside the reset zone of +-1 bin, which the specification keeps as an entry of its
+  own); the case now programs a zone of +-3 bins in the main configuration and passes (four
+  satellites, each one entry, record bit-exact; one run).
 
 Missed targets and measured weaknesses
 --------------------------------------
