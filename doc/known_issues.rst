@@ -123,11 +123,8 @@ Missed targets and measured weaknesses
   runs on the merged tree: test_acq (24 modules), test_jobq, test_sw, test_cc and the
   smallest-configuration cases of test_top_acq and test_top_ho pass on both configurations
   where they have them (one run); of the main-configuration top-level cases top_acq_multi
-  passes (after the zone change above) and top_acq_abort fails (failing tests above); on the
-  final tree test_top_acq main (top_acq_peaks), top_acq_busy main (92.5% busy), top_acq_mapfull
-  main, top_ho_l1ca main (191 cycles from the result to the first prompt accumulation),
-  top_load_close main and top_load main (27.3% and 26.9% lane busy, scheduler with its RAM
-  storage) passed, one run each (make test-long cases run by name). The
+  passes (after the zone change above), top_acq_abort fails (failing tests above), and the
+  others run in make test-long (their runs are in the closing status of this change). The
   list's cover points (cp_acq_list_*, cp_acq_zone_*, cp_acq_srch_stall, cp_acq_floor*,
   cp_acq_group_mode_*, cp_acq_sec_groups, cp_jobq_abort_in_queue, cp_jobq_abort_read_out,
   cp_jobq_stall_saturated) are counted by the test environments; the unit chapters do not list
@@ -155,9 +152,8 @@ Missed targets and measured weaknesses
 - Slots back to back at the top level: the architecture runs consecutive slots with no idle
   cycle; the lane adds none (test_lane) and a read port now delivers back-to-back streams
   with no gap (test_sbuf, SBUF B2B), but at the top level under the 64 + 64 channel load with
-  32 us epochs 1 to 4 idle cycles (mean 2.48 and 2.49 on the two lanes, 424 and 426 slot
-  pairs, after the scheduler's RAM storage; 1 to 14, mean 4.2 and 4.0 before) separate
-  back-to-back slots (test_top_load main, make test-long). Almost all of them wait for the next context
+  32 us epochs 1 to 14 idle cycles (mean 4.2 and 4.0 on the two lanes, 424 and 426 slot pairs)
+  separate back-to-back slots (test_top_load). Almost all of them wait for the next context
   load and the code generator's fast-forward (short slots of 32 us epochs leave less time than
   a load needs) or for the drain of the words prefetched past an epoch boundary; 14 cycles in
   all wait for sample-buffer data. Two attempts have been made (lane side, read port); the
