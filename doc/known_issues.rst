@@ -115,6 +115,18 @@ Failing tests
 Missed targets and measured weaknesses
 --------------------------------------
 
+- Scheduler storage in RAM (main configuration 298,091 -> 128,402 cells, 17,144 flops, 48
+  macros, core +460.6 ps in ``make synth SYN_CFG=main SYN_UNITS=sched SYN_CORES=2`` with the
+  park terms; START, epoch start and EPOCH_SAMPLES in eight banks read by the refresh sweep,
+  BEST derived, a grant store read by the issue stage and CHAN_PTR) was built and passed
+  test_sched on both configurations and top_load main (27.3% and 26.9% lane busy, 1 / 2.48 /
+  4 idle cycles between back-to-back slots), but is not in the design: in the smallest
+  configuration every grant-store entry is written by the sweep in every cycle (one group of
+  eight channels), and a CHAN_PTR read waits for a cycle without that write, so it never
+  answers (test_regs regs_header small stopped by its watchdog in the CI command). The
+  smallest configuration's scheduler also grew from 33,797 to 51,640 cells with it. Not done:
+  the read forwarded from the write (or the write held for the read), a one-copy store for
+  one-word banks, 16-bit relative keys (sched_edf orders keys up to 2^20 apart).
 - Test top_acq_multi, main configuration (``make test-long``): its first main run failed
   on the model's own list (PRN 12 listed twice: its Doppler sidelobe three bins from the peak
   lies outside the reset zone of +-1 bin, which the specification keeps as an entry of its
@@ -124,8 +136,11 @@ Missed targets and measured weaknesses
   runs on the merged tree: test_acq (24 modules), test_jobq, test_sw, test_cc and the
   smallest-configuration cases of test_top_acq and test_top_ho pass on both configurations
   where they have them (one run); of the main-configuration top-level cases top_acq_multi
-  passes (after the zone change above), top_acq_abort fails (failing tests above), and the
-  others run in make test-long (their runs are in the closing status of this change). The
+  passes (after the zone change above) and top_acq_abort fails (failing tests above); test_top_acq
+  main (top_acq_peaks), top_acq_busy main (92.5% busy), top_acq_mapfull main, top_ho_l1ca
+  main (191 cycles from the result to the first prompt accumulation) and top_load_close main
+  passed, one run each (make test-long cases run by name), with the scheduler rework below in
+  the tree. The
   list's cover points (cp_acq_list_*, cp_acq_zone_*, cp_acq_srch_stall, cp_acq_floor*,
   cp_acq_group_mode_*, cp_acq_sec_groups, cp_jobq_abort_in_queue, cp_jobq_abort_read_out,
   cp_jobq_stall_saturated) are counted by the test environments; the unit chapters do not list
@@ -422,7 +437,8 @@ Missed targets and measured weaknesses
   10,261 cycles for a 10,230-chip code): test_top_load's main case (make test-long) then
   failed with both lanes 100% busy and a quarter of the expected lane words in its window
   (the starts of 64 channels on 10,230-chip codes fill it), against 27.3% busy with the
-  current generator, so it was not taken; a version with the eight-chip start fast-forward
+  current generator (measured with the scheduler rework below, also not taken), so it was
+  not taken; a version with the eight-chip start fast-forward
   is not built.
 - Common FIFO: the RAM storage of ``acg_fifo_sync`` (parameter ``RAM``) is exercised only
   through the DMA staging (test_dma, both configurations; test_sbuf, whose bench holds an
