@@ -180,24 +180,21 @@ Missed targets and measured weaknesses
   visibility of design nets (not ``--public-flat-rw``); Verilator's runtime objects are
   compiled once per run and copied into the later builds. ``make test`` holds every unit
   test module on both configurations, every top-level case of the smallest configuration
-  and top_trk_l5_e1 on the main configuration (261 cases on 43 model builds); the other 37
-  main-configuration top-level cases run in ``make test-long`` and ``make test-full``. Not
-  measured: the CI command on a clean clone with two workers (``JOBS=2 bash .ci/run``,
-  which prints its elapsed and CPU time at its end); it was not started while a full-suite
-  measurement with five workers occupied the machine, which synthesis, layout and other
-  test runs kept at a load average of 45 to 55 on its 8 cores. Measured on that machine,
-  one run each (CPU seconds, build and run of the smallest configuration's whole-block
-  model with top_trk_l1ca): ``-CFLAGS -O1`` 342 and 153, ``-Os`` 593 and 174, ``-O2`` 698
-  and 145, ``-O0`` run stopped after 427; ``-O1`` is kept (``-O2`` saves about 5% of the run
-  for twice the build, on a model shared by about 40 cases). The shared runtime objects cut
-  test_pwr's smallest-configuration build from 45 to 9 CPU seconds (test_pwr and test_cc
-  pass with them). The build-only pass of the 41 unit-test models (both configurations,
-  three workers, runtime objects shared) took 45 CPU minutes and 54 minutes on that
-  machine, the longest builds test_sched main (41 minutes) and test_acq main (32); the two
-  whole-block models come on top, so the 60-minute aim on two cores is not shown and may
-  be missed. ``make perf-quick`` 17.8 minutes (model built). Before the split the CI
-  command took 37.3 minutes with 8 workers (190 CPU minutes: about 95 to 100 minutes on
-  two cores).
+  and top_trk_l5_e1 on the main configuration; the other main-configuration top-level
+  cases run in ``make test-long`` and ``make test-full``. The CI command on a clean clone
+  with two workers (``JOBS=2 bash .ci/run`` pinned to two cores, other test runs on the other
+  six): 66.6 minutes (lint and elab about 4, build-only pass 27.4 of which the main
+  whole-block model 17.7, the 289 cases 36.3; 125 CPU minutes), on a tree with the scheduler
+  rework that is not taken (its regs_header small case failed there): the 60-minute aim is
+  missed by 6.6 minutes (one measured attempt: case split and shared runtime objects). The
+  largest single item is the main whole-block model, built for top_trk_l5_e1 alone (the only
+  top-level case that needs two ports and two lanes); the longest cases are the smallest
+  configuration's whole-block cases of 1.5 to 3.3 minutes each (top_trk_shadow_same_cycle,
+  top_ho_race, top_ho_multi, top_ho_realtime, top_ho_l1ca). C++ options measured once on a
+  loaded machine (smallest whole-block model with top_trk_l1ca, build and run CPU seconds):
+  ``-O1`` 342 and 153 (kept), ``-Os`` 593 and 174, ``-O2`` 698 and 145, ``-O0`` run over
+  427. ``make perf-quick`` 17.8 minutes (model built). Before the split the CI command took
+  37.3 minutes with 8 workers (190 CPU minutes).
 
 - Lock unit storage: the formats chapter's per-channel fields need about 540 bits packed
   plainly; the unit keeps 512 RAM bits a channel by narrower widths that the value ranges

@@ -76,15 +76,17 @@ make lint elab test
   run; C++ at `-O1` (measured against `-O0`, `-Os` and `-O2` below).
 
 CI time (`JOBS=2 bash .ci/run` on a clean clone, two workers; `.ci/run` prints its elapsed
-and CPU time at its end): not measured yet (the machine was loaded with a full-suite run and
-synthesis, layout and test runs at a load average of about 50 on 8 cores). Before the split
-of `make test` and `make test-long` the CI command took 37.3 minutes with 8 workers and 190
-CPU minutes (about 95 to 100 minutes on two cores). Measured on the loaded machine, one run
-each: the smallest configuration's whole-block model and top_trk_l1ca on it, build and run
-CPU seconds: `-O0` not finished (run over 427), `-O1` 342 and 153, `-Os` 593 and 174, `-O2`
-698 and 145; the runtime objects shared cut a unit model's build from 45 to 9 CPU seconds
-(test_pwr smallest); the 41 unit-test models built in 45 CPU minutes (three workers, 54
-minutes); the whole-block models come on top (details in doc/known_issues.rst).
+and CPU time at its end): 66.6 minutes, one run pinned to two cores (`taskset -c 0,1`, other
+test runs on the other six cores): lint and elab about 4 minutes, the build-only pass 27.4
+(the main whole-block model for top_trk_l5_e1 alone 17.7), the 289 cases 36.3; 125 CPU
+minutes. That run's tree had the scheduler storage rework that doc/known_issues.rst lists as
+not taken (its regs_header small case failed on it); the design's scheduler is the one before
+it. The 60-minute aim is missed by 6.6 minutes; the CI's limit is 120. Before the split of
+`make test` and `make test-long` the CI command took 37.3 minutes with 8 workers and 190 CPU
+minutes. C++ options, measured once each on a loaded machine (the smallest whole-block model
+with top_trk_l1ca, build and run CPU seconds): `-O1` 342 and 153, `-Os` 593 and 174, `-O2` 698
+and 145, `-O0` run over 427; the runtime objects shared cut a unit model's build from 45 to 9
+CPU seconds (test_pwr smallest).
 
 Only `make test-full` runs (not CI):
 
