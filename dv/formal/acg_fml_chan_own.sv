@@ -59,18 +59,11 @@ module acg_fml_chan_own
   logic [IDXW-1:0] init_chan;
   logic            init_done_ack;
 
-  // Formal only: the first step is in reset (the solver's initial state of this flop).
-  logic            started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      m_reset_first : assume (!rst_ni);
-    end
-  end
+  // The first step is in reset.
+  acg_fml_reset_first u_reset_first (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
 
   // Host command port: the command is held until it is answered.
   logic                     op_wait_q;

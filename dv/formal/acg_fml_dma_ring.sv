@@ -47,18 +47,11 @@ module acg_fml_dma_ring
     input logic      [1:0] b_resp_i
 );
 
-  // Formal only: the first step is in reset (the solver's initial state of this flop).
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      m_reset_first : assume (!rst_ni);
-    end
-  end
+  // The first step is in reset.
+  acg_fml_reset_first u_reset_first (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
 
   dma_ring_stat_t                  stat;
   logic                            in_ready;

@@ -24,19 +24,11 @@ module acg_fml_fifo_async #(
 
   typedef logic [WIDTH-1:0] data_t;
 
-  // Formal only: in reset until the first write clock edge (the solver's initial state of
-  // this flop).
-  logic started_q = 1'b0;
-
-  always_ff @(posedge wr_clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      m_reset_first : assume (!rst_ni);
-    end
-  end
+  // In reset until the first write clock edge.
+  acg_fml_reset_first u_reset_first (
+      .clk_i (wr_clk_i),
+      .rst_ni(rst_ni)
+  );
 
   acg_fifo_async #(
       .data_t(data_t),

@@ -23,18 +23,11 @@ module acg_fml_fifo_sync #(
 
   typedef logic [WIDTH-1:0] data_t;
 
-  // Formal only: the first step is in reset (the solver's initial state of this flop).
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      m_reset_first : assume (!rst_ni);
-    end
-  end
+  // The first step is in reset.
+  acg_fml_reset_first u_reset_first (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
 
   acg_fifo_sync #(
       .data_t   (data_t),

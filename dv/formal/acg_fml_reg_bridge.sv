@@ -54,27 +54,16 @@ module acg_fml_reg_bridge (
     dst_rsp.err   = rsp_err_i;
   end
 
-  // Formal only: both resets low until the first edge of each clock (the solver's initial
-  // state of these flops).
-  logic src_started_q = 1'b0;
-  logic dst_started_q = 1'b0;
+  // Both resets low until the first edge of each clock.
+  acg_fml_reset_first u_src_reset_first (
+      .clk_i (src_clk_i),
+      .rst_ni(src_rst_ni)
+  );
 
-  always_ff @(posedge src_clk_i) begin
-    src_started_q <= 1'b1;
-  end
-
-  always_ff @(posedge dst_clk_i) begin
-    dst_started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!src_started_q) begin
-      m_src_reset_first : assume (!src_rst_ni);
-    end
-    if (!dst_started_q) begin
-      m_dst_reset_first : assume (!dst_rst_ni);
-    end
-  end
+  acg_fml_reset_first u_dst_reset_first (
+      .clk_i (dst_clk_i),
+      .rst_ni(dst_rst_ni)
+  );
 
   // Clock ratio, as ALIVE_CYCLES = 4 requires: a source period below two destination
   // periods, so at most one destination edge between two source edges. Counters of the

@@ -7,11 +7,12 @@ depth 4
 smtbmc boolector
 
 [script]
-read_slang -U SYNTHESIS -DFORMAL acg_pkg.sv acg_dma_b.sv acg_fml_dma_b.sv --top acg_fml_dma_b
+read_slang -U SYNTHESIS -DFORMAL acg_pkg.sv acg_dma_b.sv acg_fml_reset_first.sv acg_fml_dma_b.sv --top acg_fml_dma_b
 prep -top acg_fml_dma_b
 select -assert-min 1 t:$check r:FLAVOR=assert %i
 
 [files]
 ../../rtl/common/acg_pkg.sv
 ../../rtl/dma/acg_dma_b.sv
+acg_fml_reset_first.sv
 acg_fml_dma_b.sv

@@ -9,7 +9,7 @@ depth 10
 abc bmc3
 
 [script]
-read_slang -U SYNTHESIS -DFORMAL -G WR_IDX_WRITE=1 acg_pkg.sv acg_fifo_sync.sv acg_dma_pkg.sv acg_dma_ring.sv acg_fml_dma_ring.sv --top acg_fml_dma_ring
+read_slang -U SYNTHESIS -DFORMAL -G WR_IDX_WRITE=1 acg_pkg.sv acg_fifo_sync.sv acg_dma_pkg.sv acg_dma_ring.sv acg_fml_reset_first.sv acg_fml_dma_ring.sv --top acg_fml_dma_ring
 prep -top acg_fml_dma_ring
 memory_map
 select -assert-min 1 t:$check r:FLAVOR=assert %i
@@ -19,4 +19,5 @@ select -assert-min 1 t:$check r:FLAVOR=assert %i
 ../../rtl/common/acg_fifo_sync.sv
 ../../rtl/dma/acg_dma_pkg.sv
 ../../rtl/dma/acg_dma_ring.sv
+acg_fml_reset_first.sv
 acg_fml_dma_ring.sv

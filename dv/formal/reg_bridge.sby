@@ -8,7 +8,7 @@ multiclock on
 abc pdr
 
 [script]
-read_slang -U SYNTHESIS -DFORMAL acg_pkg.sv acg_sync_2ff.sv acg_reg_bridge.sv acg_fml_reg_bridge.sv --top acg_fml_reg_bridge
+read_slang -U SYNTHESIS -DFORMAL acg_pkg.sv acg_sync_2ff.sv acg_reg_bridge.sv acg_fml_reset_first.sv acg_fml_reg_bridge.sv --top acg_fml_reg_bridge
 prep -top acg_fml_reg_bridge
 select -assert-min 1 t:$check r:FLAVOR=assert %i
 
@@ -16,4 +16,5 @@ select -assert-min 1 t:$check r:FLAVOR=assert %i
 ../../rtl/common/acg_pkg.sv
 ../../rtl/common/acg_sync_2ff.sv
 ../../rtl/common/acg_reg_bridge.sv
+acg_fml_reset_first.sv
 acg_fml_reg_bridge.sv
