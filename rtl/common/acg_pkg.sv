@@ -100,6 +100,7 @@ package acg_pkg;
   localparam int unsigned IRQB_SBUF_OVERRUN = 25;  // a buffer reader read overwritten data
   localparam int unsigned IRQB_REC_DROP = 26;  // a record was dropped at DMA staging
   localparam int unsigned IRQB_JOB_ERR = 27;  // acquisition job error
+  localparam int unsigned IRQB_FE_INTF = 28;  // 4 bits: port interference or jamming detected
   localparam logic [IRQ_SRC_W-1:0] IRQ_ERROR_MASK = 32'hFFFF_0000;
 
   // Register map: top-level address ranges (byte addresses on AXI4-Lite)
@@ -127,6 +128,8 @@ package acg_pkg;
     int unsigned sbuf_banks;         // single-port banks per band buffer, power of two
     int unsigned fe_taps_per_phase;  // polyphase FIR taps per phase = multipliers per sample
     int unsigned fe_max_decim;       // largest decimation factor of the conditioner
+    int unsigned fe_notches;         // cascaded adaptive notch filters per port, 0 .. 4
+    int unsigned fe_mon_points;      // spectrum-monitor FFT points per port, power of two
     int unsigned code_slots;         // memory-code RAM slots
     int unsigned code_chips;         // chips per memory-code slot, power of two
     int unsigned acq_sections;       // group-correlator sections
@@ -148,6 +151,8 @@ package acg_pkg;
       sbuf_banks: 4,
       fe_taps_per_phase: 16,
       fe_max_decim: 32,
+      fe_notches: 2,
+      fe_mon_points: 256,
       code_slots: 64,
       code_chips: 4096,
       acq_sections: 16,
@@ -169,6 +174,8 @@ package acg_pkg;
       sbuf_banks: 1,
       fe_taps_per_phase: 8,
       fe_max_decim: 32,
+      fe_notches: 1,
+      fe_mon_points: 64,
       code_slots: 4,
       code_chips: 4096,
       acq_sections: 2,
@@ -193,6 +200,8 @@ package acg_pkg;
     ok &= (c.lane_smp == 4) || (c.lane_smp == 8);
     ok &= is_pow2(c.sbuf_words) && is_pow2(c.sbuf_banks) && (c.sbuf_banks <= c.sbuf_words);
     ok &= (c.fe_taps_per_phase >= 1) && (c.fe_max_decim >= 20);
+    ok &= (c.fe_notches <= 4) && is_pow2(c.fe_mon_points);
+    ok &= (c.fe_mon_points >= 16) && (c.fe_mon_points <= 1024);
     ok &= (c.code_slots >= 1) && is_pow2(c.code_chips);
     ok &= (c.acq_sections >= 1) && (c.acq_taps >= 1) && (c.acq_bins >= 1);
     ok &= c.dma_stage_beats >= 16;
