@@ -265,10 +265,7 @@ Missed targets and measured weaknesses
   dump (160 cycles). No interrupt marks a dump's completion (software polls
   ACQ_MAP_DONE or reads ring 2). Ring-2 staging full is tested at the unit with the DMA's acg_dma_stage in
   the bench, not at the top level.
-- Acquisition engine: the sample-buffer port has no stream cancel; after a pass ends or is
-  aborted its open stream is drained, and with a decimation step that is not a power of two
-  the last stream can reach up to about 6% past the last needed word: if the writer stops
-  there, the next pass waits until it writes again. The per-job latch of ACQ_GRP_L2,
+- Acquisition engine: the per-job latch of ACQ_GRP_L2,
   ACQ_SEC_CODE and ACQ_CAR_AID is not tested with a write during a job. The handover trackers process 8
   samples a cycle, so the result can wait up to about 8,192 cycles (main) when the writer is
   far ahead at the verification start. The integrate-and-dump sums are exact for dumps of up

@@ -61,7 +61,7 @@ Module               Function
 ==================== ===========================================================================
 acg_acq              top: datapath, post-integrator, search, control, registers
 acg_acq_dp           datapath wrapper: reader, data block, code registers, sections, bin mixers
-acg_acq_rd           input reader: read commands (64-word streams, tail drained), levels,
+acg_acq_rd           input reader: read commands (64-word streams, cancelled at end), levels,
                      coarse carrier removal, integrate and dump, requantization, compaction of
                      up to 8 decimated samples a cycle into the block loader
 acg_acq_blk          double-buffered data block (N complex 4-bit samples) with the block's

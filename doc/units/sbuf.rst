@@ -137,6 +137,8 @@ wstat_o           out  ``acg_sbuf_wstat_t`` [NP-1:0]    write index and active f
 cmd_valid_i       in   [NUM_RD-1:0]                     read command valid
 cmd_ready_o       out  [NUM_RD-1:0]                     read command accepted
 cmd_i             in   cmd_t [NUM_RD-1:0]               band, start sample index, words
+cmd_cancel_i      in   [NUM_RD-1:0]                     end every stream of the port at once
+                                                        (section Read ports, Cancel)
 data_valid_o      out  [NUM_RD-1:0]                     aligned word valid
 data_ready_i      in   [NUM_RD-1:0]                     consumer takes the word
 data_o            out  data_t [NUM_RD-1:0]              eight samples, overrun, last
@@ -238,6 +240,20 @@ streams at the new stream's first entry; at most two streams are open at a port 
 
 Command to band ``band >= CFG.num_ports``: the stream is one word with ``overrun = 1`` and
 ``last = 1``.
+
+Cancel. ``cmd_cancel_i[r] = 1`` in a cycle C ends every stream of port ``r``: the streams
+accepted and not yet delivered to their last word (the one requesting entries, also one that
+waits for its samples to be written, and the one delivering), the entries in the return
+pipeline (their RAM reads, granted in C or before, are discarded) and the words in the prefetch
+FIFO. ``cmd_ready_o[r]`` is 0 in C, so a command offered in C is not accepted; the consumer
+may withdraw it from C + 1 (the stability rule above does not apply across a cancel). From
+C + 1 ``data_valid_o[r]`` is 0, the port has no stream open and ``cmd_ready_o[r]`` is 1. A
+word presented in C belongs to a cancelled stream: the consumer must not use it, taken or not,
+and an overrun word presented in C is not counted (no overrun event). A cancel with no stream open has no effect. The
+acquisition reader cancels at the end of every pass (its last dump, an abort, an overrun), so
+a stream that waits for samples the writer has not written (a job aborted before its start
+sample arrived) never holds the port; the lanes and snapshot capture do not cancel (their
+inputs are 0).
 
 RAM entries. Let ``off = start mod 8``, ``w0 = floor(start / 8)`` and ``u = 1`` if
 ``off != 0`` else 0. The port reads the ``words + u`` RAM words ``w0 .. w0 + words - 1 + u``

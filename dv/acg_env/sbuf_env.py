@@ -62,6 +62,10 @@ class Reader:
         self.queue = []  # commands still to issue: (ReadCmd, idle cycles before it)
         self.start_at = None
         self.gen = None  # optional function(reader, cycle) -> (ReadCmd, idle) or None
+        self.cancel_fn = None  # optional function(reader, cycle) -> bool: cancel this cycle
+        self.cancelled_at = None  # cycle of the last cancel
+        self.cancels = 0  # cancels that ended at least one stream or withdrew an offer
+        self.cancelled = []  # (cmd, accept cycle, taken) of the streams a cancel ended
         self.done = []  # (cmd, accept cycle, taken, first valid cycle)
         self.ready_now = 0
         self.last_taken_cycle = None
@@ -164,7 +168,7 @@ class SbufBench(pyuvm.uvm_component):
             if not int(d.rst_n.value):
                 self.cycle = -1
                 prev.clear()
-                for name in ("wr_valid", "cmd_valid", "data_ready"):
+                for name in ("wr_valid", "cmd_valid", "cmd_cancel", "data_ready"):
                     put(name, 0)
                 continue
             self.cycle += 1
@@ -195,6 +199,7 @@ class SbufBench(pyuvm.uvm_component):
             start_v = 0
             words_v = 0
             rdy = 0
+            cc = 0
             for r in self.readers:
                 if self.snap_en and r.port == self.snap_port:
                     pass  # commands come from the snapshot unit (monitored)
@@ -222,12 +227,15 @@ class SbufBench(pyuvm.uvm_component):
                     r.ready_now = 1 if r.rng.random() < r.ready_prob else 0
                 if self.snap_en and r.port == self.snap_port:
                     r.ready_now = 1  # the snapshot unit always takes its words
+                elif r.cancel_fn is not None and r.cancel_fn(r, cyc):
+                    cc |= 1 << r.port
                 rdy |= r.ready_now << r.port
             put("cmd_valid", cv)
             put("cmd_band", band_v)
             put("cmd_start", start_v)
             put("cmd_words", words_v)
             put("data_ready", rdy)
+            put("cmd_cancel", cc)
             put("snap_en", self.snap_en)
             self.stage_ready_now = 1 if (self.stage_ready_prob >= 1.0 or
                                          self.rng.random() < self.stage_ready_prob) else 0
@@ -236,9 +244,9 @@ class SbufBench(pyuvm.uvm_component):
                 self.bands[b].write(smp, ttag, disc, cyc)
             # Outputs of this cycle
             await ReadOnly()
-            self.sample_outputs(cyc, cv, rdy)
+            self.sample_outputs(cyc, cv, rdy, cc)
 
-    def sample_outputs(self, cyc, cv, rdy):
+    def sample_outputs(self, cyc, cv, rdy, cc=0):
         d = self.dut
         if not int(d.rst_n.value):
             return  # reset asserted during this cycle
@@ -282,6 +290,14 @@ class SbufBench(pyuvm.uvm_component):
             p = r.port
             valid = (dv >> p) & 1
             rdy_p = (cmd_ready >> p) & 1
+            if (cc >> p) & 1:
+                self.cancel(r, cyc, valid, rdy_p)
+                continue
+            if r.cancelled_at is not None and cyc == r.cancelled_at + 1:
+                # sample-buffer chapter, Read ports, Cancel: idle in the next cycle
+                if valid or not rdy_p:
+                    self.error(f"cycle {cyc}: port {p} data_valid {valid}, cmd_ready {rdy_p} "
+                               f"in the cycle after a cancel (0 and 1 expected)")
             newest = r.streams[-1].accept if r.streams else None
             # The distance pipeline and at least one entry request follow every acceptance.
             if newest is not None and cyc <= newest + CMD_BUSY_MIN and rdy_p:
@@ -317,14 +333,32 @@ class SbufBench(pyuvm.uvm_component):
                 if last or ovr:
                     self.finish(r, cyc)
 
-    def finish(self, r, cyc):
+    def cancel(self, r, cyc, valid, rdy_p):
+        """Port r cancelled in cycle cyc: no command is accepted, the offer is withdrawn, every
+        open stream ends with the words taken before this cycle (a word presented now is
+        discarded, taken or not)."""
+        if rdy_p:
+            self.error(f"cycle {cyc}: port {r.port} cmd_ready high in a cancel cycle")
+        if r.streams or r.offer is not None:
+            r.cancels += 1
+        r.offer = None
+        r.start_at = None
+        while r.streams:
+            self.finish(r, cyc, cancelled=True)
+        r.cancelled_at = cyc
+        r.last_taken_cycle = cyc
+
+    def finish(self, r, cyc, cancelled=False):
         s = r.streams.pop(0)
         cmd = s.cmd
         band = self.bands[cmd.band] if cmd.band < self.np else None
-        errs = sbm.check_stream(band, cmd, s.accept, s.taken, self.np)
+        errs = sbm.check_stream(band, cmd, s.accept, s.taken, self.np, cancelled)
         for e in errs:
             self.error(f"port {r.port} cmd (band {cmd.band}, start {cmd.start}, words "
                        f"{cmd.words}) accepted in cycle {s.accept}: {e}")
+        if cancelled:
+            r.cancelled.append((cmd, s.accept, s.taken))
+            return
         r.done.append((cmd, s.accept, s.taken, s.first_valid))
         if self.stream_hook is not None:
             self.stream_hook(r, cmd, s.accept, s.taken)
@@ -362,7 +396,7 @@ class SbufTestBase(AcgTestBase):
     async def init_inputs(self):
         d = self.dut
         for name in ("wr_valid", "wr_smp", "wr_ttag", "wr_disc", "cmd_valid", "cmd_band",
-                     "cmd_start", "cmd_words", "data_ready", "snap_en", "cap_valid",
+                     "cmd_start", "cmd_words", "cmd_cancel", "data_ready", "snap_en", "cap_valid",
                      "cap_time"):
             getattr(d, name).value = 0
         d.stage_ready.value = 1

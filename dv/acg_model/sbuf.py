@@ -162,15 +162,17 @@ class ReadCmd:
     words: int
 
 
-def check_stream(band, cmd, accept_cycle, taken, num_bands):
+def check_stream(band, cmd, accept_cycle, taken, num_bands, cancelled=False):
     """Check one finished read stream against the checker rules of the chapter.
 
     band: BandModel of cmd.band (None if the band does not exist); taken: list of
-    (cycle, smp, overrun, last) for every word taken, in order. Returns a list of error
-    strings (empty when the stream is correct)."""
+    (cycle, smp, overrun, last) for every word taken, in order. cancelled: the port's cancel
+    ended the stream (Read ports, Cancel): the words taken before the cancel cycle are a
+    prefix of the stream, none of them last, and any number of them (also none) is correct.
+    Returns a list of error strings (empty when the stream is correct)."""
     errs = []
     if not taken:
-        return ["stream ended without words"]
+        return [] if cancelled else ["stream ended without words"]
     words = cmd.words if cmd.words else 65536
     if cmd.band >= num_bands:
         if len(taken) != 1 or not taken[0][2] or not taken[0][3]:
@@ -192,7 +194,7 @@ def check_stream(band, cmd, accept_cycle, taken, num_bands):
         must_by = seg_word if must_by is None else min(must_by, seg_word)
     for k, (cyc, smp, ovr, last) in enumerate(taken):
         lo = cmd.start + 8 * k
-        end = k == len(taken) - 1
+        end = k == len(taken) - 1 and not cancelled
         if last != end:
             errs.append(f"word {k}: last = {last} (stream has {len(taken)} words)")
         if ovr:
@@ -221,7 +223,10 @@ def check_stream(band, cmd, accept_cycle, taken, num_bands):
         if cyc < t_wr + WR_TO_DATA:
             errs.append(f"word {k}: taken in cycle {cyc}, its last sample was written in "
                         f"cycle {t_wr} (earliest delivery {t_wr + WR_TO_DATA})")
-    if not taken[-1][2] and len(taken) != words:
+    if cancelled:
+        if len(taken) > words:
+            errs.append(f"cancelled stream has {len(taken)} words, command asked {words}")
+    elif not taken[-1][2] and len(taken) != words:
         errs.append(f"stream without overrun has {len(taken)} words, command asked {words}")
     if taken[-1][2] and len(taken) > words:
         errs.append("stream longer than the command")

@@ -174,6 +174,7 @@ module acg_acq_tb #(
   logic                     [                     NUM_RD-1:0]           cmd_valid;
   logic                     [                     NUM_RD-1:0]           cmd_ready;
   acg_pkg::acg_sbuf_cmd_t   [                     NUM_RD-1:0]           cmd;
+  logic                     [                     NUM_RD-1:0]           cmd_cancel;
   logic                     [                     NUM_RD-1:0]           data_valid;
   logic                     [                     NUM_RD-1:0]           data_ready;
   acg_pkg::acg_sbuf_data_t  [                     NUM_RD-1:0]           data;
@@ -212,6 +213,7 @@ module acg_acq_tb #(
     if (r != ACQ_RD) begin : g_idle
       assign cmd_valid[r]  = 1'b0;
       assign cmd[r]        = '0;
+      assign cmd_cancel[r] = 1'b0;
       assign data_ready[r] = 1'b0;
     end
   end
@@ -233,6 +235,7 @@ module acg_acq_tb #(
       .cmd_valid_i  (cmd_valid),
       .cmd_ready_o  (cmd_ready),
       .cmd_i        (cmd),
+      .cmd_cancel_i (cmd_cancel),
       .data_valid_o (data_valid),
       .data_ready_i (data_ready),
       .data_o       (data),
@@ -360,6 +363,7 @@ module acg_acq_tb #(
       .sb_cmd_valid_o (cmd_valid[ACQ_RD]),
       .sb_cmd_ready_i (cmd_ready[ACQ_RD]),
       .sb_cmd_o       (cmd[ACQ_RD]),
+      .sb_cmd_cancel_o(cmd_cancel[ACQ_RD]),
       .sb_data_valid_i(data_valid[ACQ_RD]),
       .sb_data_ready_o(data_ready[ACQ_RD]),
       .sb_data_i      (data[ACQ_RD]),

@@ -38,6 +38,7 @@ module acg_sbuf_tb #(
     input  logic [ NUM_RD*acg_pkg::PORT_ID_W-1:0] cmd_band,
     input  logic [    NUM_RD*acg_pkg::SIDX_W-1:0] cmd_start,
     input  logic [NUM_RD*acg_pkg::SBUF_LEN_W-1:0] cmd_words,
+    input  logic [                    NUM_RD-1:0] cmd_cancel,
     output logic [                    NUM_RD-1:0] data_valid,
     input  logic [                    NUM_RD-1:0] data_ready,
     output logic [              NUM_RD*SMP_W-1:0] data_smp,
@@ -105,6 +106,7 @@ module acg_sbuf_tb #(
   acg_pkg::acg_reg_rsp_t                                  reg_rsp;
   acg_sbuf_pkg::sbuf_seg_t  [                     NP-1:0] seg;
   logic                     [                 NUM_RD-1:0] port_cmd_valid;
+  logic                     [                 NUM_RD-1:0] port_cmd_cancel;
   acg_pkg::acg_sbuf_cmd_t   [                 NUM_RD-1:0] port_cmd;
   logic                     [                 NUM_RD-1:0] port_data_ready;
   logic                                                   snap_cmd_valid_int;
@@ -146,10 +148,12 @@ module acg_sbuf_tb #(
   // Snapshot read port: from the snapshot unit while snap_en is 1, else from the test.
   always_comb begin
     port_cmd_valid      = cmd_valid;
+    port_cmd_cancel     = cmd_cancel;
     port_cmd            = cmd;
     port_data_ready     = data_ready;
     port_cmd_valid[SP]  = snap_en ? snap_cmd_valid_int : cmd_valid[SP];
     port_cmd[SP]        = snap_en ? snap_cmd : cmd[SP];
+    port_cmd_cancel[SP] = snap_en ? 1'b0 : cmd_cancel[SP];
     port_data_ready[SP] = snap_en ? snap_data_ready : data_ready[SP];
   end
 
@@ -195,6 +199,7 @@ module acg_sbuf_tb #(
       .cmd_valid_i  (port_cmd_valid),
       .cmd_ready_o  (cmd_ready),
       .cmd_i        (port_cmd),
+      .cmd_cancel_i (port_cmd_cancel),
       .data_valid_o (data_valid),
       .data_ready_i (port_data_ready),
       .data_o       (data),

@@ -14,6 +14,7 @@ from acg_runner import run_tb  # noqa: E402
 
 SBUF_TESTS = [
     "sbuf.sbuf_random",
+    "sbuf.sbuf_cancel",
     "sbuf.sbuf_lag",
     "sbuf.sbuf_disc",
     "sbuf.sbuf_rate",

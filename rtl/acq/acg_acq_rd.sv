@@ -8,9 +8,9 @@
 //   of N decimated samples, gives with every block end the next block's theta1 = nk DOP_STEP
 //   (nk its first input sample) and ends the pass at the MP-th dump (MP = COH NONCOH N): the
 //   rest of that word is dropped, end_o takes the next input sample and the residue, and
-//   the open stream is drained to its last word (the port takes a new command only after
-//   it). A word with overrun that the pass needs pulses ovr_o and drops the pass, as abort_i
-//   does. A stream still open at a new start is drained first.
+//   the port's open streams are cancelled (sb_cmd_cancel_o), also those waiting for samples
+//   not yet written. A word with overrun that the pass needs pulses ovr_o and drops the
+//   pass, as abort_i does; both cancel the streams the same way.
 // Latency: 8 pipeline stages from the read port to out_*; one word a cycle at most. start_i
 //   in cycle T loads the pass (fields stable from T to the pass end); commands from T + 2.
 // Handshakes: read port command and data valid/ready; out_valid_o/out_ready_i: the pipeline
@@ -46,6 +46,7 @@ module acg_acq_rd #(
     output logic sb_cmd_valid_o,
     input logic sb_cmd_ready_i,
     output cmd_t sb_cmd_o,
+    output logic sb_cmd_cancel_o,
     input logic sb_data_valid_i,
     output logic sb_data_ready_o,
     input data_t sb_data_i,
@@ -94,7 +95,7 @@ module acg_acq_rd #(
     RD_IDLE  = 2'd0,  // no pass, no stream
     RD_PREP  = 2'd3,  // one cycle: the first stream length from the pass's dump count
     RD_RUN   = 2'd1,  // reading the pass
-    RD_DRAIN = 2'd2   // taking the rest of the open stream without use
+    RD_DRAIN = 2'd2   // after a pass end: its streams cancelled, until the port is free
   } rd_e;
 
   typedef logic signed [LV_W-1:0] lv_t;
@@ -298,12 +299,16 @@ module acg_acq_rd #(
 
   // Streams: the next command is offered as soon as the previous one is accepted; the port
   // takes it while the previous stream's words are still delivered (or, on a port that serves
-  // one stream at a time, after its last word), so at most two streams are open.
+  // one stream at a time, after its last word), so at most two streams are open. A cancel
+  // ends them all and refuses the pending command in its cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmd_pend_q <= 1'b0;
       open_q     <= '0;
-      ovr_seen_q <= 1'b0;
+      lat_q      <= '0;
+    end else if (sb_cmd_cancel_o) begin
+      cmd_pend_q <= 1'b0;
+      open_q     <= '0;
       lat_q      <= '0;
     end else begin
       if (sb_cmd_valid_o && sb_cmd_ready_i) begin
@@ -316,16 +321,21 @@ module acg_acq_rd #(
       end else if (!(sb_cmd_valid_o && sb_cmd_ready_i) && (take && sb_data_i.last)) begin
         open_q <= open_q - 1'b1;
       end
-      if (start_i) begin
-        ovr_seen_q <= 1'b0;
-      end else if (take_pass && sb_data_i.overrun) begin
-        ovr_seen_q <= 1'b1;
-      end
       if (sb_cmd_valid_o && sb_cmd_ready_i) begin
         lat_q <= LAT_W'(SB_LAT);
       end else if (lat_q != '0) begin
         lat_q <= lat_q - 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ovr_seen_q <= 1'b0;
+    end else if (start_i) begin
+      ovr_seen_q <= 1'b0;
+    end else if (take_pass && sb_data_i.overrun) begin
+      ovr_seen_q <= 1'b1;
     end
   end
 
@@ -409,6 +419,10 @@ module acg_acq_rd #(
       (((state_q == RD_RUN) && adv && !ovr_seen_q) || ((state_q == RD_DRAIN) && run_pend_q));
 
   assign flush = abort_i || ovr_evt || done_evt;
+  // Every end of a pass cancels the port's streams: the words after the pass's last needed
+  // word are never used, and a stream waiting for samples not yet written would otherwise
+  // hold the port until the writer reaches them.
+  assign sb_cmd_cancel_o = flush;
   assign ovr_o = ovr_evt;
 
   // ------------------------------------------------------------------------------------------
@@ -894,14 +908,14 @@ module acg_acq_rd #(
 `ifndef SYNTHESIS
   a_cmd_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (sb_cmd_valid_o && !sb_cmd_ready_i) |=> (sb_cmd_valid_o && $stable(
+      (sb_cmd_valid_o && !sb_cmd_ready_i && !sb_cmd_cancel_o) |=> (sb_cmd_valid_o && $stable(
       sb_cmd_o
   )))
   else $error("acg_acq_rd: read command withdrawn or changed before it was accepted");
 
   a_data_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (sb_data_valid_i && !sb_data_ready_o) |=> (sb_data_valid_i && $stable(
+      (sb_data_valid_i && !sb_data_ready_o && !sb_cmd_cancel_o) |=> (sb_data_valid_i && $stable(
       sb_data_i
   )))
   else $error("acg_acq_rd: read-port word changed before it was taken");

@@ -14,7 +14,7 @@
 //   in A + 7 (aligned start) or A + 8, then one word a cycle per port; with two or more
 //   banks a port may read two entries a cycle to refill its prefetch after a lost cycle.
 // Handshakes: wr_ready_o is always 1 (no back-pressure). Read commands and data are
-//   valid/ready (protocol in acg_pkg). Register port as in acg_pkg, response registered.
+//   valid/ready (protocol in acg_pkg); cmd_cancel_i[r] ends every stream of port r. Register port as in acg_pkg, response registered.
 module acg_sbuf #(
     parameter  acg_pkg::acg_cfg_t                           CFG       = acg_pkg::ACG_CFG_MAIN,
     parameter  type                                         req_t     = acg_pkg::acg_reg_req_t,
@@ -39,6 +39,7 @@ module acg_sbuf #(
     input  logic                     [NUM_RD-1:0] cmd_valid_i,
     output logic                     [NUM_RD-1:0] cmd_ready_o,
     input  cmd_t                     [NUM_RD-1:0] cmd_i,
+    input  logic                     [NUM_RD-1:0] cmd_cancel_i,
     output logic                     [NUM_RD-1:0] data_valid_o,
     input  logic                     [NUM_RD-1:0] data_ready_i,
     output data_t                    [NUM_RD-1:0] data_o,
@@ -325,6 +326,7 @@ module acg_sbuf #(
         .cmd_valid_i (cmd_valid_i[r]),
         .cmd_ready_o (cmd_ready_o[r]),
         .cmd_i       (cmd_i[r]),
+        .cancel_i    (cmd_cancel_i[r]),
         .data_valid_o(data_valid_o[r]),
         .data_ready_i(data_ready_i[r]),
         .data_o      (data_o[r]),

@@ -12,6 +12,8 @@
 //   every out_valid_o is taken. Each entry carries its stream's offset and parity; a
 //   stream's first entry (slot 0 with ent_first_i) clears the end-of-stream state, so the
 //   entries of the next stream may follow the previous stream's last entry at once.
+//   flush_i (a cancel of the port) clears it too; the reader sends no entry in that cycle's
+//   successors until a new stream's first.
 module acg_sbuf_align #(
     parameter  int unsigned SB     = 4,
     localparam int unsigned DATA_W = 16 * SB,
@@ -20,6 +22,8 @@ module acg_sbuf_align #(
     // Clock and reset
     input  logic                   clk_i,
     input  logic                   rst_ni,
+    // Cancel of every stream of the port (no entry of a cancelled stream follows)
+    input  logic                   flush_i,
     // Stream of the entries: sample offset and stream parity
     input  logic [2:0]             off_i,
     input  logic                   sid_i,
@@ -109,6 +113,8 @@ module acg_sbuf_align #(
     if (!rst_ni) begin
       ended_q     <= 1'b0;
       ended_sid_q <= 1'b0;
+    end else if (flush_i) begin
+      ended_q <= 1'b0;
     end else if ((out_valid_o & out_last_o) != 2'b00) begin
       ended_q     <= 1'b1;
       ended_sid_q <= sid_i;

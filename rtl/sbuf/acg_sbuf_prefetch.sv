@@ -8,7 +8,9 @@
 //   empty and the word is complete (an unaligned stream's first word needs two entries).
 // Handshakes: issue_* single-cycle; the reader reserves FIFO room (resv_o) before it issues,
 //   so no word is ever refused. data_valid_o / data_ready_i valid/ready.
-//   resv_o: words in the FIFO plus entries in flight (at most SBUF_PREFETCH).
+//   resv_o: words in the FIFO plus entries in flight (at most SBUF_PREFETCH). flush_i (a
+//   cancel of the port) discards the entries in flight, those issued in the same cycle
+//   included, and the FIFO's words at the end of that cycle.
 module acg_sbuf_prefetch #(
     parameter  acg_pkg::acg_cfg_t CFG       = acg_pkg::ACG_CFG_MAIN,
     parameter  type               data_t    = acg_pkg::acg_sbuf_data_t,
@@ -21,6 +23,8 @@ module acg_sbuf_prefetch #(
     // Clock and reset
     input  logic                                                  clk_i,
     input  logic                                                  rst_ni,
+    // Cancel of every stream of the port
+    input  logic                                                  flush_i,
     // Issued entries: slot 0 (read or overrun), slot 1 (second read, with slot 0)
     input  logic                                                  issue_i,
     input  logic                                                  issue2_i,
@@ -121,7 +125,7 @@ module acg_sbuf_prefetch #(
       p1_band_q  <= '0;
       p1_bank_q  <= '0;
     end else begin
-      p1_valid_q <= {issue2_i, issue_i};
+      p1_valid_q <= flush_i ? 2'b00 : {issue2_i, issue_i};
       if (issue_i) begin
         p1_ovr_q   <= issue_ovr_i;
         p1_first_q <= first_i;
@@ -157,7 +161,7 @@ module acg_sbuf_prefetch #(
       p2_sid_q   <= 1'b0;
       p2_last_q  <= '0;
     end else begin
-      p2_valid_q <= p1_valid_q;
+      p2_valid_q <= flush_i ? 2'b00 : p1_valid_q;
       if (p1_valid_q[0]) begin
         p2_ovr_q   <= p1_ovr_q;
         p2_first_q <= p1_first_q;
@@ -188,6 +192,7 @@ module acg_sbuf_prefetch #(
   ) u_align (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
       .off_i        (p2_off_q),
       .sid_i        (p2_sid_q),
       .ent_valid_i  (p2_valid_q),
@@ -204,7 +209,8 @@ module acg_sbuf_prefetch #(
   );
 
   // Up to two aligned words a cycle, in order: the first goes to half wsel_q, the second to
-  // the other half. Reading alternates between the halves from rsel_q, so the halves hold
+  // the other half. A flush drops the aligned words of its cycle (the FIFO flush wins over
+  // its write) and starts both halves empty at half 0. Reading alternates between the halves from rsel_q, so the halves hold
   // the stream's words alternately and their heads are the two oldest words.
   for (genvar s = 0; s < 2; s++) begin : g_al_word
     assign al_word[s] = {al_data[s], al_overrun[s], al_last[s]};
@@ -233,7 +239,7 @@ module acg_sbuf_prefetch #(
     ) u_prefetch (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
+        .flush_i    (flush_i),
         .in_valid_i (half_in_valid[h]),
         .in_ready_o (half_in_ready[h]),
         .in_data_i  (half_in_data[h]),
@@ -252,6 +258,9 @@ module acg_sbuf_prefetch #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      wsel_q <= 1'b0;
+      rsel_q <= 1'b0;
+    end else if (flush_i) begin
       wsel_q <= 1'b0;
       rsel_q <= 1'b0;
     end else begin
@@ -276,7 +285,8 @@ module acg_sbuf_prefetch #(
   assign data_o.overrun = out_overrun;
   assign data_o.last = out_last;
 
-  assign data_take = data_valid_o & data_ready_i;
+  // A word presented in a flush cycle is discarded with the stream, taken or not.
+  assign data_take = data_valid_o & data_ready_i & ~flush_i;
 
   // Reservation: words in the prefetch FIFO plus entries in flight (at most 2 + 2).
   assign resv_o = 4'(fifo_count) + 4'(p1_valid_q[0]) + 4'(p1_valid_q[1]) + 4'(p2_valid_q[0]) +
@@ -289,7 +299,7 @@ module acg_sbuf_prefetch #(
 `ifndef SYNTHESIS
   a_data_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (data_valid_o && !data_ready_i) |=> (data_valid_o && $stable(
+      (data_valid_o && !data_ready_i && !flush_i) |=> (data_valid_o && $stable(
       data_o
   )))
   else $error("acg_sbuf_prefetch: data changed before it was taken");

@@ -18,6 +18,8 @@
 //   delivery of the previous stream's prefetched words, so the words of back-to-back
 //   streams follow each other on data_o without a gap.
 //   ram_req_o[s] is held until ram_gnt_i[s]; slot 1 counts only with slot 0 granted.
+//   cancel_i ends every stream at the end of its cycle (requests, entries in flight,
+//   prefetched words); cmd_ready_o is 0 in that cycle and a pending command may be withdrawn.
 module acg_sbuf_reader #(
     parameter  acg_pkg::acg_cfg_t CFG       = acg_pkg::ACG_CFG_MAIN,
     parameter  type               cmd_t     = acg_pkg::acg_sbuf_cmd_t,
@@ -37,6 +39,7 @@ module acg_sbuf_reader #(
     input  logic                                                  cmd_valid_i,
     output logic                                                  cmd_ready_o,
     input  cmd_t                                                  cmd_i,
+    input  logic                                                  cancel_i,
     // Aligned data
     output logic                                                  data_valid_o,
     input  logic                                                  data_ready_i,
@@ -180,6 +183,8 @@ module acg_sbuf_reader #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      state_q <= RD_IDLE;
+    end else if (cancel_i) begin
       state_q <= RD_IDLE;
     end else begin
       state_q <= state_d;
@@ -336,6 +341,8 @@ module acg_sbuf_reader #(
       addr1_q <= '0;
       left_q  <= '0;
       first_q <= 1'b0;
+    end else if (cancel_i) begin
+      left_q <= '0;
     end else if (cmd_take) begin
       addr_q  <= cmd_i.start[3+:ADDR_W];
       addr1_q <= cmd_i.start[3+:ADDR_W] + ADDR_W'(1);
@@ -361,6 +368,7 @@ module acg_sbuf_reader #(
   ) u_prefetch (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .flush_i     (cancel_i),
       .issue_i     (issue),
       .issue2_i    (issue_rd2),
       .issue_ovr_i (issue_ovr),
@@ -387,12 +395,14 @@ module acg_sbuf_reader #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q <= '0;
+    end else if (cancel_i) begin
+      open_q <= '0;
     end else begin
       open_q <= open_q + 2'(cmd_take) - 2'(last_pop);
     end
   end
 
-  assign cmd_ready_o = (open_q <= 2'd1) &
+  assign cmd_ready_o = ~cancel_i & (open_q <= 2'd1) &
       ((state_q == RD_IDLE) | ((state_q == RD_STREAM) & (req_end | req_last)));
   assign busy_o = (state_q != RD_IDLE) | pf_busy;
 
@@ -414,7 +424,7 @@ module acg_sbuf_reader #(
 
   a_cmd_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (cmd_valid_i && !cmd_ready_o) |=> (cmd_valid_i && $stable(
+      (cmd_valid_i && !cmd_ready_o && !cancel_i) |=> (cmd_valid_i && $stable(
       cmd_i
   )))
   else $error("acg_sbuf_reader: command changed or withdrawn before it was accepted");
@@ -464,6 +474,11 @@ module acg_sbuf_reader #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (open_q <= 2'd2) && (!data_valid_o || (open_q != '0)))
   else $error("acg_sbuf_reader: word delivered for no accepted stream, or three streams open");
+
+  a_cancel_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cancel_i |=> ((state_q == RD_IDLE) && (open_q == '0) && !data_valid_o && !pf_busy))
+  else $error("acg_sbuf_reader: a stream, an entry or a word is left after a cancel");
 
   a_cmd_one_ahead :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_take |-> (open_q <= 2'd1))

@@ -425,6 +425,7 @@ module acg_top #(
   logic                    [   NUM_RD-1:0] sbuf_cmd_valid;
   logic                    [   NUM_RD-1:0] sbuf_cmd_ready;
   acg_sbuf_cmd_t           [   NUM_RD-1:0] sbuf_cmd;
+  logic                    [   NUM_RD-1:0] sbuf_cmd_cancel;
   logic                    [   NUM_RD-1:0] sbuf_data_valid;
   logic                    [   NUM_RD-1:0] sbuf_data_ready;
   acg_sbuf_data_t          [   NUM_RD-1:0] sbuf_data;
@@ -438,6 +439,10 @@ module acg_top #(
   // verilator lint_on UNUSEDSIGNAL
   logic                                    rec_drop_evt;
   acg_rec_beat_t                           rec_epoch;
+
+  // Only the acquisition reader cancels its streams (sample-buffer chapter, Read ports).
+  assign sbuf_cmd_cancel[NL-1:0] = '0;
+  assign sbuf_cmd_cancel[NL+1]   = 1'b0;
 
   acg_reg_demux #(
       .N        (N_CORE_TGT),
@@ -469,6 +474,7 @@ module acg_top #(
       .cmd_valid_i  (sbuf_cmd_valid),
       .cmd_ready_o  (sbuf_cmd_ready),
       .cmd_i        (sbuf_cmd),
+      .cmd_cancel_i (sbuf_cmd_cancel),
       .data_valid_o (sbuf_data_valid),
       .data_ready_i (sbuf_data_ready),
       .data_o       (sbuf_data),
@@ -768,6 +774,7 @@ module acg_top #(
       .sb_cmd_valid_o (sbuf_cmd_valid[NL]),
       .sb_cmd_ready_i (sbuf_cmd_ready[NL]),
       .sb_cmd_o       (sbuf_cmd[NL]),
+      .sb_cmd_cancel_o(sbuf_cmd_cancel[NL]),
       .sb_data_valid_i(sbuf_data_valid[NL]),
       .sb_data_ready_o(sbuf_data_ready[NL]),
       .sb_data_i      (sbuf_data[NL]),

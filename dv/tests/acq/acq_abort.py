@@ -1,8 +1,10 @@
 """Abort while computing: STATUS 5 within a few hundred cycles of abort_i (only STATUS,
 START_SIDX and the counters set), busy_o low after the result; once during the first search
-passes of a four-pass job with the map dump on, once three cycles after the job was accepted.
+passes of a four-pass job with the map dump on, once three cycles after the job was accepted,
+and once while the job waits for samples the writer has not written (its start 2^20 samples
+ahead: the reader's open read stream must be cancelled, sample-buffer chapter, Read ports).
 A normal job afterwards is checked bit-exact against the model (the post-integrator, search
-and reader state of the aborted jobs must be gone)."""
+and reader state of the aborted jobs must be gone, and the read port free)."""
 
 import pyuvm
 
@@ -37,9 +39,12 @@ class AcqAbort(AcqTestBase):
         i, q = make_signal(hw, [sat], 16384, FS, seed=131)
         self.queue_samples(0, i, q)
         await self.wait_written()
-        for jid, after, name in ((0xC1, 3 * 8 * N // 2, "computing"),
-                                 (0xC2, 3, "just accepted")):
-            jb = job(jid, dop_passes=4, map_dump=1)
+        ahead = 16384 + (1 << 20)
+        for jid, after, name, kw in ((0xC1, 3 * 8 * N // 2, "computing", {}),
+                                     (0xC2, 3, "just accepted", {}),
+                                     (0xC4, 400, "waiting for samples",
+                                      dict(start_sidx=ahead))):
+            jb = job(jid, dop_passes=4, map_dump=1, **kw)
             run = await self.run_job(jb, abort_after=after)
             await self.check_abort(run, name)
         jc = job(0xC3)
