@@ -83,7 +83,10 @@ Unit tests
    stated guarantee (lanes one word a cycle in the main configuration; the acquisition and
    snapshot ports' minimum share, also while the lanes stream) and every lane at 0.98 words a
    cycle or more with the writer idle and at one word every 160 cycles in both configurations.
-   Snapshot capture (the unit
+   Read-port cancel (sbuf_cancel): cancels with only a command offered, before the first word,
+   while a stream waits for samples that are never written, while words are delivered and with
+   two streams open; the port idle in the next cycle, every word taken before the cancel a
+   correct prefix, every later stream whole. Snapshot capture (the unit
    drives the snapshot read port, its records go through one real record staging): every record
    checked field by field and sample by sample against the buffer model; modes NOW, SIDX, TIME
    (future, past, before the segment) and TCAP (negative offset, strobe before START ignored);
@@ -191,7 +194,10 @@ Unit tests
    finding its satellite only with its own (acq_sec_groups); the new registers' reset values,
    read-back, the group-0 alias and the unmapped offsets around them (acq_regs); a three-pass
    busy measurement, 1 ms coherent, four non-coherent, samples buffered, ACQ_MEAS line, at
-   least 90% on both configurations (acq_meas3). The model's list is checked without a
+   least 90% on both configurations (acq_meas3). Aborts while computing, three cycles after
+   the start and while the job waits for samples 2^20 ahead of the writer, each followed by
+   a job checked bit-exact (acq_abort; the third hung the engine before the read port had a
+   cancel). The model's list is checked without a
    simulator against a slow evaluation of the list definition on noise jobs and hand-built
    MAG arrays (zone, ties, lag DL = 3, shrinking zone replacement, FLOOR, every cell a
    candidate), and its per-group secondary codes against per-cell loops
