@@ -46,6 +46,14 @@ VISIBILITY = ROOT / "dv" / "tb" / "acg_tb_public.vlt"
 # makefiles' compiler settings. A build that finds no stored copy compiles its own.
 RUNTIME_DIR = ROOT / "build" / "sim" / "runtime"
 
+# C++ optimization, given to make as Verilator's makefile variables: the model's fast code
+# (evaluation, run every cycle) and Verilator's runtime objects at -O1; its slow code
+# (constructor, initial blocks and the settle pass, run once) unoptimized, which is
+# Verilator's own default for it and saves a large part of a whole-block model's compile.
+# A -O option in -CFLAGS would come after these on the compiler's command line and apply to
+# every file.
+OPT_MAKE_VARS = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+
 
 def _runtime_key(build_dir):
     """The key of a verilated build folder's runtime objects and their names, or None."""
@@ -62,7 +70,7 @@ def _runtime_key(build_dir):
     version = subprocess.run(["verilator", "--version"], capture_output=True, text=True,
                              check=True).stdout
     blob = repr((cflags.group(1) if cflags else "", switches, names, version,
-                 os.environ.get("CXX", "c++")))
+                 os.environ.get("CXX", "c++"), OPT_MAKE_VARS))
     return hashlib.sha1(blob.encode()).hexdigest()[:12], names
 
 
@@ -95,6 +103,7 @@ class _Verilator(Verilator):
     def _build_command(self):
         cmds = super()._build_command()
         cmds[0] = [arg for arg in cmds[0] if arg != "--public-flat-rw"]
+        cmds[1] = cmds[1] + OPT_MAKE_VARS
         helper = [sys.executable, str(Path(__file__).resolve())]
         return [cmds[0], helper + ["restore", str(self.build_dir)], *cmds[1:],
                 helper + ["store", str(self.build_dir)]]
@@ -190,7 +199,6 @@ def run_tb(name, toplevel, srcs, test_module, cfg="main", seed=1, defines=None,
                 "--x-initial", "unique",
                 "-Wno-UNOPTFLAT",
                 "--build-jobs", "2",
-                "-CFLAGS", "-O1",
             ] + build_args,
             build_dir=str(build_dir),
             timescale=("1ps", "1ps"),

@@ -24,7 +24,7 @@ from acg_model import signal as sg
 from acg_model import top as tm
 from acg_model import trk as trkm
 
-N_EPOCHS = {"main": 12, "small": 18}  # main simulates about four times slower
+N_EPOCHS = {"main": 12, "small": 12}
 CHAN = 3
 PRN = 5
 

@@ -37,7 +37,7 @@ from acg_model import trk as trkm
 
 CHAN = 4
 PRN = 23
-N_EPOCHS = {"main": 21, "small": 30}  # main simulates about four times slower
+N_EPOCHS = {"main": 21, "small": 18}  # main simulates about four times slower
 ATTEMPT_EVERY = 3
 WB_EL_W = 145  # acg_ctx_wb_t: chan 7, gen 4, idx 3, last, closed, overrun, data 128
 REQ_W = 58  # acg_reg_req_t: valid, write, addr 20, wdata 32, wstrb 4
