@@ -12,7 +12,7 @@ SV_FILES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 JOBS     ?= $(shell nproc)
 
 .PHONY: all lint lint-verilator lint-slang lint-format test test-long perf elab synth pnr formal \
-        clean
+        gl clean
 
 all: lint elab test
 
@@ -87,6 +87,19 @@ perf:
 # per channel instead of four, the same checks); part of make test-full.
 perf-quick:
 	$(PYTHON) -m pytest -p no:cacheprovider -q dv/tests/perf_top_load_quick.py
+
+# Gate-level simulation of the smallest configuration: make synth SYN_CFG=small SYN_UNITS=top
+# (stops at 1_synth; skipped by the flow when its netlist is up to date), then
+# dv/gl/test_gl.py: the netlist in Icarus Verilog with the ASAP7 cell models and the
+# project's RAM macro models, from X with the resets asserted and released (every control
+# output known) and register access through AXI4-Lite in the three clock domains. A missing
+# netlist, model or tool fails. GL_NETLIST: another netlist of the same configuration.
+GL_NETLIST ?= $(CURDIR)/build/syn/small/results/asap7/acg_top_small/base/1_2_yosys.v
+
+gl:
+	$(MAKE) synth SYN_CFG=small SYN_UNITS=top
+	GL_NETLIST=$(GL_NETLIST) $(PYTHON) -m pytest -p no:cacheprovider -q --durations=5 \
+	  dv/gl/test_gl.py
 
 # Synthesis and floorplan-stage timing with the stock OpenROAD flow (platform asap7), then
 # the per-unit report. SYN_CFG=main (default) synthesizes each unit on its own (a repeated
