@@ -194,7 +194,22 @@ Missed targets and measured weaknesses
   loaded machine (smallest whole-block model with top_trk_l1ca, build and run CPU seconds):
   ``-O1`` 342 and 153 (kept), ``-Os`` 593 and 174, ``-O2`` 698 and 145, ``-O0`` run over
   427. ``make perf-quick`` 17.8 minutes (model built). Before the split the CI command took
-  37.3 minutes with 8 workers (190 CPU minutes).
+  37.3 minutes with 8 workers (190 CPU minutes). Since then the models' slow code
+  (constructor, initial blocks, settle pass) is compiled unoptimized and top_trk_l1ca and
+  top_trk_shadow_same_cycle run 12 and 18 epochs on the smallest configuration instead of
+  18 and 30; the CI command on that tree is not yet measured: its one run (clean clone,
+  ``env -i PATH="$PATH" HOME= JOBS=2 taskset -c 6,7 bash .ci/run`` under ``nice -n 5``) was
+  stopped after 87 minutes in the build-only pass at a load average of 40 to 77 on the 8
+  cores (lint and elab passed). Pieces, CPU seconds once each on that machine: smallest
+  whole-block model's build with runtime objects 329 before, 211 after; main whole-block
+  model's build 988 after (not measured before). The two shortened cases' runs on the new
+  epoch counts did not finish in that time either; the 60-minute aim stays open.
+- ``make gl`` (gate-level simulation of the smallest configuration) has not yet run on a
+  netlist: ``make synth SYN_CFG=small SYN_UNITS=top`` did not reach its netlist on the
+  loaded machine (over 95 minutes, most of it in the gate mapping of the acquisition
+  engine). Its testbench (dv/gl) ran only on a hand-written stand-in with acg_top's ports,
+  where the X check fails on an unknown output and the AXI4-Lite accesses complete. Its time
+  and whether the netlist leaves reset with every control output known are open.
 
 - Lock unit storage: the formats chapter's per-channel fields need about 540 bits packed
   plainly; the unit keeps 512 RAM bits a channel by narrower widths that the value ranges

@@ -55,7 +55,30 @@ formal       SymbiYosys proofs of arbiters, FIFOs, the register bridge, the DMA 
              property also as concurrent SVA run in Verilator
 mutants      30 one-line RTL faults drawn with shuf across the units, half in       not yet
              control logic, one table (old text, new text, catching test)           built
+gl           smallest configuration's netlist in Icarus: control outputs known      built, not
+             after reset from X, register access through AXI4-Lite (below)          yet run on
+                                                                                    a netlist
 ============ ====================================================================== ===========
+
+``make test`` (the CI's test command) runs every unit test module on both configurations,
+every top-level case of the smallest configuration and top_trk_l5_e1 on the main
+configuration; the other main-configuration top-level cases are in ``make test-long``
+(``dv/tests/conftest.py``, ``_LONG_CASES``) and ``make test-full``. ``make gl`` and
+``make perf`` are run by hand, not by CI.
+
+Gate-level simulation (``make gl``, ``dv/gl``): the netlist of
+``make synth SYN_CFG=small SYN_UNITS=top`` in Icarus Verilog 13 with the flow's ASAP7 RVT
+cell models and the project's RAM macro models. ``gl_reset``: from X (every flop and net
+unknown, inputs undriven) the three resets asserted, the clocks started and the other inputs
+idle, the resets released on their own clocks; every control output (AXI4-Lite and AXI4
+valid, ready and wlast, QACCEPTn, QDENY, QACTIVE, every interrupt line) must be 0 or 1 in
+each of the 200 bus cycles that follow. ``gl_regs``: the documented reset values of ID,
+VERSION, CONFIG_ID (from its field table), SCRATCH, CG_EN, QCH_STATUS, DMA_STATUS, the
+front-end port's DECIM and GAIN and SBUF_CONFIG (bus, sample and core domains), SCRATCH
+written and read back with two patterns, every response OKAY with known data. The struct
+ports' layouts are typed in from acg_pkg and checked against the netlist's port widths. Not
+covered at gate level: a tracking or DMA record case (not tried; the netlist has not been
+simulated yet, see the known issues).
 
 Unit tests
 ----------

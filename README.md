@@ -73,7 +73,9 @@ make lint elab test
   two lanes); every other main-configuration top-level case is in `make test-long`. `JOBS`
   sets the pytest workers (default: the number of cores). Each model is built once per
   testbench and configuration and shared by its cases, Verilator's runtime objects once per
-  run; C++ at `-O1` (measured against `-O0`, `-Os` and `-O2` below).
+  run; C++ of the models' evaluation code and of the runtime objects at `-O1` (measured
+  against `-O0`, `-Os` and `-O2` below), their slow code (constructor, initial blocks and
+  the settle pass, run once) unoptimized.
 
 CI time (`JOBS=2 bash .ci/run` on a clean clone, two workers; `.ci/run` prints its elapsed
 and CPU time at its end): 66.6 minutes, one run pinned to two cores (`taskset -c 0,1`, other
@@ -87,6 +89,18 @@ minutes. C++ options, measured once each on a loaded machine (the smallest whole
 with top_trk_l1ca, build and run CPU seconds): `-O1` 342 and 153, `-Os` 593 and 174, `-O2` 698
 and 145, `-O0` run over 427; the runtime objects shared cut a unit model's build from 45 to 9
 CPU seconds (test_pwr smallest).
+
+Since that run the models' slow code is compiled unoptimized (it was at `-O1` through
+`-CFLAGS`, which applies to every file), and top_trk_l1ca and top_trk_shadow_same_cycle run
+12 and 18 epochs on the smallest configuration instead of 18 and 30. Not yet measured as a
+whole: the one CI run of that tree (`env -i PATH="$PATH" HOME= JOBS=2 taskset -c 6,7 bash
+.ci/run` on a clean clone, under `nice -n 5`) was stopped after 87 minutes, still in its
+build-only pass, on a machine at a load average of 40 to 77 on 8 cores; lint and elab had
+passed. Measured pieces (CPU seconds, user and system, each once, on that loaded machine):
+the smallest whole-block model's build with its runtime objects 329 before and 211 after
+(load about 40 and 10 to 30); the main whole-block model's build after 988 (its CPU time
+before was not measured; 17.7 minutes on the two shared cores of the 66.6-minute run). The
+60-minute aim is therefore not confirmed.
 
 Only `make test-full` runs (not CI):
 
@@ -108,6 +122,18 @@ Only `make test-full` runs (not CI):
   lane busy at most 50%; it prints TOP_PERF_MEAS. Its model runs first in `PERF_WORKERS`
   (default 3) worker processes; the main case takes well over an hour. Not part of
   `make test-full`.
+- `make gl`: gate-level simulation of the smallest configuration (not CI, not
+  `make test-full`). `make synth SYN_CFG=small SYN_UNITS=top` (skipped by the flow when its
+  netlist is up to date), then `dv/gl/test_gl.py`: the netlist (`1_2_yosys.v`, or
+  `GL_NETLIST`) in Icarus Verilog 13 with the flow's ASAP7 RVT cell models and `empty.v` and
+  the project's RAM macro models (rtl/common/tech/asap7/models), cocotb tests of
+  `dv/gl/gl_top.py`: from X with the three resets asserted and then released, every control
+  output of acg_top (AXI4-Lite and AXI4 valid, ready and wlast, QACCEPTn, QDENY, QACTIVE,
+  every interrupt line) 0 or 1 in each of 200 bus cycles; then register reset values in the
+  three clock domains and SCRATCH written and read back through AXI4-Lite, all OKAY. A
+  missing netlist, model or tool fails it. Not yet run on a netlist: the synthesis did not
+  finish on the loaded machine; the testbench ran only on a hand-written stand-in with
+  acg_top's ports (its X check fails on an X output). Time: not measured.
 - `make formal`: the SymbiYosys proofs of dv/formal, one line per proof (name, unbounded or
   bmc depth N, result, seconds); anything but PASS fails it. Proved unbounded: the round-robin
   and fixed-priority arbiters (one-hot grant to a requester, starvation bound), the
