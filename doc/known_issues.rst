@@ -202,8 +202,9 @@ Missed targets and measured weaknesses
   stopped after 87 minutes in the build-only pass at a load average of 40 to 77 on the 8
   cores (lint and elab passed). Pieces, CPU seconds once each on that machine: smallest
   whole-block model's build with runtime objects 329 before, 211 after; main whole-block
-  model's build 988 after (not measured before). The two shortened cases' runs on the new
-  epoch counts did not finish in that time either; the 60-minute aim stays open.
+  model's build 988 after (not measured before). The two shortened cases pass on the new
+  epoch counts (one run each): 212,847 core cycles instead of 292,048 (top_trk_l1ca) and
+  273,481 instead of 431,881 (top_trk_shadow_same_cycle). The 60-minute aim stays open.
 - ``make gl`` (gate-level simulation of the smallest configuration) has not yet run on a
   netlist: ``make synth SYN_CFG=small SYN_UNITS=top`` did not reach its netlist on the
   loaded machine (over 95 minutes, most of it in the gate mapping of the acquisition

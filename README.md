@@ -100,7 +100,8 @@ passed. Measured pieces (CPU seconds, user and system, each once, on that loaded
 the smallest whole-block model's build with its runtime objects 329 before and 211 after
 (load about 40 and 10 to 30); the main whole-block model's build after 988 (its CPU time
 before was not measured; 17.7 minutes on the two shared cores of the 66.6-minute run). The
-60-minute aim is therefore not confirmed.
+two shortened cases pass (one run each; 212,847 core cycles instead of 292,048 and 273,481
+instead of 431,881). The 60-minute aim is therefore not confirmed.
 
 Only `make test-full` runs (not CI):
 
