@@ -10,6 +10,11 @@ rtl/acq/acg_acq_bin.sv
 rtl/acq/acg_acq_dp.sv
 rtl/acq/acg_acq_pi_sec.sv
 rtl/acq/acg_acq_pi.sv
+rtl/acq/acg_acq_peak_scan.sv
+rtl/acq/acg_acq_peak_ins.sv
+rtl/acq/acg_acq_peak_sum.sv
+rtl/acq/acg_acq_peak_best.sv
+rtl/acq/acg_acq_peak_vfy.sv
 rtl/acq/acg_acq_peak.sv
 rtl/acq/acg_acq_map.sv
 rtl/acq/acg_acq_dump.sv
