@@ -266,9 +266,7 @@ module acg_acq_peak_ins #(
       if (c_pos == TOP_W'(q)) begin
         e_new[q] = c_ent;
       end
-      // A kept entry i moves to pos[i] <= i + 1 (at most i kept entries and c before it), so
-      // position q takes entries q - 1 .. TOP - 1 only.
-      for (int i = (q > 0) ? q - 1 : 0; i < TOP; i++) begin
+      for (int i = 0; i < TOP; i++) begin
         if (kept[i] && (pos[i] == TOP_W'(q))) begin
           e_new[q] = e_new[q] | e_q[i];
         end
@@ -339,13 +337,6 @@ module acg_acq_peak_ins #(
   a_take_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(take_first))
   else $error("acg_acq_peak_ins: two candidates inserted at once");
-
-  for (genvar i = 0; i < TOP; i++) begin : g_pos_chk
-    a_pos_bound :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (ins && kept[i]) |-> (32'(pos[i]) <= i + 1))
-    else $error("acg_acq_peak_ins: kept entry moves by more than one position down");
-  end
 
   a_pop_when_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) q_pop_o |-> (!cur_v_q || cur_done))
