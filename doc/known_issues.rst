@@ -243,19 +243,19 @@ Missed targets and measured weaknesses
   the false-lock window running whatever FL_EN, symbol and block alignment epochs); the
   formats chapter does not state them yet.
 - Acquisition engine, last pass: the search after the last pass is not overlapped: at least
-  N + S + 9 cycles, plus the cycles its candidates need (acquisition chapter, peak search).
-  A job's first DL + 1 = 4 steps are filtered with FLOOR (0 by default), so a one-pass job
-  searches its pass with every cell of those steps a candidate: test_acq acq_meas (main, one
-  64-block pass) measured CYC_JOB 8,831 for CYC_BUSY 8,192, busy 92.8% (92.9% with the
-  earlier top-eight search); acq_meas3 (main, three Doppler passes of 1 ms coherent, four
-  non-coherent, samples buffered) CYC_JOB 25,605 for CYC_BUSY 24,576, busy 96.0%, SRCH_STALL
-  53; test_top_acq top_acq_busy (the same one-pass job through the job queue) 92.5% main,
-  92.6% smallest. The main figures were measured before the search's last pipeline stage
-  (one more cycle a search); test_acq acq_meas (8,832) and acq_meas3 (25,606, 96.0%) main
-  were rerun after it. The worst case of a pass (every cell a candidate and inserted one by one) is about
-  N S B + S + 9 = 16,409 cycles (main); it needs MAG values rising along the visiting order
-  (test_acq acq_stall). Busy measured on prebuffered dwells only (the sample buffer holds
-  16 ms, so a 20 ms dwell runs only real-time bound, with waits).
+  2 N + S + 7 cycles (half a word a cycle), plus the cycles its candidates need (acquisition
+  chapter, peak search). A job's first DL + 1 = 4 steps are filtered with FLOOR (0 by
+  default), so a one-pass job searches its pass with every cell of those steps a candidate:
+  test_acq acq_meas (main, one 64-block pass) measured CYC_JOB 8,946 for CYC_BUSY 8,192, busy
+  91.6% (92.8% with the earlier search of a word a cycle); acq_meas3 (main, three Doppler
+  passes of 1 ms coherent, four non-coherent, samples buffered) CYC_JOB 25,733 for CYC_BUSY
+  24,576, busy 95.5%, SRCH_STALL 53 (96.0% before); smallest 92.6% and 94.0% (93.6% and 95.3%
+  before); test_top_acq top_acq_busy (the same one-pass job through the job queue): see the
+  acquisition search's line below. The worst case of a pass (every cell a candidate and
+  inserted one by one) is about N S B + S + 9 = 16,409 cycles (main); it needs MAG values
+  rising along the visiting order (test_acq acq_stall). Busy measured on prebuffered dwells
+  only (the sample buffer holds 16 ms, so a 20 ms dwell runs only real-time bound, with
+  waits).
 - Acquisition map dump: a dump reads S (N / 4) (1 + B) = 4,608 cycles (main) at the ring-2
   record rate, one beat a cycle, so any ring-2 stall drops records. The dump is off the busy
   path, but it still costs a job time where it cannot overlap: passes shorter than a dump (36
@@ -577,30 +577,36 @@ Missed targets and measured weaknesses
   The whole engine was not run (about 16 x 32,000 cells for the sections and rotations
   alone; the bin mixer as one unit spent over an hour in technology mapping on the shared
   machine and was stopped, hence acq_rot).
-- ``acg_acq_peak`` (the search with the distinct peak list) is 1,041 lines, past the coding
-  standard's split point of about 600 lines of logic; its scan, inserter and bests are not yet
-  modules of their own.
 - Acquisition search (acq_peak, ``make synth SYN_CFG=main SYN_UNITS=acq_peak SYN_CORES=2``,
-  floorplan stage, slow corner), the distinct peak list: 113,709 cells, 11,958 flops, core
-  -14.1 ps, one failing endpoint (-127.7 ps before the floorplan's repair): the read request
-  ``rd_o``, from the read data ``rd_word_i`` through the step-threshold compare, the choice of
-  the section to queue and the end of the word (the next word is read in the cycle the
-  presented one is used), each port with its 20% delay. Not fixed: registering the read
-  decision needs a capture register for the presented word (or a second held word on the
-  post-integrator's read port) so that the next read depends on flops only. A first run
-  (before the used-word register took the presented word in every presented cycle and before
-  the half-section stage of the sums and bests) gave 115,627 cells, 9,648 flops and core
-  -418.7 ps before repair at 5,167 endpoints (the section-best tree and the fan-out of the
-  word's end into the used-word register's enables). The target of at most 60,000 cells is
-  missed by almost a factor of two: a generic Yosys statistic of the module (``synth -run
-  begin:fine``) shows 330 comparisons of 32 bits (128 step-threshold compares, 128 in the
-  section-best trees and their registers, 64 in the inserter's candidate lanes, the rest in
-  the fold and the verification winner), 128 of 13 bits (bin zone), 21 multi-operand sums
-  (the per-section and per-word noise sums) and the used word's 4,096 MAG bits in flops; each
-  comparison maps to a parallel-prefix carry chain. What would bring it within the target is
-  not built: a scan of half a word a cycle (halving the S x B comparators and sums, one more
-  cycle a step), candidate lanes of B / 2, and the sums and bests taken from the read port
-  without the used-word register.
+  floorplan stage, slow corner), the distinct peak list: 78,952 cells, 7,082 flops, core
+  +202.5 ps, no failing endpoint; the target of at most 60,000 cells is still missed (by
+  18,952 cells). Before the change: 113,709 cells, 11,958 flops, core -14.1 ps at the read
+  request ``rd_o`` (from ``rd_word_i`` through the step-threshold compare and the choice of the
+  section to queue). Built: the search split into ``acg_acq_peak`` (sequencing) and
+  ``acg_acq_peak_scan``, ``_ins``, ``_sum``, ``_best``, ``_vfy`` (each below 400 lines); a scan
+  of half a word a cycle (S x B / 2 = 64 step-threshold comparators, sums and best trees, two
+  cycles a step: the last pass's search grows from N + S + 9 to 2 N + S + 7 cycles, busy
+  figures in the line on the last pass above); sums and bests from the read port through one
+  pair stage, without the used-word register (4,096 flops); the key compare as one compare of
+  the MAG with a tie bit (no separate equality); the bin-zone test on log2 B bits per lane;
+  the "last section of the half" test as a tree beside the priority choice (the former
+  failing path). A generic
+  Yosys statistic of the split search (``synth -run begin:fine``) shows 146 comparisons or
+  sums of 32 bits (64 step-threshold compares, 64 in the best trees, the fold's and the
+  verification's), 97 of 33 bits (64 key compares in the inserter's candidate lanes, 32 pair
+  sums); of the 7,082 flops, by the RTL's widths (not measured per module): the pair stage
+  behind the read port about 2,100, the group bests 1,136, the section bests 816, the
+  candidate queue and the inserter's entry 855, the list 568. Written and not kept (its tests
+  could not be run in time): list positions fed only from the entries that can move there (a
+  kept entry moves at most one position down, about a third of the insertion network). Not
+  built, and what the remaining gap would need: candidate lanes of B / 2 in the
+  inserter (half its key and zone logic; an entry with candidates in both halves takes two
+  cycles, about 64 more cycles in the job's first DL + 1 steps, so a one-pass job's busy
+  fraction would drop to about 91%), or a slower scan (a quarter word a cycle brings the last
+  pass's search to about 4 N cycles and the one-pass busy below 90%). The list and the group
+  bests do not depend on the scan rate (the list is defined through DL); SRCH_STALL counts
+  only waits for the step threshold or for queue room, so the formats chapter and the model
+  are unchanged; its measured counts are the split search's.
 - Acquisition post-integrator (acq_pi) not timed as a whole: earlier runs sat in technology
   mapping for over 20 minutes; a run this time was ended after 7 minutes, still in Yosys's
   techmap, when its shell was restarted. Synthesis split: one section's banks and

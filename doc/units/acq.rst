@@ -80,9 +80,14 @@ acg_acq_pi_sec       (in acg_acq_pi) one section: its banks and read-modify-writ
                      search read data; a synthesis unit of its own (acq_pi_sec)
 acg_acq_post         post-integrator, pass search and map dump, and the pass-buffer read port
                      they share (the search first)
-acg_acq_peak         pass search: step filter against the step threshold, candidate queue,
-                     inserter of the distinct peak list, threshold FIFO, noise sums, section
-                     and group bests; it ignores MAP_DUMP (the map is acg_acq_dump's)
+acg_acq_peak         pass search: sequencing, section phase offsets, fold; it ignores
+                     MAP_DUMP (the map is acg_acq_dump's)
+acg_acq_peak_scan    (in acg_acq_peak) read port, step filter against the step threshold half
+                     a word a cycle, candidate queue, threshold FIFO, SRCH_STALL
+acg_acq_peak_ins     (in acg_acq_peak) inserter of the distinct peak list L
+acg_acq_peak_sum     (in acg_acq_peak) noise sums SUM and CNT
+acg_acq_peak_best    (in acg_acq_peak) section bests, group bests, the job's best entry
+acg_acq_peak_vfy     (in acg_acq_peak) winner of the verification search
 acg_acq_dump         map dump of one search pass: reads one section's words, four (one record)
                      every 1 + B cycles, section after section, pausing while the search holds
                      the read port
@@ -287,7 +292,7 @@ Throughput and busy budget
 * Overheads that are not overlapped: the code feeders' start (fast-forward to the sweep's
   first phase: at most 1,283 cycles for a 10,230-chip code, 132 for C/A), the first chain
   preload (``acq_taps`` = 128 cycles), the pipeline fill (about 40 cycles) and the last pass's
-  search (section *Peak search*: at least N + S + 9 = 153 cycles, main, plus the cycles its
+  search (section *Peak search*: at least 2 N + S + 7 = 279 cycles, main, plus the cycles its
   candidates need). Block loads, later chain preloads, pass buffer clears and the searches of
   earlier passes overlap computation: one search per job is exposed, not one per pass.
 * Example, GPS C/A, SPC = 2 (2,046 phases in one pass of 2,048), 8 bins, 20 ms of data:
@@ -317,18 +322,31 @@ not of a selection while the post-integrator writes the last non-coherent sums, 
 post-integrator free of back-pressure; with ``split_pbuf`` the scan of pass p overlaps the
 computation of pass p + 1, so only the last pass's search adds to the job's cycles.
 
+The search is split into ``acg_acq_peak`` (sequencing, section phase offsets, fold counter,
+SAT flags), ``acg_acq_peak_scan`` (read port, step filter, candidate queue, threshold FIFO,
+SRCH_STALL), ``acg_acq_peak_ins`` (inserter and list L), ``acg_acq_peak_sum`` (SUM and CNT),
+``acg_acq_peak_best`` (section bests, group bests, the job's best entry) and
+``acg_acq_peak_vfy`` (verification winner).
+
 * Step filter. A search word (phase j of every section, S x B cells) is read when the previous
-  one is used; the pass buffer holds it on the read port until the next read. Each valid cell
-  is compared with the step threshold T_t (S x B comparators); the sections with candidates
-  go, in section order, one a cycle, into the candidate queue as section entries (B MAG
-  values, candidate mask, phase, group; a marker entry for a step without candidates; the
-  step's last entry flagged). A step is used when its last entry is queued: one cycle for a
-  step with at most one section of candidates.
+  one is used; the pass buffer holds it on the read port until the next read. The word is
+  scanned half a word a cycle: sections 0 .. S/2 - 1, then S/2 .. S - 1, so the visiting
+  order (section, then bin) is kept with S x B / 2 comparators. Each valid cell of the half is
+  compared with the step threshold T_t; the half's sections with candidates go, in section
+  order, one a cycle, into the candidate queue as section entries (B MAG values, candidate
+  mask, phase, group). The second half of a step ends with an entry flagged last (a marker
+  entry, mask 0, when no candidate of that half remains). A half is used when its last entry is
+  queued (one cycle for a half with at most one section of candidates); the word is used with
+  its second half. The test "at most one section left" is a tree of (any, two or more) pairs,
+  beside the priority choice, so that the read request waits on the compares and an
+  eight-input tree only (the read request ``rd_o`` is the search's longest path).
 * Threshold FIFO (``acg_fifo_sync``, DL + 1 = 4 entries). When the inserter releases a step's
   last entry, ``max(FLOOR, MAG of L[7])`` (0 while L has fewer than eight entries) of the list
   as that entry left it enters the FIFO. The job's first DL + 1 steps are filtered with FLOOR;
   step t >= DL + 1 takes the FIFO's head, which is the value after step t - 1 - DL, so the
-  list does not depend on timing. At most DL + 1 values are ever held (asserted).
+  list does not depend on timing (nor on the scan rate). Both halves of a step see one
+  threshold: the head and the FLOOR count change only when a word is used. At most DL + 1
+  values are ever held (asserted).
 * Inserter. It holds one section entry. In each cycle every remaining candidate of the entry
   is decided against L as it stands (zone test against the eight entries: same group,
   ``|ph_c - ph_e| <= ZC``, ``|x_c - x_e| <= ZB``; key compares; B x 8 of each): the
@@ -336,26 +354,38 @@ computation of pass p + 1, so only the last pass's search adds to the job's cycl
   against the same list, and that one is inserted (the entries of its zone, or L[7] when L is
   full and no entry shares its zone, are removed; the kept entries keep their order and the
   candidate goes after those that beat it). The entry is released in the cycle in which no
-  candidate remains, and the next one is taken from the queue in the same cycle.
+  candidate remains, and the next one is taken from the queue in the same cycle. Each key
+  compare is one compare of the MAG with a tie bit appended (the candidate's lower pass, group,
+  phase or bin). The bin zone of an entry is the lane range ``dx - ZB .. dx + ZB`` with
+  ``dx = x_e - d B`` (14-bit signed: x has 8 + log2 B bits, ZB <= 3); its two ends are
+  classified once per entry (below lane 0, above lane B - 1, or a lane number of log2 B bits),
+  so each lane compares log2 B bits instead of 14.
 * Stall. The scan waits when the candidate queue is full or the step's threshold is not yet
   in the FIFO; never is a candidate dropped for room. SRCH_STALL (record beat 6, register
-  ACQ_SRCH_STALL, full count) counts the cycles in which a presented search word waits.
-* Sums and bests. Every used search word goes through a register (loaded in each cycle the
-  word is presented, so that its enable is a flop), then the sums and best cells of each half
-  of a section's bins, the section sums, the sum over the sections, SUM (two 32-bit halves)
-  and CNT; the word's best cell per section (lower b on equal MAG) replaces the section's best of the pass when its MAG is
-  strictly larger (later steps have the higher phase). After the pass's drain, S cycles fold
-  section s's best into BEST[s >> GROUP] and into the job's best entry (full key compare: the
-  earlier pass wins a tie). The job's best entry gives detection, RATIO and the verification's
-  code group; the verification search (three words of section 0) is unchanged.
+  ACQ_SRCH_STALL, full count) counts the cycles in which a presented search half waits for
+  either; the second cycle of a step is the scan's rate, not a wait, so a job whose steps
+  have no candidate still counts 0.
+* Sums and bests. They take the presented half from the read port: their first stage (pairs
+  of bins: sums of two MAG values, and the larger of two with its bin) loads in each cycle a
+  half is presented, so that its enable is a flop; a flag that the half was used follows it.
+  Then the section sums, the sum over the half's sections, SUM (two 32-bit halves) and CNT;
+  the word's best cell per section (a tree of the pairs, lower b on equal MAG) replaces the
+  section's best of the pass when its MAG is strictly larger (later steps have the higher
+  phase). After the pass's drain, S cycles fold section s's best into BEST[s >> GROUP] and into
+  the job's best entry (full key compare: the earlier pass wins a tie). The job's best entry
+  gives detection, RATIO and the verification's code group. The verification search reads
+  three words of section 0 (first half only: each word is used in its first cycle) and keeps
+  the three cells of beta -1 .. 1 in a register.
+* Widths. MAG is NC, 32 bits (``usat_32``: NONCOH has 16 bits, so a cell reaches the clamp),
+  so the threshold, best and key compares stay 32 bits wide.
 
-Cycle counts (main, S x B = 128 cells a step; smallest 8):
+Cycle counts (main, S x B / 2 = 64 cells a cycle; smallest 4):
 
-* A pass: N steps; at least one cycle per step, one more cycle per further section entry of a
-  step and per further insertion within an entry; then up to 6 cycles of drain (register,
-  three sum stages, carry) and S fold cycles: at least N + S + 9 = 153 cycles (main; 75
-  smallest; counted from the RTL's stages) from
-  the command to ``srch_done``.
+* A pass: N steps of two halves; at least one cycle per half, one more cycle per further
+  section entry of a half and per further insertion within an entry; then up to 4 cycles of
+  drain (the last entry and threshold push, three sum stages, carry) and S fold cycles: at
+  least 2 N + S + 7 = 279 cycles (main; 137 smallest; counted from the RTL's stages) from the
+  command to ``srch_done``; a verification search 8 cycles.
 * Worst case: every cell a candidate and every candidate inserted one by one, S x B cycles a
   step, about N S B + S + 9 = 16,409 cycles a pass (main; 523 smallest). The queue holds two
   section entries (S B cells); the scan then waits on the queue, and those cycles are
@@ -507,15 +537,14 @@ of each section's group row would have cost 2,048 flops and 16 x 128-bit 5:1 mul
 Not yet synthesized.
 
 Distinct peak list (``acg_acq_peak``, section *Peak search*): ``test_acq`` with the model's
-list, group bests, PEAKS and SRCH_STALL: all 24 modules pass on both configurations.
-Measured: one
-64-block pass, main CYC_JOB 8,832 for CYC_BUSY 8,192, busy 92.8% (smallest 93.6%); three
-Doppler passes (acq_meas3) main CYC_JOB 25,606 for 24,576, 96.0%, SRCH_STALL 53 (smallest
-95.3%); top_acq_busy main 92.5%, SRCH_STALL 57, smallest 92.6% (one pipeline stage before the
-final search); 240 blocks (acq_meas_long) main 97.9%; with the map dump (acq_map_full) main
-94.2% with the verification and 94.1% without it, smallest 89.6% and 89.8%. Synthesis: acq_peak 113,709 cells (target at most
-60,000: missed), core -14.1 ps on the read request port path; acq_pi_sec 30,919 cells, core
-+992.5 ps (known issues).
+list, group bests, PEAKS and SRCH_STALL: all 24 modules pass on both configurations with the
+split search (scan half a word a cycle). Measured with it: one 64-block pass, main CYC_JOB
+8,946 for CYC_BUSY 8,192, busy 91.6% (smallest 92.6%); three Doppler passes (acq_meas3) main
+CYC_JOB 25,733 for 24,576, 95.5%, SRCH_STALL 53 (smallest 94.0%, SRCH_STALL 24); 240 blocks
+(acq_meas_long) main 97.6% (smallest 95.9%); with the map dump (acq_map_full) main 93.6% with
+the verification and 93.2% without it, smallest 88.7% and 88.4%. The search of a word a cycle
+before it measured 92.8%, 96.0%, 97.9% and 94.2% (main). Synthesis: see the README and the
+known issues (acq_peak, target at most 60,000 cells).
 
 Top level (``test_top_acq``, case ``top_acq_busy``): one compute-bound job through the job
 queue's descriptor ring with its samples buffered first (64 blocks, GPS C/A code at a test
@@ -529,6 +558,6 @@ make synth units, a repeated one once (one section ``acg_acq_sec``, one section'
 rotations ``acg_acq_rot``, the post-integrator, the search, the reader, the code chain, the
 control, the trackers, the data block; the post-integrator by one section, acg_acq_pi_sec).
 Run so far: the section, the rotations, the code chain, the control, the data block, the
-trackers and the post-integrator section with positive slack at 409.2 MHz; the search with
-one failing port path (-14.1 ps); the post-integrator whole is not run (figures in the
+trackers, the post-integrator section and the split search (core +202.5 ps, 78,952 cells,
+over its 60,000-cell target) with positive slack at 409.2 MHz; the post-integrator whole is not run (figures in the
 README's Synthesis table and the known issues).

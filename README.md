@@ -202,10 +202,10 @@ test_top_trk's L5/E1 records) only in `make test-long`. Targets are the requirem
 | epoch records in memory bit-exact against the model, closed-loop tracking | all | all (L1 C/A, L5, E1-C) / all (L1 C/A) | test_top_trk |
 | lock unit response latency, one request per 8 cycles | fixed 96 cycles | 96 at every response / 96 | test_lock |
 | acquisition partial correlations per busy cycle | 2,048 (main) | 2,048 / 128 | test_acq |
-| acquisition engine busy, C/A, SPC 2, samples buffered, 64-block pass (a shortened dwell) | at least 90% (main) | 92.8% / 93.6% | test_acq (acq_meas) |
-| acquisition engine busy, three Doppler passes of 1 ms coherent x 4 non-coherent, samples buffered | at least 90% (main) | 96.0% / 95.3% | test_acq (acq_meas3) |
-| acquisition engine busy, as above, 240 blocks (15 ms) / 120 blocks | at least 90% (main) | 97.9% / 96.4% | test_acq (acq_meas_long) |
-| acquisition engine busy with the map dump, two 48-block passes and the verification | at least 90% (main) | 94.2% / 89.6% | test_acq (acq_map_full) |
+| acquisition engine busy, C/A, SPC 2, samples buffered, 64-block pass (a shortened dwell) | at least 90% (main) | 91.6% / 92.6% | test_acq (acq_meas) |
+| acquisition engine busy, three Doppler passes of 1 ms coherent x 4 non-coherent, samples buffered | at least 90% (main) | 95.5% / 94.0% | test_acq (acq_meas3) |
+| acquisition engine busy, as above, 240 blocks (15 ms) / 120 blocks | at least 90% (main) | 97.6% / 95.9% | test_acq (acq_meas_long) |
+| acquisition engine busy with the map dump, two 48-block passes and the verification | at least 90% (main) | 93.6% / 88.7% | test_acq (acq_map_full) |
 | acquisition at the top level, one 64-block job through the job queue, samples buffered: partial correlations per busy cycle, busy | 2,048 and at least 90% (main) | 2,048, 92.5% / 128, 92.6% (distinct peak list; SRCH_STALL 57 / 31) | test_top_acq (top_acq_busy) |
 | job queue: engine result to handover request | at most 4 cycles | 1 / 1 | test_jobq |
 | confirmation to the handed-over channel's first prompt accumulation | one epoch plus 200 cycles | 201 / 183 cycles (epoch 13,200); three handovers 191, 201, 187 / 183 each | test_top_ho (top_ho_l1ca, top_ho_multi; main in make test-long) |
@@ -251,15 +251,15 @@ capture; the clock-gate enable is a clock-gating setup check of the ICG cell.
 | acquisition: data block (acq_blk) | 10,783 | 2,293 | 0 | core +1,162 |
 | acquisition: handover trackers (acq_ho) | 13,379 | 730 | 0 | core +832 |
 | acquisition: input reader (acq_rd) | 33,815 | 2,689 | 0 | core +593 |
-| acquisition: search, distinct peak list (acq_peak; target at most 60,000 cells) | 113,709 | 11,958 | 0 | core -14 (one endpoint, the read request port) |
+| acquisition: search, distinct peak list (acq_peak, split, half a word a cycle; target at most 60,000 cells; before: 113,709 cells, 11,958 flops, core -14) | 78,952 | 7,082 | 0 | core +203 |
 | acquisition: one post-integrator section, banks and read-modify-write pipeline, of 16 (acq_pi_sec) | 30,919 | 4,838 | 76 | core +993 |
 
 The channel unit's earlier failure on the state RAM's read address and its fix are in
-doc/known_issues.rst. The search (acq_peak) misses its cell target and fails timing on one
-port path by 14 ps (doc/known_issues.rst); the post-integrator is timed by its section
+doc/known_issues.rst. The search (acq_peak) meets timing and still misses its cell target
+(doc/known_issues.rst); the post-integrator is timed by its section
 (acq_pi_sec), not whole. Sum of the acquisition rows above, the repeated ones multiplied (16 x
 acq_sec, 16 x acq_rot, 16 x acq_pi_sec, acq_code, acq_ctl, acq_blk, acq_ho, acq_rd, acq_peak):
-1,394,321 cells; a sum of separate runs, not a run of the engine, and without the
+1,359,564 cells; a sum of separate runs, not a run of the engine, and without the
 post-integrator's shared control, the map dump and the registers. `acg_top` is
 not timed whole.
 
