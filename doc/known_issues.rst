@@ -606,7 +606,13 @@ Missed targets and measured weaknesses
   pass's search to about 4 N cycles and the one-pass busy below 90%). The list and the group
   bests do not depend on the scan rate (the list is defined through DL); SRCH_STALL counts
   only waits for the step threshold or for queue room, so the formats chapter and the model
-  are unchanged; its measured counts are the split search's.
+  are unchanged; its measured counts are the split search's. Top level with the split search:
+  test_top_acq top_acq_busy smallest CYC_JOB 4,468 for CYC_BUSY 4,096, busy 91.7%, SRCH_STALL
+  28 (92.6% and 31 before); test_top_ho top_ho_multi and top_ho_race smallest pass. Not run:
+  top_acq_busy main (its acg_top model build was stopped after an hour at 16 of its 100
+  objects, the shared machine's load near 76); its 92.5% is the search of a word a cycle, and
+  the same job's unit figure (acq_meas) lost 114 cycles, so about 91% is expected, not
+  measured.
 - Acquisition post-integrator (acq_pi) not timed as a whole: earlier runs sat in technology
   mapping for over 20 minutes; a run this time was ended after 7 minutes, still in Yosys's
   techmap, when its shell was restarted. Synthesis split: one section's banks and

@@ -551,7 +551,8 @@ queue's descriptor ring with its samples buffered first (64 blocks, GPS C/A code
 chip rate of 10.225 Mcps on a 20.46 Msps band, SPC 2), the ring-1 record bit-exact against the
 models: main 2,048 partial correlations per busy cycle, CYC_BUSY 8,192 of CYC_JOB 8,823, busy
 92.8% (targets 2,048 and at least 90%); smallest 128 per busy cycle, CYC_BUSY 4,096 of CYC_JOB
-4,422, busy 92.6%; no wait.
+4,422, busy 92.6%; no wait. With the split search (half a word a cycle): smallest CYC_JOB
+4,468, busy 91.7%, SRCH_STALL 28; main not rerun (known issues).
 
 Synthesis (``make synth SYN_CFG=main``, floorplan-stage timing): the engine's submodules are
 make synth units, a repeated one once (one section ``acg_acq_sec``, one section's bin

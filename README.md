@@ -206,7 +206,7 @@ test_top_trk's L5/E1 records) only in `make test-long`. Targets are the requirem
 | acquisition engine busy, three Doppler passes of 1 ms coherent x 4 non-coherent, samples buffered | at least 90% (main) | 95.5% / 94.0% | test_acq (acq_meas3) |
 | acquisition engine busy, as above, 240 blocks (15 ms) / 120 blocks | at least 90% (main) | 97.6% / 95.9% | test_acq (acq_meas_long) |
 | acquisition engine busy with the map dump, two 48-block passes and the verification | at least 90% (main) | 93.6% / 88.7% | test_acq (acq_map_full) |
-| acquisition at the top level, one 64-block job through the job queue, samples buffered: partial correlations per busy cycle, busy | 2,048 and at least 90% (main) | 2,048, 92.5% / 128, 92.6% (distinct peak list; SRCH_STALL 57 / 31) | test_top_acq (top_acq_busy) |
+| acquisition at the top level, one 64-block job through the job queue, samples buffered: partial correlations per busy cycle, busy | 2,048 and at least 90% (main) | 2,048, 92.5% (search of a word a cycle; not rerun with the split search) / 128, 91.7% (split search; SRCH_STALL 57 / 28) | test_top_acq (top_acq_busy) |
 | job queue: engine result to handover request | at most 4 cycles | 1 / 1 | test_jobq |
 | confirmation to the handed-over channel's first prompt accumulation | one epoch plus 200 cycles | 201 / 183 cycles (epoch 13,200); three handovers 191, 201, 187 / 183 each | test_top_ho (top_ho_l1ca, top_ho_multi; main in make test-long) |
 | tracking capacity at the top level with 1 ms epochs, 64 channels at 20.46 Msps + 64 at 4.092 Msps / 8 channels, 5 or 6 epochs a channel: lane busy, overruns, records bit-exact | at most 50%, none, all | 24.42% and 24.46%, 0, 644 of 644 / 2.07%, 0, 41 of 41 | make perf (perf_top_load; one run each, 85 and 48 minutes) |
