@@ -608,7 +608,8 @@ Missed targets and measured weaknesses
   only waits for the step threshold or for queue room, so the formats chapter and the model
   are unchanged; its measured counts are the split search's. Top level with the split search:
   test_top_acq top_acq_busy smallest CYC_JOB 4,468 for CYC_BUSY 4,096, busy 91.7%, SRCH_STALL
-  28 (92.6% and 31 before); test_top_ho top_ho_multi and top_ho_race smallest pass. Not run:
+  28 (92.6% and 31 before); every smallest case of test_top_acq (5) and test_top_ho (4)
+  passes. Not run:
   top_acq_busy main (its acg_top model build was stopped after an hour at 16 of its 100
   objects, the shared machine's load near 76); its 92.5% is the search of a word a cycle, and
   the same job's unit figure (acq_meas) lost 114 cycles, so about 91% is expected, not
