@@ -35,6 +35,15 @@ CONFIGS = {
 
 VISIBILITY = ROOT / "dv" / "tb" / "acg_tb_public.vlt"
 
+# Coverage build (ACG_COVERAGE=1, make coverage): line (with the if/else and case arms as
+# points of their own), toggle and user (cover property, covergroup) points; the options
+# change the build key, so coverage models never share a folder with the normal ones. Each
+# run writes its own data file, build/coverage/<run name>_<cfg>.dat, which the model writes
+# when the simulation ends (a run that stops early leaves none: the report then fails).
+COVERAGE = bool(os.environ.get("ACG_COVERAGE"))
+COVERAGE_ARGS = ["--coverage-line", "--coverage-toggle", "--coverage-user"]
+COVERAGE_DIR = ROOT / "build" / "coverage"
+
 
 # Verilator's runtime objects (verilated.o, verilated_vpi.o, ...: about 40 CPU seconds of
 # compilation) are the same for every model built with the same compiler settings. The first
@@ -168,7 +177,7 @@ def run_tb(name, toplevel, srcs, test_module, cfg="main", seed=1, defines=None,
     defs.update(defines or {})
     params = dict(parameters or {})
     srcs_all = sources(*srcs)
-    build_args = list(build_args or []) + [str(VISIBILITY)]
+    build_args = list(build_args or []) + [str(VISIBILITY)] + (COVERAGE_ARGS if COVERAGE else [])
     key = _build_key(toplevel, srcs_all, defs, params, build_args)
     build_dir = ROOT / "build" / "sim" / "build" / f"{toplevel}_{cfg}_{key}"
     run_dir = ROOT / "build" / "sim" / "run" / re.sub(r"[^A-Za-z0-9_.-]", "_", f"{name}_{cfg}")
@@ -202,13 +211,21 @@ def run_tb(name, toplevel, srcs, test_module, cfg="main", seed=1, defines=None,
     # puts dv/ and dv/tests on it.
     env = {"ACG_CFG": cfg}
     env.update(extra_env or {})
+    cov_args = []
+    if COVERAGE:
+        COVERAGE_DIR.mkdir(parents=True, exist_ok=True)
+        cov_dat = COVERAGE_DIR / f"{run_dir.name}.dat"
+        cov_dat.unlink(missing_ok=True)
+        # The marker names the data file the run must leave (the report fails without it).
+        (COVERAGE_DIR / f"{run_dir.name}.run").write_text(f"{test_module}\n")
+        cov_args = [f"+verilator+coverage+file+{cov_dat}"]
     results = runner.test(
         test_module=test_module,
         hdl_toplevel=toplevel,
         testcase=testcase,
         seed=seed,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
-        + list(plusargs or []),
+        + list(plusargs or []) + cov_args,
         extra_env=env,
         build_dir=str(build_dir),
         test_dir=str(run_dir),
