@@ -14,8 +14,8 @@ run hit it):
 - toggle: the points of type toggle (each bit of each signal, 0->1 and 1->0);
 - a unit is a folder rtl/<unit>; a point of a file outside rtl/ (testbench, checkers) is not
   in the table;
-- cover points: the cp_* names of the test plan; a name is hit when a cover property or a
-  covergroup bin of that name has a count above zero. name[a..b] and name[x, y] in the plan
+- cover points: the cp_* names of the test plan; a name is hit when a cover property of that
+  name has a count above zero, or a coverpoint of that name has every one of its bins hit. name[a..b] and name[x, y] in the plan
   are elements: name[k] is the cover property name_k, or the covergroup bin e<k> of the
   coverpoint name.
 It fails (exit 1), after printing the whole table, on a run marker (<run>.run) without its
@@ -146,6 +146,13 @@ def cover_hits(points):
             m = re.fullmatch(r"e(\d+)", binname)
             if m:
                 hits[f"{cpoint}[{m.group(1)}]"] += count
+    # A coverpoint counts as its own name only when every one of its bins is hit.
+    bins = defaultdict(dict)
+    for key, count in points.items():
+        if key[1] == "covergroup":
+            bins[key[2]][key[3]] = bins[key[2]].get(key[3], 0) + count
+    for cpoint, counts in bins.items():
+        hits[cpoint] = min(counts.values())
     return hits
 
 

@@ -45,6 +45,18 @@ COVERAGE_ARGS = ["--coverage-line", "--coverage-toggle", "--coverage-user"]
 COVERAGE_DIR = ROOT / "build" / "coverage"
 
 
+def _cover_binds(srcs):
+    """Coverage builds: the cover-point files dv/sva/acg_cov_*.sv whose bind target (the
+    module of their bind statement) is one of the sources' modules, each file named after it."""
+    built = {Path(f).stem for f in srcs}
+    out = []
+    for f in sorted((ROOT / "dv" / "sva").glob("acg_cov_*.sv")):
+        m = re.search(r"^bind\s+(\w+)\s", f.read_text(), re.M)
+        if m and m.group(1) in built:
+            out.append(str(f))
+    return out
+
+
 # Verilator's runtime objects (verilated.o, verilated_vpi.o, ...: about 40 CPU seconds of
 # compilation) are the same for every model built with the same compiler settings. The first
 # build with a set of settings stores them under RUNTIME_DIR/<key>, keyed by the Verilator
@@ -177,6 +189,8 @@ def run_tb(name, toplevel, srcs, test_module, cfg="main", seed=1, defines=None,
     defs.update(defines or {})
     params = dict(parameters or {})
     srcs_all = sources(*srcs)
+    if COVERAGE:
+        srcs_all += _cover_binds(srcs_all)
     build_args = list(build_args or []) + [str(VISIBILITY)] + (COVERAGE_ARGS if COVERAGE else [])
     key = _build_key(toplevel, srcs_all, defs, params, build_args)
     build_dir = ROOT / "build" / "sim" / "build" / f"{toplevel}_{cfg}_{key}"
