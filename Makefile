@@ -86,6 +86,7 @@ COV_DIR   := build/coverage
 
 coverage:
 	@rm -rf $(COV_DIR)
+	@mkdir -p build
 	@echo "coverage: building the coverage models (log in build/coverage_build.log)"
 	@ACG_COVERAGE=1 ACG_SUITE=$(COV_SUITE) ACG_BUILD_ONLY=1 $(PYTEST) dv/tests \
 	  > build/coverage_build.log 2>&1 \

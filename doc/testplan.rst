@@ -48,8 +48,8 @@ Target       Content                                                            
 lint         Verilator -Wall and slang on both configurations; Verible format check built
 test         every ``dv/tests/test_*.py``                                           built
 elab         Yosys (read_slang): no latch, loop, undriven or multiply driven net    built
-coverage     90% of lines and branches, every exclusion with a reason, every cover  not yet
-             point of this plan hit                                                 built
+coverage     90% of lines and branches, every exclusion with a reason, every cover  built
+             point of this plan hit (``make coverage``, section Coverage below)
 formal       SymbiYosys proofs of arbiters, FIFOs, the register bridge, the DMA     built
              ordering rule and the channel ownership arbiter (list below), each
              property also as concurrent SVA run in Verilator
@@ -451,6 +451,51 @@ cp_dma_stage_full: a record dropped at staging; cp_dma_restart: a ring restarted
 error; cp_dma_4k_split: a burst shortened at a 4 KiB boundary) follow the chapter *Results
 DMA*.
 
+Coverage
+--------
+
+``make coverage`` runs the cases of ``make test-full`` (``COV_SUITE=full``, the default;
+``ci`` or ``long`` for a part) and ``make perf-quick`` on coverage models, then
+``make coverage-report``. A coverage model (``ACG_COVERAGE=1`` in ``dv/tests/acg_runner.py``)
+is built with Verilator's ``--coverage-line --coverage-toggle --coverage-user`` under a build
+key of its own, and each run writes its own data file ``build/coverage/<run>_<cfg>.dat`` (with
+a marker ``<run>_<cfg>.run`` written before the run starts). ``make coverage-report`` merges the
+data files with ``verilator_coverage --write`` (``build/coverage/merged.dat``; the sources
+annotated with their counts in ``build/coverage/annotated``) and runs
+``dv/cov/acg_cov_report.py``, which prints one line per unit (folder ``rtl/<unit>``) and one
+line per cover point of this plan. What it counts (Verilator 5.052; a point is merged over
+instances, runs and both configurations by file, line, column and kind, and is hit when any
+run hit it):
+
+* line: Verilator's line points: each block of statements, each ``else if`` and each case
+  arm;
+* branch: Verilator's branch points (the then and the else arm of every ``if``, both arms
+  of every ``?:``) and the case arms (each arm of a ``case`` is a branch of it);
+* toggle: each bit of each signal of the unit, 0 to 1 and 1 to 0 (Verilator leaves out
+  signals wider than 256 bits and memories);
+* a cover point of this plan (a ``cp_*`` name in this document; ``name[a..b]`` and
+  ``name[x, y]`` are elements ``name[k]``): hit when a ``cover property`` of that name (or
+  ``name_k`` for an element) counted at least once, or, for a covergroup coverpoint of that
+  name, when every one of its bins did (bin ``e<k>`` is element ``k``).
+
+The cover points are written in the RTL's assertion sections (``ifndef SYNTHESIS``) or in
+``dv/sva/acg_cov_<module>.sv``: a cover module with a ``bind`` to the design module whose
+signals it observes; the runner adds each such file to a coverage build whose sources hold its
+bind target (normal builds leave them out). Cover properties inside generate loops are merged
+into one point by the coverage data (instances are not kept apart), so
+``dv/sva/acg_cov_codegen.sv`` counts the elements of cp_epoch_rollover_pos and cp_spacing as
+covergroup bins; cp_axi_slverr and cp_axi_decerr have one bin per ring. A name counted only by
+a Python test environment (``self.cov``, ``self.hit``) is not a cover point of the data: the
+report lists it as not written.
+
+The target fails, after the whole table, on a run marker without its data file, a data line
+it cannot parse, a unit with no points, a unit under 90% line or branch coverage, a cover
+point missed, or a cover point of this plan that no cover property or covergroup names, and
+when a test of the run fails. Exclusions are only of code that cannot be reached by design,
+each between ``verilator coverage_off`` and ``coverage_on`` with its reason beside it. The
+figures measured and the suite they came from are in the README (section Coverage); units
+under 90% and cover points missed or not written are in the known issues list.
+
 Formal proofs
 -------------
 
@@ -600,6 +645,7 @@ Built (files exist): test_cc, test_fe, test_sbuf, test_dma, test_codegen, test_l
 test_lane_short_slots), test_chan (with test_chan_traffic), test_sched (with
 test_sched_regs), test_trk, test_lock, test_acq, test_jobq, test_regs, test_top_smp,
 test_top_trk, test_top_load, test_top_ho, test_top_pwr, perf_top_load (make perf), the
-formal proofs (make formal). Not yet built: the coverage and mutant targets; the top-level
-acquisition and handover tests are listed in the known-issues list with their state. The
+formal proofs (make formal), the coverage target (make coverage). Not yet built: the
+mutant target; the top-level acquisition and handover tests are listed in the known-issues
+list with their state. The
 pass or fail state of each built test is in the CI log and the known issues list.
