@@ -60,7 +60,7 @@ Features not yet built
   the others); the record functions run on records of the reference model (test_sw_records;
   snapshot records are encoded by the test from the formats chapter, the model has no
   snapshot producer), not yet on records the RTL wrote into a ring.
-- Coverage and mutants targets are not built.
+- The mutants target is not built.
 - make formal: the DMA ring's ordering proofs are bounded (bmc depth 15 from reset, 10 with
   software WR_IDX writes), not unbounded (abc pdr does not close within the time limit), on
   a 4 KiB ring; it takes the
@@ -114,6 +114,46 @@ Failing tests
 
 Missed targets and measured weaknesses
 --------------------------------------
+
+- make coverage: no run has completed, so no unit's line, branch or toggle figure and no
+  cover point's count is measured (the 90% line and branch target is unchecked on every unit).
+  The one coverage run started (the ci suite's unit files, smallest configuration first, two
+  workers) was stopped in its build pass on a machine at a load average of 35 to 65 with no
+  case run.
+- make coverage: the coverage run started left out top_trk_l5_e1 (main configuration, the only
+  main whole-block case of the ci suite): its coverage model was still in verilation after 10
+  minutes.
+- Cover points not written as a cover property or covergroup (make coverage reports them as
+  not written and fails), lane: cp_boundary_next_word_start, cp_slot_short,
+  cp_two_lanes_same_band.
+- Cover points not written, channel state: cp_commit_with_nco_wb, cp_override_on,
+  cp_override_off, cp_stale_wb_dropped, cp_host_vs_ctx_collision (the last three counted only
+  by test_chan's environment).
+- Cover points not written, scheduler: cp_lag_at_wrap, cp_two_lanes_same_candidate,
+  cp_boundary_in_buffer_grant, cp_estimate_low, cp_estimate_high, cp_equal_keys (counted only
+  by test_sched's environment; the issue stage takes one decision a cycle, so
+  cp_two_lanes_same_candidate may not be reachable in this design).
+- Cover points not written, loop engine and lock: cp_all_channels_close_together,
+  cp_bit_flip_pull_in, cp_tag_monotonic.
+- Cover points not written, power and handover at the top level: cp_duty_idle_resume,
+  cp_handover_latency.
+- Cover points not written, acquisition (counted only by test_acq's environment and
+  modules): cp_acq_group_1, cp_acq_group_16, cp_acq_group_mode_0 .. cp_acq_group_mode_4,
+  cp_acq_map_dump, cp_acq_list_full, cp_acq_list_short, cp_acq_list_zone, cp_acq_list_tie,
+  cp_acq_zone_section, cp_acq_zone_pass_edge, cp_acq_zone_cfg, cp_acq_floor,
+  cp_acq_srch_stall, cp_acq_floor_empty, cp_acq_sec_groups, cp_acq_meas3.
+- Cover points written but not yet counted by any run (dv/sva/acg_cov_*.sv), so possibly
+  missed: cp_release_running is written as the channel chapter defines it (RELEASE in RUN
+  with a slot open) while test_chan's environment counts a RELEASE during INIT;
+  cp_axi_slverr and cp_axi_decerr need a response of each kind on every ring (test plan:
+  test_dma, and test_top_trk for SLVERR); cp_handover_vs_release counts a RELEASE offered in
+  the cycle of a handover request or one cycle before or after it.
+- Cover properties inside generate loops (cp_epoch_rollover_pos, cp_spacing in acg_codegen,
+  cp_close_fifo_full in acg_trk_in) are merged over their elements in the coverage data; the
+  elements of the first two are counted by covergroup bins (dv/sva/acg_cov_codegen.sv), while
+  cp_close_fifo_full counts any lane's FIFO.
+- make coverage: no code is excluded yet (no verilator coverage_off region); default arms of
+  full case statements and assertion helper logic are counted as line and branch points.
 
 - Scheduler storage in RAM (main configuration 298,091 -> 128,402 cells, 17,144 flops, 48
   macros, core +460.6 ps in ``make synth SYN_CFG=main SYN_UNITS=sched SYN_CORES=2`` with the

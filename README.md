@@ -124,6 +124,11 @@ Only `make test-full` runs (not CI):
   shared 8-core machine), 240 s of it the register bridge; 768 s with a unit test running
   beside it.
 
+- `make coverage`: the cases of `make test-full` and `make perf-quick` on coverage models,
+  then the per-unit line, branch and toggle table and the test plan's cover points
+  (`make coverage-report`); see "Coverage" under "Status and measured results". Not part of
+  CI (`COV_SUITE=ci` or `long` runs a part).
+
 ## Status and measured results
 
 Built, wired into `acg_top` and tested (unit tests against the reference model, top-level
@@ -216,6 +221,53 @@ Not yet measured: the acquisition busy fraction on a full 20 ms dwell (the sampl
 16 ms at 4.092 Msps; 15 ms measured) and timing of the units not listed under "Synthesis". The
 1 ms-epoch tracking capacity runs in `make perf` (hours of simulation); the top-level load in
 `make test` runs 32 us epochs to keep the run within minutes.
+
+### Coverage
+
+`make coverage` (not CI; `COV_SUITE=full` by default: the cases of `make test-full` and
+`make perf-quick`) builds coverage models (Verilator `--coverage-line --coverage-toggle
+--coverage-user`, `ACG_COVERAGE=1` in `dv/tests/acg_runner.py`, a build key of their own),
+writes one data file a run under `build/coverage`, merges them with `verilator_coverage` and
+prints, with `dv/cov/acg_cov_report.py`, per unit (`rtl/<unit>`) line, branch and toggle
+coverage and each cover point of the test plan; it fails on a unit under 90% line or branch
+coverage, a cover point missed or not written as a cover property or covergroup, a missing
+or unparsed data file or a unit with no data. `make coverage-report` reruns the merge and the
+report on the data already in `build/coverage`. What is counted (doc/testplan.rst,
+"Coverage"): line = Verilator's line points (each block of statements, each `else if` and
+each case arm); branch = Verilator's branch points (the then and the else arm of every `if`,
+both arms of every `?:`) plus the case arms; toggle = each bit of each signal of the unit,
+both directions; every point merged over instances, runs and both configurations.
+
+The cover points are the test plan's `cp_*` names, written as cover properties in the RTL's
+assertion sections or in `dv/sva/acg_cov_<module>.sv` (a cover module bound into the design
+module it observes; the runner adds these files to coverage builds only). Names that only a
+Python test environment counts are reported as not written.
+
+| unit | line | branch | toggle |
+|---|---|---|---|
+| acq | not measured | not measured | not measured |
+| chan | not measured | not measured | not measured |
+| codegen | not measured | not measured | not measured |
+| common | not measured | not measured | not measured |
+| dma | not measured | not measured | not measured |
+| fe | not measured | not measured | not measured |
+| jobq | not measured | not measured | not measured |
+| lane | not measured | not measured | not measured |
+| lock | not measured | not measured | not measured |
+| regs | not measured | not measured | not measured |
+| sbuf | not measured | not measured | not measured |
+| sched | not measured | not measured | not measured |
+| top | not measured | not measured | not measured |
+| trk | not measured | not measured | not measured |
+
+Not yet measured: no `make coverage` run has completed. One run of the `ci` suite's unit
+files on coverage models (`ACG_COVERAGE=1`, two workers, `nice`) was started on the shared
+8-core machine at a load average of 35 to 65; after 55 minutes its build pass had built 21 of
+the 26 models of the smallest configuration's unit files and no case had run, so no data file
+exists and the table above has no figures. The cover modules were checked with Verilator
+(lint, both configurations, whole block and the acquisition testbench) and the runner's
+coverage option with one run of test_pwr (smallest configuration) before them.
+doc/known_issues.rst lists the cover points not yet written.
 
 ## Synthesis
 
