@@ -79,10 +79,23 @@ test-full:
 
 # Coverage: the cases of make test-full (COV_SUITE=full; ci or long for a part) and
 # make perf-quick on coverage models (ACG_COVERAGE=1, dv/tests/acg_runner.py: line, branch,
-# toggle and user points, one data file a run in build/coverage), then coverage-report.
-# Fails when a test fails or the report fails, after the report.
+# toggle and user points, one data file a run in build/coverage), then the report of
+# coverage-report. Fails when a test fails or the report fails, after the report.
 COV_SUITE ?= full
 COV_DIR   := build/coverage
+
+# The merge of the data files of build/coverage with verilator_coverage (merged.dat, sources
+# annotated with their counts in annotated/), then the per-unit table and the test plan's
+# cover points (dv/cov/acg_cov_report.py): fails on a missing or unparsed data file, a unit
+# with no data, a unit under 90% line or branch coverage, a cover point missed or not written.
+define cov_report
+ls $(COV_DIR)/*.dat > /dev/null 2>&1 || { echo "coverage: no data in $(COV_DIR)"; exit 1; }; \
+verilator_coverage --write $(COV_DIR)/merged.dat $$(ls $(COV_DIR)/*.dat | grep -v merged.dat) \
+  && rm -rf $(COV_DIR)/annotated \
+  && verilator_coverage --annotate $(COV_DIR)/annotated $(COV_DIR)/merged.dat > /dev/null \
+  && $(PYTHON) dv/cov/acg_cov_report.py --merged $(COV_DIR)/merged.dat --runs $(COV_DIR) \
+       --plan doc/testplan.rst
+endef
 
 coverage:
 	@rm -rf $(COV_DIR)
@@ -96,20 +109,11 @@ coverage:
 	  ACG_COVERAGE=1 $(PYTHON) -m pytest -p no:cacheprovider -q dv/tests/perf_top_load_quick.py \
 	    || t=1; \
 	fi; \
-	$(MAKE) --no-print-directory coverage-report || t=1; \
+	( $(cov_report) ) || t=1; \
 	if [ $$t -ne 0 ]; then echo "coverage: FAIL (a test or the report failed)"; fi; exit $$t
 
-# Merge the data files of build/coverage with verilator_coverage (merged.dat, sources
-# annotated with their counts in annotated/), then the per-unit table and the test plan's
-# cover points (dv/cov/acg_cov_report.py): fails on a missing or unparsed data file, a unit
-# with no data, a unit under 90% line or branch coverage, a cover point missed or not written.
 coverage-report:
-	@ls $(COV_DIR)/*.dat > /dev/null 2>&1 || { echo "coverage: no data in $(COV_DIR)"; exit 1; }
-	@verilator_coverage --write $(COV_DIR)/merged.dat $$(ls $(COV_DIR)/*.dat | grep -v merged.dat)
-	@rm -rf $(COV_DIR)/annotated
-	@verilator_coverage --annotate $(COV_DIR)/annotated $(COV_DIR)/merged.dat > /dev/null
-	$(PYTHON) dv/cov/acg_cov_report.py --merged $(COV_DIR)/merged.dat --runs $(COV_DIR) \
-	  --plan doc/testplan.rst
+	@$(cov_report)
 
 # Long performance runs that make test does not collect (file names not starting with test_):
 # the 1 ms-epoch tracking-capacity run at the top level on both configurations.
