@@ -118,8 +118,8 @@ Missed targets and measured weaknesses
 - make coverage: no run has completed, so no unit's line, branch or toggle figure and no
   cover point's count is measured (the 90% line and branch target is unchecked on every unit).
   The one coverage run started (the ci suite's unit files, smallest configuration first, two
-  workers) was stopped in its build pass on a machine at a load average of 35 to 65 with no
-  case run.
+  workers) was stopped after 76 minutes in its build pass (31 of 33 models built) on a
+  machine at a load average of 35 to 65, with no case run.
 - make coverage: the coverage run started left out top_trk_l5_e1 (main configuration, the only
   main whole-block case of the ci suite): its coverage model was still in verilation after 10
   minutes.

@@ -262,9 +262,10 @@ Python test environment counts are reported as not written.
 
 Not yet measured: no `make coverage` run has completed. One run of the `ci` suite's unit
 files on coverage models (`ACG_COVERAGE=1`, two workers, `nice`) was started on the shared
-8-core machine at a load average of 35 to 65; after 55 minutes its build pass had built 21 of
-the 26 models of the smallest configuration's unit files and no case had run, so no data file
-exists and the table above has no figures. The cover modules were checked with Verilator
+8-core machine at a load average of 35 to 65; it was stopped after 76 minutes in its build
+pass, which had built 31 of the 33 models of test_cc and of the unit files on the smallest
+configuration (not the acquisition and sample-buffer testbenches), with no case run, so no
+data file exists and the table above has no figures. The cover modules were checked with Verilator
 (lint, both configurations, whole block and the acquisition testbench) and the runner's
 coverage option with one run of test_pwr (smallest configuration) before them.
 doc/known_issues.rst lists the cover points not yet written.
