@@ -87,9 +87,8 @@ Features not yet built
 - Power-control timing (``make synth SYN_CFG=main SYN_UNITS=<unit>``): the core-domain
   power controller (pwr_core, 3,270 cells, 364 flops) meets core +1,262.7 ps and the register
   block with the Q-Channel controller (regs) meets every clock (known-issues timing line);
-  the channel unit with ``acg_chan_prop`` meets core +404.4 ps (its own line). The scheduler's
-  park terms are not timed: the scheduler was not re-run (its last run took 1 h 44 min in
-  Yosys).
+  the channel unit with ``acg_chan_prop`` meets core +404.4 ps (its own line). The
+  scheduler with its park terms: see the scheduler storage line below.
 
 Failing tests
 -------------
@@ -492,6 +491,44 @@ Missed targets and measured weaknesses
   held write-back beat whose channel's generation changes before its write (START or
   handover in that cycle or while INIT holds the write port) is dropped, asserted
   (``a_no_stale_wb_write``); no directed test makes that case.
+- Scheduler storage (doc/units/sched.rst, Per-channel storage): START, the epoch start and
+  EPS are in RAM banks read by the refresh sweep, START, BEST and the slot limit of the last
+  clean refresh in a grant store read by the issue stage; only the state, flags and the
+  comparator tree's keys are flops. The unit tests (``test_sched``, both configurations,
+  every module) pass with the figures unchanged (lane busy 27.5% and 23.5%, no overrun).
+  Top-level tests run after the change, smallest configuration: test_top_trk 5 of 5 and
+  test_top_load 2 of 2 passed, test_top_pwr 9 of 16 passed (cg, cg_test_mode, duty,
+  lane_skip, qch_deny, qch_err, qch_idle, qch_job, reset_duty) and 7 not run (reset_qch,
+  reset_snap and the five snapshot cases); the main configuration's top_load case was not
+  run.
+  Size and timing (``make synth SYN_CFG=main SYN_UNITS=sched SYN_CORES=2``, floorplan
+  stage, with the park terms): 120,288 cells after synthesis, 128,402 after floorplan-stage
+  repair, 17,144 flops, 48 RAM macros (32 fakeregfile_128x64 for the START, epoch start
+  and EPS banks, 16 fakeregfile_64x64 for the grant store), core worst setup slack
+  +460.6 ps (``lane_busy_i`` to the lane busy counter), no failing setup path; Yosys took
+  1 h 05 min on a shared machine. Before: 298,091 cells, 36,255 flops, core +372.7 ps
+  (without the park terms). The target of at most 100,000 cells is missed by 28,402 cells
+  (an estimate of the 17,144 flops from the RTL: about 8,900 in the 32-bit keys and the
+  tree, 2,700 in the sweep's pipeline, 2,240 in the RAM wrappers' read-hold registers, 1,800
+  per-channel flags, 800 counters and settings; the eight sweep datapaths and the tree's
+  32-bit comparators are most of the logic).
+  The floorplan report's hold check at the fast corner before clock-tree synthesis shows
+  -2.3 ps on a grant-store macro's write data (ideal clocks; not a setup path).
+- Scheduler, smallest configuration (``make synth SYN_CFG=small SYN_UNITS=sched
+  SYN_STAGE=1_synth SYN_CORES=2``, the scheduler alone after synthesis): 51,640 cells, 5,738
+  flops, no macro, against the guide budget of 10,000 cells; the figure of the storage in
+  flops was 33,797 cells and 4,598 flops (measured inside ``acg_top``, SYN_CFG=small). With
+  8 channels the store's banks have one word each and are registers, so the two copies of
+  START and ESTART and the 112-bit grant store cost flops and multiplexers instead of
+  saving them; a register-only store for one-word banks (one copy, no grant store) and the
+  narrowed widths are not done.
+- Scheduler deadline keys stay 32 bits: a key narrowed to a 16-bit relative deadline does not
+  keep the order that ``test_sched`` checks (module ``sched_edf`` programs per-band T0 values
+  up to 2^20 apart with DECIM 2 and 10, so candidate keys differ by more than 2^16 sample
+  clocks, and every stable decision must be the model's order on the full 32-bit wrapping
+  keys). The narrowing of the scheduler's widths from the configuration (channel ids are
+  already log2(num_chan) bits inside the unit; sample indexes, counters and keys are the
+  register map's and the shared types' widths) has not been done.
 - Timing not measured as a whole: no run times ``acg_top`` whole, so paths that cross unit
   boundaries inside ``acg_top`` are timed only in pieces, each side against a 20% port
   delay. Floorplan-stage timing has no wire parasitics and no buffering of high-fanout nets

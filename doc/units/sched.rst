@@ -13,8 +13,9 @@ counts the lanes' busy cycles for the throughput measurement. It runs on the cor
 Function
 --------
 
-* Per channel: scheduling state, band, generation, start sample index (read pointer),
-  estimated next boundary sample index and its deadline key.
+* Per channel: scheduling state, band, generation and deadline key in flops; start sample
+  index (read pointer), epoch start and EPOCH_SAMPLES (the estimated next boundary is their
+  sum) in RAM banks read by the refresh sweep (Per-channel storage below).
 * Eligibility, refreshed for ``E = 8`` channels a cycle from the writer status of the bands.
 * Earliest-deadline-first selection by a pipelined comparator tree over the per-channel
   deadline keys of the eligible channels; never a sequential search.
@@ -31,8 +32,10 @@ Modules
 ================== ==============================================================================
 Module             Function
 ================== ==============================================================================
-acg_sched          top: per-channel registers, state machine, instances
-acg_sched_elig     eligibility refresh: 8 channels a cycle, two-stage 48-bit compares
+acg_sched          top: per-channel flags, state machine, instances
+acg_sched_store    per-channel storage: START, epoch start and EPS banks, grant store
+acg_sched_bank     one storage bank: acg_ram_1r1w padded to a macro, or a register (one word)
+acg_sched_elig     eligibility refresh sweep: 8 channels a cycle read from the store
 acg_sched_tree     EDF comparator tree: log2(num_chan) levels, one level per register stage
 acg_sched_issue    per-lane next-grant registers, recheck, slot length, overrun slot
 acg_sched_regs     registers and counters
@@ -81,10 +84,11 @@ reg_req_i           in   req_t                          register port
 reg_rsp_o           out  rsp_t
 =================== ==== ============================== ==============================================
 
-Per-channel registers
----------------------
+Per-channel storage
+-------------------
 
-Flops (main: 128 channels x 160 bits):
+Flops per channel (main: 128 channels x 53 bits): the state and the flags that the
+comparator tree, the issue stage and the power control read every cycle.
 
 ======== ===== ====================================================================
 Field    Bits  Meaning
@@ -92,24 +96,49 @@ Field    Bits  Meaning
 ST       3     OFF, READY, ACTIVE, WB_WAIT, STOPPING, STOPPED
 GEN      4     generation (from the start event)
 BAND     2     band
-START    48    first sample not yet processed (the channel's read pointer)
-BEST     48    estimated boundary sample index of the open epoch
-EPS      24    EPOCH_SAMPLES (from start and configuration events)
-KEY      32    deadline key
+KEY      32    deadline key (comparator tree leaf)
 ELIG     1     eligibility (refreshed)
 OVR      1     the channel is behind the overrun limit (refreshed)
+LEAF     2     tree leaf stage: candidate and overrun flags
+flags    8     slot open, write-back outstanding, OPEN (park), dirty (refresh), current copy
+               of START and of ESTART (below), started since reset
 ======== ===== ====================================================================
+
+RAM (``acg_sched_store``): channel ``c = 8 g + e`` is word g of bank e, so that the sweep
+reads the 8 channels of group g in one cycle (main: 8 banks of 16 words; smallest: 8 banks of
+one word, which are registers).
+
+======== ===== ====================================================================
+Field    Bits  Meaning
+======== ===== ====================================================================
+START    48    first sample not yet processed (the channel's read pointer)
+ESTART   48    first sample of the open epoch; BEST = ESTART + EPS is the estimated
+               boundary sample index of the open epoch
+EPS      24    EPOCH_SAMPLES (from start and configuration events)
+GS       112   grant store: START, BEST and the slot limit of the channel's last clean
+               refresh (written by the sweep, read by the issue stage and CHAN_PTR)
+======== ===== ====================================================================
+
+START and ESTART are written by slot ends (two lanes) and by channel events in the same
+cycle; each bank of a RAM has one write port, so each has two copies: SD and ED written by
+slot ends, SE written by events (START and ESTART are equal after an event), with a flag per
+channel telling which copy is current. Slot ends of the two lanes in the same bank in the same
+cycle: lane 1's write is made one cycle later (a lane's slot ends are at least two cycles
+apart, asserted, so the deferred write never meets another), and the channel counts as
+changed in that cycle too. EPS is written by events only. The main configuration's banks are
+padded in depth to the smallest power of two above 4,096 bits (128 words for the 48-bit
+copies, 256 for EPS, 64 for the grant store), so that the RAM wrapper maps them onto
+fakeregfile macros; the words above 16 are never addressed.
 
 State transitions:
 
 =================== ============================= =========================================
 From                Event                         To
 =================== ============================= =========================================
-any                 CHEV_START                    READY: START = start, BEST = start + EPS
+any                 CHEV_START                    READY: START = ESTART = start
 READY               grant decided                 ACTIVE
 ACTIVE              slot end, not closed          READY: START = next_sidx
-ACTIVE              slot end, closed              WB_WAIT: START = next_sidx,
-                                                  BEST = next_sidx + EPS
+ACTIVE              slot end, closed              WB_WAIT: START = ESTART = next_sidx
 ACTIVE              slot end, overrun             STOPPED (overrun event)
 WB_WAIT             NCO write-back, same GEN      READY
 READY, STOPPED      CHEV_STOP                     OFF
@@ -133,7 +162,8 @@ segment registers:
 
     KEY = (BEST[31:0] * DECIM[band] + T0[band]) mod 2^32
 
-KEY is recomputed when BEST changes. Keys are compared as ``signed_32(KEY_a - KEY_b) < 0``
+with BEST = ESTART + EPS; the refresh forms ``BEST[31:0] * DECIM`` as
+``ESTART[31:0] * DECIM + EPS * DECIM`` so that no add precedes the multiply in one stage. Keys are compared as ``signed_32(KEY_a - KEY_b) < 0``
 (a is earlier), valid while all compared deadlines lie within 2^31 sample-clock cycles (26 s)
 of each other, which holds for running channels (their boundaries are within a buffer depth
 of their writer). With the reset values DECIM = 1 and T0 = 0 the order is exact within a band
@@ -153,9 +183,24 @@ the band's write index W (``wstat_i[BAND].wr_sidx``):
     OVR    = avail > 8 * (N - OVR_MARGIN)              # too far behind the writer
     ELIG   = (ST == READY) and not OVR and (avail >= 8 * SLOT_MIN or bnd_in)
 
-A refreshed value is at most 16 cycles old (main). W only grows, so a stale ELIG or OVR is
-conservative for the data condition: a channel can become eligible up to 16 cycles late,
-never early; the state condition is checked live at the decision (below).
+The sweep reads START, ESTART and EPS from the store in its first stage (the read of group
+g is issued with the group pointer, the data arrive in the next cycle), so the refresh is as
+old as with registers: a refreshed value is at most 16 cycles old (main), plus one cycle for a
+deferred slot-end write. W only grows, so a stale ELIG or OVR is conservative for the data
+condition: a channel can become eligible up to 16 cycles late, never early; the state
+condition is checked live at the decision (below). A change of the channel (slot end,
+write-back, decision, event, deferred write) clears ELIG and OVR in that cycle and discards
+every refresh of the channel launched before it, so ELIG, KEY and the grant-store entry of a
+channel are always those of its current START, ESTART and EPS: a stale stored value never
+meets a set ELIG. KEY changes only with BEST, DECIM or T0; after a DECIM or T0 write the keys
+follow within one refresh round (16 cycles), during which the order across bands may use the
+old values, as the chapter allows for any refresh age.
+
+Worst grant latency, from the cycle a channel's eligibility condition becomes true (writer,
+slot end or write-back) to the grant offered: the entry register (1) and a deferred write (1),
+the wait for its group's sweep slot (NCH / 8, 16), the three refresh stages (3), the tree
+(log2(NCH) + 1, 8) and the issue cycle (1): 30 cycles in the main configuration, 11 in the
+smallest, when an issue stage is empty; otherwise the lane's active slot hides it.
 
 Selection and grant
 -------------------
@@ -183,7 +228,13 @@ cycles fails the check and is skipped. Slot length at the decision:
     kind  = OVR ? SLOT_OVERRUN : SLOT_NORMAL
 
 using values computed in the last refresh of c (avail and bnd_in are at most 16 cycles old,
-so ``words`` never exceeds what is written). If BEST < START (an estimate below the read
+so ``words`` never exceeds what is written). The refresh writes the slot limit
+``min(wa, bnd_in ? max(wb, 1) : no bound)`` with START and BEST to the grant store; the
+decision reads the store entry of c in its cycle and the grant, offered in the next cycle,
+takes START and ``min(SLOT_MAX, limit)`` from it (the tree has one result a cycle, so one
+read a cycle suffices). A sweep write to the entry being read in the same cycle is dropped:
+the entry keeps the previous clean refresh, which is the current one since ELIG is still
+set. If BEST < START (an estimate below the read
 pointer), wb is taken as SLOT_MAX. Lanes whose issue stages are both empty are served in
 round-robin order.
 
@@ -217,8 +268,8 @@ not used then). A channel whose band writer stops in the middle of an epoch keep
 ``parked_o`` low.
 
 CHEV_PROP (power chapter, propagation across an idle gap): for a channel of the event's
-generation that is not OFF or STOPPED, START = ``start`` and BEST = ``start +
-epoch_samples``, ELIG and OVR cleared as for every event. The new START is usually ahead of
+generation that is not OFF or STOPPED, START = ESTART = ``start`` (BEST = ``start +
+epoch_samples``), ELIG and OVR cleared as for every event. The new START is usually ahead of
 the writer (the channel is not eligible until its samples are written).
 
 Registers
@@ -252,10 +303,14 @@ Offset Name           Type Reset       Fields
 0x100  CHAN_ST c      RO   0           at 0x100 + 4 c: [2:0] ST, [6:3] GEN, [8:7] BAND, [9] ELIG,
                                        [10] OVR
 0x400  CHAN_PTR c     RO   0           at 0x400 + 0x10 c: START [31:0], START [47:32], BEST
-                                       [31:0], BEST [47:32] (four words)
+                                       [31:0], BEST [47:32] (four words, from the grant
+                                       store: as of the channel's last clean refresh, at
+                                       most 19 cycles after its last change in the main
+                                       configuration; 0 for a channel never started)
 ====== ============== ==== =========== =============================================================
 
-A CYCLE_LO read copies all 48-bit counters at once, so the lane busy fraction BUSY / CYCLE is
+A CHAN_PTR read answers two or more cycles after valid: the grant store is read first, in a
+cycle in which the issue stage does not read it. A CYCLE_LO read copies all 48-bit counters at once, so the lane busy fraction BUSY / CYCLE is
 consistent (the lane busy fraction is BUSY / CYCLE). A write of SLOT_MIN or SLOT_MAX takes effect at the next decision.
 
 Proposed shared types
@@ -322,7 +377,9 @@ Status
 ------
 
 Built (``rtl/sched``), wired into ``acg_top`` and tested by ``test_sched`` against the
-reference model; failing checks are listed in the known issues.
+reference model (both configurations, every module, with the storage above); failing checks
+are listed in the known issues. Size and timing: README, Synthesis (scheduler row, ``make
+synth SYN_CFG=main SYN_UNITS=sched``) and doc/known_issues.rst.
 
 Clarifications
 --------------
@@ -338,13 +395,16 @@ Readings chosen where the text above leaves a choice:
   writer (avail < 0) is neither eligible nor overrun.
 * KEY is recomputed at every refresh (not only when BEST changes), so DECIM and T0 writes take
   effect within one refresh round.
-* Tree latency: a leaf register stage and one register stage per level (main 1 + 7, smallest
-  1 + 3 cycles), plus one issue cycle: SCHED_INFO reports 9 (main) and 5 (smallest).
+* Tree latency: a leaf register stage (the candidate flags; the keys are the refresh's key
+  registers) and one register stage per level (main 1 + 7, smallest 1 + 3 cycles), plus one
+  issue cycle: SCHED_INFO reports 9 (main) and 5 (smallest). A node of level k holds the k
+  low bits of its winner's index.
 * The tree has one result a cycle, so at most one decision is made a cycle. The issue stage
   checks the live state (READY) and the live ELIG or OVR of the result.
 * An OVERRUN grant carries ``words = 0``. SLOT_MAX = 0 acts as 1.
-* CHEV_EPS re-anchors BEST = START + EPS (the event arrives during the epoch's first slot, when
-  START is the epoch start).
+* CHEV_EPS re-anchors BEST = ESTART + EPS: the new EPOCH_SAMPLES applies to the open epoch
+  counted from its first sample (the event arrives during the epoch's first slot, when START
+  is the epoch start, so this is START + EPS as well).
 * STOPPING keeps two flags, slot open and write-back outstanding; a closed or overrun slot end
   in STOPPING waits for the write-back (the loop engine sends one with ``no_update`` for an
   overrun close).

@@ -1,7 +1,8 @@
 // acg_sched: channel scheduler (core clock).
 // Function: per channel a scheduling state (OFF, READY, ACTIVE, WB_WAIT, STOPPING, STOPPED),
-//   generation, band, read pointer START and boundary estimate BEST; eligibility refresh
-//   (acg_sched_elig), earliest-deadline-first comparator tree (acg_sched_tree), per-lane
+//   generation and band in flops; read pointer START, epoch start and EPS (BEST = epoch start
+//   + EPS) in RAM banks (acg_sched_store) read by the eligibility refresh sweep
+//   (acg_sched_elig); earliest-deadline-first comparator tree (acg_sched_tree), per-lane
 //   next-grant registers deciding one slot ahead (acg_sched_issue), registers and counters
 //   (acg_sched_regs). A channel behind the overrun limit gets an OVERRUN slot and is stopped
 //   at its slot end, flagged in OVR_MASK and raises overrun_evt_o (IRQB_CHAN_OVERRUN).
@@ -65,6 +66,9 @@ module acg_sched #(
   localparam int unsigned LW = (NL > 1) ? $clog2(NL) : 1;
   localparam int unsigned TREE_LAT = $clog2(NCH) + 1;
   localparam int unsigned LIMW = SBUF_LEN_W;
+  localparam int unsigned E = (NCH < 8) ? NCH : 8;  // channels refreshed a cycle
+  localparam int unsigned NG = NCH / E;  // refresh groups
+  localparam int unsigned GRPW = (NG > 1) ? $clog2(NG) : 1;
 
   typedef enum logic [2:0] {
     SST_OFF      = 3'd0,
@@ -88,13 +92,10 @@ module acg_sched #(
   logic                                     wb_vld_q;
   logic      [CHAN_ID_W-1:0]                wb_chan_q;
   logic      [    GEN_W-1:0]                wb_gen_q;
-  // Per-channel registers
+  // Per-channel registers (flags; START, epoch start and EPS are in acg_sched_store)
   sched_st_e [      NCH-1:0]                st_q;
   logic      [      NCH-1:0][    GEN_W-1:0] gen_q;
   logic      [      NCH-1:0][PORT_ID_W-1:0] band_q;
-  logic      [      NCH-1:0][   SIDX_W-1:0] start_q;
-  logic      [      NCH-1:0][   SIDX_W-1:0] best_q;
-  logic      [      NCH-1:0][  EPSMP_W-1:0] eps_q;
   logic      [      NCH-1:0]                slot_open_q;
   logic      [      NCH-1:0]                wb_pend_q;
   logic      [      NCH-1:0]                open_q;  // in the middle of an epoch
@@ -102,23 +103,43 @@ module acg_sched #(
   sched_st_e [      NCH-1:0]                st_d;
   logic      [      NCH-1:0][    GEN_W-1:0] gen_d;
   logic      [      NCH-1:0][PORT_ID_W-1:0] band_d;
-  logic      [      NCH-1:0][   SIDX_W-1:0] start_d;
-  logic      [      NCH-1:0][   SIDX_W-1:0] best_d;
-  logic      [      NCH-1:0][  EPSMP_W-1:0] eps_d;
   logic      [      NCH-1:0]                slot_open_d;
   logic      [      NCH-1:0]                wb_pend_d;
   logic      [      NCH-1:0]                open_d;
   logic      [      NCH-1:0]                mod;
   logic      [      NCH-1:0]                ovr_stop;
-  // Shared next-boundary sums (one adder per source, not per channel)
-  logic      [       NL-1:0][   SIDX_W-1:0] done_best;
-  logic      [   SIDX_W-1:0]                ev_start_best;
-  logic      [   SIDX_W-1:0]                ev_eps_best;
+  // Store updates
+  logic      [      NCH-1:0][       NL-1:0] done_hit;
+  logic      [      NCH-1:0]                ev_start_hit;
+  logic      [      NCH-1:0]                ev_eps_hit;
+  logic      [       NL-1:0]                done_wr;
+  logic      [       NL-1:0][     IDXW-1:0] done_chan;
+  logic      [       NL-1:0]                done_close;
+  logic      [       NL-1:0][   SIDX_W-1:0] done_sidx;
+  logic      [      NCH-1:0]                wr_late;
+  logic      [      NCH-1:0]                init;
+  // Store reads
+  logic      [     GRPW-1:0]                sw_grp;
+  logic      [        E-1:0][   SIDX_W-1:0] sw_start;
+  logic      [        E-1:0][   SIDX_W-1:0] sw_estart;
+  logic      [        E-1:0][  EPSMP_W-1:0] sw_eps;
+  logic      [        E-1:0]                gs_wr;
+  logic      [     GRPW-1:0]                gs_wr_grp;
+  logic      [        E-1:0][   SIDX_W-1:0] gs_wr_start;
+  logic      [        E-1:0][   SIDX_W-1:0] gs_wr_best;
+  logic      [        E-1:0][     LIMW-1:0] gs_wr_lim;
+  logic                                     iss_rd;
+  logic      [     IDXW-1:0]                iss_chan;
+  logic                                     regs_rd;
+  logic      [     IDXW-1:0]                regs_chan;
+  logic                                     regs_ack;
+  logic      [   SIDX_W-1:0]                gs_start;
+  logic      [   SIDX_W-1:0]                gs_best;
+  logic      [     LIMW-1:0]                gs_lim;
   // Refresh, tree and issue
   logic      [      NCH-1:0]                ready;
   logic      [      NCH-1:0]                elig;
   logic      [      NCH-1:0]                ovr;
-  logic      [      NCH-1:0][     LIMW-1:0] lim;
   logic      [      NCH-1:0][         31:0] key;
   logic                                     tree_valid;
   logic                                     tree_ovr;
@@ -164,14 +185,6 @@ module acg_sched #(
   assign unused_wb_words = ^{nco_wb_i.car_fw, nco_wb_i.code_step, nco_wb_i.phase_flip,
                              nco_wb_i.sec_reset, nco_wb_i.no_update};
 
-  always_comb begin
-    for (int unsigned l = 0; l < NL; l++) begin
-      done_best[l] = done_q[l].next_sidx + SIDX_W'(eps_q[IDXW'(done_q[l].chan)]);
-    end
-    ev_start_best = ev_q.start + SIDX_W'(ev_q.epoch_samples);
-    ev_eps_best   = start_q[IDXW'(ev_q.chan)] + SIDX_W'(ev_q.epoch_samples);
-  end
-
   // ------------------------------------------------------------------------------------------
   // Per-channel next state. Order inside a cycle: slot end, write-back, grant decision,
   // channel event; a STOPPING channel with nothing outstanding becomes OFF.
@@ -193,21 +206,19 @@ module acg_sched #(
     end
 
     always_comb begin
-      st_d[c]        = st_q[c];
-      gen_d[c]       = gen_q[c];
-      band_d[c]      = band_q[c];
-      start_d[c]     = start_q[c];
-      best_d[c]      = best_q[c];
-      eps_d[c]       = eps_q[c];
-      slot_open_d[c] = slot_open_q[c];
-      wb_pend_d[c]   = wb_pend_q[c];
-      open_d[c]      = open_q[c];
-      ovr_stop[c]    = 1'b0;
+      st_d[c]         = st_q[c];
+      gen_d[c]        = gen_q[c];
+      band_d[c]       = band_q[c];
+      slot_open_d[c]  = slot_open_q[c];
+      wb_pend_d[c]    = wb_pend_q[c];
+      open_d[c]       = open_q[c];
+      ovr_stop[c]     = 1'b0;
+      ev_start_hit[c] = 1'b0;
+      ev_eps_hit[c]   = 1'b0;
       // Slot end
       for (int unsigned l = 0; l < NL; l++) begin
         if (hit_done[l]) begin
           slot_open_d[c] = 1'b0;
-          start_d[c]     = done_q[l].next_sidx;
           open_d[c]      = !done_q[l].overrun && !done_q[l].closed;
           if (done_q[l].overrun) begin
             ovr_stop[c]  = 1'b1;
@@ -217,7 +228,6 @@ module acg_sched #(
             end
           end else if (done_q[l].closed) begin
             wb_pend_d[c] = 1'b1;
-            best_d[c]    = done_best[l];
             if (st_q[c] == SST_ACTIVE) begin
               st_d[c] = SST_WB_WAIT;
             end
@@ -242,15 +252,14 @@ module acg_sched #(
       if (hit_ev) begin
         case (ev_q.kind)
           CHEV_START: begin
-            st_d[c]        = SST_READY;
-            gen_d[c]       = ev_q.gen;
-            band_d[c]      = ev_q.band;
-            start_d[c]     = ev_q.start;
-            eps_d[c]       = ev_q.epoch_samples;
-            best_d[c]      = ev_start_best;
-            slot_open_d[c] = 1'b0;
-            wb_pend_d[c]   = 1'b0;
-            open_d[c]      = 1'b0;
+            st_d[c]         = SST_READY;
+            gen_d[c]        = ev_q.gen;
+            band_d[c]       = ev_q.band;
+            ev_start_hit[c] = 1'b1;
+            ev_eps_hit[c]   = 1'b1;
+            slot_open_d[c]  = 1'b0;
+            wb_pend_d[c]    = 1'b0;
+            open_d[c]       = 1'b0;
           end
           CHEV_STOP: begin
             if ((st_d[c] == SST_ACTIVE) || (st_d[c] == SST_WB_WAIT) ||
@@ -262,18 +271,16 @@ module acg_sched #(
           end
           CHEV_EPS: begin
             if ((ev_q.gen == gen_q[c]) && (st_d[c] != SST_OFF) && (st_d[c] != SST_STOPPED)) begin
-              band_d[c] = ev_q.band;
-              eps_d[c]  = ev_q.epoch_samples;
-              best_d[c] = ev_eps_best;
+              band_d[c]     = ev_q.band;
+              ev_eps_hit[c] = 1'b1;
             end
           end
           CHEV_PROP: begin
             // Propagation across an idle gap: the channel continues from the new START.
             if ((ev_q.gen == gen_q[c]) && (st_d[c] != SST_OFF) && (st_d[c] != SST_STOPPED)) begin
-              start_d[c] = ev_q.start;
-              best_d[c]  = ev_start_best;
-              eps_d[c]   = ev_q.epoch_samples;
-              open_d[c]  = 1'b0;
+              ev_start_hit[c] = 1'b1;
+              ev_eps_hit[c]   = 1'b1;
+              open_d[c]       = 1'b0;
             end
           end
           default: ;
@@ -284,7 +291,8 @@ module acg_sched #(
       end
     end
 
-    assign mod[c] = (|hit_done) || hit_wb || hit_dec || hit_ev;
+    assign mod[c] = (|hit_done) || hit_wb || hit_dec || hit_ev || wr_late[c];
+    assign done_hit[c] = hit_done;
     assign ready[c] = (st_q[c] == SST_READY);
     assign idle_o[c] = (st_q[c] == SST_OFF) || (st_q[c] == SST_READY) || (st_q[c] == SST_STOPPED);
     assign st_bits[c] = st_q[c];
@@ -312,25 +320,58 @@ module acg_sched #(
       end
     end
 
-    // Pointers: written only by an event of the channel; reset because the host reads them
-    // (CHAN_PTR reads 0 after reset).
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        start_q[c] <= '0;
-        best_q[c]  <= '0;
-      end else if (mod[c]) begin
-        start_q[c] <= start_d[c];
-        best_q[c]  <= best_d[c];
-      end
-    end
+  end
 
-    // Datapath register: written only by an event of the channel.
-    always_ff @(posedge clk_i) begin
-      if (mod[c]) begin
-        eps_q[c] <= eps_d[c];
+  // ------------------------------------------------------------------------------------------
+  // Store updates: the applied slot end of each lane (one channel at most) and the applied
+  // event (one channel at most), in the cycle the per-channel state changes.
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned l = 0; l < NL; l++) begin
+      done_wr[l] = 1'b0;
+      for (int unsigned c = 0; c < NCH; c++) begin
+        done_wr[l] = done_wr[l] || done_hit[c][l];
       end
+      done_chan[l]  = IDXW'(done_q[l].chan);
+      done_close[l] = done_q[l].closed && !done_q[l].overrun;
+      done_sidx[l]  = done_q[l].next_sidx;
     end
   end
+
+  acg_sched_store #(
+      .CFG(CFG)
+  ) u_store (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .done_wr_i    (done_wr),
+      .done_chan_i  (done_chan),
+      .done_close_i (done_close),
+      .done_sidx_i  (done_sidx),
+      .ev_wr_start_i(|ev_start_hit),
+      .ev_wr_eps_i  (|ev_eps_hit),
+      .ev_chan_i    (IDXW'(ev_q.chan)),
+      .ev_start_i   (ev_q.start),
+      .ev_eps_i     (ev_q.epoch_samples),
+      .wr_late_o    (wr_late),
+      .init_o       (init),
+      .sw_grp_i     (sw_grp),
+      .sw_start_o   (sw_start),
+      .sw_estart_o  (sw_estart),
+      .sw_eps_o     (sw_eps),
+      .gs_wr_i      (gs_wr),
+      .gs_wr_grp_i  (gs_wr_grp),
+      .gs_wr_start_i(gs_wr_start),
+      .gs_wr_best_i (gs_wr_best),
+      .gs_wr_lim_i  (gs_wr_lim),
+      .iss_rd_i     (iss_rd),
+      .iss_chan_i   (iss_chan),
+      .regs_rd_i    (regs_rd),
+      .regs_chan_i  (regs_chan),
+      .regs_ack_o   (regs_ack),
+      .gs_start_o   (gs_start),
+      .gs_best_o    (gs_best),
+      .gs_lim_o     (gs_lim)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Eligibility refresh, comparator tree, issue
@@ -344,9 +385,11 @@ module acg_sched #(
       .wstat_i     (wstat_i),
       .ready_i     (ready),
       .band_i      (band_q),
-      .start_i     (start_q),
-      .best_i      (best_q),
       .mod_i       (mod),
+      .sw_grp_o    (sw_grp),
+      .sw_start_i  (sw_start),
+      .sw_estart_i (sw_estart),
+      .sw_eps_i    (sw_eps),
       .slot_min_i  (slot_min),
       .ovr_margin_i(ovr_margin),
       .bnd_margin_i(bnd_margin),
@@ -354,8 +397,12 @@ module acg_sched #(
       .t0_i        (t0),
       .elig_o      (elig),
       .ovr_o       (ovr),
-      .lim_o       (lim),
-      .key_o       (key)
+      .key_o       (key),
+      .gs_wr_o     (gs_wr),
+      .gs_grp_o    (gs_wr_grp),
+      .gs_start_o  (gs_wr_start),
+      .gs_best_o   (gs_wr_best),
+      .gs_lim_o    (gs_wr_lim)
   );
 
   // Channels held by the park take no part in the selection, so that an earlier held
@@ -388,8 +435,10 @@ module acg_sched #(
       .ovr_i        (ovr),
       .gen_i        (gen_q),
       .band_i       (band_q),
-      .start_i      (start_q),
-      .lim_i        (lim),
+      .gs_rd_o      (iss_rd),
+      .gs_chan_o    (iss_chan),
+      .gs_start_i   (gs_start),
+      .gs_lim_i     (gs_lim),
       .slot_max_i   (slot_max),
       .hold_i       (park_hold),
       .lane_en_i    (lane_en_i),
@@ -444,8 +493,12 @@ module acg_sched #(
       .band_i         (band_q),
       .elig_i         (elig),
       .ovr_i          (ovr),
-      .start_i        (start_q),
-      .best_i         (best_q),
+      .init_i         (init),
+      .gs_rd_o        (regs_rd),
+      .gs_chan_o      (regs_chan),
+      .gs_ack_i       (regs_ack),
+      .gs_start_i     (gs_start),
+      .gs_best_i      (gs_best),
       .overrun_evt_o  (overrun_evt_o)
   );
 

@@ -2,10 +2,13 @@
 // Function: decodes BASE_ADDR .. BASE_ADDR + 0xFFFF: SCHED_INFO, SLOT_MIN, SLOT_MAX,
 //   OVR_MARGIN, BND_MARGIN, per band DECIM and T0, the cycle, lane-busy and lane-word counters
 //   (48 bits; a CYCLE_LO read copies all of them at once), CNT_CLR, OVR_MASK (W1C), GRANTS,
-//   OVERRUNS and the per-channel readback CHAN_ST and CHAN_PTR. Unmapped offsets answer
-//   err = 1 and change nothing. Raises overrun_evt_o (pulses at least 8 cycles apart,
-//   events in between merged).
-// Latency: the response is registered, one cycle after valid; a write acts at that edge.
+//   OVERRUNS and the per-channel readback CHAN_ST and CHAN_PTR (START and BEST from the grant
+//   store, as of the channel's last clean refresh; 0 for a channel never started). Unmapped
+//   offsets answer err = 1 and change nothing. Raises overrun_evt_o (pulses at least 8 cycles
+//   apart, events in between merged).
+// Latency: the response is registered, one cycle after valid; a write acts at that edge. A
+//   CHAN_PTR read first reads the grant store (one cycle, when the issue stage does not), so
+//   it answers two or more cycles after valid.
 // Handshakes: acg_pkg register port; the requester holds the request until ready.
 module acg_sched_regs #(
     parameter  acg_pkg::acg_cfg_t                           CFG       = acg_pkg::ACG_CFG_MAIN,
@@ -18,43 +21,48 @@ module acg_sched_regs #(
     localparam int unsigned                                 NP        = CFG.num_ports,
     localparam int unsigned                                 SW        = acg_pkg::SIDX_W,
     localparam int unsigned                                 PW        = acg_pkg::PORT_ID_W,
-    localparam int unsigned                                 GW        = acg_pkg::GEN_W
+    localparam int unsigned                                 GW        = acg_pkg::GEN_W,
+    localparam int unsigned                                 IDXW      = (NCH > 1) ? $clog2(NCH) : 1
 ) (
     // Clock and reset
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
     // Register port
-    input  req_t                   reg_req_i,
-    output rsp_t                   reg_rsp_o,
+    input  req_t                    reg_req_i,
+    output rsp_t                    reg_rsp_o,
     // Settings
-    output logic [   15:0]         slot_min_o,
-    output logic [   15:0]         slot_max_o,
-    output logic [   15:0]         ovr_margin_o,
-    output logic [    3:0]         bnd_margin_o,
-    output logic [ NP-1:0][   5:0] decim_o,
-    output logic [ NP-1:0][  31:0] t0_o,
+    output logic [    15:0]         slot_min_o,
+    output logic [    15:0]         slot_max_o,
+    output logic [    15:0]         ovr_margin_o,
+    output logic [     3:0]         bnd_margin_o,
+    output logic [  NP-1:0][   5:0] decim_o,
+    output logic [  NP-1:0][  31:0] t0_o,
     // Events and status from the scheduler
-    input  logic                   grant_evt_i,
-    input  logic                   ovr_grant_evt_i,
-    input  logic [NCH-1:0]         ovr_stop_i,
-    input  logic [ NL-1:0]         lane_busy_i,
-    input  logic [ NL-1:0]         lane_word_i,
-    input  logic [NCH-1:0][   2:0] st_i,
-    input  logic [NCH-1:0][GW-1:0] gen_i,
-    input  logic [NCH-1:0][PW-1:0] band_i,
-    input  logic [NCH-1:0]         elig_i,
-    input  logic [NCH-1:0]         ovr_i,
-    input  logic [NCH-1:0][SW-1:0] start_i,
-    input  logic [NCH-1:0][SW-1:0] best_i,
+    input  logic                    grant_evt_i,
+    input  logic                    ovr_grant_evt_i,
+    input  logic [ NCH-1:0]         ovr_stop_i,
+    input  logic [  NL-1:0]         lane_busy_i,
+    input  logic [  NL-1:0]         lane_word_i,
+    input  logic [ NCH-1:0][   2:0] st_i,
+    input  logic [ NCH-1:0][GW-1:0] gen_i,
+    input  logic [ NCH-1:0][PW-1:0] band_i,
+    input  logic [ NCH-1:0]         elig_i,
+    input  logic [ NCH-1:0]         ovr_i,
+    input  logic [ NCH-1:0]         init_i,
+    // Grant store read for CHAN_PTR (data one cycle after the acknowledged read)
+    output logic                    gs_rd_o,
+    output logic [IDXW-1:0]         gs_chan_o,
+    input  logic                    gs_ack_i,
+    input  logic [  SW-1:0]         gs_start_i,
+    input  logic [  SW-1:0]         gs_best_i,
     // Interrupt event IRQB_CHAN_OVERRUN
-    output logic                   overrun_evt_o
+    output logic                    overrun_evt_o
 );
 
   import acg_pkg::*;
 
   localparam int unsigned AW = 16;  // offset bits of the 64 KiB range
   localparam int unsigned CW = 48;  // counter width
-  localparam int unsigned IDXW = (NCH > 1) ? $clog2(NCH) : 1;
   localparam int unsigned MASKW = (NCH + 31) / 32;
   localparam logic [31:0] INFO_VAL = {8'd0, 8'(TREE_LAT), 4'd3, 2'd0, 2'(NL - 1), 8'(NCH - 1)};
   localparam logic [AW-1:0] R_INFO = 16'h0000;
@@ -95,6 +103,9 @@ module acg_sched_regs #(
   logic                        rd_cycle_lo;
   logic [    IDXW-1:0]         st_sel;
   logic [    IDXW-1:0]         ptr_sel;
+  logic                        ptr_rd;
+  logic                        ptr_have_q;
+  logic                        resp_valid;
 
   logic [        15:0]         slot_min_q;
   logic [        15:0]         slot_max_q;
@@ -233,12 +244,14 @@ module acg_sched_regs #(
       end
       if ((offset >= R_CHAN_PTR) && (offset < AW'(32'(R_CHAN_PTR) + 16 * NCH))) begin
         hit = 1'b1;
-        case (offset[3:2])
-          2'd0:    rdata = start_i[ptr_sel][31:0];
-          2'd1:    rdata = 32'(start_i[ptr_sel][SW-1:32]);
-          2'd2:    rdata = best_i[ptr_sel][31:0];
-          default: rdata = 32'(best_i[ptr_sel][SW-1:32]);
-        endcase
+        if (init_i[ptr_sel]) begin
+          case (offset[3:2])
+            2'd0:    rdata = gs_start_i[31:0];
+            2'd1:    rdata = 32'(gs_start_i[SW-1:32]);
+            2'd2:    rdata = gs_best_i[31:0];
+            default: rdata = 32'(gs_best_i[SW-1:32]);
+          endcase
+        end
       end
     end
   end
@@ -248,12 +261,28 @@ module acg_sched_regs #(
   // ------------------------------------------------------------------------------------------
   // The registered answer (ready one cycle after valid, err for an unmapped offset, read
   // data 0 for a write or an error) and the access cycle come from the common responder.
+  // CHAN_PTR read: the grant-store entry is read first (acknowledged when the issue stage
+  // does not read in that cycle); the access follows in the next cycle with its data.
+  assign ptr_rd = reg_req_i.valid && !reg_req_i.write && in_range &&
+      (offset >= R_CHAN_PTR) && (offset < AW'(32'(R_CHAN_PTR) + 16 * NCH));
+  assign gs_rd_o = ptr_rd && !ptr_have_q && !reg_rsp_o.ready;
+  assign gs_chan_o = ptr_sel;
+  assign resp_valid = reg_req_i.valid && (!ptr_rd || ptr_have_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ptr_have_q <= 1'b0;
+    end else begin
+      ptr_have_q <= gs_rd_o && gs_ack_i;
+    end
+  end
+
   acg_reg_resp #(
       .rsp_t(rsp_t)
   ) u_resp (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_valid_i(reg_req_i.valid),
+      .req_valid_i(resp_valid),
       .req_write_i(reg_req_i.write),
       .reg_rsp_o  (reg_rsp_o),
       .mapped_i   (hit),

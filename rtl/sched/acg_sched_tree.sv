@@ -3,9 +3,14 @@
 //   overrun candidates (ovr_i) first, then the smallest key in wrapping order
 //   (a before b when signed_32(KEY_a - KEY_b) < 0), the lowest index among equal keys.
 //   A binary tree of log2(NCH) comparator levels over the per-channel deadline registers;
-//   never a sequential search.
-// Latency: LAT = log2(NCH) + 1 cycles: one leaf register stage, then one register stage per
-//   level (main: 7 levels, 8 cycles; smallest: 3 levels, 4 cycles). A new result every cycle.
+//   never a sequential search. The leaf stage registers the candidate flags only: the keys
+//   are the refresh's key registers, which change only with a refresh of the channel (a key
+//   one cycle newer than its flags at a refresh write is rechecked by the issue stage like
+//   any stale result). A node of level k holds the k low bits of its winner's index (the
+//   rest is the node's position).
+// Latency: LAT = log2(NCH) + 1 cycles: the leaf flag stage, then one register stage per
+//   level (main: 7 levels, 8 cycles; smallest: 3 levels, 4 cycles). A new result every
+//   cycle.
 // Handshakes: none; the result may be stale by LAT cycles and is rechecked by the issue stage.
 module acg_sched_tree #(
     parameter  int unsigned NCH  = 128,
@@ -30,13 +35,6 @@ module acg_sched_tree #(
     $error("acg_sched_tree: NCH must be a power of two of at least 2");
   end
 
-  typedef struct packed {
-    logic            valid;
-    logic            ovr;
-    logic [31:0]     key;
-    logic [IDXW-1:0] idx;
-  } node_t;
-
   // b (the higher-index node) wins only when strictly earlier than a.
   function automatic logic b_wins(logic a_valid, logic a_ovr, logic [31:0] a_key, logic b_valid,
                                   logic b_ovr, logic [31:0] b_key);
@@ -52,19 +50,31 @@ module acg_sched_tree #(
     return $signed(b_key - a_key) < 0;
   endfunction
 
-  // Level 0 is the leaf register stage; level k (k >= 1) holds NCH >> k nodes.
+  // Level 0 is the leaf flag stage (keys straight from the refresh registers); level k
+  // (k >= 1) holds NCH >> k registered nodes, each with the k low bits of its winner's index.
   for (genvar k = 0; k <= LV; k++) begin : g_level
     localparam int unsigned NN = NCH >> k;
-    logic  [NN-1:0]           vld_q;
-    logic  [NN-1:0]           ovr_q;
-    logic  [NN-1:0][    31:0] key_q;
-    logic  [NN-1:0][IDXW-1:0] idx_q;
-    node_t [NN-1:0]           win;
+    localparam int unsigned KW = (k > 0) ? k : 1;
+    logic [NN-1:0]         vld_q;
+    logic [NN-1:0]         ovr_q;
+    logic [NN-1:0][  31:0] key_q;
+    logic [NN-1:0][KW-1:0] idx_q;
 
     if (k == 0) begin : g_leaf
-      for (genvar n = 0; n < NN; n++) begin : g_node
-        assign win[n] = '{valid: valid_i[n], ovr: ovr_i[n], key: key_i[n], idx: IDXW'(n)};
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          vld_q <= '0;
+          ovr_q <= '0;
+        end else begin
+          vld_q <= valid_i;
+          ovr_q <= ovr_i;
+        end
       end
+      assign key_q = key_i;
+      assign idx_q = '0;
+      // Level 1 takes its index bit from the compare alone.
+      logic unused_leaf_idx;
+      assign unused_leaf_idx = ^idx_q;
     end else begin : g_cmp
       for (genvar n = 0; n < NN; n++) begin : g_node
         logic sel_b;
@@ -76,46 +86,38 @@ module acg_sched_tree #(
             g_level[k-1].ovr_q[2*n+1],
             g_level[k-1].key_q[2*n+1]
         );
-        assign win[n] = sel_b ?
-            '{
-                valid: g_level[k-1].vld_q[2*n+1],
-                ovr: g_level[k-1].ovr_q[2*n+1],
-                key: g_level[k-1].key_q[2*n+1],
-                idx: g_level[k-1].idx_q[2*n+1]
-            } :
-            '{
-                valid: g_level[k-1].vld_q[2*n],
-                ovr: g_level[k-1].ovr_q[2*n],
-                key: g_level[k-1].key_q[2*n],
-                idx: g_level[k-1].idx_q[2*n]
-            };
-      end
-    end
 
-    // Control bits reset, keys and indices are datapath.
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        vld_q <= '0;
-        ovr_q <= '0;
-      end else begin
-        for (int unsigned n = 0; n < NN; n++) begin
-          vld_q[n] <= win[n].valid;
-          ovr_q[n] <= win[n].ovr;
+        // Control bits reset, keys and indices are datapath.
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            vld_q[n] <= 1'b0;
+            ovr_q[n] <= 1'b0;
+          end else begin
+            vld_q[n] <= sel_b ? g_level[k-1].vld_q[2*n+1] : g_level[k-1].vld_q[2*n];
+            ovr_q[n] <= sel_b ? g_level[k-1].ovr_q[2*n+1] : g_level[k-1].ovr_q[2*n];
+          end
         end
-      end
-    end
 
-    always_ff @(posedge clk_i) begin
-      for (int unsigned n = 0; n < NN; n++) begin
-        key_q[n] <= win[n].key;
-        idx_q[n] <= win[n].idx;
+        always_ff @(posedge clk_i) begin
+          key_q[n] <= sel_b ? g_level[k-1].key_q[2*n+1] : g_level[k-1].key_q[2*n];
+        end
+
+        if (k == 1) begin : g_idx1
+          always_ff @(posedge clk_i) begin
+            idx_q[n] <= sel_b;
+          end
+        end else begin : g_idxk
+          always_ff @(posedge clk_i) begin
+            idx_q[n] <= {sel_b, sel_b ? g_level[k-1].idx_q[2*n+1] : g_level[k-1].idx_q[2*n]};
+          end
+        end
       end
     end
   end
 
   assign valid_o = g_level[LV].vld_q[0];
   assign ovr_o   = g_level[LV].ovr_q[0];
-  assign idx_o   = g_level[LV].idx_q[0];
+  assign idx_o   = IDXW'(g_level[LV].idx_q[0]);
 
   // The root's key is not needed beyond the tree.
   logic unused_root_key;

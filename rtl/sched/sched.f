@@ -1,4 +1,6 @@
 // acg_sched: channel scheduler. Needs rtl/common/common.f before it.
+rtl/sched/acg_sched_bank.sv
+rtl/sched/acg_sched_store.sv
 rtl/sched/acg_sched_elig.sv
 rtl/sched/acg_sched_tree.sv
 rtl/sched/acg_sched_issue.sv

@@ -1,0 +1,346 @@
+// acg_sched_store: per-channel storage of the channel scheduler (START, epoch start, EPS, and
+//   the grant store of START, BEST and the slot limit).
+// Function: E = min(8, NCH) banks (acg_sched_bank); channel c = E g + e sits in bank e at word
+//   g, so the refresh sweep reads its E channels of group g in one cycle. START and the epoch
+//   start ESTART (BEST = ESTART + EPS) have two copies: one written by slot ends (SD, ED) and
+//   one by channel events (SE; EPS only by events), with a per-channel flag telling which is
+//   current, so that every bank has one writer per copy. A slot end of lane 1 that hits the
+//   bank of lane 0's slot end in the same cycle is written one cycle later (wr_late_o; a
+//   lane's slot ends are at least two cycles apart, so the deferred write never meets
+//   another). The grant store (GS) holds START, BEST and the slot limit of the last clean
+//   refresh of each channel, written by the sweep and read by the issue stage (priority; a
+//   sweep write to the entry being read is dropped, the entry keeps the previous clean
+//   refresh) and by the register block (waits while the issue stage reads or the entry is
+//   written). A channel never started reads 0.
+// Latency: updates are written in the cycle they are applied (deferred: one cycle later);
+//   sweep read: group in cycle L, data in L + 1; GS read: data one cycle after the read.
+// Handshakes: regs_rd_i / regs_ack_o (one cycle; the data follows a cycle later).
+module acg_sched_store #(
+    parameter  acg_pkg::acg_cfg_t CFG  = acg_pkg::ACG_CFG_MAIN,
+    localparam int unsigned       NCH  = CFG.num_chan,
+    localparam int unsigned       NL   = CFG.num_lanes,
+    localparam int unsigned       E    = (NCH < 8) ? NCH : 8,
+    localparam int unsigned       NG   = NCH / E,
+    localparam int unsigned       GRPW = (NG > 1) ? $clog2(NG) : 1,
+    localparam int unsigned       IDXW = (NCH > 1) ? $clog2(NCH) : 1,
+    localparam int unsigned       SW   = acg_pkg::SIDX_W,
+    localparam int unsigned       EW   = acg_pkg::EPSMP_W,
+    localparam int unsigned       LIMW = acg_pkg::SBUF_LEN_W
+) (
+    // Clock and reset
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    // Applied slot ends: START = sidx; closed (not overrun) also ESTART = sidx
+    input  logic [  NL-1:0]           done_wr_i,
+    input  logic [  NL-1:0][IDXW-1:0] done_chan_i,
+    input  logic [  NL-1:0]           done_close_i,
+    input  logic [  NL-1:0][  SW-1:0] done_sidx_i,
+    // Applied channel events: START = ESTART = start (START, PROP); EPS (START, EPS, PROP)
+    input  logic                      ev_wr_start_i,
+    input  logic                      ev_wr_eps_i,
+    input  logic [IDXW-1:0]           ev_chan_i,
+    input  logic [  SW-1:0]           ev_start_i,
+    input  logic [  EW-1:0]           ev_eps_i,
+    // Channel whose deferred slot-end write lands in this cycle
+    output logic [ NCH-1:0]           wr_late_o,
+    // Channel started since reset
+    output logic [ NCH-1:0]           init_o,
+    // Sweep read: group in cycle L, the E channels' values in L + 1
+    input  logic [GRPW-1:0]           sw_grp_i,
+    output logic [   E-1:0][  SW-1:0] sw_start_o,
+    output logic [   E-1:0][  SW-1:0] sw_estart_o,
+    output logic [   E-1:0][  EW-1:0] sw_eps_o,
+    // Grant store writes (sweep, clean refreshes only)
+    input  logic [   E-1:0]           gs_wr_i,
+    input  logic [GRPW-1:0]           gs_wr_grp_i,
+    input  logic [   E-1:0][  SW-1:0] gs_wr_start_i,
+    input  logic [   E-1:0][  SW-1:0] gs_wr_best_i,
+    input  logic [   E-1:0][LIMW-1:0] gs_wr_lim_i,
+    // Grant store reads: issue stage (priority) and register block
+    input  logic                      iss_rd_i,
+    input  logic [IDXW-1:0]           iss_chan_i,
+    input  logic                      regs_rd_i,
+    input  logic [IDXW-1:0]           regs_chan_i,
+    output logic                      regs_ack_o,
+    output logic [  SW-1:0]           gs_start_o,
+    output logic [  SW-1:0]           gs_best_o,
+    output logic [LIMW-1:0]           gs_lim_o
+);
+
+  localparam int unsigned EBW = (E > 1) ? $clog2(E) : 1;  // bank index width
+  localparam int unsigned GSW = 2 * SW + LIMW;  // grant store word: START, BEST, limit
+
+  if (!acg_pkg::cfg_ok(CFG)) begin : g_cfg_check
+    $error("acg_sched_store: invalid configuration");
+  end
+  if ((NCH & (NCH - 1)) != 0) begin : g_pow2_check
+    $error("acg_sched_store: num_chan must be a power of two");
+  end
+  if ((NL < 1) || (NL > 2)) begin : g_lane_check
+    $error("acg_sched_store: one or two lanes (one deferred slot-end write)");
+  end
+
+  // Bank and word of a channel.
+  function automatic logic [EBW-1:0] bank_of(logic [IDXW-1:0] c);
+    return (E > 1) ? EBW'(c % E) : '0;
+  endfunction
+  function automatic logic [GRPW-1:0] word_of(logic [IDXW-1:0] c);
+    return (NG > 1) ? GRPW'(c / E) : '0;
+  endfunction
+
+  // Per-channel flags: current copy of START and ESTART (1: event copy), started.
+  logic [ NCH-1:0]           start_ev_q;
+  logic [ NCH-1:0]           estart_ev_q;
+  logic [ NCH-1:0]           init_q;
+  // Deferred slot-end write (lane 1)
+  logic                      late_q;
+  logic [IDXW-1:0]           late_chan_q;
+  logic                      late_close_q;
+  logic [  SW-1:0]           late_sidx_q;
+  logic                      late_d;
+  // Slot-end copy writes per bank
+  logic [   E-1:0]           d_wr;
+  logic [   E-1:0]           d_close;
+  logic [   E-1:0][GRPW-1:0] d_addr;
+  logic [   E-1:0][  SW-1:0] d_data;
+  // Sweep read data
+  logic [   E-1:0][  SW-1:0] sd_rd;
+  logic [   E-1:0][  SW-1:0] ed_rd;
+  logic [   E-1:0][  SW-1:0] se_rd;
+  logic [   E-1:0][  EW-1:0] eps_rd;
+  logic [   E-1:0]           s1_start_ev_q;
+  logic [   E-1:0]           s1_estart_ev_q;
+  logic [   E-1:0]           s1_init_q;
+  // Grant store
+  logic [   E-1:0][ GSW-1:0] gs_bank_rd;
+  logic                      gs_rd;
+  logic [IDXW-1:0]           gs_chan;
+  logic [ EBW-1:0]           gs_bank_q;
+
+  // ------------------------------------------------------------------------------------------
+  // Slot-end writes: lane 0 first; lane 1 in the same bank is deferred by one cycle.
+  // ------------------------------------------------------------------------------------------
+  if (NL > 1) begin : g_late
+    assign late_d = done_wr_i[0] && done_wr_i[NL-1] && (bank_of(
+        done_chan_i[0]
+    ) == bank_of(
+        done_chan_i[NL-1]
+    ));
+  end else begin : g_no_late
+    assign late_d = 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_q <= 1'b0;
+    end else begin
+      late_q <= late_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (late_d) begin
+      late_chan_q  <= done_chan_i[NL-1];
+      late_close_q <= done_close_i[NL-1];
+      late_sidx_q  <= done_sidx_i[NL-1];
+    end
+  end
+
+  always_comb begin
+    d_wr    = '0;
+    d_close = '0;
+    d_addr  = '0;
+    d_data  = '0;
+    for (int unsigned e = 0; e < E; e++) begin
+      if (late_q && (bank_of(late_chan_q) == EBW'(e))) begin
+        d_wr[e]    = 1'b1;
+        d_close[e] = late_close_q;
+        d_addr[e]  = word_of(late_chan_q);
+        d_data[e]  = late_sidx_q;
+      end
+      for (int l = int'(NL) - 1; l >= 0; l--) begin
+        if (done_wr_i[l] && (bank_of(done_chan_i[l]) == EBW'(e)) && !(l > 0 && late_d)) begin
+          d_wr[e]    = 1'b1;
+          d_close[e] = done_close_i[l];
+          d_addr[e]  = word_of(done_chan_i[l]);
+          d_data[e]  = done_sidx_i[l];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    wr_late_o = '0;
+    if (late_q) begin
+      wr_late_o[late_chan_q] = 1'b1;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Per-channel flags. Order inside a cycle as in the scheduler: slot end, then event.
+  // ------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_ev_q  <= '0;
+      estart_ev_q <= '0;
+      init_q      <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NCH; c++) begin
+        for (int unsigned l = 0; l < NL; l++) begin
+          if (done_wr_i[l] && (32'(done_chan_i[l]) == c)) begin
+            start_ev_q[c] <= 1'b0;
+            if (done_close_i[l]) begin
+              estart_ev_q[c] <= 1'b0;
+            end
+          end
+        end
+        if (ev_wr_start_i && (32'(ev_chan_i) == c)) begin
+          start_ev_q[c]  <= 1'b1;
+          estart_ev_q[c] <= 1'b1;
+          init_q[c]      <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign init_o = init_q;
+
+  // ------------------------------------------------------------------------------------------
+  // Banks. A sweep read of the word written in the same cycle is not made: that channel was
+  // changed in this cycle and the sweep discards its refresh.
+  // ------------------------------------------------------------------------------------------
+  for (genvar e = 0; e < E; e++) begin : g_bank
+    logic ev_hit;
+    logic ev_rd_ok;
+    assign ev_hit = bank_of(ev_chan_i) == EBW'(e);
+    assign ev_rd_ok = !(ev_hit && (ev_wr_start_i || ev_wr_eps_i) && (word_of(
+        ev_chan_i
+    ) == sw_grp_i));
+
+    acg_sched_bank #(
+        .WORDS(NG),
+        .WIDTH(SW)
+    ) u_sd (
+        .clk_i    (clk_i),
+        .wr_en_i  (d_wr[e]),
+        .wr_addr_i(d_addr[e]),
+        .wr_data_i(d_data[e]),
+        .rd_en_i  (!(d_wr[e] && (d_addr[e] == sw_grp_i))),
+        .rd_addr_i(sw_grp_i),
+        .rd_data_o(sd_rd[e])
+    );
+
+    acg_sched_bank #(
+        .WORDS(NG),
+        .WIDTH(SW)
+    ) u_ed (
+        .clk_i    (clk_i),
+        .wr_en_i  (d_wr[e] && d_close[e]),
+        .wr_addr_i(d_addr[e]),
+        .wr_data_i(d_data[e]),
+        .rd_en_i  (!(d_wr[e] && d_close[e] && (d_addr[e] == sw_grp_i))),
+        .rd_addr_i(sw_grp_i),
+        .rd_data_o(ed_rd[e])
+    );
+
+    acg_sched_bank #(
+        .WORDS(NG),
+        .WIDTH(SW)
+    ) u_se (
+        .clk_i    (clk_i),
+        .wr_en_i  (ev_hit && ev_wr_start_i),
+        .wr_addr_i(word_of(ev_chan_i)),
+        .wr_data_i(ev_start_i),
+        .rd_en_i  (ev_rd_ok),
+        .rd_addr_i(sw_grp_i),
+        .rd_data_o(se_rd[e])
+    );
+
+    acg_sched_bank #(
+        .WORDS(NG),
+        .WIDTH(EW)
+    ) u_eps (
+        .clk_i    (clk_i),
+        .wr_en_i  (ev_hit && ev_wr_eps_i),
+        .wr_addr_i(word_of(ev_chan_i)),
+        .wr_data_i(ev_eps_i),
+        .rd_en_i  (ev_rd_ok),
+        .rd_addr_i(sw_grp_i),
+        .rd_data_o(eps_rd[e])
+    );
+
+    // Grant store bank: a sweep write to the entry the issue stage reads is dropped.
+    logic gs_rd_here;
+    logic gs_wr_ok;
+    assign gs_rd_here = gs_rd && (bank_of(gs_chan) == EBW'(e));
+    assign gs_wr_ok   = gs_wr_i[e] && !(gs_rd_here && (word_of(gs_chan) == gs_wr_grp_i));
+
+    acg_sched_bank #(
+        .WORDS(NG),
+        .WIDTH(GSW)
+    ) u_gs (
+        .clk_i    (clk_i),
+        .wr_en_i  (gs_wr_ok),
+        .wr_addr_i(gs_wr_grp_i),
+        .wr_data_i({gs_wr_lim_i[e], gs_wr_best_i[e], gs_wr_start_i[e]}),
+        .rd_en_i  (gs_rd_here),
+        .rd_addr_i(word_of(gs_chan)),
+        .rd_data_o(gs_bank_rd[e])
+    );
+
+    // Sweep output: the current copy, 0 for a channel never started.
+    always_ff @(posedge clk_i) begin
+      s1_start_ev_q[e]  <= start_ev_q[32'(sw_grp_i)*E+e];
+      s1_estart_ev_q[e] <= estart_ev_q[32'(sw_grp_i)*E+e];
+      s1_init_q[e]      <= init_q[32'(sw_grp_i)*E+e];
+    end
+
+    assign sw_start_o[e]  = !s1_init_q[e] ? '0 : s1_start_ev_q[e] ? se_rd[e] : sd_rd[e];
+    assign sw_estart_o[e] = !s1_init_q[e] ? '0 : s1_estart_ev_q[e] ? se_rd[e] : ed_rd[e];
+    assign sw_eps_o[e]    = !s1_init_q[e] ? '0 : eps_rd[e];
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Grant store read: the issue stage first; the register block when the issue stage does
+  // not read and its entry is not being written.
+  // ------------------------------------------------------------------------------------------
+  assign regs_ack_o = regs_rd_i && !iss_rd_i && !(gs_wr_i[bank_of(
+      regs_chan_i
+  )] && (word_of(
+      regs_chan_i
+  ) == gs_wr_grp_i));
+  assign gs_rd = iss_rd_i || regs_ack_o;
+  assign gs_chan = iss_rd_i ? iss_chan_i : regs_chan_i;
+
+  always_ff @(posedge clk_i) begin
+    if (gs_rd) begin
+      gs_bank_q <= bank_of(gs_chan);
+    end
+  end
+
+  assign gs_start_o = gs_bank_rd[gs_bank_q][SW-1:0];
+  assign gs_best_o  = gs_bank_rd[gs_bank_q][2*SW-1:SW];
+  assign gs_lim_o   = gs_bank_rd[gs_bank_q][GSW-1:2*SW];
+
+  // Assertions
+`ifndef SYNTHESIS
+  // The deferred write relies on a lane's slot ends being at least two cycles apart.
+  for (genvar l = 0; l < NL; l++) begin : g_done_chk
+    a_done_spacing :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) done_wr_i[l] |=> !done_wr_i[l])
+    else $error("acg_sched_store: slot ends of one lane in consecutive cycles");
+  end
+
+  a_late_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) late_q |-> (done_wr_i == '0))
+  else $error("acg_sched_store: deferred slot-end write meets a new slot end");
+
+  if (NL > 1) begin : g_two_lane_chk
+    a_done_distinct :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (done_wr_i[0] && done_wr_i[NL-1]) |-> (done_chan_i[0] != done_chan_i[NL-1]))
+    else $error("acg_sched_store: two slot ends of one channel in one cycle");
+  end
+`endif
+
+endmodule

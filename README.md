@@ -237,7 +237,7 @@ capture; the clock-gate enable is a clock-gating setup check of the ICG cell.
 | its code generator (lane) | 65,673 | 3,591 | 0 | core +555 |
 | code RAM (code_ram) | 930 | 170 | 4 | core +1,323 |
 | channel unit with the propagation datapath (chan; after the write-back register and the per-source host read check; before: 130,451 cells, 11,890 flops, core -547) | 133,060 | 12,033 | 50 | core +404 |
-| scheduler (sched; before the park terms) | 298,091 | 36,255 | 0 | core +373 |
+| scheduler with the park terms, START, epoch start and EPS in RAM banks, grant store (sched; before: 298,091 cells, 36,255 flops, core +373) | 128,402 | 17,144 | 48 | core +461 |
 | loop engine (trk) | 125,063 | 18,075 | 94 | core +421 |
 | lock unit (lock; after the storage and sharing changes below; before: 98,710 cells, 12,904 flops, 13 macros, core +708) | 76,009 | 10,391 | 11 | core +784 |
 | job queue (jobq) | 11,225 | 2,064 | 2 | core +1,140 |
@@ -280,7 +280,7 @@ after synthesis, per-unit cells from the Yosys statistics), after these changes:
 | front end | 47,395 | 5,697 | 3 |
 | code generator | 43,160 | 2,925 | 0 |
 | channel unit | 41,997 | 5,352 | 4 |
-| scheduler | 33,797 | 4,598 | 0 |
+| scheduler (before the storage in RAM banks; in this configuration its banks are registers: see doc/known_issues.rst) | 33,797 | 4,598 | 0 |
 | lane | 33,406 | 4,380 | 0 |
 | job queue | 17,780 | 3,809 | 0 |
 | sample buffer | 10,386 | 1,669 | 1 |
