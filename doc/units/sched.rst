@@ -87,7 +87,7 @@ reg_rsp_o           out  rsp_t
 Per-channel storage
 -------------------
 
-Flops per channel (main: 128 channels x 53 bits): the state and the flags that the
+Flops per channel (main: 128 channels x 37 bits): the state and the flags that the
 comparator tree, the issue stage and the power control read every cycle.
 
 ======== ===== ====================================================================
@@ -96,7 +96,7 @@ Field    Bits  Meaning
 ST       3     OFF, READY, ACTIVE, WB_WAIT, STOPPING, STOPPED
 GEN      4     generation (from the start event)
 BAND     2     band
-KEY      32    deadline key (comparator tree leaf)
+KEY      16    deadline key (comparator tree leaf; Deadline key below)
 ELIG     1     eligibility (refreshed)
 OVR      1     the channel is behind the overrun limit (refreshed)
 LEAF     2     tree leaf stage: candidate and overrun flags
@@ -156,18 +156,38 @@ Deadline key
 The deadline of a channel is the sample-clock time at which its epoch's boundary sample
 arrives. With per-band DECIM (sample-clock cycles per band sample) and T0 (sample-clock time of
 band sample index 0, low 32 bits), written by software from the sample-buffer's TMAP and
-segment registers:
+segment registers, the deadline and the 16-bit key are:
 
 ::
 
-    KEY = (BEST[31:0] * DECIM[band] + T0[band]) mod 2^32
+    T   = (BEST[31:0] * DECIM[band] + T0[band]) mod 2^32      # deadline, sample-clock cycles
+    KEY = (T >> 8) mod 2^16                                   # units of 256 cycles
 
-with BEST = ESTART + EPS; the refresh forms ``BEST[31:0] * DECIM`` as
-``ESTART[31:0] * DECIM + EPS * DECIM`` so that no add precedes the multiply in one stage. Keys are compared as ``signed_32(KEY_a - KEY_b) < 0``
-(a is earlier), valid while all compared deadlines lie within 2^31 sample-clock cycles (26 s)
-of each other, which holds for running channels (their boundaries are within a buffer depth
-of their writer). With the reset values DECIM = 1 and T0 = 0 the order is exact within a band
-and approximate across bands.
+with BEST = ESTART + EPS; the refresh forms ``BEST * DECIM`` as ``ESTART * DECIM + EPS *
+DECIM`` so that no add precedes the multiply in one stage, and keeps only the 24 low bits of
+each term (the bits above bit 23 of T never reach KEY). The comparator tree orders two
+channels by their relative deadline ``D = signed_16(KEY_a - KEY_b)``: a is earlier when D < 0;
+equal keys (deadlines in the same 256-cycle unit) go to the lower channel index. Only the
+keys and the candidate flags are flops in the tree (16 bits a channel and a node).
+
+Why 16 bits in units of 256 sample-clock cycles (3.13 us at 81.84 MHz) are enough: the order
+is exact while all compared deadlines lie within 2^15 units, 8,388,608 sample-clock cycles
+(102.5 ms), of each other. A running channel's boundary lies between one buffer depth behind
+its band's writer (further behind, the channel is stopped as overrun) and one epoch ahead of
+it. The longest buffer span is that of the slowest band: with the front end's largest
+decimation of 32 (2.5575 Msps) the main configuration's 65,536 samples span 25.6 ms and the
+smallest configuration's 16,384 samples 6.4 ms, which leaves more than 76 ms for the epoch
+(the configurations' epochs are 1 ms for GPS L1 C/A, GPS L5 and Galileo E5a, 4 ms for
+Galileo E1). The resolution is far below the margins the order protects: at most 1,280 core
+cycles (about one slot of 1,024 words) between two channels whose deadlines fall in one unit,
+against a buffer span of 3.2 ms at 20.46 Msps.
+
+At the bound: deadlines 2^15 units or more apart (only with epochs or T0 offsets beyond the
+ranges above) compare the wrong way round, so the later channel is granted first while it is
+eligible. Eligibility, slot length, overrun and the OVR priority do not depend on the key, so
+a wrong order never feeds a stale sample and never grants more than is written; it costs only
+the EDF order of those channels. With the reset values DECIM = 1 and T0 = 0 the order is exact
+within a band (to 256 samples) and approximate across bands.
 
 Eligibility
 -----------
@@ -207,7 +227,8 @@ Selection and grant
 
 The EDF tree takes the keys of the channels with ``ELIG and ST == READY``, and of the OVR
 channels in READY, and returns the winner: an OVR channel before any channel that is not OVR,
-then the earliest key in wrapping order, then the lowest index among equal keys (so among
+then the earliest key by the relative deadline (Deadline key), then the lowest index among
+equal keys (so among
 several overrun channels the one whose deadline passed first is stopped first). One tree level per register stage: 7 levels for 128 channels, latency 9 cycles
 from the eligibility registers.
 
@@ -309,8 +330,13 @@ Offset Name           Type Reset       Fields
                                        configuration; 0 for a channel never started)
 ====== ============== ==== =========== =============================================================
 
-A CHAN_PTR read answers two or more cycles after valid: the grant store is read first, in a
-cycle in which the issue stage does not read it. A CYCLE_LO read copies all 48-bit counters at once, so the lane busy fraction BUSY / CYCLE is
+A CHAN_PTR read answers (ready) two or three cycles after valid, in both configurations
+(asserted, ``a_ptr_rd_bound``): the grant store is read first, in the read's first cycle
+unless the issue stage reads it in that cycle; then in the next cycle, in which the issue
+stage takes no decision (the tree result of that cycle is skipped like a stale one, and the
+next cycle's result is taken). A sweep write to the entry in the read cycle does not delay
+the read: the written value is forwarded to the answer. The issue stage can lose at most one
+decision cycle per CHAN_PTR read. A CYCLE_LO read copies all 48-bit counters at once, so the lane busy fraction BUSY / CYCLE is
 consistent (the lane busy fraction is BUSY / CYCLE). A write of SLOT_MIN or SLOT_MAX takes effect at the next decision.
 
 Proposed shared types

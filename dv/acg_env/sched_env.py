@@ -281,8 +281,8 @@ class SchedTestBase(AcgTestBase):
                 continue
             ex = m.elig(x, self.w[m.ch[x].band])
             if all(m.earlier(x, ex, c, ec) for ec in terms):
-                self.error(f"{tag} (key 0x{m.key(c):08x}, ovr {terms[-1].ovr}): channel {x} "
-                           f"(key 0x{m.key(x):08x}, ovr {ex.ovr}) is earlier and was eligible "
+                self.error(f"{tag} (key 0x{m.key(c):04x}, ovr {terms[-1].ovr}): channel {x} "
+                           f"(key 0x{m.key(x):04x}, ovr {ex.ovr}) is earlier and was eligible "
                            f"for the whole window")
                 break
             if not ex.ovr and not terms[-1].ovr and m.key(x) == m.key(c):

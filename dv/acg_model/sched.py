@@ -23,6 +23,12 @@ from dataclasses import dataclass, field
 MASK32 = (1 << 32) - 1
 MASK48 = (1 << 48) - 1
 
+# Deadline key (chapter "Channel scheduler", Deadline key): the deadline in units of
+# 2^KEY_SHIFT sample-clock cycles, modulo 2^KEY_W; compared by the wrapping difference.
+KEY_W = 16
+KEY_SHIFT = 8
+KEY_MASK = (1 << KEY_W) - 1
+
 # Scheduling states (CHAN_ST [2:0])
 OFF, READY, ACTIVE, WB_WAIT, STOPPING, STOPPED = range(6)
 ST_NAMES = ["OFF", "READY", "ACTIVE", "WB_WAIT", "STOPPING", "STOPPED"]
@@ -55,9 +61,10 @@ R_CHAN_PTR = 0x400  # + 0x10 c
 RESET_VALUES = {R_SLOT_MIN: 0x100, R_SLOT_MAX: 0x400, R_OVR_MARGIN: 0x40, R_BND_MARGIN: 0x1}
 
 
-def s32(x):
-    x &= MASK32
-    return x - (1 << 32) if x >> 31 else x
+def s_key(x):
+    """Signed KEY_W-bit value of a key difference (the relative deadline)."""
+    x &= KEY_MASK
+    return x - (1 << KEY_W) if x >> (KEY_W - 1) else x
 
 
 def sched_info(num_chan, num_lanes):
@@ -108,7 +115,8 @@ class SchedModel:
     # ---------------------------------------------------------------- keys and eligibility
     def key(self, c):
         ch = self.ch[c]
-        return ((ch.best & MASK32) * self.p.decim[ch.band] + self.p.t0[ch.band]) & MASK32
+        t = ((ch.best & MASK32) * self.p.decim[ch.band] + self.p.t0[ch.band]) & MASK32
+        return (t >> KEY_SHIFT) & KEY_MASK
 
     def elig(self, c, w):
         """Eligibility terms of channel c for write index w of its band."""
@@ -127,10 +135,10 @@ class SchedModel:
 
     def earlier(self, a, ea, b, eb):
         """Channel a (terms ea) wins against channel b (terms eb): OVR first, then the
-        signed key difference, then the lower index."""
+        relative deadline (signed KEY_W-bit key difference), then the lower index."""
         if ea.ovr != eb.ovr:
             return ea.ovr
-        d = s32(self.key(a) - self.key(b))
+        d = s_key(self.key(a) - self.key(b))
         if d != 0:
             return d < 0
         return a < b

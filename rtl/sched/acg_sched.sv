@@ -69,6 +69,10 @@ module acg_sched #(
   localparam int unsigned E = (NCH < 8) ? NCH : 8;  // channels refreshed a cycle
   localparam int unsigned NG = NCH / E;  // refresh groups
   localparam int unsigned GRPW = (NG > 1) ? $clog2(NG) : 1;
+  // Deadline key: the deadline in units of 2^KEY_SHIFT sample-clock cycles, modulo 2^KEY_W
+  // (scheduler chapter, Deadline key).
+  localparam int unsigned KEY_W = 16;
+  localparam int unsigned KEY_SHIFT = 8;
 
   typedef enum logic [2:0] {
     SST_OFF      = 3'd0,
@@ -133,6 +137,7 @@ module acg_sched #(
   logic                                     regs_rd;
   logic      [     IDXW-1:0]                regs_chan;
   logic                                     regs_ack;
+  logic                                     iss_block;
   logic      [   SIDX_W-1:0]                gs_start;
   logic      [   SIDX_W-1:0]                gs_best;
   logic      [     LIMW-1:0]                gs_lim;
@@ -140,7 +145,7 @@ module acg_sched #(
   logic      [      NCH-1:0]                ready;
   logic      [      NCH-1:0]                elig;
   logic      [      NCH-1:0]                ovr;
-  logic      [      NCH-1:0][         31:0] key;
+  logic      [      NCH-1:0][    KEY_W-1:0] key;
   logic                                     tree_valid;
   logic                                     tree_ovr;
   logic      [     IDXW-1:0]                tree_idx;
@@ -368,6 +373,7 @@ module acg_sched #(
       .regs_rd_i    (regs_rd),
       .regs_chan_i  (regs_chan),
       .regs_ack_o   (regs_ack),
+      .iss_block_o  (iss_block),
       .gs_start_o   (gs_start),
       .gs_best_o    (gs_best),
       .gs_lim_o     (gs_lim)
@@ -377,8 +383,10 @@ module acg_sched #(
   // Eligibility refresh, comparator tree, issue
   // ------------------------------------------------------------------------------------------
   acg_sched_elig #(
-      .CFG    (CFG),
-      .wstat_t(wstat_t)
+      .CFG      (CFG),
+      .wstat_t  (wstat_t),
+      .KEY_W    (KEY_W),
+      .KEY_SHIFT(KEY_SHIFT)
   ) u_elig (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -409,7 +417,8 @@ module acg_sched #(
   // channel never hides a channel that must finish its epoch; the issue stage checks the
   // hold again for results that are older than a change of park_i.
   acg_sched_tree #(
-      .NCH(NCH)
+      .NCH(NCH),
+      .KW (KEY_W)
   ) u_tree (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -442,6 +451,7 @@ module acg_sched #(
       .slot_max_i   (slot_max),
       .hold_i       (park_hold),
       .lane_en_i    (lane_en_i),
+      .dec_block_i  (iss_block),
       .dec_valid_o  (dec_valid),
       .dec_chan_o   (dec_chan),
       .dec_ovr_o    (dec_ovr),

@@ -4,7 +4,8 @@
 //   (BEST = ESTART + EPS): from the band's write index W computes avail = W - START, the
 //   boundary test W >= BEST + 8 (1 + BND_MARGIN), the overrun test avail > 8 (N - OVR_MARGIN),
 //   the eligibility, the slot-length limit and the deadline key
-//   KEY = BEST[31:0] * DECIM[band] + T0[band]. ELIG, OVR and KEY are per-channel flops (the
+//   KEY = ((BEST * DECIM[band] + T0[band]) >> KEY_SHIFT) mod 2^KEY_W, the deadline in units
+//   of 2^KEY_SHIFT sample-clock cycles. ELIG, OVR and KEY are per-channel flops (the
 //   comparator tree's leaves); START, BEST and the limit go to the grant store.
 //   A channel whose scheduling registers change (mod_i) loses its eligibility at once and a
 //   refresh that was in flight during the change is discarded (dirty bit), so a registered
@@ -13,98 +14,105 @@
 //   and key add); a refreshed value is at most NCH / E + 3 cycles old.
 // Handshakes: none.
 module acg_sched_elig #(
-    parameter  acg_pkg::acg_cfg_t CFG     = acg_pkg::ACG_CFG_MAIN,
-    parameter  type               wstat_t = acg_pkg::acg_sbuf_wstat_t,
-    localparam int unsigned       NCH     = CFG.num_chan,
-    localparam int unsigned       NP      = CFG.num_ports,
-    localparam int unsigned       E       = (NCH < 8) ? NCH : 8,
-    localparam int unsigned       NG      = NCH / E,
-    localparam int unsigned       GRPW    = (NG > 1) ? $clog2(NG) : 1,
-    localparam int unsigned       SW      = acg_pkg::SIDX_W,
-    localparam int unsigned       EW      = acg_pkg::EPSMP_W,
-    localparam int unsigned       PW      = acg_pkg::PORT_ID_W,
-    localparam int unsigned       LIMW    = acg_pkg::SBUF_LEN_W
+    parameter  acg_pkg::acg_cfg_t CFG       = acg_pkg::ACG_CFG_MAIN,
+    parameter  type               wstat_t   = acg_pkg::acg_sbuf_wstat_t,
+    parameter  int unsigned       KEY_W     = 16,
+    parameter  int unsigned       KEY_SHIFT = 8,
+    localparam int unsigned       NCH       = CFG.num_chan,
+    localparam int unsigned       NP        = CFG.num_ports,
+    localparam int unsigned       E         = (NCH < 8) ? NCH : 8,
+    localparam int unsigned       NG        = NCH / E,
+    localparam int unsigned       GRPW      = (NG > 1) ? $clog2(NG) : 1,
+    localparam int unsigned       SW        = acg_pkg::SIDX_W,
+    localparam int unsigned       EW        = acg_pkg::EPSMP_W,
+    localparam int unsigned       PW        = acg_pkg::PORT_ID_W,
+    localparam int unsigned       LIMW      = acg_pkg::SBUF_LEN_W
 ) (
     // Clock and reset
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
     // Writer status of each band
-    input  wstat_t [  NP-1:0]           wstat_i,
+    input  wstat_t [  NP-1:0]            wstat_i,
     // Per-channel scheduling flags (from acg_sched)
-    input  logic   [ NCH-1:0]           ready_i,
-    input  logic   [ NCH-1:0][  PW-1:0] band_i,
-    input  logic   [ NCH-1:0]           mod_i,
+    input  logic   [ NCH-1:0]            ready_i,
+    input  logic   [ NCH-1:0][   PW-1:0] band_i,
+    input  logic   [ NCH-1:0]            mod_i,
     // Store read: group in cycle L, values in L + 1
-    output logic   [GRPW-1:0]           sw_grp_o,
-    input  logic   [   E-1:0][  SW-1:0] sw_start_i,
-    input  logic   [   E-1:0][  SW-1:0] sw_estart_i,
-    input  logic   [   E-1:0][  EW-1:0] sw_eps_i,
+    output logic   [GRPW-1:0]            sw_grp_o,
+    input  logic   [   E-1:0][   SW-1:0] sw_start_i,
+    input  logic   [   E-1:0][   SW-1:0] sw_estart_i,
+    input  logic   [   E-1:0][   EW-1:0] sw_eps_i,
     // Settings (registers)
-    input  logic   [    15:0]           slot_min_i,
-    input  logic   [    15:0]           ovr_margin_i,
-    input  logic   [     3:0]           bnd_margin_i,
-    input  logic   [  NP-1:0][     5:0] decim_i,
-    input  logic   [  NP-1:0][    31:0] t0_i,
+    input  logic   [    15:0]            slot_min_i,
+    input  logic   [    15:0]            ovr_margin_i,
+    input  logic   [     3:0]            bnd_margin_i,
+    input  logic   [  NP-1:0][      5:0] decim_i,
+    input  logic   [  NP-1:0][     31:0] t0_i,
     // Refreshed per-channel results
-    output logic   [ NCH-1:0]           elig_o,
-    output logic   [ NCH-1:0]           ovr_o,
-    output logic   [ NCH-1:0][    31:0] key_o,
+    output logic   [ NCH-1:0]            elig_o,
+    output logic   [ NCH-1:0]            ovr_o,
+    output logic   [ NCH-1:0][KEY_W-1:0] key_o,
     // Grant store writes (clean refreshes)
-    output logic   [   E-1:0]           gs_wr_o,
-    output logic   [GRPW-1:0]           gs_grp_o,
-    output logic   [   E-1:0][  SW-1:0] gs_start_o,
-    output logic   [   E-1:0][  SW-1:0] gs_best_o,
-    output logic   [   E-1:0][LIMW-1:0] gs_lim_o
+    output logic   [   E-1:0]            gs_wr_o,
+    output logic   [GRPW-1:0]            gs_grp_o,
+    output logic   [   E-1:0][   SW-1:0] gs_start_o,
+    output logic   [   E-1:0][   SW-1:0] gs_best_o,
+    output logic   [   E-1:0][ LIMW-1:0] gs_lim_o
 );
 
   import acg_pkg::*;
 
   localparam int unsigned DW = SW + 1;  // signed differences
+  localparam int unsigned TW = KEY_W + KEY_SHIFT;  // deadline bits that reach the key
 
   if (!acg_pkg::cfg_ok(CFG)) begin : g_cfg_check
     $error("acg_sched_elig: invalid configuration");
+  end
+  if ((KEY_W < 2) || (TW > 32)) begin : g_key_check
+    $error("acg_sched_elig: key of 2 or more bits from at most the 32 low deadline bits");
   end
   if ((NCH % E) != 0) begin : g_grp_check
     $error("acg_sched_elig: num_chan must be a multiple of the refresh width");
   end
 
   // Stage 0: group pointer
-  logic        [GRPW-1:0]           grp_q;
-  logic        [GRPW-1:0]           s1_grp_q;
-  logic        [GRPW-1:0]           s2_grp_q;
-  logic                             s1_vld_q;
-  logic                             s2_vld_q;
+  logic        [GRPW-1:0]            grp_q;
+  logic        [GRPW-1:0]            s1_grp_q;
+  logic        [GRPW-1:0]            s2_grp_q;
+  logic                              s1_vld_q;
+  logic                              s2_vld_q;
   // Stage 1: flags of the group, band write indices
-  logic        [   E-1:0]           s1_ready_q;
-  logic        [   E-1:0][  PW-1:0] s1_band_q;
-  logic        [  NP-1:0][  SW-1:0] w_q;
+  logic        [   E-1:0]            s1_ready_q;
+  logic        [   E-1:0][   PW-1:0] s1_band_q;
+  logic        [  NP-1:0][   SW-1:0] w_q;
   // Stage 2: differences and key products
-  logic        [   E-1:0]           s2_ready_q;
-  logic        [   E-1:0][  PW-1:0] s2_band_q;
-  logic        [   E-1:0][  DW-1:0] s2_avail_q;
-  logic        [   E-1:0][  DW-1:0] s2_bnd_q;
-  logic        [   E-1:0][  DW-1:0] s2_bw_q;
-  logic        [   E-1:0][    31:0] s2_prod_a_q;
-  logic        [   E-1:0][    31:0] s2_prod_b_q;
-  logic        [   E-1:0][  SW-1:0] s2_start_q;
-  logic        [   E-1:0][  SW-1:0] s2_best_q;
+  logic        [   E-1:0]            s2_ready_q;
+  logic        [   E-1:0][   PW-1:0] s2_band_q;
+  logic        [   E-1:0][   DW-1:0] s2_avail_q;
+  logic        [   E-1:0][   DW-1:0] s2_bnd_q;
+  logic        [   E-1:0][   DW-1:0] s2_bw_q;
+  logic        [   E-1:0][   TW-1:0] s2_prod_a_q;
+  logic        [   E-1:0][   TW-1:0] s2_prod_b_q;
+  logic        [   E-1:0][   SW-1:0] s2_start_q;
+  logic        [   E-1:0][   SW-1:0] s2_best_q;
   // Settings registered once (constant between writes)
-  logic signed [  DW-1:0]           ovr_lim_q;
-  logic        [  DW-1:0]           bnd_ofs_q;
-  logic        [     3:0]           bnd_margin_q;
-  logic        [  DW-1:0]           min_smp_q;
+  logic signed [  DW-1:0]            ovr_lim_q;
+  logic        [  DW-1:0]            bnd_ofs_q;
+  logic        [     3:0]            bnd_margin_q;
+  logic        [  DW-1:0]            min_smp_q;
   // Per-channel results
-  logic        [ NCH-1:0]           dirty_q;
-  logic        [ NCH-1:0]           elig_q;
-  logic        [ NCH-1:0]           ovr_q;
-  logic        [ NCH-1:0][    31:0] key_q;
-  logic        [ NCH-1:0]           launch;
-  logic        [ NCH-1:0]           wr_en;
-  logic        [   E-1:0]           s2_clean;
-  logic        [   E-1:0]           s2_elig;
-  logic        [   E-1:0]           s2_ovr;
-  logic        [   E-1:0][LIMW-1:0] s2_lim;
-  logic        [   E-1:0][    31:0] s2_key;
+  logic        [ NCH-1:0]            dirty_q;
+  logic        [ NCH-1:0]            elig_q;
+  logic        [ NCH-1:0]            ovr_q;
+  logic        [ NCH-1:0][KEY_W-1:0] key_q;
+  logic        [ NCH-1:0]            launch;
+  logic        [ NCH-1:0]            wr_en;
+  logic        [   E-1:0]            s2_clean;
+  logic        [   E-1:0]            s2_elig;
+  logic        [   E-1:0]            s2_ovr;
+  logic        [   E-1:0][ LIMW-1:0] s2_lim;
+  logic        [   E-1:0][   TW-1:0] s2_sum;
+  logic        [   E-1:0][KEY_W-1:0] s2_key;
 
   // ------------------------------------------------------------------------------------------
   // Group pointer
@@ -168,8 +176,8 @@ module acg_sched_elig #(
   end
 
   // Stage 1 -> 2: differences (signed, one bit wider than a sample index) and the two key
-  // products (BEST[31:0] * DECIM = ESTART[31:0] * DECIM + EPS * DECIM, mod 2^32), so that no
-  // add precedes a multiply in one stage.
+  // products (BEST * DECIM = ESTART * DECIM + EPS * DECIM, mod 2^TW: only the TW low bits of
+  // the deadline reach the key), so that no add precedes a multiply in one stage.
   always_ff @(posedge clk_i) begin
     for (int unsigned e = 0; e < E; e++) begin
       logic [SW-1:0] w;
@@ -181,8 +189,8 @@ module acg_sched_elig #(
       s2_avail_q[e]  <= DW'(w) - DW'(sw_start_i[e]);
       s2_bnd_q[e]    <= DW'(w) - DW'(sw_estart_i[e]) - DW'(sw_eps_i[e]) - bnd_ofs_q;
       s2_bw_q[e]     <= DW'(sw_estart_i[e]) + DW'(sw_eps_i[e]) - DW'(sw_start_i[e]);
-      s2_prod_a_q[e] <= sw_estart_i[e][31:0] * 32'(decim);
-      s2_prod_b_q[e] <= 32'(sw_eps_i[e]) * 32'(decim);
+      s2_prod_a_q[e] <= sw_estart_i[e][TW-1:0] * TW'(decim);
+      s2_prod_b_q[e] <= TW'(sw_eps_i[e]) * TW'(decim);
       s2_start_q[e]  <= sw_start_i[e];
       s2_best_q[e]   <= sw_estart_i[e] + SW'(sw_eps_i[e]);
     end
@@ -218,7 +226,8 @@ module acg_sched_elig #(
       s2_elig[e] = s2_ready_q[e] && !av_neg && !s2_ovr[e] && (wa != '0) &&
           ((s2_avail_q[e] >= min_smp_q) || bnd_in);
       s2_lim[e] = (wa < wb) ? wa : wb;
-      s2_key[e] = s2_prod_a_q[e] + s2_prod_b_q[e] + t0_i[s2_band_q[e]];
+      s2_sum[e] = s2_prod_a_q[e] + s2_prod_b_q[e] + t0_i[s2_band_q[e]][TW-1:0];
+      s2_key[e] = s2_sum[e][TW-1:KEY_SHIFT];
       s2_clean[e] = s2_vld_q && !dirty_q[32'(s2_grp_q)*E+e];
     end
   end
@@ -252,6 +261,15 @@ module acg_sched_elig #(
       if (wr_en[c] && !dirty_q[c]) begin
         key_q[c] <= s2_key[c%E];
       end
+    end
+  end
+
+  // T0 bits above the key's deadline bits do not change the key.
+  logic unused_t0_hi;
+  always_comb begin
+    unused_t0_hi = 1'b0;
+    for (int unsigned b = 0; b < NP; b++) begin
+      unused_t0_hi = unused_t0_hi ^ (^(t0_i[b] >> TW));
     end
   end
 

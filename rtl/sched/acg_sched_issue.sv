@@ -7,7 +7,9 @@
 //   empty the lanes take turns (round robin); one decision a cycle. The decision reads c's
 //   START and slot limit from the grant store; the slot length is
 //   min(max(SLOT_MAX, 1), limit) for a NORMAL slot; an overrun candidate gets an OVERRUN
-//   slot (no words). The decision (dec_*) tells the scheduler to move c to ACTIVE.
+//   slot (no words). The decision (dec_*) tells the scheduler to move c to ACTIVE. No
+//   decision is taken in a cycle whose grant-store read is reserved for the register block
+//   (dec_block_i); the tree result of that cycle is skipped like a stale one.
 // Latency: decision in the cycle of the tree result, grant-store read in that cycle; the
 //   grant is offered in the next cycle (START and words straight from the grant store in
 //   that cycle, registered from then on).
@@ -46,6 +48,8 @@ module acg_sched_issue #(
     input  logic   [    15:0]         slot_max_i,
     input  logic   [ NCH-1:0]         hold_i,
     input  logic   [  NL-1:0]         lane_en_i,
+    // Grant store reserved for a register read: no decision in this cycle
+    input  logic                      dec_block_i,
     // Decision: channel dec_chan_o goes to ACTIVE
     output logic                      dec_valid_o,
     output logic   [IDXW-1:0]         dec_chan_o,
@@ -80,7 +84,7 @@ module acg_sched_issue #(
   // ------------------------------------------------------------------------------------------
   // A lane that is switched off (lane_en_i low) never receives a new decision.
   assign empty = ~(grant_valid_q | fill_q) & lane_en_i;
-  assign cand_ok = tree_valid_i && !hold_i[tree_idx_i] && ready_i[tree_idx_i] &&
+  assign cand_ok = tree_valid_i && !dec_block_i && !hold_i[tree_idx_i] && ready_i[tree_idx_i] &&
       (tree_ovr_i ? ovr_i[tree_idx_i] : elig_i[tree_idx_i]);
 
   if (NL > 1) begin : g_lane_sel

@@ -7,8 +7,9 @@
 //   offsets answer err = 1 and change nothing. Raises overrun_evt_o (pulses at least 8 cycles
 //   apart, events in between merged).
 // Latency: the response is registered, one cycle after valid; a write acts at that edge. A
-//   CHAN_PTR read first reads the grant store (one cycle, when the issue stage does not), so
-//   it answers two or more cycles after valid.
+//   CHAN_PTR read first reads the grant store (acknowledged in its first cycle, or in the
+//   next when the issue stage reads in the first), so it answers two or three cycles after
+//   valid.
 // Handshakes: acg_pkg register port; the requester holds the request until ready.
 module acg_sched_regs #(
     parameter  acg_pkg::acg_cfg_t                           CFG       = acg_pkg::ACG_CFG_MAIN,
@@ -423,6 +424,24 @@ module acg_sched_regs #(
 
   // Assertions
 `ifndef SYNTHESIS
+  // CHAN_PTR bound: ready at most PTR_LAT_MAX cycles after valid (the request is held).
+  localparam int unsigned PTR_LAT_MAX = 3;
+  logic [2:0] ptr_wait_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ptr_wait_q <= '0;
+    end else if (!ptr_rd || reg_rsp_o.ready) begin
+      ptr_wait_q <= '0;
+    end else if (ptr_wait_q != '1) begin
+      ptr_wait_q <= ptr_wait_q + 3'd1;
+    end
+  end
+
+  a_ptr_rd_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ptr_rd && (32'(ptr_wait_q) >= PTR_LAT_MAX)) |-> reg_rsp_o.ready)
+  else $error("acg_sched_regs: CHAN_PTR read not answered within three cycles");
+
   a_evt_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) overrun_evt_q |=> (!overrun_evt_q [* 7]))
   else $error("acg_sched_regs: overrun events closer than 8 cycles");

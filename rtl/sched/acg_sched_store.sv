@@ -10,11 +10,13 @@
 //   another). The grant store (GS) holds START, BEST and the slot limit of the last clean
 //   refresh of each channel, written by the sweep and read by the issue stage (priority; a
 //   sweep write to the entry being read is dropped, the entry keeps the previous clean
-//   refresh) and by the register block (waits while the issue stage reads or the entry is
-//   written). A channel never started reads 0.
+//   refresh) and by the register block: a register read waits at most one cycle for an
+//   issue read, then the issue stage is blocked for one cycle (iss_block_o); a sweep write
+//   to the entry in the read cycle is forwarded. A channel never started reads 0.
 // Latency: updates are written in the cycle they are applied (deferred: one cycle later);
 //   sweep read: group in cycle L, data in L + 1; GS read: data one cycle after the read.
-// Handshakes: regs_rd_i / regs_ack_o (one cycle; the data follows a cycle later).
+// Handshakes: regs_rd_i / regs_ack_o (held until acknowledged, at most one cycle after the
+//   first request cycle; the data follows a cycle later).
 module acg_sched_store #(
     parameter  acg_pkg::acg_cfg_t CFG  = acg_pkg::ACG_CFG_MAIN,
     localparam int unsigned       NCH  = CFG.num_chan,
@@ -62,6 +64,8 @@ module acg_sched_store #(
     input  logic                      regs_rd_i,
     input  logic [IDXW-1:0]           regs_chan_i,
     output logic                      regs_ack_o,
+    // The register read has waited a cycle: the issue stage reads nothing in this cycle
+    output logic                      iss_block_o,
     output logic [  SW-1:0]           gs_start_o,
     output logic [  SW-1:0]           gs_best_o,
     output logic [LIMW-1:0]           gs_lim_o
@@ -116,6 +120,11 @@ module acg_sched_store #(
   logic                      gs_rd;
   logic [IDXW-1:0]           gs_chan;
   logic [ EBW-1:0]           gs_bank_q;
+  logic                      regs_wait_q;
+  logic                      fwd_hit;
+  logic                      fwd_sel_q;
+  logic [  SW-1:0]           fwd_start_q;
+  logic [  SW-1:0]           fwd_best_q;
 
   // ------------------------------------------------------------------------------------------
   // Slot-end writes: lane 0 first; lane 1 in the same bank is deferred by one cycle.
@@ -301,29 +310,70 @@ module acg_sched_store #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Grant store read: the issue stage first; the register block when the issue stage does
-  // not read and its entry is not being written.
+  // Grant store read: the issue stage first; a register read that found the issue stage
+  // reading is acknowledged in the next cycle, in which the issue stage is blocked
+  // (iss_block_o), so it never waits more than one cycle. A sweep write to the entry read for
+  // the register block in the same cycle is taken from the write data (forwarded), so the
+  // read never waits for the sweep either (in the smallest configuration the sweep writes
+  // every entry in every cycle).
   // ------------------------------------------------------------------------------------------
-  assign regs_ack_o = regs_rd_i && !iss_rd_i && !(gs_wr_i[bank_of(
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      regs_wait_q <= 1'b0;
+    end else begin
+      regs_wait_q <= regs_rd_i && !regs_ack_o;
+    end
+  end
+
+  assign iss_block_o = regs_wait_q;
+  assign regs_ack_o = regs_rd_i && !iss_rd_i;
+  assign gs_rd = iss_rd_i || regs_ack_o;
+  assign gs_chan = iss_rd_i ? iss_chan_i : regs_chan_i;
+  assign fwd_hit = regs_ack_o && gs_wr_i[bank_of(
       regs_chan_i
   )] && (word_of(
       regs_chan_i
-  ) == gs_wr_grp_i));
-  assign gs_rd = iss_rd_i || regs_ack_o;
-  assign gs_chan = iss_rd_i ? iss_chan_i : regs_chan_i;
+  ) == gs_wr_grp_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwd_sel_q <= 1'b0;
+    end else if (gs_rd) begin
+      fwd_sel_q <= fwd_hit;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (gs_rd) begin
       gs_bank_q <= bank_of(gs_chan);
     end
+    if (fwd_hit) begin
+      fwd_start_q <= gs_wr_start_i[bank_of(regs_chan_i)];
+      fwd_best_q  <= gs_wr_best_i[bank_of(regs_chan_i)];
+    end
   end
 
-  assign gs_start_o = gs_bank_rd[gs_bank_q][SW-1:0];
-  assign gs_best_o  = gs_bank_rd[gs_bank_q][2*SW-1:SW];
+  // The issue stage never reads a forwarded entry (its read drops the sweep write), so the
+  // limit always comes from the bank.
+  assign gs_start_o = fwd_sel_q ? fwd_start_q : gs_bank_rd[gs_bank_q][SW-1:0];
+  assign gs_best_o  = fwd_sel_q ? fwd_best_q : gs_bank_rd[gs_bank_q][2*SW-1:SW];
   assign gs_lim_o   = gs_bank_rd[gs_bank_q][GSW-1:2*SW];
 
   // Assertions
 `ifndef SYNTHESIS
+  // A register read is acknowledged at most one cycle after its first request cycle.
+  a_regs_rd_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (regs_wait_q && regs_rd_i) |-> regs_ack_o)
+  else $error("acg_sched_store: register read not acknowledged after one cycle");
+
+  a_regs_rd_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) regs_wait_q |-> regs_rd_i)
+  else $error("acg_sched_store: register read withdrawn before its acknowledge");
+
+  a_iss_blocked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) iss_block_o |-> !iss_rd_i)
+  else $error("acg_sched_store: issue read in a cycle reserved for the register read");
+
   // The deferred write relies on a lane's slot ends being at least two cycles apart.
   for (genvar l = 0; l < NL; l++) begin : g_done_chk
     a_done_spacing :

@@ -1,7 +1,8 @@
 // acg_sched_tree: earliest-deadline-first comparator tree of the channel scheduler.
 // Function: among the candidate channels (valid_i) returns the one with the earliest deadline:
-//   overrun candidates (ovr_i) first, then the smallest key in wrapping order
-//   (a before b when signed_32(KEY_a - KEY_b) < 0), the lowest index among equal keys.
+//   overrun candidates (ovr_i) first, then the earliest key in wrapping order (a before b
+//   when the relative deadline signed_KW(KEY_a - KEY_b) < 0), the lowest index among equal
+//   keys.
 //   A binary tree of log2(NCH) comparator levels over the per-channel deadline registers;
 //   never a sequential search. The leaf stage registers the candidate flags only: the keys
 //   are the refresh's key registers, which change only with a refresh of the channel (a key
@@ -14,30 +15,36 @@
 // Handshakes: none; the result may be stale by LAT cycles and is rechecked by the issue stage.
 module acg_sched_tree #(
     parameter  int unsigned NCH  = 128,
+    parameter  int unsigned KW   = 16,
     localparam int unsigned IDXW = (NCH > 1) ? $clog2(NCH) : 1,
     localparam int unsigned LV   = $clog2(NCH),
     localparam int unsigned LAT  = LV + 1
 ) (
     // Clock and reset
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
     // Candidates
-    input  logic [ NCH-1:0]       valid_i,
-    input  logic [ NCH-1:0]       ovr_i,
-    input  logic [ NCH-1:0][31:0] key_i,
+    input  logic [ NCH-1:0]         valid_i,
+    input  logic [ NCH-1:0]         ovr_i,
+    input  logic [ NCH-1:0][KW-1:0] key_i,
     // Earliest candidate, LAT cycles after its inputs
-    output logic                  valid_o,
-    output logic                  ovr_o,
-    output logic [IDXW-1:0]       idx_o
+    output logic                    valid_o,
+    output logic                    ovr_o,
+    output logic [IDXW-1:0]         idx_o
 );
 
   if ((NCH < 2) || ((NCH & (NCH - 1)) != 0)) begin : g_param_check
     $error("acg_sched_tree: NCH must be a power of two of at least 2");
   end
+  if (KW < 2) begin : g_kw_check
+    $error("acg_sched_tree: key of at least 2 bits");
+  end
 
   // b (the higher-index node) wins only when strictly earlier than a.
-  function automatic logic b_wins(logic a_valid, logic a_ovr, logic [31:0] a_key, logic b_valid,
-                                  logic b_ovr, logic [31:0] b_key);
+  function automatic logic b_wins(logic a_valid, logic a_ovr, logic [KW-1:0] a_key, logic b_valid,
+                                  logic b_ovr, logic [KW-1:0] b_key);
+    logic [KW-1:0] rel;  // deadline of b relative to a, wrapping
+    rel = b_key - a_key;
     if (!b_valid) begin
       return 1'b0;
     end
@@ -47,18 +54,18 @@ module acg_sched_tree #(
     if (a_ovr != b_ovr) begin
       return b_ovr;
     end
-    return $signed(b_key - a_key) < 0;
+    return rel[KW-1];
   endfunction
 
   // Level 0 is the leaf flag stage (keys straight from the refresh registers); level k
   // (k >= 1) holds NCH >> k registered nodes, each with the k low bits of its winner's index.
   for (genvar k = 0; k <= LV; k++) begin : g_level
     localparam int unsigned NN = NCH >> k;
-    localparam int unsigned KW = (k > 0) ? k : 1;
+    localparam int unsigned IW = (k > 0) ? k : 1;
     logic [NN-1:0]         vld_q;
     logic [NN-1:0]         ovr_q;
-    logic [NN-1:0][  31:0] key_q;
-    logic [NN-1:0][KW-1:0] idx_q;
+    logic [NN-1:0][KW-1:0] key_q;
+    logic [NN-1:0][IW-1:0] idx_q;
 
     if (k == 0) begin : g_leaf
       always_ff @(posedge clk_i or negedge rst_ni) begin
