@@ -99,9 +99,10 @@ class SchedTestBase(AcgTestBase):
         self.wpc = 8 // self.hw["lane_smp"]  # lane words per buffer word
         self.model = sm.SchedModel(self.nch, self.N)
         self.reg = RegPortMaster(self.dut, "reg", self.dut.clk_i)
-        # Decision window: refresh age (NCH / 8 cycles, 1 in the smallest), tree and issue
-        # latency (log2(NCH) + 3), event entry registers, and margin.
-        self.D = max(1, self.nch // 8) + (self.nch - 1).bit_length() + 3 + 8
+        # Decision window: refresh age (one refresh round: 32 cycles in the main
+        # configuration, 8 in the smallest), tree and issue latency (log2(NCH) + 3), event
+        # entry registers, and margin.
+        self.D = sm.refresh_round(self.nch) + (self.nch - 1).bit_length() + 3 + 8
         self.cycle = 0
         self.w = [0] * self.np
         self.w_active = [0] * self.np

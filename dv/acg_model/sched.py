@@ -67,11 +67,24 @@ def s_key(x):
     return x - (1 << KEY_W) if x >> (KEY_W - 1) else x
 
 
+def refresh_width(num_chan):
+    """Channels refreshed a cycle (chapter, Eligibility): num_chan / 32 from 32 channels up
+    (a refresh round of 32 cycles), else 1 (a round of num_chan cycles)."""
+    return num_chan // 32 if num_chan >= 32 else 1
+
+
+def refresh_round(num_chan):
+    """Cycles in which every channel is refreshed once."""
+    return num_chan // refresh_width(num_chan)
+
+
 def sched_info(num_chan, num_lanes):
-    """SCHED_INFO: [7:0] num_chan - 1, [9:8] num_lanes - 1, [15:12] refresh width log2 (3),
-    [23:16] tree latency (log2(num_chan) register levels plus two: 9 for 128 channels)."""
+    """SCHED_INFO: [7:0] num_chan - 1, [9:8] num_lanes - 1, [15:12] refresh width log2 (2 for
+    128 channels, 0 for 8), [23:16] tree latency (log2(num_chan) register levels plus two: 9
+    for 128 channels)."""
     levels = (num_chan - 1).bit_length()
-    return (num_chan - 1) | ((num_lanes - 1) << 8) | (3 << 12) | ((levels + 2) << 16)
+    ew = refresh_width(num_chan).bit_length() - 1
+    return (num_chan - 1) | ((num_lanes - 1) << 8) | (ew << 12) | ((levels + 2) << 16)
 
 
 @dataclass

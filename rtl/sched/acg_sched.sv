@@ -12,7 +12,7 @@
 // Latency: chan_ev_i, done_i and nco_wb_i are registered on entry and act one cycle later;
 //   idle_o follows two cycles after an event. From the eligibility registers to a grant:
 //   tree latency log2(NCH) + 1 plus one issue cycle (main 9, smallest 5 cycles); refresh
-//   adds up to NCH / 8 + 3 cycles.
+//   adds up to NCH / E + 3 cycles (E channels refreshed a cycle: main 4, smallest 1).
 // Handshakes: grant_valid_o / grant_ready_i per lane (payload held until taken); done_i,
 //   chan_ev_i, nco_wb_i valid only; register port as acg_pkg.
 module acg_sched #(
@@ -66,7 +66,9 @@ module acg_sched #(
   localparam int unsigned LW = (NL > 1) ? $clog2(NL) : 1;
   localparam int unsigned TREE_LAT = $clog2(NCH) + 1;
   localparam int unsigned LIMW = SBUF_LEN_W;
-  localparam int unsigned E = (NCH < 8) ? NCH : 8;  // channels refreshed a cycle
+  // Channels refreshed a cycle: a refresh round of 32 cycles from 32 channels up (main: 4
+  // channels a cycle), every channel once in NCH cycles below (smallest: one a cycle).
+  localparam int unsigned E = (NCH >= 32) ? NCH / 32 : 1;
   localparam int unsigned NG = NCH / E;  // refresh groups
   localparam int unsigned GRPW = (NG > 1) ? $clog2(NG) : 1;
   // Deadline key: the deadline in units of 2^KEY_SHIFT sample-clock cycles, modulo 2^KEY_W
@@ -344,7 +346,8 @@ module acg_sched #(
   end
 
   acg_sched_store #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .E  (E)
   ) u_store (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -384,6 +387,7 @@ module acg_sched #(
   // ------------------------------------------------------------------------------------------
   acg_sched_elig #(
       .CFG      (CFG),
+      .E        (E),
       .wstat_t  (wstat_t),
       .KEY_W    (KEY_W),
       .KEY_SHIFT(KEY_SHIFT)
@@ -477,11 +481,12 @@ module acg_sched #(
   // Registers and counters
   // ------------------------------------------------------------------------------------------
   acg_sched_regs #(
-      .CFG      (CFG),
-      .req_t    (req_t),
-      .rsp_t    (rsp_t),
-      .BASE_ADDR(BASE_ADDR),
-      .TREE_LAT (TREE_LAT + 1)
+      .CFG         (CFG),
+      .req_t       (req_t),
+      .rsp_t       (rsp_t),
+      .BASE_ADDR   (BASE_ADDR),
+      .TREE_LAT    (TREE_LAT + 1),
+      .REFRESH_LOG2($clog2(E))
   ) u_regs (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

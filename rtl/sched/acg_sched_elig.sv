@@ -15,12 +15,12 @@
 // Handshakes: none.
 module acg_sched_elig #(
     parameter  acg_pkg::acg_cfg_t CFG       = acg_pkg::ACG_CFG_MAIN,
+    parameter  int unsigned       E         = 8,
     parameter  type               wstat_t   = acg_pkg::acg_sbuf_wstat_t,
     parameter  int unsigned       KEY_W     = 16,
     parameter  int unsigned       KEY_SHIFT = 8,
     localparam int unsigned       NCH       = CFG.num_chan,
     localparam int unsigned       NP        = CFG.num_ports,
-    localparam int unsigned       E         = (NCH < 8) ? NCH : 8,
     localparam int unsigned       NG        = NCH / E,
     localparam int unsigned       GRPW      = (NG > 1) ? $clog2(NG) : 1,
     localparam int unsigned       SW        = acg_pkg::SIDX_W,
@@ -71,8 +71,8 @@ module acg_sched_elig #(
   if ((KEY_W < 2) || (TW > 32)) begin : g_key_check
     $error("acg_sched_elig: key of 2 or more bits from at most the 32 low deadline bits");
   end
-  if ((NCH % E) != 0) begin : g_grp_check
-    $error("acg_sched_elig: num_chan must be a multiple of the refresh width");
+  if ((E < 1) || (E > 8) || ((NCH % E) != 0)) begin : g_grp_check
+    $error("acg_sched_elig: refresh width of 1 to 8 dividing num_chan");
   end
 
   // Stage 0: group pointer

@@ -12,18 +12,19 @@
 //   valid.
 // Handshakes: acg_pkg register port; the requester holds the request until ready.
 module acg_sched_regs #(
-    parameter  acg_pkg::acg_cfg_t                           CFG       = acg_pkg::ACG_CFG_MAIN,
-    parameter  type                                         req_t     = acg_pkg::acg_reg_req_t,
-    parameter  type                                         rsp_t     = acg_pkg::acg_reg_rsp_t,
-    parameter  logic              [acg_pkg::REG_ADDR_W-1:0] BASE_ADDR = 20'h6_0000,
-    parameter  int unsigned                                 TREE_LAT  = 9,
-    localparam int unsigned                                 NCH       = CFG.num_chan,
-    localparam int unsigned                                 NL        = CFG.num_lanes,
-    localparam int unsigned                                 NP        = CFG.num_ports,
-    localparam int unsigned                                 SW        = acg_pkg::SIDX_W,
-    localparam int unsigned                                 PW        = acg_pkg::PORT_ID_W,
-    localparam int unsigned                                 GW        = acg_pkg::GEN_W,
-    localparam int unsigned                                 IDXW      = (NCH > 1) ? $clog2(NCH) : 1
+    parameter acg_pkg::acg_cfg_t CFG = acg_pkg::ACG_CFG_MAIN,
+    parameter type req_t = acg_pkg::acg_reg_req_t,
+    parameter type rsp_t = acg_pkg::acg_reg_rsp_t,
+    parameter logic [acg_pkg::REG_ADDR_W-1:0] BASE_ADDR = 20'h6_0000,
+    parameter int unsigned TREE_LAT = 9,
+    parameter int unsigned REFRESH_LOG2 = 2,
+    localparam int unsigned NCH = CFG.num_chan,
+    localparam int unsigned NL = CFG.num_lanes,
+    localparam int unsigned NP = CFG.num_ports,
+    localparam int unsigned SW = acg_pkg::SIDX_W,
+    localparam int unsigned PW = acg_pkg::PORT_ID_W,
+    localparam int unsigned GW = acg_pkg::GEN_W,
+    localparam int unsigned IDXW = (NCH > 1) ? $clog2(NCH) : 1
 ) (
     // Clock and reset
     input  logic                    clk_i,
@@ -65,7 +66,9 @@ module acg_sched_regs #(
   localparam int unsigned AW = 16;  // offset bits of the 64 KiB range
   localparam int unsigned CW = 48;  // counter width
   localparam int unsigned MASKW = (NCH + 31) / 32;
-  localparam logic [31:0] INFO_VAL = {8'd0, 8'(TREE_LAT), 4'd3, 2'd0, 2'(NL - 1), 8'(NCH - 1)};
+  localparam logic [31:0] INFO_VAL = {
+    8'd0, 8'(TREE_LAT), 4'(REFRESH_LOG2), 2'd0, 2'(NL - 1), 8'(NCH - 1)
+  };
   localparam logic [AW-1:0] R_INFO = 16'h0000;
   localparam logic [AW-1:0] R_SLOT_MIN = 16'h0004;
   localparam logic [AW-1:0] R_SLOT_MAX = 16'h0008;

@@ -19,9 +19,9 @@
 //   first request cycle; the data follows a cycle later).
 module acg_sched_store #(
     parameter  acg_pkg::acg_cfg_t CFG  = acg_pkg::ACG_CFG_MAIN,
+    parameter  int unsigned       E    = 8,
     localparam int unsigned       NCH  = CFG.num_chan,
     localparam int unsigned       NL   = CFG.num_lanes,
-    localparam int unsigned       E    = (NCH < 8) ? NCH : 8,
     localparam int unsigned       NG   = NCH / E,
     localparam int unsigned       GRPW = (NG > 1) ? $clog2(NG) : 1,
     localparam int unsigned       IDXW = (NCH > 1) ? $clog2(NCH) : 1,
@@ -73,12 +73,19 @@ module acg_sched_store #(
 
   localparam int unsigned EBW = (E > 1) ? $clog2(E) : 1;  // bank index width
   localparam int unsigned GSW = 2 * SW + LIMW;  // grant store word: START, BEST, limit
+  // Banks of more than BANK_FLOP_WORDS words are RAMs; shorter ones are flops, so that the
+  // smallest configuration spends none of its RAM instances on the scheduler.
+  localparam int unsigned BANK_FLOP_WORDS = 8;
+  localparam bit BANK_RAM = (NG > BANK_FLOP_WORDS);
 
   if (!acg_pkg::cfg_ok(CFG)) begin : g_cfg_check
     $error("acg_sched_store: invalid configuration");
   end
   if ((NCH & (NCH - 1)) != 0) begin : g_pow2_check
     $error("acg_sched_store: num_chan must be a power of two");
+  end
+  if ((E < 1) || ((NCH % E) != 0) || ((E & (E - 1)) != 0)) begin : g_e_check
+    $error("acg_sched_store: refresh width a power of two dividing num_chan");
   end
   if ((NL < 1) || (NL > 2)) begin : g_lane_check
     $error("acg_sched_store: one or two lanes (one deferred slot-end write)");
@@ -227,8 +234,9 @@ module acg_sched_store #(
     ) == sw_grp_i));
 
     acg_sched_bank #(
-        .WORDS(NG),
-        .WIDTH(SW)
+        .USE_RAM(BANK_RAM),
+        .WORDS  (NG),
+        .WIDTH  (SW)
     ) u_sd (
         .clk_i    (clk_i),
         .wr_en_i  (d_wr[e]),
@@ -240,8 +248,9 @@ module acg_sched_store #(
     );
 
     acg_sched_bank #(
-        .WORDS(NG),
-        .WIDTH(SW)
+        .USE_RAM(BANK_RAM),
+        .WORDS  (NG),
+        .WIDTH  (SW)
     ) u_ed (
         .clk_i    (clk_i),
         .wr_en_i  (d_wr[e] && d_close[e]),
@@ -253,8 +262,9 @@ module acg_sched_store #(
     );
 
     acg_sched_bank #(
-        .WORDS(NG),
-        .WIDTH(SW)
+        .USE_RAM(BANK_RAM),
+        .WORDS  (NG),
+        .WIDTH  (SW)
     ) u_se (
         .clk_i    (clk_i),
         .wr_en_i  (ev_hit && ev_wr_start_i),
@@ -266,8 +276,9 @@ module acg_sched_store #(
     );
 
     acg_sched_bank #(
-        .WORDS(NG),
-        .WIDTH(EW)
+        .USE_RAM(BANK_RAM),
+        .WORDS  (NG),
+        .WIDTH  (EW)
     ) u_eps (
         .clk_i    (clk_i),
         .wr_en_i  (ev_hit && ev_wr_eps_i),
@@ -285,8 +296,9 @@ module acg_sched_store #(
     assign gs_wr_ok   = gs_wr_i[e] && !(gs_rd_here && (word_of(gs_chan) == gs_wr_grp_i));
 
     acg_sched_bank #(
-        .WORDS(NG),
-        .WIDTH(GSW)
+        .USE_RAM(BANK_RAM),
+        .WORDS  (NG),
+        .WIDTH  (GSW)
     ) u_gs (
         .clk_i    (clk_i),
         .wr_en_i  (gs_wr_ok),

@@ -89,8 +89,10 @@ class SchedLoad(SchedTestBase):
         print(line)
         if self.decisions < 2 * self.nch:
             self.error(f"only {self.decisions} decisions")
-        # the issue budget: refresh, tree and issue latency (27 cycles in the main
-        # configuration) once a candidate is waiting
-        if self.issue_wait_max > 27:
+        # the issue budget once a candidate is waiting: the chapter's decision latency,
+        # refresh round, tree and issue (32 + 9 + 2 = 43 cycles in the main configuration,
+        # 8 + 5 + 2 = 15 in the smallest)
+        budget = sm.refresh_round(self.nch) + (self.nch - 1).bit_length() + 2 + 2
+        if self.issue_wait_max > budget:
             self.error(f"an issue stage stayed empty {self.issue_wait_max} cycles with a "
-                       f"candidate eligible for a whole decision window (budget 27)")
+                       f"candidate eligible for a whole decision window (budget {budget})")
