@@ -16,7 +16,9 @@ Function
 * Per channel: scheduling state, band, generation and deadline key in flops; start sample
   index (read pointer), epoch start and EPOCH_SAMPLES (the estimated next boundary is their
   sum) in RAM banks read by the refresh sweep (Per-channel storage below).
-* Eligibility, refreshed for ``E = 8`` channels a cycle from the writer status of the bands.
+* Eligibility, refreshed for E channels a cycle from the writer status of the bands (``E =
+  NCH / 32`` from 32 channels up, else 1: main 4 channels a cycle, smallest 1; every channel
+  once a refresh round of ``NCH / E`` cycles, main 32, smallest 8).
 * Earliest-deadline-first selection by a pipelined comparator tree over the per-channel
   deadline keys of the eligible channels; never a sequential search.
 * One slot ahead per lane: a lane's next grant is decided while its active slot runs.
@@ -34,8 +36,8 @@ Module             Function
 ================== ==============================================================================
 acg_sched          top: per-channel flags, state machine, instances
 acg_sched_store    per-channel storage: START, epoch start and EPS banks, grant store
-acg_sched_bank     one storage bank: acg_ram_1r1w padded to a macro, or a register (one word)
-acg_sched_elig     eligibility refresh sweep: 8 channels a cycle read from the store
+acg_sched_bank     one storage bank: acg_ram_1r1w padded to a macro, or flops (8 words or less)
+acg_sched_elig     eligibility refresh sweep: E channels a cycle read from the store
 acg_sched_tree     EDF comparator tree: log2(num_chan) levels, one level per register stage
 acg_sched_issue    per-lane next-grant registers, recheck, slot length, overrun slot
 acg_sched_regs     registers and counters
@@ -104,9 +106,11 @@ flags    8     slot open, write-back outstanding, OPEN (park), dirty (refresh), 
                of START and of ESTART (below), started since reset
 ======== ===== ====================================================================
 
-RAM (``acg_sched_store``): channel ``c = 8 g + e`` is word g of bank e, so that the sweep
-reads the 8 channels of group g in one cycle (main: 8 banks of 16 words; smallest: 8 banks of
-one word, which are registers).
+RAM (``acg_sched_store``): channel ``c = E g + e`` is word g of bank e, so that the sweep
+reads the E channels of group g in one cycle (main: 4 banks of 32 words in RAM macros;
+smallest: one bank of 8 words, which is a flop array with a registered read address: banks of
+at most 8 words stay in flops, so that the smallest configuration spends none of its RAM
+instances on the scheduler).
 
 ======== ===== ====================================================================
 Field    Bits  Meaning
@@ -128,7 +132,10 @@ apart, asserted, so the deferred write never meets another), and the channel cou
 changed in that cycle too. EPS is written by events only. The main configuration's banks are
 padded in depth to the smallest power of two above 4,096 bits (128 words for the 48-bit
 copies, 256 for EPS, 64 for the grant store), so that the RAM wrapper maps them onto
-fakeregfile macros; the words above 16 are never addressed.
+fakeregfile macros; the words above 32 are never addressed. A flop bank shows a word written
+after its read (the read address is registered, not the data); such a read belongs to a
+channel changed in or after the read cycle, whose refresh is discarded (Eligibility), and a
+grant-store read keeps its entry unwritten in the read cycle and takes the data in the next.
 
 State transitions:
 
@@ -192,8 +199,8 @@ within a band (to 256 samples) and approximate across bands.
 Eligibility
 -----------
 
-Refreshed for channels ``c = 8 i .. 8 i + 7`` in the cycles i = 0, 1, ... (round robin, all
-channels every ``NCH / 8`` cycles; the smallest configuration refreshes all 8 each cycle), from
+Refreshed for channels ``c = E i .. E i + E - 1`` in the cycles i = 0, 1, ... (round robin,
+all channels every ``NCH / E`` cycles: 32 in the main configuration, 8 in the smallest), from
 the band's write index W (``wstat_i[BAND].wr_sidx``):
 
 ::
@@ -205,22 +212,26 @@ the band's write index W (``wstat_i[BAND].wr_sidx``):
 
 The sweep reads START, ESTART and EPS from the store in its first stage (the read of group
 g is issued with the group pointer, the data arrive in the next cycle), so the refresh is as
-old as with registers: a refreshed value is at most 16 cycles old (main), plus one cycle for a
-deferred slot-end write. W only grows, so a stale ELIG or OVR is conservative for the data
-condition: a channel can become eligible up to 16 cycles late, never early; the state
+old as with registers: a refreshed value is at most one round old (main 32, smallest 8
+cycles), plus one cycle for a deferred slot-end write. W only grows, so a stale ELIG or OVR
+is conservative for the data condition: a channel can become eligible up to one round late,
+never early; the state
 condition is checked live at the decision (below). A change of the channel (slot end,
 write-back, decision, event, deferred write) clears ELIG and OVR in that cycle and discards
 every refresh of the channel launched before it, so ELIG, KEY and the grant-store entry of a
 channel are always those of its current START, ESTART and EPS: a stale stored value never
 meets a set ELIG. KEY changes only with BEST, DECIM or T0; after a DECIM or T0 write the keys
-follow within one refresh round (16 cycles), during which the order across bands may use the
+follow within one refresh round (main 32 cycles), during which the order across bands may use the
 old values, as the chapter allows for any refresh age.
 
 Worst grant latency, from the cycle a channel's eligibility condition becomes true (writer,
 slot end or write-back) to the grant offered: the entry register (1) and a deferred write (1),
-the wait for its group's sweep slot (NCH / 8, 16), the three refresh stages (3), the tree
-(log2(NCH) + 1, 8) and the issue cycle (1): 30 cycles in the main configuration, 11 in the
-smallest, when an issue stage is empty; otherwise the lane's active slot hides it.
+the wait for its group's sweep slot (NCH / E: main 32, smallest 8), the three refresh
+stages (3), the tree (log2(NCH) + 1: main 8, smallest 4) and the issue cycle (1): 46 cycles
+in the main configuration, 18 in the smallest, when an issue stage is empty; otherwise the
+lane's active slot hides it. The round of 32 cycles keeps the main configuration's sweep at
+four datapaths (their subtracts, compares and key products are a large part of the
+scheduler's logic) at the price of 16 cycles of refresh age against 8 channels a cycle.
 
 Selection and grant
 -------------------
@@ -248,7 +259,7 @@ cycles fails the check and is skipped. Slot length at the decision:
     words = min(SLOT_MAX, wa, bnd_in ? max(wb, 1) : SLOT_MAX)
     kind  = OVR ? SLOT_OVERRUN : SLOT_NORMAL
 
-using values computed in the last refresh of c (avail and bnd_in are at most 16 cycles old,
+using values computed in the last refresh of c (avail and bnd_in are at most one refresh round old,
 so ``words`` never exceeds what is written). The refresh writes the slot limit
 ``min(wa, bnd_in ? max(wb, 1) : no bound)`` with START and BEST to the grant store; the
 decision reads the store entry of c in its cycle and the grant, offered in the next cycle,
@@ -302,7 +313,8 @@ Base 0x60000. Offsets not listed answer err = 1.
 Offset Name           Type Reset       Fields
 ====== ============== ==== =========== =============================================================
 0x000  SCHED_INFO     RO   see fields  [7:0] num_chan - 1, [9:8] num_lanes - 1, [15:12] refresh
-                                       width log2 (3), [23:16] tree latency (9)
+                                       width log2 (main 2, smallest 0), [23:16] tree latency (main 9,
+                                       smallest 5)
 0x004  SLOT_MIN       RW   0x0000_0100 [15:0] minimum words waiting before a slot (1 .. 65535)
 0x008  SLOT_MAX       RW   0x0000_0400 [15:0] largest slot in words (1 .. 65535)
 0x00C  OVR_MARGIN     RW   0x0000_0040 [15:0] words kept clear of the overwrite point
@@ -326,7 +338,7 @@ Offset Name           Type Reset       Fields
 0x400  CHAN_PTR c     RO   0           at 0x400 + 0x10 c: START [31:0], START [47:32], BEST
                                        [31:0], BEST [47:32] (four words, from the grant
                                        store: as of the channel's last clean refresh, at
-                                       most 19 cycles after its last change in the main
+                                       most 35 cycles after its last change in the main
                                        configuration; 0 for a channel never started)
 ====== ============== ==== =========== =============================================================
 
@@ -358,8 +370,9 @@ Throughput and latency budget
 
 * Decision rate: one grant decision per cycle per lane at most; a lane needs one per slot
   (at least 16 cycles apart except at epoch ends), and decisions are made one slot ahead, so
-  the decision latency (refresh 16 + tree 9 + issue 2 cycles) is hidden behind the active
-  slot whenever that slot lasts longer than 27 cycles.
+  the decision latency (refresh round 32 + tree 9 + issue 2 cycles in the main
+  configuration, 8 + 5 + 2 in the smallest) is hidden behind the active slot whenever that
+  slot lasts longer than 43 cycles (main; 15 smallest).
 * Lane busy at the target load: 25.5% per lane worst case (computation in the lane
   chapter), against at most 50%. SLOT_MIN = 256 bounds the number of slots per epoch; a
   smaller SLOT_MIN raises the restart overhead (about 10 cycles per slot).
@@ -375,7 +388,7 @@ Assertions
 Grant valid held with stable payload until ready; at most one issue stage holds a given
 channel; a channel in ACTIVE is in exactly one lane's active or next slot; tree output
 channel eligible when it was sampled; words of a NORMAL grant at least 1 and not above the
-words available; refresh index covers every channel every ``NCH / 8`` cycles; counters never
+words available; refresh index covers every channel every ``NCH / E`` cycles; counters never
 decrease between clears.
 
 Cover points

@@ -132,6 +132,9 @@ class SchedTestBase(AcgTestBase):
         self.off_decisions = 0  # new grants on a switched-off lane (errors)
         self.take_when_settled = False
         self.park = 0
+        self.park_prev = 0  # park_i driven in the previous cycle (that of a new grant's decision)
+        # per channel: (cycle, state, candidate) of the model just before its last CHEV_STOP
+        self.stop_prev = {}
         self.ovr_evt_cycles = []
         self.overrun_ends = []
         self.slot_ends = 0
@@ -262,6 +265,16 @@ class SchedTestBase(AcgTestBase):
         ch = m.ch[c]
         self.decisions += 1
         tag = f"cycle {t} lane {lane} grant chan {c}"
+        # A CHEV_STOP driven in cycle k acts in the design in cycle k + 1, after that cycle's
+        # decision (scheduler chapter: events are registered on entry; order in a cycle: slot
+        # end, write-back, decision, event). A grant seen in k + 1 or k + 2 may therefore have
+        # been decided before the stop: the model takes the decision first, then the stop.
+        sp = self.stop_prev.get(c)
+        restop = (ch.st != sm.READY and sp is not None and sp[0] >= t - 2 and
+                  sp[1] == sm.READY)
+        if restop:
+            ch.st = sm.READY
+            self.cand[c] = sp[2]
         if ch.st != sm.READY:
             self.error(f"{tag}: channel in {sm.ST_NAMES[ch.st]}, not READY")
             return None
@@ -320,6 +333,9 @@ class SchedTestBase(AcgTestBase):
         self.trace(f"decision lane {lane} chan {c} gen {g['gen']} start {g['start']} "
                    f"words {g['words']} kind {kind}")
         m.grant(c)
+        if restop:
+            m.ev_stop(c)
+            self.st_changed[c] = t
         self.refresh_chan(c)
         slot = Slot(lane=lane, chan=c, gen=ch.gen, band=ch.band, start=g["start"],
                     words=g["words"], kind=kind, decided=t)
@@ -484,8 +500,15 @@ class SchedTestBase(AcgTestBase):
                 valid = (gv >> l) & 1
                 g = unpack(GRANT_LAYOUT, (gall >> (GRANT_W * l)) & ((1 << GRANT_W) - 1))
                 if valid and ln.offered is None:
-                    if self.park and not self.park_allows(g["chan"]):
+                    # the grant register was loaded from the decision of the previous cycle,
+                    # which had that cycle's park_i
+                    if self.park_prev and not self.park_allows(g["chan"]):
                         self.error(f"cycle {t}: lane {l} grant decided while parked")
+                    pre_park = self.park and not self.park_prev
+                    if pre_park:
+                        # decided before park_i rose: checked as an unparked decision
+                        self.park = 0
+                        self.refresh_chan(g["chan"])
                     # the grant register was loaded at this cycle's edge, from the decision of
                     # the previous cycle, which had that cycle's lane_en_i
                     if not self.lane_en_prev[l]:
@@ -493,6 +516,9 @@ class SchedTestBase(AcgTestBase):
                         self.error(f"cycle {t}: lane {l} given a grant while its lane_en_i "
                                    f"bit was 0")
                     ln.offered = self.check_decision(l, g)
+                    if pre_park:
+                        self.park = 1
+                        self.refresh_chan(g["chan"])
                     if ln.offered is None:
                         ln.offered = Slot(lane=l, chan=g["chan"], gen=g["gen"],
                                           band=g["band"], start=g["start"], words=g["words"],
@@ -545,6 +571,7 @@ class SchedTestBase(AcgTestBase):
             if t % 8 == 0:
                 self.idle_check(int(d.idle_o.value))
             self.lane_en_prev = list(self.lane_en)
+            self.park_prev = self.park
             # ----- the model takes this cycle's inputs
             if ev is not None:
                 self.trace(f"event {ev}")
@@ -552,6 +579,7 @@ class SchedTestBase(AcgTestBase):
                 if ev[0] == "start":
                     m.ev_start(*ev[1:])
                 elif ev[0] == "stop":
+                    self.stop_prev[ev[1]] = (t, m.ch[ev[1]].st, self.cand[ev[1]])
                     m.ev_stop(ev[1])
                 elif ev[0] == "eps":
                     m.ev_eps(*ev[1:])

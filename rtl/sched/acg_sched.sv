@@ -71,6 +71,8 @@ module acg_sched #(
   localparam int unsigned E = (NCH >= 32) ? NCH / 32 : 1;
   localparam int unsigned NG = NCH / E;  // refresh groups
   localparam int unsigned GRPW = (NG > 1) ? $clog2(NG) : 1;
+  // Refresh rounds of at most this many groups keep the storage in flops (acg_sched_store_ff).
+  localparam int unsigned STORE_FF_GROUPS = 8;
   // Deadline key: the deadline in units of 2^KEY_SHIFT sample-clock cycles, modulo 2^KEY_W
   // (scheduler chapter, Deadline key).
   localparam int unsigned KEY_W = 16;
@@ -345,42 +347,82 @@ module acg_sched #(
     end
   end
 
-  acg_sched_store #(
-      .CFG(CFG),
-      .E  (E)
-  ) u_store (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .done_wr_i    (done_wr),
-      .done_chan_i  (done_chan),
-      .done_close_i (done_close),
-      .done_sidx_i  (done_sidx),
-      .ev_wr_start_i(|ev_start_hit),
-      .ev_wr_eps_i  (|ev_eps_hit),
-      .ev_chan_i    (IDXW'(ev_q.chan)),
-      .ev_start_i   (ev_q.start),
-      .ev_eps_i     (ev_q.epoch_samples),
-      .wr_late_o    (wr_late),
-      .init_o       (init),
-      .sw_grp_i     (sw_grp),
-      .sw_start_o   (sw_start),
-      .sw_estart_o  (sw_estart),
-      .sw_eps_o     (sw_eps),
-      .gs_wr_i      (gs_wr),
-      .gs_wr_grp_i  (gs_wr_grp),
-      .gs_wr_start_i(gs_wr_start),
-      .gs_wr_best_i (gs_wr_best),
-      .gs_wr_lim_i  (gs_wr_lim),
-      .iss_rd_i     (iss_rd),
-      .iss_chan_i   (iss_chan),
-      .regs_rd_i    (regs_rd),
-      .regs_chan_i  (regs_chan),
-      .regs_ack_o   (regs_ack),
-      .iss_block_o  (iss_block),
-      .gs_start_o   (gs_start),
-      .gs_best_o    (gs_best),
-      .gs_lim_o     (gs_lim)
-  );
+  // RAM banks when a bank has more than STORE_FF_GROUPS words; one-copy flops otherwise.
+  if (NG > STORE_FF_GROUPS) begin : g_store_ram
+    acg_sched_store #(
+        .CFG(CFG),
+        .E  (E)
+    ) u_store (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .done_wr_i    (done_wr),
+        .done_chan_i  (done_chan),
+        .done_close_i (done_close),
+        .done_sidx_i  (done_sidx),
+        .ev_wr_start_i(|ev_start_hit),
+        .ev_wr_eps_i  (|ev_eps_hit),
+        .ev_chan_i    (IDXW'(ev_q.chan)),
+        .ev_start_i   (ev_q.start),
+        .ev_eps_i     (ev_q.epoch_samples),
+        .wr_late_o    (wr_late),
+        .init_o       (init),
+        .sw_grp_i     (sw_grp),
+        .sw_start_o   (sw_start),
+        .sw_estart_o  (sw_estart),
+        .sw_eps_o     (sw_eps),
+        .gs_wr_i      (gs_wr),
+        .gs_wr_grp_i  (gs_wr_grp),
+        .gs_wr_start_i(gs_wr_start),
+        .gs_wr_best_i (gs_wr_best),
+        .gs_wr_lim_i  (gs_wr_lim),
+        .iss_rd_i     (iss_rd),
+        .iss_chan_i   (iss_chan),
+        .regs_rd_i    (regs_rd),
+        .regs_chan_i  (regs_chan),
+        .regs_ack_o   (regs_ack),
+        .iss_block_o  (iss_block),
+        .gs_start_o   (gs_start),
+        .gs_best_o    (gs_best),
+        .gs_lim_o     (gs_lim)
+    );
+  end else begin : g_store_ff
+    acg_sched_store_ff #(
+        .CFG(CFG),
+        .E  (E)
+    ) u_store (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .done_wr_i    (done_wr),
+        .done_chan_i  (done_chan),
+        .done_close_i (done_close),
+        .done_sidx_i  (done_sidx),
+        .ev_wr_start_i(|ev_start_hit),
+        .ev_wr_eps_i  (|ev_eps_hit),
+        .ev_chan_i    (IDXW'(ev_q.chan)),
+        .ev_start_i   (ev_q.start),
+        .ev_eps_i     (ev_q.epoch_samples),
+        .wr_late_o    (wr_late),
+        .init_o       (init),
+        .sw_grp_i     (sw_grp),
+        .sw_start_o   (sw_start),
+        .sw_estart_o  (sw_estart),
+        .sw_eps_o     (sw_eps),
+        .gs_wr_i      (gs_wr),
+        .gs_wr_grp_i  (gs_wr_grp),
+        .gs_wr_start_i(gs_wr_start),
+        .gs_wr_best_i (gs_wr_best),
+        .gs_wr_lim_i  (gs_wr_lim),
+        .iss_rd_i     (iss_rd),
+        .iss_chan_i   (iss_chan),
+        .regs_rd_i    (regs_rd),
+        .regs_chan_i  (regs_chan),
+        .regs_ack_o   (regs_ack),
+        .iss_block_o  (iss_block),
+        .gs_start_o   (gs_start),
+        .gs_best_o    (gs_best),
+        .gs_lim_o     (gs_lim)
+    );
+  end
 
   // ------------------------------------------------------------------------------------------
   // Eligibility refresh, comparator tree, issue

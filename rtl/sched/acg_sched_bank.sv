@@ -1,20 +1,17 @@
 // acg_sched_bank: one bank of the channel scheduler's per-channel storage.
-// Function: WORDS x WIDTH storage with one write port and one read port. With USE_RAM and
-//   WORDS > 1 it is an acg_ram_1r1w whose depth is padded to the smallest power of two above
-//   4,096 bits, so that the RAM wrapper maps it onto a RAM macro instead of flops (the words
-//   above WORDS are never addressed). Without USE_RAM it is a flop array whose read address
-//   is registered; with WORDS = 1 a register.
-// Latency: RAM: read data one cycle after rd_en_i, held until the next read. Flops: the word
-//   at the address registered with rd_en_i, from the next cycle on, including later writes
-//   to it (the caller discards a read whose word is written in or after its read cycle).
-//   WORDS = 1: a write shows at rd_data_o in the next cycle; rd_en_i and the addresses are
-//   not used. Contents are undefined until written.
+// Function: WORDS x WIDTH storage with one write port and one read port. With WORDS > 1 it is
+//   an acg_ram_1r1w whose depth is padded to the smallest power of two above 4,096 bits, so
+//   that the RAM wrapper maps it onto a RAM macro instead of flops (the words above WORDS are
+//   never addressed). With WORDS = 1 (one channel per bank, the smallest configuration) it is
+//   a register: the read data is the register itself.
+// Latency: WORDS > 1: read data one cycle after rd_en_i, held until the next read. WORDS = 1:
+//   a write shows at rd_data_o in the next cycle; rd_en_i and the addresses are not used.
+//   Contents are undefined until written.
 // Handshakes: none. The caller never reads the address written in the same cycle.
 module acg_sched_bank #(
-    parameter  bit          USE_RAM = 1'b1,
-    parameter  int unsigned WORDS   = 16,
-    parameter  int unsigned WIDTH   = 48,
-    localparam int unsigned ADDR_W  = (WORDS > 1) ? $clog2(WORDS) : 1
+    parameter  int unsigned WORDS  = 16,
+    parameter  int unsigned WIDTH  = 48,
+    localparam int unsigned ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1
 ) (
     // Clock
     input  logic              clk_i,
@@ -45,7 +42,7 @@ module acg_sched_bank #(
     $error("acg_sched_bank: WIDTH must be at least 1");
   end
 
-  if (USE_RAM && (WORDS > 1)) begin : g_ram
+  if (WORDS > 1) begin : g_ram
     localparam int unsigned RAM_WORDS = ram_words(WORDS, WIDTH);
     localparam int unsigned RAM_AW = $clog2(RAM_WORDS);
 
@@ -61,21 +58,6 @@ module acg_sched_bank #(
         .rd_addr_i(RAM_AW'(rd_addr_i)),
         .rd_data_o(rd_data_o)
     );
-  end else if (WORDS > 1) begin : g_flops
-    logic [ WORDS-1:0][WIDTH-1:0] mem_q;
-    logic [ADDR_W-1:0]            rd_addr_q;
-
-    // Datapath registers: written only by the write port; the read address only by a read.
-    always_ff @(posedge clk_i) begin
-      if (wr_en_i) begin
-        mem_q[wr_addr_i] <= wr_data_i;
-      end
-      if (rd_en_i) begin
-        rd_addr_q <= rd_addr_i;
-      end
-    end
-
-    assign rd_data_o = mem_q[rd_addr_q];
   end else begin : g_reg
     logic [WIDTH-1:0] word_q;
 

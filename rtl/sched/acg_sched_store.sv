@@ -73,10 +73,6 @@ module acg_sched_store #(
 
   localparam int unsigned EBW = (E > 1) ? $clog2(E) : 1;  // bank index width
   localparam int unsigned GSW = 2 * SW + LIMW;  // grant store word: START, BEST, limit
-  // Banks of more than BANK_FLOP_WORDS words are RAMs; shorter ones are flops, so that the
-  // smallest configuration spends none of its RAM instances on the scheduler.
-  localparam int unsigned BANK_FLOP_WORDS = 8;
-  localparam bit BANK_RAM = (NG > BANK_FLOP_WORDS);
 
   if (!acg_pkg::cfg_ok(CFG)) begin : g_cfg_check
     $error("acg_sched_store: invalid configuration");
@@ -234,9 +230,8 @@ module acg_sched_store #(
     ) == sw_grp_i));
 
     acg_sched_bank #(
-        .USE_RAM(BANK_RAM),
-        .WORDS  (NG),
-        .WIDTH  (SW)
+        .WORDS(NG),
+        .WIDTH(SW)
     ) u_sd (
         .clk_i    (clk_i),
         .wr_en_i  (d_wr[e]),
@@ -248,9 +243,8 @@ module acg_sched_store #(
     );
 
     acg_sched_bank #(
-        .USE_RAM(BANK_RAM),
-        .WORDS  (NG),
-        .WIDTH  (SW)
+        .WORDS(NG),
+        .WIDTH(SW)
     ) u_ed (
         .clk_i    (clk_i),
         .wr_en_i  (d_wr[e] && d_close[e]),
@@ -262,9 +256,8 @@ module acg_sched_store #(
     );
 
     acg_sched_bank #(
-        .USE_RAM(BANK_RAM),
-        .WORDS  (NG),
-        .WIDTH  (SW)
+        .WORDS(NG),
+        .WIDTH(SW)
     ) u_se (
         .clk_i    (clk_i),
         .wr_en_i  (ev_hit && ev_wr_start_i),
@@ -276,9 +269,8 @@ module acg_sched_store #(
     );
 
     acg_sched_bank #(
-        .USE_RAM(BANK_RAM),
-        .WORDS  (NG),
-        .WIDTH  (EW)
+        .WORDS(NG),
+        .WIDTH(EW)
     ) u_eps (
         .clk_i    (clk_i),
         .wr_en_i  (ev_hit && ev_wr_eps_i),
@@ -296,9 +288,8 @@ module acg_sched_store #(
     assign gs_wr_ok   = gs_wr_i[e] && !(gs_rd_here && (word_of(gs_chan) == gs_wr_grp_i));
 
     acg_sched_bank #(
-        .USE_RAM(BANK_RAM),
-        .WORDS  (NG),
-        .WIDTH  (GSW)
+        .WORDS(NG),
+        .WIDTH(GSW)
     ) u_gs (
         .clk_i    (clk_i),
         .wr_en_i  (gs_wr_ok),
