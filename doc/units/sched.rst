@@ -35,8 +35,9 @@ Modules
 Module             Function
 ================== ==============================================================================
 acg_sched          top: per-channel flags, state machine, instances
-acg_sched_store    per-channel storage: START, epoch start and EPS banks, grant store
-acg_sched_bank     one storage bank: acg_ram_1r1w padded to a macro, or flops (8 words or less)
+acg_sched_store    per-channel storage in RAM banks: START, epoch start and EPS, grant store
+acg_sched_store_ff per-channel storage in flops, one copy (refresh rounds of 8 groups or less)
+acg_sched_bank     one storage bank: acg_ram_1r1w padded to a macro, or a register (one word)
 acg_sched_elig     eligibility refresh sweep: E channels a cycle read from the store
 acg_sched_tree     EDF comparator tree: log2(num_chan) levels, one level per register stage
 acg_sched_issue    per-lane next-grant registers, recheck, slot length, overrun slot
@@ -106,11 +107,11 @@ flags    8     slot open, write-back outstanding, OPEN (park), dirty (refresh), 
                of START and of ESTART (below), started since reset
 ======== ===== ====================================================================
 
-RAM (``acg_sched_store``): channel ``c = E g + e`` is word g of bank e, so that the sweep
-reads the E channels of group g in one cycle (main: 4 banks of 32 words in RAM macros;
-smallest: one bank of 8 words, which is a flop array with a registered read address: banks of
-at most 8 words stay in flops, so that the smallest configuration spends none of its RAM
-instances on the scheduler).
+RAM (``acg_sched_store``, main configuration): channel ``c = E g + e`` is word g of bank e,
+so that the sweep reads the E channels of group g in one cycle (main: 4 banks of 32 words in
+RAM macros). A refresh round of at most 8 groups (smallest configuration: 8 groups of one
+channel) keeps the storage in flops instead (``acg_sched_store_ff``, below), so that the
+smallest configuration spends none of its RAM instances on the scheduler.
 
 ======== ===== ====================================================================
 Field    Bits  Meaning
@@ -132,10 +133,18 @@ apart, asserted, so the deferred write never meets another), and the channel cou
 changed in that cycle too. EPS is written by events only. The main configuration's banks are
 padded in depth to the smallest power of two above 4,096 bits (128 words for the 48-bit
 copies, 256 for EPS, 64 for the grant store), so that the RAM wrapper maps them onto
-fakeregfile macros; the words above 32 are never addressed. A flop bank shows a word written
-after its read (the read address is registered, not the data); such a read belongs to a
-channel changed in or after the read cycle, whose refresh is discarded (Eligibility), and a
-grant-store read keeps its entry unwritten in the read cycle and takes the data in the next.
+fakeregfile macros; the words above 32 are never addressed.
+
+Flop store (``acg_sched_store_ff``, smallest configuration): one register each for START,
+ESTART and EPS per channel, written by slot ends and events in the same cycle (the event last,
+as in the state machine), so there are no copies, no copy flags and no deferred write; of the
+grant store only the slot limit is kept (LIMW bits a channel, written by the sweep's clean
+refreshes). The sweep's group is registered and the data are the registers, so a write in the
+cycle after the read shows; that channel was changed and the sweep discards its refresh. An
+issue or CHAN_PTR read registers the channel's START, BEST = ESTART + EPS and limit in its
+read cycle. For the issue stage these are the values of the channel's last clean refresh
+(ELIG or OVR is set, so the channel has not changed since); CHAN_PTR shows the current START
+and BEST (within one cycle of the last change, instead of up to one round after it).
 
 State transitions:
 
@@ -339,7 +348,8 @@ Offset Name           Type Reset       Fields
                                        [31:0], BEST [47:32] (four words, from the grant
                                        store: as of the channel's last clean refresh, at
                                        most 35 cycles after its last change in the main
-                                       configuration; 0 for a channel never started)
+                                       configuration; the current values in the smallest;
+                                       0 for a channel never started)
 ====== ============== ==== =========== =============================================================
 
 A CHAN_PTR read answers (ready) two or three cycles after valid, in both configurations

@@ -1,12 +1,10 @@
 // acg_sched_bank: one bank of the channel scheduler's per-channel storage.
-// Function: WORDS x WIDTH storage with one write port and one read port. With WORDS > 1 it is
-//   an acg_ram_1r1w whose depth is padded to the smallest power of two above 4,096 bits, so
-//   that the RAM wrapper maps it onto a RAM macro instead of flops (the words above WORDS are
-//   never addressed). With WORDS = 1 (one channel per bank, the smallest configuration) it is
-//   a register: the read data is the register itself.
-// Latency: WORDS > 1: read data one cycle after rd_en_i, held until the next read. WORDS = 1:
-//   a write shows at rd_data_o in the next cycle; rd_en_i and the addresses are not used.
-//   Contents are undefined until written.
+// Function: WORDS x WIDTH storage with one write port and one read port: an acg_ram_1r1w
+//   whose depth is padded to the smallest power of two above 4,096 bits, so that the RAM
+//   wrapper maps it onto a RAM macro instead of flops (the words above WORDS are never
+//   addressed).
+// Latency: read data one cycle after rd_en_i, held until the next read. Contents are
+//   undefined until written.
 // Handshakes: none. The caller never reads the address written in the same cycle.
 module acg_sched_bank #(
     parameter  int unsigned WORDS  = 16,
@@ -38,8 +36,8 @@ module acg_sched_bank #(
     return n;
   endfunction
 
-  if (WIDTH < 1) begin : g_param_check
-    $error("acg_sched_bank: WIDTH must be at least 1");
+  if ((WIDTH < 1) || (WORDS < 2)) begin : g_param_check
+    $error("acg_sched_bank: WIDTH of at least 1 and WORDS of at least 2");
   end
 
   if (WORDS > 1) begin : g_ram
@@ -58,21 +56,6 @@ module acg_sched_bank #(
         .rd_addr_i(RAM_AW'(rd_addr_i)),
         .rd_data_o(rd_data_o)
     );
-  end else begin : g_reg
-    logic [WIDTH-1:0] word_q;
-
-    // Datapath register: written only by the write port.
-    always_ff @(posedge clk_i) begin
-      if (wr_en_i) begin
-        word_q <= wr_data_i;
-      end
-    end
-
-    assign rd_data_o = word_q;
-
-    // One word: no address and no read enable.
-    logic unused_addr;
-    assign unused_addr = ^{rd_en_i, rd_addr_i, wr_addr_i};
   end
 
   // Assertions

@@ -27,9 +27,15 @@ class SchedEdf(SchedTestBase):
                               decim=[2, 10, 1, 1][:self.np],
                               t0=[int(rng.integers(0, 1 << 20)), int(rng.integers(0, 1 << 20)),
                                   0, 0][:self.np])
-        self.set_writer(0, w=8 * 4000, period=int(rng.integers(24, 40)))
+        # Writer periods scale with the decision window D beyond 34 cycles (the window of a
+        # 16-cycle refresh round), so that phase 1 finds windows in which the candidate set
+        # and the writer index stay unchanged as often as with that window.
+        def period(lo, hi):
+            return int(rng.integers(lo, hi)) * max(34, self.D) // 34
+
+        self.set_writer(0, w=8 * 4000, period=period(24, 40))
         if nb > 1:
-            self.set_writer(1, w=8 * 900, period=int(rng.integers(90, 140)))
+            self.set_writer(1, w=8 * 900, period=period(90, 140))
         nchan = min(self.nch, 24)
         gens = [0] * self.nch
         chans = list(rng.permutation(self.nch)[:nchan])
