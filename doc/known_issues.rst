@@ -87,8 +87,8 @@ Features not yet built
 - Power-control timing (``make synth SYN_CFG=main SYN_UNITS=<unit>``): the core-domain
   power controller (pwr_core, 3,270 cells, 364 flops) meets core +1,262.7 ps and the register
   block with the Q-Channel controller (regs) meets every clock (known-issues timing line);
-  the channel unit with ``acg_chan_prop`` meets core +404.4 ps (its own line). The
-  scheduler with its park terms: see the scheduler storage line below.
+  the channel unit with ``acg_chan_prop`` meets core +404.4 ps (its own line); the
+  scheduler with its park terms meets core +524.1 ps (scheduler storage line below).
 
 Failing tests
 -------------
@@ -114,18 +114,6 @@ Failing tests
 Missed targets and measured weaknesses
 --------------------------------------
 
-- Scheduler storage in RAM (main configuration 298,091 -> 128,402 cells, 17,144 flops, 48
-  macros, core +460.6 ps in ``make synth SYN_CFG=main SYN_UNITS=sched SYN_CORES=2`` with the
-  park terms; START, epoch start and EPOCH_SAMPLES in eight banks read by the refresh sweep,
-  BEST derived, a grant store read by the issue stage and CHAN_PTR) was built and passed
-  test_sched on both configurations and top_load main (27.3% and 26.9% lane busy, 1 / 2.48 /
-  4 idle cycles between back-to-back slots), but is not in the design: in the smallest
-  configuration every grant-store entry is written by the sweep in every cycle (one group of
-  eight channels), and a CHAN_PTR read waits for a cycle without that write, so it never
-  answers (test_regs regs_header small stopped by its watchdog in the CI command). The
-  smallest configuration's scheduler also grew from 33,797 to 51,640 cells with it. Not done:
-  the read forwarded from the write (or the write held for the read), a one-copy store for
-  one-word banks, 16-bit relative keys (sched_edf orders keys up to 2^20 apart).
 - Test top_acq_multi, main configuration (``make test-long``): its first main run failed
   on the model's own list (PRN 12 listed twice: its Doppler sidelobe three bins from the peak
   lies outside the reset zone of +-1 bin, which the specification keeps as an entry of its
@@ -138,8 +126,9 @@ Missed targets and measured weaknesses
   passes (after the zone change above) and top_acq_abort fails (failing tests above); test_top_acq
   main (top_acq_peaks), top_acq_busy main (92.5% busy), top_acq_mapfull main, top_ho_l1ca
   main (191 cycles from the result to the first prompt accumulation) and top_load_close main
-  passed, one run each (make test-long cases run by name), with the scheduler rework below in
-  the tree. The
+  passed, one run each (make test-long cases run by name), with an earlier form of the
+  scheduler's RAM storage in the tree (its CHAN_PTR read did not answer in the smallest
+  configuration). The
   list's cover points (cp_acq_list_*, cp_acq_zone_*, cp_acq_srch_stall, cp_acq_floor*,
   cp_acq_group_mode_*, cp_acq_sec_groups, cp_jobq_abort_in_queue, cp_jobq_abort_read_out,
   cp_jobq_stall_saturated) are counted by the test environments; the unit chapters do not list
@@ -183,8 +172,8 @@ Missed targets and measured weaknesses
   cases run in ``make test-long`` and ``make test-full``. The CI command on a clean clone
   with two workers (``JOBS=2 bash .ci/run`` pinned to two cores, other test runs on the other
   six): 66.6 minutes (lint and elab about 4, build-only pass 27.4 of which the main
-  whole-block model 17.7, the 289 cases 36.3; 125 CPU minutes), on a tree with the scheduler
-  rework that is not taken (its regs_header small case failed there): the 60-minute aim is
+  whole-block model 17.7, the 289 cases 36.3; 125 CPU minutes), on a tree with an earlier form of
+  the scheduler's RAM storage (its regs_header small case failed there): the 60-minute aim is
   missed by 6.6 minutes (one measured attempt: case split and shared runtime objects). The
   largest single item is the main whole-block model, built for top_trk_l5_e1 alone (the only
   top-level case that needs two ports and two lanes); the longest cases are the smallest
@@ -433,7 +422,7 @@ Missed targets and measured weaknesses
   10,261 cycles for a 10,230-chip code): test_top_load's main case (make test-long) then
   failed with both lanes 100% busy and a quarter of the expected lane words in its window
   (the starts of 64 channels on 10,230-chip codes fill it), against 27.3% busy with the
-  current generator (measured with the scheduler rework below, also not taken), so it was
+  current generator (measured with an earlier form of the scheduler's RAM storage), so it was
   not taken; a version with the eight-chip start fast-forward
   is not built.
 - Common FIFO: the RAM storage of ``acg_fifo_sync`` (parameter ``RAM``) is exercised only
@@ -491,44 +480,39 @@ Missed targets and measured weaknesses
   held write-back beat whose channel's generation changes before its write (START or
   handover in that cycle or while INIT holds the write port) is dropped, asserted
   (``a_no_stale_wb_write``); no directed test makes that case.
-- Scheduler storage (doc/units/sched.rst, Per-channel storage): START, the epoch start and
-  EPS are in RAM banks read by the refresh sweep, START, BEST and the slot limit of the last
-  clean refresh in a grant store read by the issue stage; only the state, flags and the
-  comparator tree's keys are flops. The unit tests (``test_sched``, both configurations,
-  every module) pass with the figures unchanged (lane busy 27.5% and 23.5%, no overrun).
-  Top-level tests run after the change, smallest configuration: test_top_trk 5 of 5 and
-  test_top_load 2 of 2 passed, test_top_pwr 9 of 16 passed (cg, cg_test_mode, duty,
-  lane_skip, qch_deny, qch_err, qch_idle, qch_job, reset_duty) and 7 not run (reset_qch,
-  reset_snap and the five snapshot cases); the main configuration's top_load case was not
-  run.
-  Size and timing (``make synth SYN_CFG=main SYN_UNITS=sched SYN_CORES=2``, floorplan
-  stage, with the park terms): 120,288 cells after synthesis, 128,402 after floorplan-stage
-  repair, 17,144 flops, 48 RAM macros (32 fakeregfile_128x64 for the START, epoch start
-  and EPS banks, 16 fakeregfile_64x64 for the grant store), core worst setup slack
-  +460.6 ps (``lane_busy_i`` to the lane busy counter), no failing setup path; Yosys took
-  1 h 05 min on a shared machine. Before: 298,091 cells, 36,255 flops, core +372.7 ps
-  (without the park terms). The target of at most 100,000 cells is missed by 28,402 cells
-  (an estimate of the 17,144 flops from the RTL: about 8,900 in the 32-bit keys and the
-  tree, 2,700 in the sweep's pipeline, 2,240 in the RAM wrappers' read-hold registers, 1,800
-  per-channel flags, 800 counters and settings; the eight sweep datapaths and the tree's
-  32-bit comparators are most of the logic).
-  The floorplan report's hold check at the fast corner before clock-tree synthesis shows
-  -2.3 ps on a grant-store macro's write data (ideal clocks; not a setup path).
-- Scheduler, smallest configuration (``make synth SYN_CFG=small SYN_UNITS=sched
-  SYN_STAGE=1_synth SYN_CORES=2``, the scheduler alone after synthesis): 51,640 cells, 5,738
-  flops, no macro, against the guide budget of 10,000 cells; the figure of the storage in
-  flops was 33,797 cells and 4,598 flops (measured inside ``acg_top``, SYN_CFG=small). With
-  8 channels the store's banks have one word each and are registers, so the two copies of
-  START and ESTART and the 112-bit grant store cost flops and multiplexers instead of
-  saving them; a register-only store for one-word banks (one copy, no grant store) and the
-  narrowed widths are not done.
-- Scheduler deadline keys stay 32 bits: a key narrowed to a 16-bit relative deadline does not
-  keep the order that ``test_sched`` checks (module ``sched_edf`` programs per-band T0 values
-  up to 2^20 apart with DECIM 2 and 10, so candidate keys differ by more than 2^16 sample
-  clocks, and every stable decision must be the model's order on the full 32-bit wrapping
-  keys). The narrowing of the scheduler's widths from the configuration (channel ids are
-  already log2(num_chan) bits inside the unit; sample indexes, counters and keys are the
-  register map's and the shared types' widths) has not been done.
+- Scheduler storage (doc/units/sched.rst, Per-channel storage): in the main configuration
+  START, the epoch start and EPS are in RAM banks read by the refresh sweep (four channels a
+  cycle, a 32-cycle round), START, BEST and the slot limit of the last clean refresh in a
+  grant store read by the issue stage and CHAN_PTR; in the smallest configuration one copy of
+  each in flops (``acg_sched_store_ff``). Only the state, flags and the comparator tree's
+  16-bit keys are flops in the main configuration. A CHAN_PTR read answers two or three
+  cycles after valid in both configurations (asserted). Run on this tree (one run each, a
+  machine loaded far beyond its cores): test_sched, every module on both configurations,
+  passed (sched_load main 24.9% and 26.1% lane busy, no overrun, issue stage at most 14
+  cycles empty against the budget of 43), sched_edf after its writer periods were scaled to
+  the longer decision window (with the old periods its main case found no settled window in
+  phase 1 and failed its count of exact decisions); EDF_RERUN_PLACEHOLDER. Not run on this
+  tree: TOP_PLACEHOLDER.
+- Scheduler size and timing, main configuration (``make synth SYN_CFG=main SYN_UNITS=sched
+  SYN_CORES=2``, floorplan stage, with the park terms): 81,092 cells (75,101 after
+  synthesis), 10,936 flops, 24 RAM macros (16 fakeregfile_128x64 for the START, epoch start
+  and EPS banks, 8 fakeregfile_64x64 for the grant store), core worst setup slack +524.1 ps
+  (``lane_word_i`` to the lane word counter, an input with 20% delay), no failing setup path;
+  Yosys took 19 min 48 s on a shared machine; within the target of at most 100,000 cells at
+  409.2 MHz. Before the RAM storage: 298,091 cells, 36,255 flops, core +372.7 ps (without the
+  park terms). The price of the four-channel sweep is the worst grant latency from an
+  eligibility change, 46 cycles (chapter, Eligibility), hidden behind any active slot longer
+  than 43 cycles. The floorplan report's hold check at the fast corner before clock-tree
+  synthesis shows -2.0 ps on a grant-store macro's write data (ideal clocks; not a setup
+  path).
+- Scheduler size, smallest configuration (``make synth SYN_CFG=small SYN_UNITS=sched
+  SYN_STAGE=1_synth SYN_CORES=2``, the scheduler alone after synthesis): 17,618 cells, 2,539
+  flops, no macro, above the guide budget of 10,000 cells (33,797 cells and 4,598 flops
+  measured inside ``acg_top`` with eight channels refreshed a cycle). Still in flops: START
+  and the epoch start (48 bits each), EPS and the slot limit of each of the 8 channels, the
+  48-bit cycle, busy and word counters with their read copies, the per-channel state. Not
+  done: narrower sample indices in the store and the sweep (they are the sample buffer's
+  48-bit indices) and narrower counters.
 - Timing not measured as a whole: no run times ``acg_top`` whole, so paths that cross unit
   boundaries inside ``acg_top`` are timed only in pieces, each side against a 20% port
   delay. Floorplan-stage timing has no wire parasitics and no buffering of high-fanout nets

@@ -862,8 +862,8 @@
 #define ACG_SCHED_BASE 0x60000u
 
 #define ACG_SCHED_INFO                      0x000u /* RO */
-#define ACG_SCHED_INFO_RESET_MAIN           0x0009317Fu
-#define ACG_SCHED_INFO_RESET_SMALL          0x00053007u
+#define ACG_SCHED_INFO_RESET_MAIN           0x0009217Fu
+#define ACG_SCHED_INFO_RESET_SMALL          0x00050007u
 #define ACG_SCHED_INFO_CHAN_M1_SHIFT        0u
 #define ACG_SCHED_INFO_CHAN_M1_MASK         0x000000FFu
 #define ACG_SCHED_INFO_LANES_M1_SHIFT       8u

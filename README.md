@@ -79,9 +79,9 @@ CI time (`JOBS=2 bash .ci/run` on a clean clone, two workers; `.ci/run` prints i
 and CPU time at its end): 66.6 minutes, one run pinned to two cores (`taskset -c 0,1`, other
 test runs on the other six cores): lint and elab about 4 minutes, the build-only pass 27.4
 (the main whole-block model for top_trk_l5_e1 alone 17.7), the 289 cases 36.3; 125 CPU
-minutes. That run's tree had the scheduler storage rework that doc/known_issues.rst lists as
-not taken (its regs_header small case failed on it); the design's scheduler is the one before
-it. The 60-minute aim is missed by 6.6 minutes; the CI's limit is 120. Before the split of
+minutes. That run's tree had an earlier form of the scheduler's RAM storage, whose CHAN_PTR
+read did not answer in the smallest configuration (its regs_header small case failed on it).
+The 60-minute aim is missed by 6.6 minutes; the CI's limit is 120. Before the split of
 `make test` and `make test-long` the CI command took 37.3 minutes with 8 workers and 190 CPU
 minutes. C++ options, measured once each on a loaded machine (the smallest whole-block model
 with top_trk_l1ca, build and run CPU seconds): `-O1` 342 and 153, `-Os` 593 and 174, `-O2` 698
@@ -187,7 +187,7 @@ test_top_trk's L5/E1 records) only in `make test-long`. Targets are the requirem
 | acquisition and snapshot read rate while the lanes stream, writer one word per 8 cycles | guaranteed share, 0.051 / 0.0034 (sbuf chapter) | 0.828 and 0.827 / 0.002 and 0.002 | test_sbuf |
 | idle cycles between back-to-back streams of a read port (next command offered early, streams of 8 words or more) | 0 | 0 / 0 | test_sbuf |
 | idle cycles the lane adds between back-to-back slots (16 to 48 words) | 0 | 0 / 0 | test_lane, test_lane_short_slots |
-| lane busy, 64 channels at 20.46 Msps + 64 at 4.092 Msps (0.1 ms epochs, scheduler with lane models) | at most 50% | 27.5% and 23.5% / - | test_sched |
+| lane busy, 64 channels at 20.46 Msps + 64 at 4.092 Msps (0.1 ms epochs, scheduler with lane models) | at most 50% | 24.9% and 26.1% / - | test_sched (sched_load) |
 | epoch close to NCO write-back, all channels closing at once | at most 1,500 cycles | 1,186 / 225 | test_trk |
 | loop engine initiation interval, latency | at most 8, under 300 cycles | 8, 169 / 8, 168 | test_trk |
 | context load with both lanes and host traffic | at most 26 cycles | 22 / 16 | test_chan_traffic |
@@ -237,7 +237,7 @@ capture; the clock-gate enable is a clock-gating setup check of the ICG cell.
 | its code generator (lane) | 65,673 | 3,591 | 0 | core +555 |
 | code RAM (code_ram) | 930 | 170 | 4 | core +1,323 |
 | channel unit with the propagation datapath (chan; after the write-back register and the per-source host read check; before: 130,451 cells, 11,890 flops, core -547) | 133,060 | 12,033 | 50 | core +404 |
-| scheduler with the park terms, START, epoch start and EPS in RAM banks, grant store (sched; before: 298,091 cells, 36,255 flops, core +373) | 128,402 | 17,144 | 48 | core +461 |
+| scheduler with the park terms, START, epoch start and EPS in RAM banks, grant store, 16-bit deadline keys, four channels refreshed a cycle (sched; before: 298,091 cells, 36,255 flops, core +373) | 81,092 | 10,936 | 24 | core +524 |
 | loop engine (trk) | 125,063 | 18,075 | 94 | core +421 |
 | lock unit (lock; after the storage and sharing changes below; before: 98,710 cells, 12,904 flops, 13 macros, core +708) | 76,009 | 10,391 | 11 | core +784 |
 | job queue (jobq) | 11,225 | 2,064 | 2 | core +1,140 |
@@ -280,7 +280,7 @@ after synthesis, per-unit cells from the Yosys statistics), after these changes:
 | front end | 47,395 | 5,697 | 3 |
 | code generator | 43,160 | 2,925 | 0 |
 | channel unit | 41,997 | 5,352 | 4 |
-| scheduler (before the storage in RAM banks; in this configuration its banks are registers: see doc/known_issues.rst) | 33,797 | 4,598 | 0 |
+| scheduler (measured in this run; now 17,618 cells, 2,539 flops in `make synth SYN_CFG=small SYN_UNITS=sched SYN_STAGE=1_synth`, the scheduler alone: see doc/known_issues.rst) | 33,797 | 4,598 | 0 |
 | lane | 33,406 | 4,380 | 0 |
 | job queue | 17,780 | 3,809 | 0 |
 | sample buffer | 10,386 | 1,669 | 1 |
