@@ -486,13 +486,21 @@ Missed targets and measured weaknesses
   grant store read by the issue stage and CHAN_PTR; in the smallest configuration one copy of
   each in flops (``acg_sched_store_ff``). Only the state, flags and the comparator tree's
   16-bit keys are flops in the main configuration. A CHAN_PTR read answers two or three
-  cycles after valid in both configurations (asserted). Run on this tree (one run each, a
+  cycles after valid in both configurations (asserted). Run on this tree (one run each, on a
   machine loaded far beyond its cores): test_sched, every module on both configurations,
   passed (sched_load main 24.9% and 26.1% lane busy, no overrun, issue stage at most 14
-  cycles empty against the budget of 43), sched_edf after its writer periods were scaled to
-  the longer decision window (with the old periods its main case found no settled window in
-  phase 1 and failed its count of exact decisions); EDF_RERUN_PLACEHOLDER. Not run on this
-  tree: TOP_PLACEHOLDER.
+  cycles empty against the budget of 43; sched_edf after its writer periods were scaled to
+  the longer decision window: with the old periods its main case found no settled window in
+  phase 1 and failed its count of exact decisions); test_pwr passed on both configurations;
+  test_regs smallest configuration: 8 of 9 cases passed, regs_header failed on the register
+  header's SCHED_INFO reset value, which now carries the refresh width of each
+  configuration (header corrected), and passed when run again (its CHAN_PTR reads answer).
+  Top level, smallest configuration: test_top_load 2 of 2 passed (3.26% lane busy, epoch
+  close to write-back 159 cycles), test_top_trk 5 of 5 passed, test_top_ho 4 of 4 passed. Not
+  run on this tree: test_top_pwr (smallest configuration) and top_load main: the main whole-block model's
+  build had not finished after 55 minutes on the loaded machine and was stopped, so the
+  main-configuration top-level load and handover figures of README are those of the earlier
+  scheduler.
 - Scheduler size and timing, main configuration (``make synth SYN_CFG=main SYN_UNITS=sched
   SYN_CORES=2``, floorplan stage, with the park terms): 81,092 cells (75,101 after
   synthesis), 10,936 flops, 24 RAM macros (16 fakeregfile_128x64 for the START, epoch start
