@@ -13,9 +13,12 @@ counts the lanes' busy cycles for the throughput measurement. It runs on the cor
 Function
 --------
 
-* Per channel: scheduling state, band, generation, start sample index (read pointer),
-  estimated next boundary sample index and its deadline key.
-* Eligibility, refreshed for ``E = 8`` channels a cycle from the writer status of the bands.
+* Per channel: scheduling state, band, generation and deadline key in flops; start sample
+  index (read pointer), epoch start and EPOCH_SAMPLES (the estimated next boundary is their
+  sum) in RAM banks read by the refresh sweep (Per-channel storage below).
+* Eligibility, refreshed for E channels a cycle from the writer status of the bands (``E =
+  NCH / 32`` from 32 channels up, else 1: main 4 channels a cycle, smallest 1; every channel
+  once a refresh round of ``NCH / E`` cycles, main 32, smallest 8).
 * Earliest-deadline-first selection by a pipelined comparator tree over the per-channel
   deadline keys of the eligible channels; never a sequential search.
 * One slot ahead per lane: a lane's next grant is decided while its active slot runs.
@@ -31,8 +34,11 @@ Modules
 ================== ==============================================================================
 Module             Function
 ================== ==============================================================================
-acg_sched          top: per-channel registers, state machine, instances
-acg_sched_elig     eligibility refresh: 8 channels a cycle, two-stage 48-bit compares
+acg_sched          top: per-channel flags, state machine, instances
+acg_sched_store    per-channel storage in RAM banks: START, epoch start and EPS, grant store
+acg_sched_store_ff per-channel storage in flops, one copy (refresh rounds of 8 groups or less)
+acg_sched_bank     one storage bank: acg_ram_1r1w padded to a macro, or a register (one word)
+acg_sched_elig     eligibility refresh sweep: E channels a cycle read from the store
 acg_sched_tree     EDF comparator tree: log2(num_chan) levels, one level per register stage
 acg_sched_issue    per-lane next-grant registers, recheck, slot length, overrun slot
 acg_sched_regs     registers and counters
@@ -81,10 +87,11 @@ reg_req_i           in   req_t                          register port
 reg_rsp_o           out  rsp_t
 =================== ==== ============================== ==============================================
 
-Per-channel registers
----------------------
+Per-channel storage
+-------------------
 
-Flops (main: 128 channels x 160 bits):
+Flops per channel (main: 128 channels x 37 bits): the state and the flags that the
+comparator tree, the issue stage and the power control read every cycle.
 
 ======== ===== ====================================================================
 Field    Bits  Meaning
@@ -92,24 +99,62 @@ Field    Bits  Meaning
 ST       3     OFF, READY, ACTIVE, WB_WAIT, STOPPING, STOPPED
 GEN      4     generation (from the start event)
 BAND     2     band
-START    48    first sample not yet processed (the channel's read pointer)
-BEST     48    estimated boundary sample index of the open epoch
-EPS      24    EPOCH_SAMPLES (from start and configuration events)
-KEY      32    deadline key
+KEY      16    deadline key (comparator tree leaf; Deadline key below)
 ELIG     1     eligibility (refreshed)
 OVR      1     the channel is behind the overrun limit (refreshed)
+LEAF     2     tree leaf stage: candidate and overrun flags
+flags    8     slot open, write-back outstanding, OPEN (park), dirty (refresh), current copy
+               of START and of ESTART (below), started since reset
 ======== ===== ====================================================================
+
+RAM (``acg_sched_store``, main configuration): channel ``c = E g + e`` is word g of bank e,
+so that the sweep reads the E channels of group g in one cycle (main: 4 banks of 32 words in
+RAM macros). A refresh round of at most 8 groups (smallest configuration: 8 groups of one
+channel) keeps the storage in flops instead (``acg_sched_store_ff``, below), so that the
+smallest configuration spends none of its RAM instances on the scheduler.
+
+======== ===== ====================================================================
+Field    Bits  Meaning
+======== ===== ====================================================================
+START    48    first sample not yet processed (the channel's read pointer)
+ESTART   48    first sample of the open epoch; BEST = ESTART + EPS is the estimated
+               boundary sample index of the open epoch
+EPS      24    EPOCH_SAMPLES (from start and configuration events)
+GS       112   grant store: START, BEST and the slot limit of the channel's last clean
+               refresh (written by the sweep, read by the issue stage and CHAN_PTR)
+======== ===== ====================================================================
+
+START and ESTART are written by slot ends (two lanes) and by channel events in the same
+cycle; each bank of a RAM has one write port, so each has two copies: SD and ED written by
+slot ends, SE written by events (START and ESTART are equal after an event), with a flag per
+channel telling which copy is current. Slot ends of the two lanes in the same bank in the same
+cycle: lane 1's write is made one cycle later (a lane's slot ends are at least two cycles
+apart, asserted, so the deferred write never meets another), and the channel counts as
+changed in that cycle too. EPS is written by events only. The main configuration's banks are
+padded in depth to the smallest power of two above 4,096 bits (128 words for the 48-bit
+copies, 256 for EPS, 64 for the grant store), so that the RAM wrapper maps them onto
+fakeregfile macros; the words above 32 are never addressed.
+
+Flop store (``acg_sched_store_ff``, smallest configuration): one register each for START,
+ESTART and EPS per channel, written by slot ends and events in the same cycle (the event last,
+as in the state machine), so there are no copies, no copy flags and no deferred write; of the
+grant store only the slot limit is kept (LIMW bits a channel, written by the sweep's clean
+refreshes). The sweep's group is registered and the data are the registers, so a write in the
+cycle after the read shows; that channel was changed and the sweep discards its refresh. An
+issue or CHAN_PTR read registers the channel's START, BEST = ESTART + EPS and limit in its
+read cycle. For the issue stage these are the values of the channel's last clean refresh
+(ELIG or OVR is set, so the channel has not changed since); CHAN_PTR shows the current START
+and BEST (within one cycle of the last change, instead of up to one round after it).
 
 State transitions:
 
 =================== ============================= =========================================
 From                Event                         To
 =================== ============================= =========================================
-any                 CHEV_START                    READY: START = start, BEST = start + EPS
+any                 CHEV_START                    READY: START = ESTART = start
 READY               grant decided                 ACTIVE
 ACTIVE              slot end, not closed          READY: START = next_sidx
-ACTIVE              slot end, closed              WB_WAIT: START = next_sidx,
-                                                  BEST = next_sidx + EPS
+ACTIVE              slot end, closed              WB_WAIT: START = ESTART = next_sidx
 ACTIVE              slot end, overrun             STOPPED (overrun event)
 WB_WAIT             NCO write-back, same GEN      READY
 READY, STOPPED      CHEV_STOP                     OFF
@@ -127,23 +172,44 @@ Deadline key
 The deadline of a channel is the sample-clock time at which its epoch's boundary sample
 arrives. With per-band DECIM (sample-clock cycles per band sample) and T0 (sample-clock time of
 band sample index 0, low 32 bits), written by software from the sample-buffer's TMAP and
-segment registers:
+segment registers, the deadline and the 16-bit key are:
 
 ::
 
-    KEY = (BEST[31:0] * DECIM[band] + T0[band]) mod 2^32
+    T   = (BEST[31:0] * DECIM[band] + T0[band]) mod 2^32      # deadline, sample-clock cycles
+    KEY = (T >> 8) mod 2^16                                   # units of 256 cycles
 
-KEY is recomputed when BEST changes. Keys are compared as ``signed_32(KEY_a - KEY_b) < 0``
-(a is earlier), valid while all compared deadlines lie within 2^31 sample-clock cycles (26 s)
-of each other, which holds for running channels (their boundaries are within a buffer depth
-of their writer). With the reset values DECIM = 1 and T0 = 0 the order is exact within a band
-and approximate across bands.
+with BEST = ESTART + EPS; the refresh forms ``BEST * DECIM`` as ``ESTART * DECIM + EPS *
+DECIM`` so that no add precedes the multiply in one stage, and keeps only the 24 low bits of
+each term (the bits above bit 23 of T never reach KEY). The comparator tree orders two
+channels by their relative deadline ``D = signed_16(KEY_a - KEY_b)``: a is earlier when D < 0;
+equal keys (deadlines in the same 256-cycle unit) go to the lower channel index. Only the
+keys and the candidate flags are flops in the tree (16 bits a channel and a node).
+
+Why 16 bits in units of 256 sample-clock cycles (3.13 us at 81.84 MHz) are enough: the order
+is exact while all compared deadlines lie within 2^15 units, 8,388,608 sample-clock cycles
+(102.5 ms), of each other. A running channel's boundary lies between one buffer depth behind
+its band's writer (further behind, the channel is stopped as overrun) and one epoch ahead of
+it. The longest buffer span is that of the slowest band: with the front end's largest
+decimation of 32 (2.5575 Msps) the main configuration's 65,536 samples span 25.6 ms and the
+smallest configuration's 16,384 samples 6.4 ms, which leaves more than 76 ms for the epoch
+(the configurations' epochs are 1 ms for GPS L1 C/A, GPS L5 and Galileo E5a, 4 ms for
+Galileo E1). The resolution is far below the margins the order protects: at most 1,280 core
+cycles (about one slot of 1,024 words) between two channels whose deadlines fall in one unit,
+against a buffer span of 3.2 ms at 20.46 Msps.
+
+At the bound: deadlines 2^15 units or more apart (only with epochs or T0 offsets beyond the
+ranges above) compare the wrong way round, so the later channel is granted first while it is
+eligible. Eligibility, slot length, overrun and the OVR priority do not depend on the key, so
+a wrong order never feeds a stale sample and never grants more than is written; it costs only
+the EDF order of those channels. With the reset values DECIM = 1 and T0 = 0 the order is exact
+within a band (to 256 samples) and approximate across bands.
 
 Eligibility
 -----------
 
-Refreshed for channels ``c = 8 i .. 8 i + 7`` in the cycles i = 0, 1, ... (round robin, all
-channels every ``NCH / 8`` cycles; the smallest configuration refreshes all 8 each cycle), from
+Refreshed for channels ``c = E i .. E i + E - 1`` in the cycles i = 0, 1, ... (round robin,
+all channels every ``NCH / E`` cycles: 32 in the main configuration, 8 in the smallest), from
 the band's write index W (``wstat_i[BAND].wr_sidx``):
 
 ::
@@ -153,16 +219,36 @@ the band's write index W (``wstat_i[BAND].wr_sidx``):
     OVR    = avail > 8 * (N - OVR_MARGIN)              # too far behind the writer
     ELIG   = (ST == READY) and not OVR and (avail >= 8 * SLOT_MIN or bnd_in)
 
-A refreshed value is at most 16 cycles old (main). W only grows, so a stale ELIG or OVR is
-conservative for the data condition: a channel can become eligible up to 16 cycles late,
-never early; the state condition is checked live at the decision (below).
+The sweep reads START, ESTART and EPS from the store in its first stage (the read of group
+g is issued with the group pointer, the data arrive in the next cycle), so the refresh is as
+old as with registers: a refreshed value is at most one round old (main 32, smallest 8
+cycles), plus one cycle for a deferred slot-end write. W only grows, so a stale ELIG or OVR
+is conservative for the data condition: a channel can become eligible up to one round late,
+never early; the state
+condition is checked live at the decision (below). A change of the channel (slot end,
+write-back, decision, event, deferred write) clears ELIG and OVR in that cycle and discards
+every refresh of the channel launched before it, so ELIG, KEY and the grant-store entry of a
+channel are always those of its current START, ESTART and EPS: a stale stored value never
+meets a set ELIG. KEY changes only with BEST, DECIM or T0; after a DECIM or T0 write the keys
+follow within one refresh round (main 32 cycles), during which the order across bands may use the
+old values, as the chapter allows for any refresh age.
+
+Worst grant latency, from the cycle a channel's eligibility condition becomes true (writer,
+slot end or write-back) to the grant offered: the entry register (1) and a deferred write (1),
+the wait for its group's sweep slot (NCH / E: main 32, smallest 8), the three refresh
+stages (3), the tree (log2(NCH) + 1: main 8, smallest 4) and the issue cycle (1): 46 cycles
+in the main configuration, 18 in the smallest, when an issue stage is empty; otherwise the
+lane's active slot hides it. The round of 32 cycles keeps the main configuration's sweep at
+four datapaths (their subtracts, compares and key products are a large part of the
+scheduler's logic) at the price of 16 cycles of refresh age against 8 channels a cycle.
 
 Selection and grant
 -------------------
 
 The EDF tree takes the keys of the channels with ``ELIG and ST == READY``, and of the OVR
 channels in READY, and returns the winner: an OVR channel before any channel that is not OVR,
-then the earliest key in wrapping order, then the lowest index among equal keys (so among
+then the earliest key by the relative deadline (Deadline key), then the lowest index among
+equal keys (so among
 several overrun channels the one whose deadline passed first is stopped first). One tree level per register stage: 7 levels for 128 channels, latency 9 cycles
 from the eligibility registers.
 
@@ -182,8 +268,14 @@ cycles fails the check and is skipped. Slot length at the decision:
     words = min(SLOT_MAX, wa, bnd_in ? max(wb, 1) : SLOT_MAX)
     kind  = OVR ? SLOT_OVERRUN : SLOT_NORMAL
 
-using values computed in the last refresh of c (avail and bnd_in are at most 16 cycles old,
-so ``words`` never exceeds what is written). If BEST < START (an estimate below the read
+using values computed in the last refresh of c (avail and bnd_in are at most one refresh round old,
+so ``words`` never exceeds what is written). The refresh writes the slot limit
+``min(wa, bnd_in ? max(wb, 1) : no bound)`` with START and BEST to the grant store; the
+decision reads the store entry of c in its cycle and the grant, offered in the next cycle,
+takes START and ``min(SLOT_MAX, limit)`` from it (the tree has one result a cycle, so one
+read a cycle suffices). A sweep write to the entry being read in the same cycle is dropped:
+the entry keeps the previous clean refresh, which is the current one since ELIG is still
+set. If BEST < START (an estimate below the read
 pointer), wb is taken as SLOT_MAX. Lanes whose issue stages are both empty are served in
 round-robin order.
 
@@ -217,8 +309,8 @@ not used then). A channel whose band writer stops in the middle of an epoch keep
 ``parked_o`` low.
 
 CHEV_PROP (power chapter, propagation across an idle gap): for a channel of the event's
-generation that is not OFF or STOPPED, START = ``start`` and BEST = ``start +
-epoch_samples``, ELIG and OVR cleared as for every event. The new START is usually ahead of
+generation that is not OFF or STOPPED, START = ESTART = ``start`` (BEST = ``start +
+epoch_samples``), ELIG and OVR cleared as for every event. The new START is usually ahead of
 the writer (the channel is not eligible until its samples are written).
 
 Registers
@@ -230,7 +322,8 @@ Base 0x60000. Offsets not listed answer err = 1.
 Offset Name           Type Reset       Fields
 ====== ============== ==== =========== =============================================================
 0x000  SCHED_INFO     RO   see fields  [7:0] num_chan - 1, [9:8] num_lanes - 1, [15:12] refresh
-                                       width log2 (3), [23:16] tree latency (9)
+                                       width log2 (main 2, smallest 0), [23:16] tree latency (main 9,
+                                       smallest 5)
 0x004  SLOT_MIN       RW   0x0000_0100 [15:0] minimum words waiting before a slot (1 .. 65535)
 0x008  SLOT_MAX       RW   0x0000_0400 [15:0] largest slot in words (1 .. 65535)
 0x00C  OVR_MARGIN     RW   0x0000_0040 [15:0] words kept clear of the overwrite point
@@ -252,10 +345,20 @@ Offset Name           Type Reset       Fields
 0x100  CHAN_ST c      RO   0           at 0x100 + 4 c: [2:0] ST, [6:3] GEN, [8:7] BAND, [9] ELIG,
                                        [10] OVR
 0x400  CHAN_PTR c     RO   0           at 0x400 + 0x10 c: START [31:0], START [47:32], BEST
-                                       [31:0], BEST [47:32] (four words)
+                                       [31:0], BEST [47:32] (four words, from the grant
+                                       store: as of the channel's last clean refresh, at
+                                       most 35 cycles after its last change in the main
+                                       configuration; the current values in the smallest;
+                                       0 for a channel never started)
 ====== ============== ==== =========== =============================================================
 
-A CYCLE_LO read copies all 48-bit counters at once, so the lane busy fraction BUSY / CYCLE is
+A CHAN_PTR read answers (ready) two or three cycles after valid, in both configurations
+(asserted, ``a_ptr_rd_bound``): the grant store is read first, in the read's first cycle
+unless the issue stage reads it in that cycle; then in the next cycle, in which the issue
+stage takes no decision (the tree result of that cycle is skipped like a stale one, and the
+next cycle's result is taken). A sweep write to the entry in the read cycle does not delay
+the read: the written value is forwarded to the answer. The issue stage can lose at most one
+decision cycle per CHAN_PTR read. A CYCLE_LO read copies all 48-bit counters at once, so the lane busy fraction BUSY / CYCLE is
 consistent (the lane busy fraction is BUSY / CYCLE). A write of SLOT_MIN or SLOT_MAX takes effect at the next decision.
 
 Proposed shared types
@@ -277,8 +380,9 @@ Throughput and latency budget
 
 * Decision rate: one grant decision per cycle per lane at most; a lane needs one per slot
   (at least 16 cycles apart except at epoch ends), and decisions are made one slot ahead, so
-  the decision latency (refresh 16 + tree 9 + issue 2 cycles) is hidden behind the active
-  slot whenever that slot lasts longer than 27 cycles.
+  the decision latency (refresh round 32 + tree 9 + issue 2 cycles in the main
+  configuration, 8 + 5 + 2 in the smallest) is hidden behind the active slot whenever that
+  slot lasts longer than 43 cycles (main; 15 smallest).
 * Lane busy at the target load: 25.5% per lane worst case (computation in the lane
   chapter), against at most 50%. SLOT_MIN = 256 bounds the number of slots per epoch; a
   smaller SLOT_MIN raises the restart overhead (about 10 cycles per slot).
@@ -294,7 +398,7 @@ Assertions
 Grant valid held with stable payload until ready; at most one issue stage holds a given
 channel; a channel in ACTIVE is in exactly one lane's active or next slot; tree output
 channel eligible when it was sampled; words of a NORMAL grant at least 1 and not above the
-words available; refresh index covers every channel every ``NCH / 8`` cycles; counters never
+words available; refresh index covers every channel every ``NCH / E`` cycles; counters never
 decrease between clears.
 
 Cover points
@@ -322,7 +426,9 @@ Status
 ------
 
 Built (``rtl/sched``), wired into ``acg_top`` and tested by ``test_sched`` against the
-reference model; failing checks are listed in the known issues.
+reference model (both configurations, every module, with the storage above); failing checks
+are listed in the known issues. Size and timing: README, Synthesis (scheduler row, ``make
+synth SYN_CFG=main SYN_UNITS=sched``) and doc/known_issues.rst.
 
 Clarifications
 --------------
@@ -338,13 +444,16 @@ Readings chosen where the text above leaves a choice:
   writer (avail < 0) is neither eligible nor overrun.
 * KEY is recomputed at every refresh (not only when BEST changes), so DECIM and T0 writes take
   effect within one refresh round.
-* Tree latency: a leaf register stage and one register stage per level (main 1 + 7, smallest
-  1 + 3 cycles), plus one issue cycle: SCHED_INFO reports 9 (main) and 5 (smallest).
+* Tree latency: a leaf register stage (the candidate flags; the keys are the refresh's key
+  registers) and one register stage per level (main 1 + 7, smallest 1 + 3 cycles), plus one
+  issue cycle: SCHED_INFO reports 9 (main) and 5 (smallest). A node of level k holds the k
+  low bits of its winner's index.
 * The tree has one result a cycle, so at most one decision is made a cycle. The issue stage
   checks the live state (READY) and the live ELIG or OVR of the result.
 * An OVERRUN grant carries ``words = 0``. SLOT_MAX = 0 acts as 1.
-* CHEV_EPS re-anchors BEST = START + EPS (the event arrives during the epoch's first slot, when
-  START is the epoch start).
+* CHEV_EPS re-anchors BEST = ESTART + EPS: the new EPOCH_SAMPLES applies to the open epoch
+  counted from its first sample (the event arrives during the epoch's first slot, when START
+  is the epoch start, so this is START + EPS as well).
 * STOPPING keeps two flags, slot open and write-back outstanding; a closed or overrun slot end
   in STOPPING waits for the write-back (the loop engine sends one with ``no_update`` for an
   overrun close).
