@@ -12,7 +12,7 @@ SV_FILES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 JOBS     ?= $(shell nproc)
 
 .PHONY: all lint lint-verilator lint-slang lint-format test test-long perf elab synth pnr formal \
-        clean
+        mutants clean
 
 all: lint elab test
 
@@ -170,6 +170,16 @@ formal:
 	done; \
 	echo "formal: $(words $(FORMAL_SBY)) proofs, $$(( $$(date +%s) - t0 )) s"; \
 	exit $$fail
+
+# Mutation run: the deliberate one-line RTL faults of dv/mutants/mutants.tsv, each written into
+# a copy of rtl/ and dv/ (build/mutants/<id>) and run against its test in its configuration,
+# after that test has passed on the unmutated tree. One line per mutant (KILLED, SURVIVED,
+# WAIVED or ERROR) and the totals; fails on a survivor, an error (old text not found, a build
+# error, a wall-clock time-out), a failing unmutated test or more than two waivers. MUT_JOBS:
+# mutants at a time (default 2); MUT_IDS: a comma-separated list of ids; MUT_TIMEOUT: seconds a
+# mutant (default 3600). Logs in build/mutants/logs.
+mutants:
+	$(PYTHON) dv/mutants/acg_mutants.py run
 
 clean:
 	rm -rf build

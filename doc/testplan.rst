@@ -53,8 +53,8 @@ coverage     90% of lines and branches, every exclusion with a reason, every cov
 formal       SymbiYosys proofs of arbiters, FIFOs, the register bridge, the DMA     built
              ordering rule and the channel ownership arbiter (list below), each
              property also as concurrent SVA run in Verilator
-mutants      30 one-line RTL faults drawn with shuf across the units, half in       not yet
-             control logic, one table (old text, new text, catching test)           built
+mutants      30 one-line RTL faults drawn with shuf across the units, half in       built
+             control logic, one table (old text, new text, catching test)
 ============ ====================================================================== ===========
 
 Unit tests
@@ -600,6 +600,7 @@ Built (files exist): test_cc, test_fe, test_sbuf, test_dma, test_codegen, test_l
 test_lane_short_slots), test_chan (with test_chan_traffic), test_sched (with
 test_sched_regs), test_trk, test_lock, test_acq, test_jobq, test_regs, test_top_smp,
 test_top_trk, test_top_load, test_top_ho, test_top_pwr, perf_top_load (make perf), the
-formal proofs (make formal). Not yet built: the coverage and mutant targets; the top-level
-acquisition and handover tests are listed in the known-issues list with their state. The
-pass or fail state of each built test is in the CI log and the known issues list.
+formal proofs (make formal), the mutation run (make mutants). Not yet built: the coverage
+target; the top-level acquisition and handover tests are listed in the known-issues list
+with their state. The pass or fail state of each built test is in the CI log and the known
+issues list.
