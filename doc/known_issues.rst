@@ -60,7 +60,7 @@ Features not yet built
   the others); the record functions run on records of the reference model (test_sw_records;
   snapshot records are encoded by the test from the formats chapter, the model has no
   snapshot producer), not yet on records the RTL wrote into a ring.
-- Coverage and mutants targets are not built.
+- The coverage target is not built.
 - make formal: the DMA ring's ordering proofs are bounded (bmc depth 15 from reset, 10 with
   software WR_IDX writes), not unbounded (abc pdr does not close within the time limit), on
   a 4 KiB ring; it takes the
@@ -114,6 +114,29 @@ Failing tests
 
 Missed targets and measured weaknesses
 --------------------------------------
+
+- make mutants has not completed a run. Three partial runs on the shared 8-core machine
+  under a load of 30 to 80 (MUT_JOBS=2; a unit model took up to 14 minutes to build there,
+  the smallest whole-block model over 50 without finishing), the first and last stopped for
+  time: every unmutated case run passed (22 distinct cases); 28 rows ran. Killed (19): m01,
+  m04, m05, m06, m08, m09, m10, m12, m14, m15, m16, m17, m18, m19, m22, m24, m26, m28, m29
+  (each by a model check or an assertion, its message in the run's line; m06 and m09 with
+  the cases the table names now). Waived (2): m02, m03. Survived, no test written yet (6):
+  m11 (C/N0 takes the PLL's I arm for Q), m13 (the loop engine's profile-commit forwarding
+  dropped), m20 (JQ_STATUS reserved bits read as ones), m23 (C/N0 bit alignment inverted),
+  m25 (quiesce seen during a park not recorded), m27 (the unpacker's index not cleared when
+  stopped). Error (1): m21, whose new text did not build (a width warning); its new text is
+  corrected (the same fault, sized) and not yet run. Not run: m07 (register decode, on the
+  whole-block model) and m30 (snapshot header block count). The target fails until every
+  row has run and the six survivors have tests.
+- make mutants, m06 (scheduler, closed-slot branch) survived sched_wrap, which checks the
+  overrun branch beside the drawn line; the row names sched_edf, which kills it.
+- make mutants, m09 (acquisition code feeder: a start is ignored unless the feeder is idle)
+  survived codegen_mem, whose testbench does not contain the feeder (it is instantiated only
+  in acg_acq_code); the row names acq_ca, which kills it.
+- make mutants, m02 and m03 are waived as equivalent at the boundary of the unit that reads
+  the mutated register (the reasons are in dv/mutants/mutants.tsv); neither equivalence is
+  proved by eqy or mcy, and no eqy set-up exists in the repository.
 
 - Scheduler storage in RAM (main configuration 298,091 -> 128,402 cells, 17,144 flops, 48
   macros, core +460.6 ps in ``make synth SYN_CFG=main SYN_UNITS=sched SYN_CORES=2`` with the

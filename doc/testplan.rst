@@ -593,6 +593,42 @@ takes them as the model above); the DMA as a whole (four rings, staging, AW and 
 The lane's close credit counter and the DMA's outstanding-burst counters other than the
 ring's own are not in a proof.
 
+Mutants
+-------
+
+``make mutants`` (``dv/mutants/acg_mutants.py run``) runs the deliberate test bugs of
+``dv/mutants/mutants.tsv``: 30 one-line RTL faults, each written into a copy of ``rtl/`` and
+``dv/`` under ``build/mutants/<id>`` (never into the product) and run against the pytest case
+of its row in the smallest configuration, which has every drawn line. The case is first run
+on the unmutated tree and must pass. A mutant is killed when its case fails (an assertion, a
+scoreboard check or the testbench's cycle watchdog); it is an error, not a kill, when its old
+text is not found, its model does not build or the run passes the wall-clock limit
+(``MUT_TIMEOUT``, 3,600 s). The target fails on a survivor, an error, a failing unmutated case
+or more than two waivers; it prints one line a mutant and the totals. ``MUT_JOBS`` mutants
+run at a time (default 2).
+
+The draw (``acg_mutants.py draw``, at the commit recorded in the table): the candidate lines
+are the module-body lines of ``rtl/<unit>/*.sv`` (every unit folder but ``common`` and
+``top``; packages left out) that assign or decide, without comments, declarations,
+elaboration checks, generate conditions, the reset test or assertions: 3,545 control lines
+(naming a handshake, state, counter, pointer, enable or flag, or a next-state assignment) and
+4,786 datapath lines in 110 files. Each list is shuffled once by ``shuf`` with a fixed random
+source (seed ``acg-mutants``), and the first 15 lines of each are taken in order, at most two
+of a kind per unit. No drawn line was passed over. The faults are the usual operators:
+inverted or constant conditions, a relational or arithmetic operator replaced, a term
+dropped, an operand replaced, an off-by-one.
+
+Each row names the case most related to its line. Two rows name a second case: m06's line is
+the scheduler's closed-slot branch, which sched_wrap (the overrun branch beside it) lets
+survive and sched_edf kills; m09's line is in the acquisition code feeder, which the codegen
+testbench of its first case (codegen_mem, survived) does not contain, so it names acq_ca.
+Waived (two, the
+limit): m02 and m03, each equivalent at the boundary of the unit that reads the mutated
+register, with the reason in the table; neither is proved by eqy.
+
+Measured: ``make mutants`` has not completed a run; the rows run so far and their results
+are in doc/known_issues.rst.
+
 Status
 ------
 

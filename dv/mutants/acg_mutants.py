@@ -223,7 +223,8 @@ def run_pytest(tree, args, log, timeout, build_only):
     env.pop("ACG_BUILD_ONLY", None)
     if build_only:
         env["ACG_BUILD_ONLY"] = "1"
-    cmd = [sys.executable, "-m", "pytest", "-p", "no:cacheprovider", "-q", "-n", "0"] + ([] if build_only else ["-x"]) + args
+    cmd = [sys.executable, "-m", "pytest", "-p", "no:cacheprovider", "-q", "-n", "0"]
+    cmd += ([] if build_only else ["-x"]) + args
     with open(log, "a") as fh:
         fh.write(f"$ {' '.join(cmd)}  (in {tree}, build_only={build_only})\n")
         fh.flush()

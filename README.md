@@ -124,6 +124,15 @@ Only `make test-full` runs (not CI):
   shared 8-core machine), 240 s of it the register bridge; 768 s with a unit test running
   beside it.
 
+- `make mutants`: the deliberate one-line RTL faults of `dv/mutants/mutants.tsv` (30 lines
+  drawn once with `shuf` across the units, 15 control and 15 datapath), each applied to a
+  copy of `rtl/` and `dv/` under `build/mutants/<id>` and run against its test in the
+  smallest configuration after that test has passed unmutated; killed, survived, waived (at
+  most two, each with its reason in the table) or error (old text not found, build error,
+  wall-clock time-out), one line a mutant and the totals. `MUT_JOBS` mutants at a time
+  (default 2). Draw, faults and the state of the last run: doc/testplan.rst, "Mutants", and
+  doc/known_issues.rst.
+
 ## Status and measured results
 
 Built, wired into `acg_top` and tested (unit tests against the reference model, top-level
