@@ -415,28 +415,43 @@ Missed targets and measured weaknesses
   four record ports are never back-pressured and can present four beats in one cycle, which
   one shared RAM write port cannot take. The read queues and crossings (common FIFOs, 6,192
   flops) stay in flops.
-- Code generator, smallest configuration: not reduced. ``make synth SYN_CFG=small`` (``acg_top``
-  whole) gave 43,160 cells and 2,925 flops, no macro; a generic Yosys synthesis of
-  ``acg_codegen`` alone (``synth``, smallest configuration, no technology mapping) gives
-  34,329 cells and 2,932 flops, of which per context bank (two banks) the dual LFSR with its
-  multi-step advance and fast-forward 7,046 cells (324 flops), the code NCO 3,748 (200) and
-  the memory reader 2,508 (227), and the finger combiner 2,432. The generator holds no array:
-  its cells are the logic of two complete banks, since the next bank prepares (LFSR
-  fast-forward, NCO start, memory prefill) while the active one runs, and both compute C0 so
-  that ``swap_i`` only selects results. Sharing that logic between the banks (one bank with
-  the advance logic and a register-only next bank, or one LFSR per generator and a memory
-  reader per bank) changes the preparation schedule and the swap path and has not been done.
-  The struct ports of the ``acg_code*`` modules are type parameters now (no logic change).
-  A rework that shared one code NCO and one LFSR advance between the banks (generic Yosys,
-  smallest configuration, 34,329 -> 21,032 cells; main lane synthesis 65,673 -> 52,810 cells
-  with +2.9 ps core slack) was built and passed test_codegen, test_lane and test_top_trk
-  smallest, but it fast-forwarded a channel start at one chip a cycle instead of eight (up to
-  10,261 cycles for a 10,230-chip code): test_top_load's main case (make test-long) then
-  failed with both lanes 100% busy and a quarter of the expected lane words in its window
-  (the starts of 64 channels on 10,230-chip codes fill it), against 27.3% busy with the
-  current generator (measured with the scheduler rework below, also not taken), so it was
-  not taken; a version with the eight-chip start fast-forward
-  is not built.
+- Code generator, smallest configuration: reduced, still over the 12,000-cell budget. The
+  two context banks now hold registers (configuration, code NCO, LFSR, window, LFSR prepared
+  terms) and their memory readers; one code NCO (C0) and one LFSR advance (C1) serve both
+  banks, the advance takes at most ``CFG.lane_smp`` chips a cycle, and the delay-line chip
+  is selected without index adders (doc/units/codegen.rst). ``make synth SYN_CFG=small
+  SYN_UNITS=codegen SYN_STAGE=1_synth SYN_CORES=2`` (``acg_codegen`` alone, ASAP7, after
+  synthesis): 43,737 cells and 2,933 flops before; 32,402 cells and 2,683 flops with the
+  shared NCO and LFSR advance alone (the C1 select, NCO wrap candidates and memory-reader
+  shifts that followed were not measured with this target: the machine's load left no time
+  for a second run). A generic Yosys synthesis of ``acg_codegen`` (``read_slang``,
+  ``synth``, no technology mapping): smallest configuration 34,329 cells and 2,932 flops
+  before, 21,032 and 2,678 after; with the hierarchy kept (``--keep-hierarchy``) 37,356 ->
+  22,142 (smallest) and 55,312 -> 40,936 (main); per part in doc/units/codegen.rst. What
+  remains (smallest, hierarchy kept): two memory readers 2 x 2,375 cells (their 128-chip
+  FIFOs with the word-insertion shifter), two banks' registers 2 x 2,800, the shared NCO
+  2,806, the combiner 2,363, the LFSR advance 2,214, the C1 positions and pipeline 3,038,
+  two LFSR tap-row preparations 2 x 684. Not done: a shared tap-row preparation (one
+  context is prepared at a time), a memory reader built of word registers and a read
+  pointer instead of the shifting FIFO, and widths narrowed to configuration maxima (the
+  configuration has no bound on CODE_LEN, SEC_LEN or the memory-code length below the
+  formats' widths).
+- Code generator: a channel start (INIT_PENDING) fast-forwards at one chip a cycle (the
+  bank's one-step LFSR) instead of eight, ``X + 32`` cycles after the preparation (X = (P -
+  8) mod CODE_LEN): at most 10,261 cycles for a 10,230-chip code and 1,054 for C/A, against
+  1,283 and 132 before. The channel unit's handover budget (doc/units/chan.rst) grows by up to
+  8,978 cycles to 12,396 for a 10,230-chip code, still inside its one-epoch target (its
+  figure is from the chapter's budget table, not measured with a 10,230-chip code), and after
+  a duty-cycle resume the fast-forwards of 64 channels a lane on 10,230-chip codes take up to
+  about 1.6 ms of lane time (power chapter; under 0.5 ms before); the acquisition feeders keep their eight-chip fast-forward. The top-level load
+  figures (test_top_load idle cycles between slots) were not re-measured with it.
+- Code generator timing, main configuration: met with almost no margin after the shared
+  logic. ``make synth SYN_CFG=main SYN_UNITS=lane SYN_CORES=2`` (floorplan stage, slow
+  corner): the generator's worst setup slack is +2.9 ps (before +554.7 ps; 52,810 cells and
+  3,589 flops, before 65,673 and 3,591), the lane's own logic +683.5 ps, no negative slack.
+  The worst path was not extracted; the new terms on the generator's paths are the bank
+  select ahead of the code NCO (``swap_i`` chooses the ready bank) and the bank select
+  ahead of the LFSR advance and the window, each a 2-to-1 multiplexer with a wide fan-out.
 - Common FIFO: the RAM storage of ``acg_fifo_sync`` (parameter ``RAM``) is exercised only
   through the DMA staging (test_dma, both configurations; test_sbuf, whose bench holds an
   ``acg_dma_stage``; the top-level tests); test_cc checks the flop storage only.
@@ -459,7 +474,8 @@ Missed targets and measured weaknesses
   own line below). Worst setup slack per clock: fe sample +8,641.8 ps, core +1,625.8 ps, crossings
   +1,747.6 ps; timebase sample +9,387.1 ps; sbuf (harness with snapshot capture and the
   clock gate) sample +9,464.1 ps, core +608.4 ps, crossings +1,361.7 ps, gate enable
-  +1,900.4 ps; lane core +589.6 ps, its code generator +554.7 ps; code_ram core +1,322.9 ps;
+  +1,900.4 ps; lane core +683.5 ps, its code generator +2.9 ps (after the shared NCO and
+  LFSR advance; before +589.6 and +554.7 ps); code_ram core +1,322.9 ps;
   chan see below; sched core +372.7 ps (before the park terms); trk core +421.2 ps (after its RAM changes, below); lock core +784.2 ps (after its storage and sharing changes); jobq
   core +1,139.5 ps; dma (harness with its two clock gates, after the shared bus-side buffer
   RAM and the W queue) core +1,492.9 ps, bus +1,251.4 ps, crossings +2,020.2 ps, gate

@@ -19,6 +19,7 @@ ACG_TOP_fe       := acg_fe
 ACG_TOP_timebase := acg_timebase
 ACG_TOP_sbuf     := acg_syn_sbuf
 ACG_TOP_lane     := acg_lane
+ACG_TOP_codegen  := acg_codegen
 ACG_TOP_code_ram := acg_code_ram
 ACG_TOP_chan     := acg_chan
 ACG_TOP_sched    := acg_sched
@@ -43,6 +44,9 @@ ACG_TOP_acq_pi_sec := acg_acq_pi_sec
 ACG_PAR_fe       := CFG $(ACG_CFG_NAME)
 ACG_PAR_sbuf     := CFG $(ACG_CFG_NAME)
 ACG_PAR_lane     := CFG $(ACG_CFG_NAME) LANE 0
+# The lane's code generator alone, with the parameters acg_lane gives it (CFG, the default
+# struct types)
+ACG_PAR_codegen  := CFG $(ACG_CFG_NAME)
 ACG_PAR_code_ram := CFG $(ACG_CFG_NAME) NUM_RD $(ACG_LANES)
 ACG_PAR_chan     := CFG $(ACG_CFG_NAME)
 ACG_PAR_sched    := CFG $(ACG_CFG_NAME)
@@ -85,6 +89,7 @@ ACG_F_fe       := rtl/common/common.f rtl/fe/fe.f
 ACG_F_timebase := $(ACG_F_fe)
 ACG_F_sbuf     := rtl/common/common.f rtl/sbuf/sbuf.f syn/rtl/syn_sbuf.f
 ACG_F_lane     := rtl/common/common.f rtl/codegen/codegen.f rtl/lane/lane.f
+ACG_F_codegen  := rtl/common/common.f rtl/codegen/codegen.f
 ACG_F_code_ram := rtl/common/common.f rtl/codegen/codegen.f
 ACG_F_chan     := rtl/common/common.f rtl/chan/chan.f
 ACG_F_sched    := rtl/common/common.f rtl/sched/sched.f

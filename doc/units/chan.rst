@@ -317,9 +317,10 @@ scheduler: eligibility refresh and EDF tree          16 + 9
 both lanes' active and next slots finish (the new    2 x (1024 + 10)
 channel is the earliest deadline and is granted as
 a next slot; SLOT_MAX = 1024 words)
-context load (hidden) and code fast-forward          1,283 (10230-chip code)
+context load (hidden) and code fast-forward          10,261 (10230-chip code,
+                                                     one chip a cycle)
 first word to accumulation                           7 + 9 (stream start)
-total                                                3,418
+total                                                12,396
 ==================================================== ===============
 
 The target is one epoch (409,200 cycles at 1 ms) plus 200 cycles; the job queue chapter adds

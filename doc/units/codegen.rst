@@ -38,9 +38,15 @@ Module             Function
 acg_codegen        lane code generator: code NCO, window, delay line, combiner, active/next
                    context, write-back state (one per lane)
 acg_code_lfsr      dual LFSR with multi-step advance of 0 .. 8 chips a cycle, short cycle and
-                   code-length restart
+                   code-length restart (source of the acquisition code feeder; built of the
+                   two modules below, which the lane generator uses directly)
+acg_code_lfsr_prep prepared terms of a dual LFSR for an advance of STEPS chips a cycle: tap
+                   rows, INIT feedback bits, short-cycle pattern (one per context bank)
+acg_code_lfsr_adv  multi-step advance of 0 .. STEPS chips from the present state and the
+                   prepared terms (one per lane generator, STEPS = L)
 acg_code_memrd     memory-code chip reader: chip FIFO of 128 chips fed with 64-chip RAM words,
-                   wrap at CODE_LEN, 0 .. 8 chips a cycle
+                   wrap at CODE_LEN, 0 .. STEPS chips a cycle (L in a lane generator, 8 in
+                   the feeder)
 acg_code_ram       memory-code RAM (``acg_ram_sp``), client arbitration, host window
 acg_code_feed      acquisition code feeder: one replica sample a cycle for a group-correlator
                    code chain (interface here, use in the acquisition chapter)
@@ -146,8 +152,11 @@ C0    ``A[n] = CP_FRAC + n * CODE_STEP`` for n = 1 .. L from the step multiples 
       encoder); advance ``c' = c[r]`` or ``c[L]``; next-state code NCO fields
 C1    window advance by c' chips: new chips from the LFSR (multi-step) or the memory
       reader's chip FIFO enter at the top; per sample and position the chip offset ``o`` and
-      half-chip bit ``h`` from the top SPACING + 1 bits of frac[n] (small adders); the
-      position's chip ``W[8 + c[n] + o]`` (window index 1 .. 24); secondary chip of the
+      half-chip bit ``h`` from the top SPACING + 1 bits of frac[n]: the position's offset
+      ``(8 - k) 2^(5 - SPACING) = 32 q + r`` (q, r constants of k and SPACING), one 5-bit
+      add ``frac[n][31:27] + r`` gives h (bit 4) and the carry, ``o = q + carry``; the
+      position's chip ``W[8 + c[n] + o]`` (window index 1 .. 24) is bit 8 + q or 9 + q of the
+      sample's view ``W[j + c[n]]`` of the window; secondary chip of the
       prompt per sample (the wrap of CP_IDX + c[n] past CODE_LEN selects the next
       secondary chip); BOC bit; r[k][n] for the 16 positions and L samples (registered,
       16 L bits)
@@ -161,7 +170,8 @@ it produces) is index ``(P + 24) mod CODE_LEN``. The secondary code and the BOC 
 not in the window; they are applied per position in C1, so a change of SEC_EN or SEC_IDX at
 an epoch boundary needs no window rebuild.
 
-LFSR multi-step (``acg_code_lfsr``): the register states after 1 .. 8 shifts are computed
+LFSR multi-step (``acg_code_lfsr_adv``, L = ``CFG.lane_smp`` chips a cycle in a lane
+generator: c' never exceeds L): the register states after 1 .. L shifts are computed
 in a chain in one cycle, each step applying, when its chip index reaches CODE_LEN, the restart
 of both registers to INIT, and when the LFSR's short counter reaches SHORT, the restart of
 that register; the state after c' steps is selected. The output chips of the c' steps enter
@@ -171,15 +181,18 @@ chain of 8 fits the 2.444 ns cycle (about 32 XOR levels and one multiplexer per 
 Memory reader (``acg_code_memrd``): a chip FIFO of 128 chips. The reader requests the next
 64-chip RAM word when at most 64 chips are buffered; the words follow the code with wrap at
 CODE_LEN (the last word of a code of length not a multiple of 64 contributes only its valid
-chips, then word 0 follows). At most 8 chips are consumed a cycle, so a 64-chip word lasts at
-least 8 cycles; the lane clients have priority on the RAM (below), so a request waits at most
-one cycle for the other lane. Each generator has two readers (active and next context); the
-next one fills its FIFO during the current slot (``nxt_ready_o`` waits for it).
+chips, then word 0 follows). At most L (at most 8) chips are consumed a cycle, so a 64-chip
+word lasts at least 8 cycles; the lane clients have priority on the RAM (below), so a
+request waits at most one cycle for the other lane. Each generator has two readers (active
+and next context); the next one fills its FIFO during the current slot (``nxt_ready_o``
+waits for it).
 
 Channel start: a next context with INIT_PENDING is made ready by running the LFSR from
-code index 0 to ``(P - 8) mod CODE_LEN`` at 8 chips a cycle and then producing the 32 window
-chips: ``ceil(((P - 8) mod CODE_LEN) / 8) + 4`` cycles (at most 1,283 for a 10230-chip code,
-132 for C/A). A memory code starts its reader at ``(P - 8) mod CODE_LEN``. The context that
+code index 0 to ``(P - 8) mod CODE_LEN`` at one chip a cycle (the bank's one-step LFSR; the
+multi-step advance serves the active context) and then producing the 32 window chips one a
+cycle: ``((P - 8) mod CODE_LEN) + 32`` cycles (at most 10,261 for a 10230-chip code, 1,054
+for C/A). A memory code starts its reader at ``(P - 8) mod CODE_LEN`` and takes the 32 window
+chips L a cycle. The context that
 the lane writes back after the slot has INIT_PENDING clear and carries the generator state.
 
 State
@@ -188,8 +201,9 @@ State
 The generator keeps no per-channel RAM. Its per-channel state travels in the lane context
 (``acg_lane_state_t``, lane chapter): CP_FRAC, CP_IDX, SEC_IDX, EP_CHIP, CODE_STEP, the 32-chip
 window, both LFSR states and both short-cycle counters (chips since the register's last
-restart). Inside the generator: two context register sets (active, next), two memory readers,
-the step multiples, and the C0 .. C2 pipeline registers.
+restart). Inside the generator: two context register sets (active, next) with their step
+multiples, LFSR prepared terms and memory readers, one code NCO and one LFSR advance shared
+by both sets, and the C0 .. C2 pipeline registers.
 
 Memory-code RAM
 ---------------
@@ -276,6 +290,61 @@ cp_init_fast_forward            a start with fast-forward of more than 1,000 chi
 cp_boc_half_chip                BOC second half-chip on early and late positions
 =============================== =======================================================
 
+Area
+----
+
+Cells and flops per part of ``acg_codegen`` in a generic Yosys synthesis with the hierarchy
+kept (``read_slang --keep-hierarchy`` of ``rtl/common/common.f`` and
+``rtl/codegen/codegen.f``, ``-G CFG=acg_pkg::ACG_CFG_MAIN`` or ``_SMALL``, top
+``acg_codegen``, ``synth``, ``stat``; no technology mapping), before and after the sharing
+of the run-time logic between the banks. Before, each bank had its own NCO, LFSR (advance,
+fast-forward, tap rows) and memory reader and the generator its C1; after, the banks keep
+registers, preparation and readers, and one NCO and one LFSR advance serve both.
+
+Cells (flops), smallest configuration:
+
+=========================================== ================ ================
+Part, smallest                              before           after
+=========================================== ================ ================
+dual LFSR advance (per bank before, shared) 2 x 7,285 (324)  2,214 (0)
+LFSR tap rows and INIT terms, per bank      (in the above)   2 x 684 (128)
+code NCO, C0 (per bank before, shared)      2 x 3,779 (200)  2,806 (0)
+memory reader, per bank                     2 x 2,508 (227)  2 x 2,375 (227)
+bank registers and sequence, per bank       2 x 1,278 (471)  2 x 2,800 (744)
+finger combiner, C2                         2,348 (0)        2,363 (0)
+C1 positions, selects, pipeline, outputs    5,308 (520)      3,038 (512)
+whole                                       37,356 (2,964)   22,142 (2,710)
+=========================================== ================ ================
+
+Cells (flops), main configuration:
+
+=========================================== ================ ================
+Part, main                                  before           after
+=========================================== ================ ================
+dual LFSR advance (per bank before, shared) 2 x 7,109 (324)  4,693 (0)
+LFSR tap rows and INIT terms, per bank      (in the above)   2 x 2,187 (256)
+code NCO, C0 (per bank before, shared)      2 x 6,815 (266)  5,177 (0)
+memory reader, per bank                     2 x 2,505 (227)  2 x 2,557 (227)
+bank registers and sequence, per bank       2 x 1,436 (583)  2 x 3,358 (922)
+finger combiner, C2                         9,180 (0)        9,182 (0)
+C1 positions, selects, pipeline, outputs    10,402 (870)     5,679 (858)
+whole                                       55,312 (3,670)   40,936 (3,668)
+=========================================== ================ ================
+
+After the sharing the bank registers include the NCO state, step multiples and LFSR state
+that were counted with the NCO and LFSR before, and the bank's one-step LFSR of the channel
+start. Flattened (the same run without ``--keep-hierarchy``), smallest configuration: 34,329
+cells and 2,932 flops before, 21,032 and 2,678 after. With the ASAP7 flow (``make synth
+SYN_CFG=small SYN_UNITS=codegen SYN_STAGE=1_synth SYN_CORES=2``): 43,737 cells and 2,933
+flops before, 32,402 and 2,683 with the shared NCO and LFSR advance but before the C1
+select, the NCO wrap candidates and the reader's narrower shifts (not re-run; the flattened
+generic figure of that step is 23,457 cells). In the main configuration the lane run (``make synth
+SYN_CFG=main SYN_UNITS=lane SYN_CORES=2``, the lane's generator) gives 65,673 cells and
+3,591 flops before, 52,810 and 3,589 after (all changes), with the generator's worst setup
+slack at the floorplan stage +2.9 ps against +554.7 ps before: 409.2 MHz is met, with
+little margin (doc/known_issues.rst). The budget of
+the smallest configuration is 12,000 cells; doc/known_issues.rst lists what remains.
+
 Status
 ------
 
@@ -288,12 +357,26 @@ Clarifications
 
 Readings chosen by the RTL (``rtl/codegen``) where this chapter leaves a point open:
 
-* Modules. Besides the table above: ``acg_code_ctx`` (one context bank: configuration,
-  code NCO, dual LFSR, memory reader, window and the preparation sequence; the generator
-  has two), ``acg_code_nco`` (code NCO and C0 of one bank: both banks compute C0 and
-  ``swap_i`` only selects between their results, so it is not on the adder path),
-  ``acg_code_comb`` (C2 combiner) and ``acg_codegen_pkg`` (sizes, bank states, the
-  write-back and feeder structs). The context layouts are those of ``acg_pkg``.
+* Modules. Besides the table above: ``acg_code_ctx`` (one context bank: the registers of
+  the configuration, code NCO, dual LFSR and window, the LFSR prepared terms, the memory
+  reader, the one-step LFSR of the channel start and the preparation sequence; the
+  generator has two), ``acg_code_nco`` (C0, one per generator: the bank of the word is
+  selected at its inputs), ``acg_code_comb`` (C2 combiner) and ``acg_codegen_pkg`` (sizes,
+  bank states, the tap-row function, the write-back and feeder structs). The context
+  layouts are those of ``acg_pkg``.
+* Shared logic and the swap. The banks hold registers only, besides their preparation
+  (step multiples, remainders, tap rows: one context is prepared at a time) and the
+  channel start's one-step LFSR. C0 of a word reads the NCO registers of bank
+  ``swap_i ? ready bank : active bank`` through one 2-to-1 select ahead of the phase adders,
+  and that bank loads the NCO state after the word at the clock edge. C1 reads the LFSR
+  registers, prepared terms, window and memory chips of the bank of the word in C1 (a
+  register, ``c1_bank_q``), and that bank loads the LFSR state and window after the word.
+  Each stage thus changes bank when the first word of the new slot reaches it: in the swap
+  cycle C0 works for the new context while C1 still advances the old one, whose registers
+  then hold its state after its last word for the write-back in C2 (the bank drains for two
+  cycles before it is free). The next context is prepared in the other bank while the
+  active one runs; the shared logic never serves two words in one cycle, since one word
+  enters C0 and one is in C1 a cycle.
 * Next-context handshake. The generator registers ``nxt_state_i`` and ``nxt_cfg_i`` in the
   first cycle in which ``nxt_valid_i`` is high, a bank is free and no other next context is
   held; ``nxt_ready_o`` rises when the context is prepared and stays high until ``swap_i``.
@@ -304,20 +387,21 @@ Readings chosen by the RTL (``rtl/codegen``) where this chapter leaves a point o
 * Preparation time. A taken context (cycle T) spends T + 1 and T + 2 on the step multiples,
   the remainders REM and CODE_LEN - CP_IDX, the LFSR tap rows and the start position. An
   LFSR context without INIT_PENDING is ready in T + 3; with INIT_PENDING in
-  T + 3 + ceil(X / 8) + 4 (X = (P - 8) mod CODE_LEN), that is 3 cycles more than the count
-  under Channel start. A memory context is ready when its reader holds more than 64 chips
-  (with INIT_PENDING after the 32 window chips have been taken from it).
+  T + 3 + X + 32 (X = (P - 8) mod CODE_LEN), that is 3 cycles more than the count under
+  Channel start. A memory context is ready when its reader holds more than 64 chips (with
+  INIT_PENDING after the 32 window chips have been taken from it, L a cycle).
 * Memory context without INIT_PENDING: the window comes from the context and the reader
   starts at the head, (CP_IDX + 24) mod CODE_LEN. The LFSR fields of a memory context are
   written back as loaded.
 * LFSR counters. A counter counts the chips since its register's last restart, a code
   restart included; with SHORT = 0 it equals the head's code index. State and counters in
   the context and in the write-back are those of the head index (CP_IDX + 24) mod CODE_LEN.
-* LFSR multi-step. ``acg_code_lfsr`` computes the function of the step chain without the
-  chain: tap rows prepared with the context give the feedback bit of each step 1 .. 8 as one
-  parity of at most 14 bits over the present state; restarts (code start, short cycles,
-  several in one word when SHORT < 8) select states of the INIT sequence, whose first eight
-  feedback bits are also prepared.
+* LFSR multi-step. ``acg_code_lfsr_adv`` computes the function of the step chain without
+  the chain: tap rows prepared with the context (``acg_code_lfsr_prep``) give the feedback
+  bit of each step 1 .. STEPS as one parity of at most 14 bits over the present state;
+  restarts (code start, short cycles, several in one word when SHORT < STEPS) select states
+  of the INIT sequence, whose first STEPS feedback bits are also prepared. The channel
+  start's one-step LFSR uses the feedback taps directly.
 * End-of-slot state. ``wb_code_o`` (``acg_cg_wb_t``: CP_FRAC, CP_IDX, SEC_IDX, EP_CHIP,
   window, both LFSR states and counters, CFG_ERR) is registered with ``rep_valid_o`` of each
   word and holds the state after that word, after r samples for a boundary word, until the

@@ -1,16 +1,18 @@
 // acg_code_ctx: one context bank of a lane code generator (active or next context).
-// Function: holds a channel's code configuration, its code NCO (acg_code_nco), dual LFSR
-//   (acg_code_lfsr), memory reader (acg_code_memrd) and 32-chip window, and makes a taken
-//   context ready: P0 step multiples, remainders, LFSR tap rows and start indices; P1 the
-//   LFSR position and the memory-reader start; then, for INIT_PENDING, the LFSR
-//   fast-forward from code index 0 to (P - 8) mod CODE_LEN at 8 chips a cycle and the 32
-//   window chips (LFSR or memory reader), and for a memory code the chip FIFO prefill.
-//   While active, the word in C1 advances the window by c' chips from the selected source.
-// Latency: take_i in cycle T; ready in T + 3 for an LFSR context, T + 3 + ceil(X / 8) + 4
-//   (X = (P - 8) mod CODE_LEN) with INIT_PENDING, and after the FIFO holds more than 64
-//   chips for a memory code. A swapped-out bank drains for 2 cycles before it is free.
+// Function: the registers of a channel's code context (configuration, code NCO, dual LFSR
+//   with its prepared terms, 32-chip window) and its memory reader (acg_code_memrd), and the
+//   preparation of a taken context: P0 step multiples, remainders, LFSR tap rows and start
+//   indices; P1 the LFSR position and the memory-reader start; then, for INIT_PENDING, the
+//   LFSR fast-forward from code index 0 to (P - 8) mod CODE_LEN at one chip a cycle and the
+//   32 window chips (one LFSR chip a cycle, or L memory chips a cycle), and for a memory code
+//   the chip FIFO prefill. The run-time logic is shared by the generator's two banks
+//   (acg_codegen): the bank of a word loads the NCO state after the word in C0 and the LFSR
+//   state and window after the word in C1 from the shared code NCO and LFSR advance.
+// Latency: take_i in cycle T; ready in T + 3 for an LFSR context, T + 3 + X + 32 (X = (P -
+//   8) mod CODE_LEN) with INIT_PENDING, and after the FIFO holds more than 64 chips for a
+//   memory code. A swapped-out bank drains for 2 cycles before it is free.
 // Handshakes: take_i only while free; swap_in_i only while ready; swap_out_i only while
-//   active; c1_adv_i only while active.
+//   active; c0_adv_i and c1_adv_i only while active (c0_adv_i also with swap_in_i).
 module acg_code_ctx
   import acg_codegen_pkg::*;
 #(
@@ -24,111 +26,147 @@ module acg_code_ctx
     localparam int unsigned       CIW      = acg_pkg::CODE_IDX_W,
     localparam int unsigned       SIW      = acg_pkg::SEC_IDX_W,
     localparam int unsigned       EPW      = acg_pkg::EPCHIP_W,
-    localparam int unsigned       NW       = acg_pkg::NCO_W
+    localparam int unsigned       NW       = acg_pkg::NCO_W,
+    localparam int unsigned       MW       = NW + 3
 ) (
     // Clock and reset
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // Next context to take (held stable by the lane)
-    input  logic                                          take_i,
-    input  state_t                                        state_i,
-    input  cfg_t                                          cfg_i,
+    input logic take_i,
+    input state_t state_i,
+    input cfg_t cfg_i,
     // Bank control
-    input  logic                                          swap_in_i,
-    input  logic                                          swap_out_i,
-    output acg_cg_bank_e                                  bank_o,
-    // C0: the word entering now belongs to this context
-    input  logic                                          c0_adv_i,
-    output logic         [         L-1:0][    STEP_W-1:0] c0_chip_adv_o,
-    output logic         [         L-1:0][FRAC_TOP_W-1:0] c0_frac_top_o,
-    output logic         [         L-1:0]                 c0_sec_chip_o,
-    output logic                                          c0_bnd_o,
-    output logic         [    STEP_W-1:0]                 c0_m_o,
-    output logic         [    STEP_W-1:0]                 c0_cadv_o,
-    output logic         [        NW-1:0]                 c0_cp_frac_o,
-    output logic         [       CIW-1:0]                 c0_cp_idx_o,
-    output logic         [       SIW-1:0]                 c0_sec_idx_o,
-    output logic         [       EPW-1:0]                 c0_ep_chip_o,
-    // C1: the word in C1 belongs to this context and advances the window by c1_steps_i
-    input  logic                                          c1_adv_i,
-    input  logic         [    STEP_W-1:0]                 c1_steps_i,
-    // Window, LFSR state and configuration used in C1 and C2
-    output logic         [     WIN_W-1:0]                 win_o,
-    output logic         [           1:0][    LFSR_W-1:0] lfsr_state_o,
-    output logic         [           1:0][    LFSR_W-1:0] lfsr_cnt_o,
-    output logic         [           2:0]                 spacing_o,      // clamped to 0 .. 4
-    output logic                                          boc_en_o,
-    output finger_t      [         F-1:0]                 finger_o,
-    output logic                                          cfg_err_o,
+    input logic swap_in_i,
+    input logic swap_out_i,
+    output acg_cg_bank_e bank_o,
+    // Configuration registers
+    output logic [CIW-1:0] code_len_o,
+    output logic [EPW-1:0] epoch_chips_o,
+    output logic [SIW-1:0] sec_len_o,
+    output logic [SEC_CODE_W-1:0] sec_code_o,
+    output logic sec_en_o,
+    output logic code_src_o,  // 0 LFSR, 1 memory
+    output acg_lfsr_cfg_t [1:0] lfsr_cfg_o,
+    output logic [2:0] spacing_o,  // clamped to 0 .. 4
+    output logic boc_en_o,
+    output finger_t [F-1:0] finger_o,
+    output logic cfg_err_o,
+    // Code NCO registers, and their values after the word in C0 (shared acg_code_nco)
+    output logic [NW-1:0] cp_frac_o,
+    output logic [CIW-1:0] cp_idx_o,
+    output logic [SIW-1:0] sec_idx_o,
+    output logic [EPW-1:0] ep_chip_o,
+    output logic [EPW-1:0] rem_o,
+    output logic [CIW-1:0] to_wrap_o,
+    output logic [L:1][MW-1:0] mul_o,
+    input logic c0_adv_i,
+    input logic [NW-1:0] c0_cp_frac_i,
+    input logic [CIW-1:0] c0_cp_idx_i,
+    input logic [SIW-1:0] c0_sec_idx_i,
+    input logic [EPW-1:0] c0_ep_chip_i,
+    input logic [EPW-1:0] c0_rem_i,
+    input logic [CIW-1:0] c0_to_wrap_i,
+    // LFSR registers and window, and their values after the word in C1 (shared advance)
+    output logic [1:0][L-1:0][LFSR_W-1:0] rows_o,
+    output logic [1:0][L-1:0] init_fb_o,
+    output logic [1:0][L-1:0] mult_o,
+    output logic [1:0][LFSR_W-1:0] lfsr_state_o,
+    output logic [1:0][LFSR_W-1:0] lfsr_cnt_o,
+    output logic [CIW-1:0] to_end_o,
+    output logic [WIN_W-1:0] win_o,
+    output logic [L-1:0] mem_chips_o,
+    input logic c1_adv_i,
+    input logic [STEP_W-1:0] c1_steps_i,
+    input logic [1:0][LFSR_W-1:0] c1_lfsr_state_i,
+    input logic [1:0][LFSR_W-1:0] c1_lfsr_cnt_i,
+    input logic [CIW-1:0] c1_to_end_i,
+    input logic [WIN_W-1:0] c1_win_i,
     // Memory-code RAM client of this context's reader
-    output logic                                          mem_req_o,
-    output logic         [    ADDR_W-1:0]                 mem_addr_o,
-    input  logic                                          mem_gnt_i,
-    input  logic                                          mem_rvalid_i,
-    input  logic         [MEM_WORD_W-1:0]                 mem_rdata_i
+    output logic mem_req_o,
+    output logic [ADDR_W-1:0] mem_addr_o,
+    input logic mem_gnt_i,
+    input logic mem_rvalid_i,
+    input logic [MEM_WORD_W-1:0] mem_rdata_i
 );
 
   import acg_pkg::*;
 
-  if (!acg_pkg::cfg_ok(CFG)) begin : g_cfg_check
+  if (!acg_pkg::cfg_ok(CFG) || (L > MAX_STEP) || ((WIN_W % L) != 0)) begin : g_cfg_check
     $error("acg_code_ctx: invalid configuration");
   end
 
-  localparam int unsigned FILL_WORDS = WIN_W / MAX_STEP;  // window fill: 4 cycles of 8
+  localparam int unsigned SUB_CNT_W = 5;  // window fill chips 0 .. 31, drain cycles
+  localparam int unsigned LFSR_FILL = WIN_W;  // LFSR window fill: 32 cycles of one chip
+  localparam int unsigned MEM_FILL = WIN_W / L;  // memory window fill: cycles of L chips
 
   typedef logic [STEP_W-1:0] step_t;
+  typedef logic [LFSR_W-1:0] vec_t;
 
   // Configuration registers (loaded at take_i)
-  logic          [       CIW-1:0] code_len_q;
-  logic          [       EPW-1:0] epoch_chips_q;
-  logic          [       SIW-1:0] sec_len_q;
-  logic          [SEC_CODE_W-1:0] sec_code_q;
-  logic                           sec_en_q;
-  logic                           boc_en_q;
-  logic          [           2:0] spacing_q;
-  logic                           code_src_q;  // 0 dual LFSR, 1 memory code
-  logic          [MEM_SLOT_W-1:0] mem_slot_q;
-  acg_lfsr_cfg_t [           1:0] lfsr_cfg_q;
-  finger_t       [         F-1:0] finger_q;
-  logic                           cfg_err_q;
-  logic                           init_q;  // INIT_PENDING
+  logic          [       CIW-1:0]         code_len_q;
+  logic          [       EPW-1:0]         epoch_chips_q;
+  logic          [       SIW-1:0]         sec_len_q;
+  logic          [SEC_CODE_W-1:0]         sec_code_q;
+  logic                                   sec_en_q;
+  logic                                   boc_en_q;
+  logic          [           2:0]         spacing_q;
+  logic                                   code_src_q;  // 0 dual LFSR, 1 memory code
+  logic          [MEM_SLOT_W-1:0]         mem_slot_q;
+  acg_lfsr_cfg_t [           1:0]         lfsr_cfg_q;
+  finger_t       [         F-1:0]         finger_q;
+  logic                                   cfg_err_q;
+  logic                                   init_q;  // INIT_PENDING
 
   // Control state
-  acg_cg_bank_e                   bank_q;
-  acg_cg_bank_e                   bank_d;
-  logic                           p1_q;  // second preparation cycle
-  logic          [           1:0] sub_q;  // window fill words, drain cycles
-  logic          [       CIW-1:0] head_q;  // (CP_IDX + 24) mod CODE_LEN
-  logic          [       CIW-1:0] ffwd_q;  // chips still to fast-forward
+  acg_cg_bank_e                           bank_q;
+  acg_cg_bank_e                           bank_d;
+  logic                                   p1_q;  // second preparation cycle
+  logic          [ SUB_CNT_W-1:0]         sub_q;  // window fill cycles, drain cycles
+  logic          [       CIW-1:0]         head_q;  // (CP_IDX + 24) mod CODE_LEN
+  logic          [       CIW-1:0]         ffwd_q;  // chips still to fast-forward
+
+  // Code NCO registers
+  logic          [        NW-1:0]         cp_frac_q;
+  logic          [       CIW-1:0]         cp_idx_q;
+  logic          [       SIW-1:0]         sec_idx_q;
+  logic          [       EPW-1:0]         ep_chip_q;
+  logic          [       EPW-1:0]         rem_q;  // EPOCH_CHIPS - EP_CHIP, 1 .. EPOCH_CHIPS
+  logic          [       CIW-1:0]         to_wrap_q;  // CODE_LEN - CP_IDX, 1 .. CODE_LEN
+  logic          [           L:1][MW-1:0] mul_q;  // n * CODE_STEP
+
+  // LFSR registers
+  vec_t          [           1:0]         lfsr_q;
+  vec_t          [           1:0]         lcnt_q;
+  logic          [       CIW-1:0]         to_end_q;  // CODE_LEN - head index, 1 .. CODE_LEN
+  logic                                   lfsr_ready;
 
   // Datapath
-  logic          [     WIN_W-1:0] win_q;
-  logic          [  MAX_STEP-1:0] lfsr_chips;
-  logic          [  MAX_STEP-1:0] mem_chips;
-  logic          [  MAX_STEP-1:0] src_chips;
-  logic          [CHIP_CNT_W-1:0] mem_count;
-  logic          [       CIW-1:0] cp_idx_now;
-  logic                           prep0;
-  logic                           prep1;
-  logic                           ffwd_adv;
-  step_t                          ffwd_steps;
-  logic                           fill_adv;
-  logic                           lfsr_adv;
-  logic                           mem_pop;
-  logic                           win_adv;
-  step_t                          steps;
-  logic                           mem_en;
-  logic                           lfsr_ready;
-  logic          [       CIW-1:0] head_d;
-  logic          [       CIW-1:0] ffwd_d;
-  logic                           weight_rsvd;
-  logic                           weight_pm1;
-  logic                           weight_pm2;
-  logic          [         F-1:0] has_p1;
-  logic          [         F-1:0] has_m1;
-  logic          [         F-1:0] has_p2;
-  logic          [         F-1:0] has_m2;
-  logic                           unused_ctx;
+  logic          [     WIN_W-1:0]         win_q;
+  logic          [         L-1:0]         mem_chips;
+  logic          [CHIP_CNT_W-1:0]         mem_count;
+  logic                                   prep0;
+  logic                                   prep1;
+  logic                                   ffwd_adv;
+  logic                                   lfsr_fill;
+  logic                                   mem_fill;
+  logic                                   one_step;
+  logic                                   mem_pop;
+  logic                                   mem_en;
+  logic          [       CIW-1:0]         head_d;
+  logic          [       CIW-1:0]         ffwd_d;
+  logic                                   head_chip;
+  vec_t          [           1:0]         step_state;
+  vec_t          [           1:0]         step_cnt;
+  logic          [       CIW-1:0]         step_to_end;
+  logic                                   weight_rsvd;
+  logic                                   weight_pm1;
+  logic                                   weight_pm2;
+  logic          [         F-1:0]         has_p1;
+  logic          [         F-1:0]         has_m1;
+  logic          [         F-1:0]         has_p2;
+  logic          [         F-1:0]         has_m2;
+  logic                                   unused_ctx;
 
   // ------------------------------------------------------------------------------------------
   // Configuration capture
@@ -205,13 +243,15 @@ module acg_code_ctx
         end
       end
       BANK_FFWD: begin
-        if (ffwd_q <= CIW'(MAX_STEP)) begin
+        if (ffwd_q == CIW'(1)) begin
           bank_d = BANK_FILL;
         end
       end
       BANK_FILL: begin
-        if (win_adv && (sub_q == 2'(FILL_WORDS - 1))) begin
-          bank_d = code_src_q ? BANK_MFILL : BANK_READY;
+        if (lfsr_fill && (sub_q == SUB_CNT_W'(LFSR_FILL - 1))) begin
+          bank_d = BANK_READY;
+        end else if (mem_fill && (sub_q == SUB_CNT_W'(MEM_FILL - 1))) begin
+          bank_d = BANK_MFILL;
         end
       end
       BANK_MFILL: begin
@@ -230,7 +270,7 @@ module acg_code_ctx
         end
       end
       BANK_DRAIN: begin
-        if (sub_q == 2'd1) begin
+        if (sub_q == SUB_CNT_W'(1)) begin
           bank_d = BANK_FREE;
         end
       end
@@ -248,7 +288,7 @@ module acg_code_ctx
       p1_q   <= prep0;
       if (bank_d != bank_q) begin
         sub_q <= '0;
-      end else if (win_adv || (bank_q == BANK_DRAIN)) begin
+      end else if (lfsr_fill || mem_fill || (bank_q == BANK_DRAIN)) begin
         sub_q <= sub_q + 1'b1;
       end
     end
@@ -256,96 +296,150 @@ module acg_code_ctx
 
   // Start indices from CP_IDX (P0): the head (P + 24) mod CODE_LEN and the fast-forward
   // length (P - 8) mod CODE_LEN (CODE_LEN >= 32, so one correction suffices).
-  assign head_d = (cp_idx_now + CIW'(WIN_HEAD) >= code_len_q) ?
-      cp_idx_now + CIW'(WIN_HEAD) - code_len_q : cp_idx_now + CIW'(WIN_HEAD);
-  assign ffwd_d = (cp_idx_now >= CIW'(WIN_PROMPT)) ?
-      cp_idx_now - CIW'(WIN_PROMPT) : cp_idx_now + code_len_q - CIW'(WIN_PROMPT);
+  assign head_d = (cp_idx_q + CIW'(WIN_HEAD) >= code_len_q) ?
+      cp_idx_q + CIW'(WIN_HEAD) - code_len_q : cp_idx_q + CIW'(WIN_HEAD);
+  assign ffwd_d = (cp_idx_q >= CIW'(WIN_PROMPT)) ?
+      cp_idx_q - CIW'(WIN_PROMPT) : cp_idx_q + code_len_q - CIW'(WIN_PROMPT);
 
   always_ff @(posedge clk_i) begin
     if (prep0) begin
       head_q <= head_d;
       ffwd_q <= ffwd_d;
     end else if (ffwd_adv) begin
-      ffwd_q <= ffwd_q - CIW'(ffwd_steps);
+      ffwd_q <= ffwd_q - 1'b1;
     end
   end
 
   // ------------------------------------------------------------------------------------------
-  // Window and chip sources
+  // Code NCO registers: loaded with the context, step multiples and remainders in P0, the
+  // state after each of the bank's words from the shared C0 logic.
   // ------------------------------------------------------------------------------------------
-  assign ffwd_adv = (bank_q == BANK_FFWD);
-  assign ffwd_steps = (ffwd_q >= CIW'(MAX_STEP)) ? step_t'(MAX_STEP) : step_t'(ffwd_q);
-  // A memory-code fill waits for 8 chips in the FIFO; an LFSR fill runs every cycle.
-  assign fill_adv = (bank_q == BANK_FILL) && (!code_src_q || (mem_count >= CHIP_CNT_W'(MAX_STEP)));
-  assign win_adv = fill_adv || c1_adv_i;
-  assign steps = c1_adv_i ? c1_steps_i : (ffwd_adv ? ffwd_steps : step_t'(MAX_STEP));
-  assign lfsr_adv = !code_src_q && (win_adv || ffwd_adv);
-  assign mem_pop = code_src_q && win_adv;
-  assign src_chips = code_src_q ? mem_chips : lfsr_chips;
-  assign mem_en = code_src_q && (bank_q inside {BANK_FILL, BANK_MFILL, BANK_READY, BANK_ACTIVE});
+  always_ff @(posedge clk_i) begin
+    if (take_i) begin
+      cp_frac_q <= state_i.cp_frac;
+      cp_idx_q  <= state_i.cp_idx;
+      sec_idx_q <= state_i.sec_idx;
+      ep_chip_q <= state_i.ep_chip;
+      mul_q[1]  <= MW'(state_i.code_step);
+    end else if (prep0) begin
+      rem_q     <= epoch_chips_q - ep_chip_q;
+      to_wrap_q <= code_len_q - cp_idx_q;
+    end else if (c0_adv_i) begin
+      cp_frac_q <= c0_cp_frac_i;
+      cp_idx_q  <= c0_cp_idx_i;
+      sec_idx_q <= c0_sec_idx_i;
+      ep_chip_q <= c0_ep_chip_i;
+      rem_q     <= c0_rem_i;
+      to_wrap_q <= c0_to_wrap_i;
+    end
+  end
 
-  // New chips enter at the top: W'[j] = W[j + steps], the head chips above W[31].
+  // Step multiples: powers of two by shift, the others by one add (3, 5, 6) or one
+  // subtract (7) of two shifted copies.
+  for (genvar n = 2; n <= L; n++) begin : g_mul
+    logic [MW-1:0] mul_d;
+    if ((n & (n - 1)) == 0) begin : g_pow2
+      assign mul_d = mul_q[1] << $clog2(n);
+    end else if (n == 7) begin : g_seven
+      assign mul_d = (mul_q[1] << 3) - mul_q[1];
+    end else begin : g_two_bits
+      // n has two set bits: the highest and the lowest.
+      localparam int unsigned HI = $clog2(n + 1) - 1;
+      localparam int unsigned LO = $clog2(n - (1 << HI));
+      assign mul_d = (mul_q[1] << HI) + (mul_q[1] << LO);
+    end
+    always_ff @(posedge clk_i) begin
+      if (prep0) begin
+        mul_q[n] <= mul_d;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // LFSR: prepared terms for the shared advance, and a one-chip step for the fast-forward
+  // and the window fill of a context with INIT_PENDING (feedback from the FB taps, restart
+  // of both registers at the code end, of one register at its SHORT).
+  // ------------------------------------------------------------------------------------------
+  acg_code_lfsr_prep #(
+      .STEPS(L)
+  ) u_prep (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .cfg_i    (lfsr_cfg_q),
+      .prep_i   (prep0),
+      .done_o   (lfsr_ready),
+      .rows_o   (rows_o),
+      .init_fb_o(init_fb_o),
+      .mult_o   (mult_o)
+  );
+
+  for (genvar r = 0; r < 2; r++) begin : g_step
+    logic fb_bit;
+    logic rst_bit;
+
+    assign fb_bit = ^(lfsr_cfg_q[r].fb & lfsr_q[r]);
+    assign rst_bit = (to_end_q == CIW'(1)) ||
+        ((lfsr_cfg_q[r].short_len != '0) && (lfsr_cfg_q[r].short_len - lcnt_q[r] == vec_t'(1)));
+    assign step_state[r] = rst_bit ? lfsr_cfg_q[r].init : {lfsr_q[r][LFSR_W-2:0], fb_bit};
+    assign step_cnt[r] = rst_bit ? '0 : lcnt_q[r] + 1'b1;
+  end
+
+  assign step_to_end = (to_end_q == CIW'(1)) ? code_len_q : to_end_q - 1'b1;
+  assign head_chip   = (^(lfsr_q[0] & lfsr_cfg_q[0].out)) ^ (^(lfsr_q[1] & lfsr_cfg_q[1].out));
+
+  assign ffwd_adv    = (bank_q == BANK_FFWD);
+  assign lfsr_fill   = (bank_q == BANK_FILL) && !code_src_q;
+  // A memory-code fill waits for L chips in the FIFO.
+  assign mem_fill    = (bank_q == BANK_FILL) && code_src_q && (mem_count >= CHIP_CNT_W'(L));
+  assign one_step    = ffwd_adv || lfsr_fill;
+
+  always_ff @(posedge clk_i) begin
+    if (take_i) begin
+      lfsr_q <= {state_i.lfsr2, state_i.lfsr1};
+      lcnt_q <= {state_i.lfsr2_cnt, state_i.lfsr1_cnt};
+    end else if (prep1 && !code_src_q) begin
+      if (init_q) begin
+        for (int unsigned r = 0; r < 2; r++) begin
+          lfsr_q[r] <= lfsr_cfg_q[r].init;
+          lcnt_q[r] <= '0;
+        end
+      end
+      to_end_q <= init_q ? code_len_q : code_len_q - head_q;
+    end else if (one_step) begin
+      lfsr_q   <= step_state;
+      lcnt_q   <= step_cnt;
+      to_end_q <= step_to_end;
+    end else if (c1_adv_i && !code_src_q) begin
+      lfsr_q   <= c1_lfsr_state_i;
+      lcnt_q   <= c1_lfsr_cnt_i;
+      to_end_q <= c1_to_end_i;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Window: new chips enter at the top, W'[j] = W[j + steps], the head chips above W[31].
+  // ------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i) begin
     if (take_i) begin
       win_q <= state_i.chip_win;
-    end else if (win_adv) begin
-      win_q <= WIN_W'({src_chips, win_q} >> steps);
+    end else if (lfsr_fill) begin
+      win_q <= {head_chip, win_q[WIN_W-1:1]};
+    end else if (mem_fill) begin
+      win_q <= WIN_W'({mem_chips, win_q} >> L);
+    end else if (c1_adv_i) begin
+      win_q <= c1_win_i;
     end
   end
 
-  acg_code_nco #(
-      .CFG(CFG)
-  ) u_nco (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .ld_i          (take_i),
-      .ld_cp_frac_i  (state_i.cp_frac),
-      .ld_cp_idx_i   (state_i.cp_idx),
-      .ld_sec_idx_i  (state_i.sec_idx),
-      .ld_ep_chip_i  (state_i.ep_chip),
-      .ld_code_step_i(state_i.code_step),
-      .code_len_i    (code_len_q),
-      .epoch_chips_i (epoch_chips_q),
-      .sec_len_i     (sec_len_q),
-      .sec_code_i    (sec_code_q),
-      .sec_en_i      (sec_en_q),
-      .prep_i        (prep0),
-      .adv_i         (c0_adv_i),
-      .chip_adv_o    (c0_chip_adv_o),
-      .frac_top_o    (c0_frac_top_o),
-      .sec_chip_o    (c0_sec_chip_o),
-      .bnd_o         (c0_bnd_o),
-      .m_o           (c0_m_o),
-      .cadv_o        (c0_cadv_o),
-      .nxt_cp_frac_o (c0_cp_frac_o),
-      .nxt_cp_idx_o  (c0_cp_idx_o),
-      .nxt_sec_idx_o (c0_sec_idx_o),
-      .nxt_ep_chip_o (c0_ep_chip_o),
-      .cp_idx_o      (cp_idx_now)
-  );
-
-  acg_code_lfsr u_lfsr (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .cfg_i      (lfsr_cfg_q),
-      .code_len_i (code_len_q),
-      .prep_i     (prep0),
-      .prep_done_o(lfsr_ready),
-      .ld_ctx_i   (take_i),
-      .ld_state_i ({state_i.lfsr2, state_i.lfsr1}),
-      .ld_cnt_i   ({state_i.lfsr2_cnt, state_i.lfsr1_cnt}),
-      .ld_pos_i   (prep1 && !code_src_q),
-      .ld_init_i  (init_q),
-      .ld_head_i  (head_q),
-      .adv_i      (lfsr_adv),
-      .steps_i    (steps),
-      .chips_o    (lfsr_chips),
-      .state_o    (lfsr_state_o),
-      .cnt_o      (lfsr_cnt_o)
-  );
+  // ------------------------------------------------------------------------------------------
+  // Memory reader
+  // ------------------------------------------------------------------------------------------
+  assign mem_pop = code_src_q && (mem_fill || c1_adv_i);
+  assign mem_en  = code_src_q && (bank_q inside {BANK_FILL, BANK_MFILL, BANK_READY, BANK_ACTIVE});
 
   acg_code_memrd #(
-      .CFG(CFG)
+      .CFG  (CFG),
+      .STEPS(L)
   ) u_memrd (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -355,7 +449,7 @@ module acg_code_ctx
       .start_i     (prep1 && code_src_q),
       .start_chip_i(init_q ? ffwd_q : head_q),
       .pop_i       (mem_pop),
-      .pop_cnt_i   (steps),
+      .pop_cnt_i   (c1_adv_i ? c1_steps_i : STEP_W'(L)),
       .chips_o     (mem_chips),
       .count_o     (mem_count),
       .mem_req_o   (mem_req_o),
@@ -366,14 +460,32 @@ module acg_code_ctx
   );
 
   // The lane's fields (accumulators, carrier, band, epoch estimate) are not code fields.
-  assign unused_ctx = ^{state_i, cfg_i};
+  assign unused_ctx    = ^{state_i, cfg_i};
 
-  assign bank_o     = bank_q;
-  assign win_o      = win_q;
-  assign spacing_o  = spacing_q;
-  assign boc_en_o   = boc_en_q;
-  assign finger_o   = finger_q;
-  assign cfg_err_o  = cfg_err_q;
+  assign bank_o        = bank_q;
+  assign code_len_o    = code_len_q;
+  assign epoch_chips_o = epoch_chips_q;
+  assign sec_len_o     = sec_len_q;
+  assign sec_code_o    = sec_code_q;
+  assign sec_en_o      = sec_en_q;
+  assign code_src_o    = code_src_q;
+  assign lfsr_cfg_o    = lfsr_cfg_q;
+  assign spacing_o     = spacing_q;
+  assign boc_en_o      = boc_en_q;
+  assign finger_o      = finger_q;
+  assign cfg_err_o     = cfg_err_q;
+  assign cp_frac_o     = cp_frac_q;
+  assign cp_idx_o      = cp_idx_q;
+  assign sec_idx_o     = sec_idx_q;
+  assign ep_chip_o     = ep_chip_q;
+  assign rem_o         = rem_q;
+  assign to_wrap_o     = to_wrap_q;
+  assign mul_o         = mul_q;
+  assign lfsr_state_o  = lfsr_q;
+  assign lfsr_cnt_o    = lcnt_q;
+  assign to_end_o      = to_end_q;
+  assign win_o         = win_q;
+  assign mem_chips_o   = mem_chips;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -403,18 +515,19 @@ module acg_code_ctx
   assert property (@(posedge clk_i) disable iff (!rst_ni) swap_out_i |-> (bank_q == BANK_ACTIVE))
   else $error("acg_code_ctx: swap out of a context that is not active");
 
+  a_c0_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      c0_adv_i |-> (swap_in_i || (bank_q == BANK_ACTIVE)))
+  else $error("acg_code_ctx: word in C0 without an active context");
+
   a_c1_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni) c1_adv_i |-> (bank_q == BANK_ACTIVE))
   else $error("acg_code_ctx: word in C1 without an active context");
 
   a_lfsr_prepared :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (bank_q inside {BANK_FFWD, BANK_READY, BANK_ACTIVE}) && !code_src_q |-> lfsr_ready)
-  else $error("acg_code_ctx: LFSR used before its tap rows");
-
-  a_ffwd_steps :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ffwd_adv |-> (ffwd_steps != '0))
-  else $error("acg_code_ctx: fast-forward without chips to skip");
+      (bank_q inside {BANK_READY, BANK_ACTIVE}) && !code_src_q |-> lfsr_ready)
+  else $error("acg_code_ctx: LFSR used before its prepared terms");
 `endif
 
 endmodule

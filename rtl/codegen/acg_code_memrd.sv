@@ -4,7 +4,8 @@
 //   requests the next word while at most 64 chips are buffered, counting the word in flight;
 //   the words follow the code with wrap at CODE_LEN: a word contributes the chips from the
 //   reader position to its end or to CODE_LEN - 1, whichever comes first, then chip 0
-//   follows. pop_i consumes pop_cnt_i (0 .. 8) chips; chips_o[u] is the u-th oldest chip.
+//   follows. pop_i consumes pop_cnt_i (0 .. STEPS, at most 8) chips; chips_o[u] is the u-th
+//   oldest chip.
 // Latency: a word granted in cycle t arrives in t + 1 and its chips are at chips_o from
 //   t + 2. For words of 64 chips a request is raised at 57 .. 64 chips, so 8 chips a cycle
 //   never empty the FIFO while the grant comes within 5 cycles.
@@ -13,10 +14,11 @@
 module acg_code_memrd
   import acg_codegen_pkg::*;
 #(
-    parameter  acg_pkg::acg_cfg_t CFG    = acg_pkg::ACG_CFG_MAIN,
-    localparam int unsigned       WORDS  = CFG.code_slots * CFG.code_chips / MEM_WORD_W,
-    localparam int unsigned       ADDR_W = $clog2(WORDS),
-    localparam int unsigned       CIW    = acg_pkg::CODE_IDX_W
+    parameter acg_pkg::acg_cfg_t CFG = acg_pkg::ACG_CFG_MAIN,
+    parameter int unsigned STEPS = MAX_STEP,  // most chips popped in one cycle
+    localparam int unsigned WORDS = CFG.code_slots * CFG.code_chips / MEM_WORD_W,
+    localparam int unsigned ADDR_W = $clog2(WORDS),
+    localparam int unsigned CIW = acg_pkg::CODE_IDX_W
 ) (
     // Clock and reset
     input  logic                  clk_i,
@@ -31,7 +33,7 @@ module acg_code_memrd
     // Chip output
     input  logic                  pop_i,
     input  logic [    STEP_W-1:0] pop_cnt_i,
-    output logic [  MAX_STEP-1:0] chips_o,
+    output logic [     STEPS-1:0] chips_o,
     output logic [CHIP_CNT_W-1:0] count_o,
     // Memory-code RAM client
     output logic                  mem_req_o,
@@ -45,10 +47,12 @@ module acg_code_memrd
   localparam int unsigned WORD_IDX_W = $clog2(WPS);
   localparam int unsigned SLOT_W = ADDR_W - WORD_IDX_W;
   localparam int unsigned NCH_W = MEM_WORD_SH + 1;  // 1 .. 64 chips of a word
+  localparam int unsigned POP_W = $clog2(STEPS + 1);  // 0 .. STEPS chips a pop
 
   if (!acg_pkg::cfg_ok(
           CFG
-      ) || (CFG.code_chips < 2 * MEM_WORD_W) || (CFG.code_slots < 2)) begin : g_cfg_check
+      ) || (CFG.code_chips < 2 * MEM_WORD_W) || (CFG.code_slots < 2) || (STEPS < 1) ||
+          (STEPS > MAX_STEP)) begin : g_cfg_check
     $error("acg_code_memrd: invalid configuration");
   end
 
@@ -72,6 +76,8 @@ module acg_code_memrd
   logic [  CHIP_FIFO-1:0] buf_d;
   logic [ CHIP_CNT_W-1:0] cnt_d;
   logic [ CHIP_CNT_W-1:0] kept;  // chips left after the pop
+  logic [      POP_W-1:0] pop_n;  // chips popped, 0 .. STEPS
+  logic [  MEM_WORD_SH:0] put_pos;  // position of a new word: kept, at most 64
 
   // ------------------------------------------------------------------------------------------
   // Request: one word in flight at most
@@ -115,15 +121,19 @@ module acg_code_memrd
   // count left after the pop.
   // ------------------------------------------------------------------------------------------
   // A word arriving in the cycle of start_i is dropped with the FIFO contents.
-  assign push = mem_rvalid_i && inflight_q;
-  assign word = (mem_rdata_i >> first_q) & vmask_q;
-  assign kept = cnt_q - (pop_i ? CHIP_CNT_W'(pop_cnt_i) : '0);
+  assign push    = mem_rvalid_i && inflight_q;
+  assign word    = (mem_rdata_i >> first_q) & vmask_q;
+  assign pop_n   = pop_i ? POP_W'(pop_cnt_i) : '0;
+  assign kept    = cnt_q - CHIP_CNT_W'(pop_n);
+  // A word is requested at 64 chips or fewer, counting the word in flight, so it is placed
+  // at a position of at most 64 (asserted): the shifter takes 7 bits of the count.
+  assign put_pos = kept[MEM_WORD_SH:0];
 
   always_comb begin
-    buf_d = buf_q >> (pop_i ? pop_cnt_i : '0);
+    buf_d = buf_q >> pop_n;
     cnt_d = kept;
     if (push) begin
-      buf_d = buf_d | (CHIP_FIFO'(word) << kept);
+      buf_d = buf_d | (CHIP_FIFO'(word) << put_pos);
       cnt_d = kept + CHIP_CNT_W'(nch_q);
     end
   end
@@ -146,7 +156,7 @@ module acg_code_memrd
     end
   end
 
-  assign chips_o = buf_q[MAX_STEP-1:0];
+  assign chips_o = buf_q[STEPS-1:0];
   assign count_o = cnt_q;
 
   // Assertions
@@ -161,15 +171,19 @@ module acg_code_memrd
       pop_i |-> (CHIP_CNT_W'(pop_cnt_i) <= cnt_q))
   else $error("acg_code_memrd: chip FIFO underflow");
 
+  a_put_pos :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push |-> (kept <= CHIP_CNT_W'(MEM_REFILL)))
+  else $error("acg_code_memrd: word placed above 64 chips");
+
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       push |-> (9'(kept) + 9'(nch_q) <= 9'(CHIP_FIFO)))
   else $error("acg_code_memrd: chip FIFO written over 128 chips");
 
   a_pop_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pop_i |-> (pop_cnt_i <= STEP_W'(MAX_STEP)))
-  else $error("acg_code_memrd: more than 8 chips popped");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop_i |-> (pop_cnt_i <= STEP_W'(STEPS)))
+  else $error("acg_code_memrd: more than STEPS chips popped");
 
   a_one_word_per_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mem_rvalid_i |-> inflight_q)

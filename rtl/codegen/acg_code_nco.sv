@@ -1,15 +1,14 @@
-// acg_code_nco: code NCO of one context and the generator's cycle C0 for its words.
-// Function: A[n] = CP_FRAC + n * CODE_STEP (n = 1 .. L) from the step multiples; c[n],
-//   the top fraction bits, the code-wrap flag and the secondary chip of every sample; the
-//   boundary position r (first n with c[n] >= EPOCH_CHIPS - EP_CHIP), the advance c' and
-//   the NCO state after the word (doc/formats.rst, Code NCO). The remaining chips to the
-//   epoch end (REM) and to the code end (CODE_LEN - CP_IDX) are registers, so the compares
-//   are on 4-bit values; the next indices are selected from candidates computed in
-//   parallel with the phase adders.
-// Latency: ld_i loads the state; prep_i (the next cycle) computes the step multiples and
-//   the remainders; from the cycle after prep_i the C0 outputs are valid. adv_i moves the
-//   state to the values after the word at the clock edge.
-// Handshakes: none. The configuration inputs are stable from prep_i on.
+// acg_code_nco: cycle C0 of a lane code generator (code NCO of the word's context).
+// Function: from the NCO registers of the word's context bank: A[n] = CP_FRAC + n *
+//   CODE_STEP (n = 1 .. L) from the step multiples; c[n], the top fraction bits and the
+//   secondary chip of every sample; the boundary position r (first n with c[n] >= EPOCH_CHIPS
+//   - EP_CHIP), the advance c' and the NCO state after the word (doc/formats.rst, Code NCO).
+//   The remaining chips to the epoch end (REM) and to the code end (CODE_LEN - CP_IDX) are
+//   registers of the bank, so the compares are on 4-bit values; the next indices are
+//   selected from candidates computed in parallel with the phase adders. One instance
+//   serves both banks of a generator.
+// Latency: combinational; the bank of the word loads the state after the word with adv_i.
+// Handshakes: none (clk_i, rst_ni and adv_i serve the assertions and cover points only).
 module acg_code_nco
   import acg_codegen_pkg::*;
 #(
@@ -18,45 +17,46 @@ module acg_code_nco
     localparam int unsigned       CIW = acg_pkg::CODE_IDX_W,
     localparam int unsigned       SIW = acg_pkg::SEC_IDX_W,
     localparam int unsigned       EPW = acg_pkg::EPCHIP_W,
-    localparam int unsigned       NW  = acg_pkg::NCO_W
+    localparam int unsigned       NW  = acg_pkg::NCO_W,
+    localparam int unsigned       MW  = NW + 3                  // n * CODE_STEP, n <= 8
 ) (
-    // Clock and reset
+    // Clock and reset (assertions)
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
-    // State load
-    input  logic                                  ld_i,
-    input  logic [        NW-1:0]                 ld_cp_frac_i,
-    input  logic [       CIW-1:0]                 ld_cp_idx_i,
-    input  logic [       SIW-1:0]                 ld_sec_idx_i,
-    input  logic [       EPW-1:0]                 ld_ep_chip_i,
-    input  logic [        NW-1:0]                 ld_code_step_i,
-    // Configuration
+    // NCO registers of the word's context
+    input  logic [        NW-1:0]                 cp_frac_i,
+    input  logic [       CIW-1:0]                 cp_idx_i,
+    input  logic [       SIW-1:0]                 sec_idx_i,
+    input  logic [       EPW-1:0]                 ep_chip_i,
+    input  logic [       EPW-1:0]                 rem_i,          // EPOCH_CHIPS - EP_CHIP
+    input  logic [       CIW-1:0]                 to_wrap_i,      // CODE_LEN - CP_IDX
+    input  logic [           L:1][        MW-1:0] mul_i,          // n * CODE_STEP
+    // Configuration of the word's context
     input  logic [       CIW-1:0]                 code_len_i,
     input  logic [       EPW-1:0]                 epoch_chips_i,
     input  logic [       SIW-1:0]                 sec_len_i,
     input  logic [SEC_CODE_W-1:0]                 sec_code_i,
     input  logic                                  sec_en_i,
-    // Preparation and advance
-    input  logic                                  prep_i,
+    // A word enters C0 (assertions)
     input  logic                                  adv_i,
-    // C0 results of the word at this context's present state
-    output logic [         L-1:0][    STEP_W-1:0] chip_adv_o,      // c[n]
-    output logic [         L-1:0][FRAC_TOP_W-1:0] frac_top_o,      // frac[n][31:27]
-    output logic [         L-1:0]                 sec_chip_o,      // SEC_EN and SEC_CODE[s[n]]
-    output logic                                  bnd_o,           // boundary word
-    output logic [    STEP_W-1:0]                 m_o,             // r, or L without boundary
-    output logic [    STEP_W-1:0]                 cadv_o,          // c'
-    // State after the word
+    // C0 results of the word
+    output logic [         L-1:0][    STEP_W-1:0] chip_adv_o,     // c[n]
+    output logic [         L-1:0][FRAC_TOP_W-1:0] frac_top_o,     // frac[n][31:27]
+    output logic [         L-1:0]                 sec_chip_o,     // SEC_EN and SEC_CODE[s[n]]
+    output logic                                  bnd_o,          // boundary word
+    output logic [    STEP_W-1:0]                 m_o,            // r, or L without boundary
+    output logic [    STEP_W-1:0]                 cadv_o,         // c'
+    // NCO registers after the word
     output logic [        NW-1:0]                 nxt_cp_frac_o,
     output logic [       CIW-1:0]                 nxt_cp_idx_o,
     output logic [       SIW-1:0]                 nxt_sec_idx_o,
     output logic [       EPW-1:0]                 nxt_ep_chip_o,
-    // Present chip index (read once at preparation)
-    output logic [       CIW-1:0]                 cp_idx_o
+    output logic [       EPW-1:0]                 nxt_rem_o,
+    output logic [       CIW-1:0]                 nxt_to_wrap_o
 );
 
-  localparam int unsigned MW = NW + 3;  // n * CODE_STEP, n <= 8
   localparam int unsigned AW = NW + STEP_W;  // A[n]
+  localparam int unsigned IW = $clog2(L);  // k - TO_WRAP after a wrap, 0 .. L - 1
 
   if (!acg_pkg::cfg_ok(CFG) || (L > MAX_STEP)) begin : g_cfg_check
     $error("acg_code_nco: invalid configuration");
@@ -68,9 +68,9 @@ module acg_code_nco
   logic  [CIW-1:0]             cp_idx_q;
   logic  [SIW-1:0]             sec_idx_q;
   logic  [EPW-1:0]             ep_chip_q;
-  logic  [EPW-1:0]             rem_q;  // EPOCH_CHIPS - EP_CHIP, 1 .. EPOCH_CHIPS
-  logic  [CIW-1:0]             to_wrap_q;  // CODE_LEN - CP_IDX, 1 .. CODE_LEN
-  logic  [    L:1][    MW-1:0] mul_q;  // n * CODE_STEP
+  logic  [EPW-1:0]             rem_q;
+  logic  [CIW-1:0]             to_wrap_q;
+  logic  [    L:1][    MW-1:0] mul_q;
 
   logic  [    L:1][    AW-1:0] acc;  // A[n]
   logic  [    L:0][STEP_W-1:0] cn;  // c[n], n = 0 .. L
@@ -83,7 +83,8 @@ module acg_code_nco
   logic                        sec_cur;
   logic                        sec_nxt;
   logic  [    L:0][   CIW-1:0] idx_inc;  // CP_IDX + k
-  logic  [    L:0][   CIW-1:0] idx_wrp;  // CP_IDX + k - CODE_LEN
+  logic  [    L:0][   CIW-1:0] idx_wrp;  // CP_IDX + k - CODE_LEN = k - TO_WRAP (0 .. L - 1)
+  logic  [  L-1:0][   CIW-1:0] len_dec;  // CODE_LEN - j, j = 0 .. L - 1
   logic  [    L:0][   CIW-1:0] tw_dec;  // CODE_LEN - CP_IDX - k
   logic  [    L:0][   CIW-1:0] tw_wrp;  // 2 CODE_LEN - CP_IDX - k
   logic  [    L:0][   EPW-1:0] ep_inc;  // EP_CHIP + k
@@ -155,11 +156,21 @@ module acg_code_nco
   // ------------------------------------------------------------------------------------------
   // State after the word
   // ------------------------------------------------------------------------------------------
+  for (genvar j = 0; j < L; j++) begin : g_len_dec
+    assign len_dec[j] = code_len_i - CIW'(j);
+  end
+
+  // With a wrap TO_WRAP <= k, so the index after it is the small k - TO_WRAP (computed
+  // modulo L) and the chips to the next wrap CODE_LEN - (k - TO_WRAP): no adder of two
+  // register values.
   for (genvar k = 0; k <= L; k++) begin : g_cand
+    logic [IW-1:0] wrp_idx;  // k - TO_WRAP, modulo L
+
+    assign wrp_idx    = IW'(k) - IW'(to_wrap_q);
     assign idx_inc[k] = cp_idx_q + CIW'(k);
-    assign idx_wrp[k] = idx_inc[k] - code_len_i;
+    assign idx_wrp[k] = CIW'(wrp_idx);
     assign tw_dec[k]  = to_wrap_q - CIW'(k);
-    assign tw_wrp[k]  = tw_dec[k] + code_len_i;
+    assign tw_wrp[k]  = len_dec[wrp_idx];
     assign ep_inc[k]  = ep_chip_q + EPW'(k);
     assign rem_dec[k] = rem_q - EPW'(k);
   end
@@ -191,51 +202,17 @@ module acg_code_nco
   assign nxt_cp_idx_o  = cp_idx_d;
   assign nxt_sec_idx_o = sec_idx_d;
   assign nxt_ep_chip_o = ep_chip_d;
-  assign cp_idx_o      = cp_idx_q;
+  assign nxt_rem_o     = rem_d;
+  assign nxt_to_wrap_o = to_wrap_d;
 
-  // ------------------------------------------------------------------------------------------
-  // Registers
-  // ------------------------------------------------------------------------------------------
-  always_ff @(posedge clk_i) begin
-    if (ld_i) begin
-      cp_frac_q <= ld_cp_frac_i;
-      cp_idx_q  <= ld_cp_idx_i;
-      sec_idx_q <= ld_sec_idx_i;
-      ep_chip_q <= ld_ep_chip_i;
-      mul_q[1]  <= MW'(ld_code_step_i);
-    end else if (prep_i) begin
-      rem_q     <= epoch_chips_i - ep_chip_q;
-      to_wrap_q <= code_len_i - cp_idx_q;
-    end else if (adv_i) begin
-      cp_frac_q <= cp_frac_d;
-      cp_idx_q  <= cp_idx_d;
-      sec_idx_q <= sec_idx_d;
-      ep_chip_q <= ep_chip_d;
-      rem_q     <= rem_d;
-      to_wrap_q <= to_wrap_d;
-    end
-  end
-
-  // Step multiples: powers of two by shift, the others by one add (3, 5, 6) or one
-  // subtract (7) of two shifted copies.
-  for (genvar n = 2; n <= L; n++) begin : g_mul
-    logic [MW-1:0] mul_d;
-    if ((n & (n - 1)) == 0) begin : g_pow2
-      assign mul_d = mul_q[1] << $clog2(n);
-    end else if (n == 7) begin : g_seven
-      assign mul_d = (mul_q[1] << 3) - mul_q[1];
-    end else begin : g_two_bits
-      // n has two set bits: the highest and the lowest.
-      localparam int unsigned HI = $clog2(n + 1) - 1;
-      localparam int unsigned LO = $clog2(n - (1 << HI));
-      assign mul_d = (mul_q[1] << HI) + (mul_q[1] << LO);
-    end
-    always_ff @(posedge clk_i) begin
-      if (prep_i) begin
-        mul_q[n] <= mul_d;
-      end
-    end
-  end
+  // The register names of the bank, for the expressions above.
+  assign cp_frac_q     = cp_frac_i;
+  assign cp_idx_q      = cp_idx_i;
+  assign sec_idx_q     = sec_idx_i;
+  assign ep_chip_q     = ep_chip_i;
+  assign rem_q         = rem_i;
+  assign to_wrap_q     = to_wrap_i;
+  assign mul_q         = mul_i;
 
   // Assertions
 `ifndef SYNTHESIS

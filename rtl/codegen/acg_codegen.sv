@@ -1,10 +1,11 @@
 // acg_codegen: lane code generator (doc/units/codegen.rst).
-// Function: two context banks (acg_code_ctx: active and next) and the three-cycle replica
-//   pipeline of lane stage 1. C0: code NCO of the word's context (boundary, advance, state
-//   after the word). C1: window advance by c' chips (LFSR or memory reader), the chip of
-//   each of the 16 delay-line positions at each sample, secondary chip and BOC(1,1)
-//   subcarrier. C2: finger combiner (acg_code_comb). The two banks share one memory-code
-//   RAM client port, the active bank first.
+// Function: two context banks (acg_code_ctx: active and next registers) and the three-cycle
+//   replica pipeline of lane stage 1, whose logic the banks share. C0: code NCO
+//   (acg_code_nco) of the word's bank (boundary, advance, state after the word). C1: window
+//   advance by c' chips (acg_code_lfsr_adv or the bank's memory reader), the chip of each of
+//   the 16 delay-line positions at each sample, secondary chip and BOC(1,1) subcarrier. C2:
+//   finger combiner (acg_code_comb). The banks share one memory-code RAM client port, the
+//   active bank first.
 // Latency: a word entering with adv_i in cycle t leaves on rep_o with rep_valid_o in t + 3;
 //   wb_code_o in that cycle holds the state after it (after r samples for a boundary word)
 //   and keeps it until the next word leaves. No stall.
@@ -66,92 +67,132 @@ module acg_codegen
   localparam int unsigned SIW = SEC_IDX_W;
   localparam int unsigned EPW = EPCHIP_W;
   localparam int unsigned NW = NCO_W;
-  localparam int unsigned OFS_W = 10;  // B >> 27: -224 .. 287
-  localparam int unsigned JW = 6;  // window index arithmetic, signed
+  localparam int unsigned MW = NW + 3;  // n * CODE_STEP, n <= L <= 8
+  localparam int unsigned JW = 6;  // window index arithmetic, signed (assertion)
+  localparam int unsigned VIEW_W = WIN_PROMPT + POS_PROMPT + 2;  // W[j + c[n]], j = 0 .. 17
+
+  // Offset of position k at spacing s, (8 - k) * 2^(5 - s) = 32 q + r: q (-7 .. 8) and r.
+  function automatic int ofs_quo(int k, int s);
+    return (int'(POS_PROMPT) - k) >>> s;
+  endfunction
+
+  function automatic int ofs_rem(int k, int s);
+    return ((int'(POS_PROMPT) - k) & ((1 << s) - 1)) << (SPC_MAX + 1 - s);
+  endfunction
 
   typedef logic [STEP_W-1:0] step_t;
 
   // ------------------------------------------------------------------------------------------
   // Banks
   // ------------------------------------------------------------------------------------------
-  acg_cg_bank_e [    1:0]                                 bank;
-  logic         [    1:0]                                 take;
-  logic         [    1:0]                                 swap_in;
-  logic         [    1:0]                                 swap_out;
-  logic         [    1:0]                                 c0_adv;
-  logic         [    1:0]                                 c1_adv;
-  logic         [    1:0][         L-1:0][    STEP_W-1:0] b_chip_adv;
-  logic         [    1:0][         L-1:0][FRAC_TOP_W-1:0] b_frac_top;
-  logic         [    1:0][         L-1:0]                 b_sec_chip;
-  logic         [    1:0]                                 b_bnd;
-  step_t        [    1:0]                                 b_m;
-  step_t        [    1:0]                                 b_cadv;
-  logic         [    1:0][        NW-1:0]                 b_cp_frac;
-  logic         [    1:0][       CIW-1:0]                 b_cp_idx;
-  logic         [    1:0][       SIW-1:0]                 b_sec_idx;
-  logic         [    1:0][       EPW-1:0]                 b_ep_chip;
-  logic         [    1:0][     WIN_W-1:0]                 b_win;
-  logic         [    1:0][           1:0][    LFSR_W-1:0] b_lfsr_state;
-  logic         [    1:0][           1:0][    LFSR_W-1:0] b_lfsr_cnt;
-  logic         [    1:0][           2:0]                 b_spacing;
-  logic         [    1:0]                                 b_boc_en;
-  finger_t      [    1:0][         F-1:0]                 b_finger;
-  logic         [    1:0]                                 b_cfg_err;
-  logic         [    1:0]                                 b_mem_req;
-  logic         [    1:0][    ADDR_W-1:0]                 b_mem_addr;
-  logic         [    1:0]                                 b_mem_gnt;
-  logic         [    1:0]                                 b_mem_rvalid;
+  acg_cg_bank_e [1:0] bank;
+  logic [1:0] take;
+  logic [1:0] swap_in;
+  logic [1:0] swap_out;
+  logic [1:0] c0_adv;
+  logic [1:0] c1_adv;
+  logic [1:0][CIW-1:0] b_code_len;
+  logic [1:0][EPW-1:0] b_epoch_chips;
+  logic [1:0][SIW-1:0] b_sec_len;
+  logic [1:0][SEC_CODE_W-1:0] b_sec_code;
+  logic [1:0] b_sec_en;
+  logic [1:0] b_code_src;
+  acg_lfsr_cfg_t [1:0][1:0] b_lfsr_cfg;
+  logic [1:0][NW-1:0] b_cp_frac;
+  logic [1:0][CIW-1:0] b_cp_idx;
+  logic [1:0][SIW-1:0] b_sec_idx;
+  logic [1:0][EPW-1:0] b_ep_chip;
+  logic [1:0][EPW-1:0] b_rem;
+  logic [1:0][CIW-1:0] b_to_wrap;
+  logic [1:0][L:1][MW-1:0] b_mul;
+  logic [1:0][1:0][L-1:0][LFSR_W-1:0] b_rows;
+  logic [1:0][1:0][L-1:0] b_init_fb;
+  logic [1:0][1:0][L-1:0] b_mult;
+  logic [1:0][CIW-1:0] b_to_end;
+  logic [1:0][L-1:0] b_mem_chips;
+  logic [1:0][WIN_W-1:0] b_win;
+  logic [1:0][1:0][LFSR_W-1:0] b_lfsr_state;
+  logic [1:0][1:0][LFSR_W-1:0] b_lfsr_cnt;
+  logic [1:0][2:0] b_spacing;
+  logic [1:0] b_boc_en;
+  finger_t [1:0][F-1:0] b_finger;
+  logic [1:0] b_cfg_err;
+  logic [1:0] b_mem_req;
+  logic [1:0][ADDR_W-1:0] b_mem_addr;
+  logic [1:0] b_mem_gnt;
+  logic [1:0] b_mem_rvalid;
 
-  logic                                                   act_q;  // bank of the active context
-  logic                                                   act_valid_q;
-  logic                                                   rdy_idx;
-  logic         [    1:0]                                 rdy;
-  logic                                                   holding;  // a next context is held
-  logic                                                   take_idx;
-  logic                                                   take_ok;
-  logic                                                   sel0;  // bank of the word in C0
-  logic                                                   mem_pick;
-  logic                                                   mem_rd_bank_q;
+  logic act_q;  // bank of the active context
+  logic act_valid_q;
+  logic rdy_idx;
+  logic [1:0] rdy;
+  logic holding;  // a next context is held
+  logic take_idx;
+  logic take_ok;
+  logic sel0;  // bank of the word in C0
+  logic mem_pick;
+  logic mem_rd_bank_q;
+
+  // Shared C0 (code NCO) and C1 (LFSR advance, window) results
+  logic [L-1:0][STEP_W-1:0] c0_chip_adv;
+  logic [L-1:0][FRAC_TOP_W-1:0] c0_frac_top;
+  logic [L-1:0] c0_sec_chip;
+  logic c0_bnd;
+  step_t c0_m;
+  step_t c0_cadv;
+  logic [NW-1:0] c0_cp_frac;
+  logic [CIW-1:0] c0_cp_idx;
+  logic [SIW-1:0] c0_sec_idx;
+  logic [EPW-1:0] c0_ep_chip;
+  logic [EPW-1:0] c0_rem;
+  logic [CIW-1:0] c0_to_wrap;
+  logic [L-1:0] c1_lfsr_chips;
+  logic [L-1:0] c1_src_chips;
+  logic [1:0][LFSR_W-1:0] c1_lfsr_state;
+  logic [1:0][LFSR_W-1:0] c1_lfsr_cnt;
+  logic [CIW-1:0] c1_to_end;
+  logic [WIN_W-1:0] c1_win_d;
 
   // ------------------------------------------------------------------------------------------
   // Pipeline registers
   // ------------------------------------------------------------------------------------------
-  logic                                                   c1_valid_q;
-  logic                                                   c1_bank_q;
-  logic         [  L-1:0][    STEP_W-1:0]                 c1_chip_adv_q;
-  logic         [  L-1:0][FRAC_TOP_W-1:0]                 c1_frac_top_q;
-  logic         [  L-1:0]                                 c1_sec_chip_q;
-  logic                                                   c1_bnd_q;
-  step_t                                                  c1_m_q;
-  step_t                                                  c1_cadv_q;
-  logic         [ NW-1:0]                                 c1_cp_frac_q;
-  logic         [CIW-1:0]                                 c1_cp_idx_q;
-  logic         [SIW-1:0]                                 c1_sec_idx_q;
-  logic         [EPW-1:0]                                 c1_ep_chip_q;
+  logic c1_valid_q;
+  logic c1_bank_q;
+  logic [L-1:0][STEP_W-1:0] c1_chip_adv_q;
+  logic [L-1:0][FRAC_TOP_W-1:0] c1_frac_top_q;
+  logic [L-1:0] c1_sec_chip_q;
+  logic c1_bnd_q;
+  step_t c1_m_q;
+  step_t c1_cadv_q;
+  logic [NW-1:0] c1_cp_frac_q;
+  logic [CIW-1:0] c1_cp_idx_q;
+  logic [SIW-1:0] c1_sec_idx_q;
+  logic [EPW-1:0] c1_ep_chip_q;
 
-  logic         [  L-1:0][   NUM_POS-1:0]                 c1_pos;  // r[k][n] at [n][k]
-  logic         [  L-1:0][   NUM_POS-1:0]                 c1_half;  // h of position k at sample n
-  logic         [  L-1:0]                                 c1_mask;
+  logic [L-1:0][NUM_POS-1:0] c1_pos;  // r[k][n] at [n][k]
+  logic [L-1:0][NUM_POS-1:0] c1_half;  // h of position k at sample n
+  logic [L-1:0] c1_mask;
+  logic [NUM_POS-1:0][FRAC_TOP_W-1:0] pos_r;  // r of each delay-line position
 
-  logic                                                   c2_valid_q;
-  logic                                                   c2_bank_q;
-  logic         [  L-1:0][   NUM_POS-1:0]                 c2_pos_q;
-  logic         [  L-1:0]                                 c2_mask_q;
-  logic                                                   c2_bnd_q;
-  step_t                                                  c2_m_q;
-  logic         [ NW-1:0]                                 c2_cp_frac_q;
-  logic         [CIW-1:0]                                 c2_cp_idx_q;
-  logic         [SIW-1:0]                                 c2_sec_idx_q;
-  logic         [EPW-1:0]                                 c2_ep_chip_q;
-  logic signed  [  F-1:0][         L-1:0][     REP_W-1:0] c2_rep;
-  wb_t                                                    c2_wb;
+  logic c2_valid_q;
+  logic c2_bank_q;
+  logic [L-1:0][NUM_POS-1:0] c2_pos_q;
+  logic [L-1:0] c2_mask_q;
+  logic c2_bnd_q;
+  step_t c2_m_q;
+  logic [NW-1:0] c2_cp_frac_q;
+  logic [CIW-1:0] c2_cp_idx_q;
+  logic [SIW-1:0] c2_sec_idx_q;
+  logic [EPW-1:0] c2_ep_chip_q;
+  logic signed [F-1:0][L-1:0][REP_W-1:0] c2_rep;
+  wb_t c2_wb;
 
-  logic                                                   out_valid_q;
-  logic signed  [  F-1:0][         L-1:0][     REP_W-1:0] rep_q;
-  logic         [  L-1:0]                                 mask_q;
-  logic                                                   close_q;
-  step_t                                                  bpos_q;
-  wb_t                                                    wb_q;
+  logic out_valid_q;
+  logic signed [F-1:0][L-1:0][REP_W-1:0] rep_q;
+  logic [L-1:0] mask_q;
+  logic close_q;
+  step_t bpos_q;
+  wb_t wb_q;
 
   // ------------------------------------------------------------------------------------------
   // Bank control: take, ready, swap
@@ -214,45 +255,100 @@ module acg_codegen
         .cfg_t   (cfg_t),
         .finger_t(finger_t)
     ) u_ctx (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .take_i       (take[b]),
-        .state_i      (nxt_state_i),
-        .cfg_i        (nxt_cfg_i),
-        .swap_in_i    (swap_in[b]),
-        .swap_out_i   (swap_out[b]),
-        .bank_o       (bank[b]),
-        .c0_adv_i     (c0_adv[b]),
-        .c0_chip_adv_o(b_chip_adv[b]),
-        .c0_frac_top_o(b_frac_top[b]),
-        .c0_sec_chip_o(b_sec_chip[b]),
-        .c0_bnd_o     (b_bnd[b]),
-        .c0_m_o       (b_m[b]),
-        .c0_cadv_o    (b_cadv[b]),
-        .c0_cp_frac_o (b_cp_frac[b]),
-        .c0_cp_idx_o  (b_cp_idx[b]),
-        .c0_sec_idx_o (b_sec_idx[b]),
-        .c0_ep_chip_o (b_ep_chip[b]),
-        .c1_adv_i     (c1_adv[b]),
-        .c1_steps_i   (c1_cadv_q),
-        .win_o        (b_win[b]),
-        .lfsr_state_o (b_lfsr_state[b]),
-        .lfsr_cnt_o   (b_lfsr_cnt[b]),
-        .spacing_o    (b_spacing[b]),
-        .boc_en_o     (b_boc_en[b]),
-        .finger_o     (b_finger[b]),
-        .cfg_err_o    (b_cfg_err[b]),
-        .mem_req_o    (b_mem_req[b]),
-        .mem_addr_o   (b_mem_addr[b]),
-        .mem_gnt_i    (b_mem_gnt[b]),
-        .mem_rvalid_i (b_mem_rvalid[b]),
-        .mem_rdata_i  (mem_rdata_i)
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .take_i         (take[b]),
+        .state_i        (nxt_state_i),
+        .cfg_i          (nxt_cfg_i),
+        .swap_in_i      (swap_in[b]),
+        .swap_out_i     (swap_out[b]),
+        .bank_o         (bank[b]),
+        .code_len_o     (b_code_len[b]),
+        .epoch_chips_o  (b_epoch_chips[b]),
+        .sec_len_o      (b_sec_len[b]),
+        .sec_code_o     (b_sec_code[b]),
+        .sec_en_o       (b_sec_en[b]),
+        .code_src_o     (b_code_src[b]),
+        .lfsr_cfg_o     (b_lfsr_cfg[b]),
+        .spacing_o      (b_spacing[b]),
+        .boc_en_o       (b_boc_en[b]),
+        .finger_o       (b_finger[b]),
+        .cfg_err_o      (b_cfg_err[b]),
+        .cp_frac_o      (b_cp_frac[b]),
+        .cp_idx_o       (b_cp_idx[b]),
+        .sec_idx_o      (b_sec_idx[b]),
+        .ep_chip_o      (b_ep_chip[b]),
+        .rem_o          (b_rem[b]),
+        .to_wrap_o      (b_to_wrap[b]),
+        .mul_o          (b_mul[b]),
+        .c0_adv_i       (c0_adv[b]),
+        .c0_cp_frac_i   (c0_cp_frac),
+        .c0_cp_idx_i    (c0_cp_idx),
+        .c0_sec_idx_i   (c0_sec_idx),
+        .c0_ep_chip_i   (c0_ep_chip),
+        .c0_rem_i       (c0_rem),
+        .c0_to_wrap_i   (c0_to_wrap),
+        .rows_o         (b_rows[b]),
+        .init_fb_o      (b_init_fb[b]),
+        .mult_o         (b_mult[b]),
+        .lfsr_state_o   (b_lfsr_state[b]),
+        .lfsr_cnt_o     (b_lfsr_cnt[b]),
+        .to_end_o       (b_to_end[b]),
+        .win_o          (b_win[b]),
+        .mem_chips_o    (b_mem_chips[b]),
+        .c1_adv_i       (c1_adv[b]),
+        .c1_steps_i     (c1_cadv_q),
+        .c1_lfsr_state_i(c1_lfsr_state),
+        .c1_lfsr_cnt_i  (c1_lfsr_cnt),
+        .c1_to_end_i    (c1_to_end),
+        .c1_win_i       (c1_win_d),
+        .mem_req_o      (b_mem_req[b]),
+        .mem_addr_o     (b_mem_addr[b]),
+        .mem_gnt_i      (b_mem_gnt[b]),
+        .mem_rvalid_i   (b_mem_rvalid[b]),
+        .mem_rdata_i    (mem_rdata_i)
     );
   end
 
   // ------------------------------------------------------------------------------------------
-  // C0 -> C1: the C0 results of the word's bank (swap_i selects the next bank only at the
-  // output of both banks' NCOs, so it is not on the adder path).
+  // C0: one code NCO for both banks. sel0 (swap_i selects the ready bank for the first word
+  // of a slot) chooses the bank registers at the NCO's inputs: one 2:1 multiplexer ahead of
+  // the phase adders; the bank of the word loads the state after it at the clock edge.
+  // ------------------------------------------------------------------------------------------
+  acg_code_nco #(
+      .CFG(CFG)
+  ) u_nco (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cp_frac_i    (b_cp_frac[sel0]),
+      .cp_idx_i     (b_cp_idx[sel0]),
+      .sec_idx_i    (b_sec_idx[sel0]),
+      .ep_chip_i    (b_ep_chip[sel0]),
+      .rem_i        (b_rem[sel0]),
+      .to_wrap_i    (b_to_wrap[sel0]),
+      .mul_i        (b_mul[sel0]),
+      .code_len_i   (b_code_len[sel0]),
+      .epoch_chips_i(b_epoch_chips[sel0]),
+      .sec_len_i    (b_sec_len[sel0]),
+      .sec_code_i   (b_sec_code[sel0]),
+      .sec_en_i     (b_sec_en[sel0]),
+      .adv_i        (adv_i),
+      .chip_adv_o   (c0_chip_adv),
+      .frac_top_o   (c0_frac_top),
+      .sec_chip_o   (c0_sec_chip),
+      .bnd_o        (c0_bnd),
+      .m_o          (c0_m),
+      .cadv_o       (c0_cadv),
+      .nxt_cp_frac_o(c0_cp_frac),
+      .nxt_cp_idx_o (c0_cp_idx),
+      .nxt_sec_idx_o(c0_sec_idx),
+      .nxt_ep_chip_o(c0_ep_chip),
+      .nxt_rem_o    (c0_rem),
+      .nxt_to_wrap_o(c0_to_wrap)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // C0 -> C1
   // ------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -265,22 +361,22 @@ module acg_codegen
   always_ff @(posedge clk_i) begin
     if (adv_i) begin
       c1_bank_q     <= sel0;
-      c1_chip_adv_q <= b_chip_adv[sel0];
-      c1_frac_top_q <= b_frac_top[sel0];
-      c1_sec_chip_q <= b_sec_chip[sel0];
-      c1_bnd_q      <= b_bnd[sel0];
-      c1_m_q        <= b_m[sel0];
-      c1_cadv_q     <= b_cadv[sel0];
-      c1_cp_frac_q  <= b_cp_frac[sel0];
-      c1_cp_idx_q   <= b_cp_idx[sel0];
-      c1_sec_idx_q  <= b_sec_idx[sel0];
-      c1_ep_chip_q  <= b_ep_chip[sel0];
+      c1_chip_adv_q <= c0_chip_adv;
+      c1_frac_top_q <= c0_frac_top;
+      c1_sec_chip_q <= c0_sec_chip;
+      c1_bnd_q      <= c0_bnd;
+      c1_m_q        <= c0_m;
+      c1_cadv_q     <= c0_cadv;
+      c1_cp_frac_q  <= c0_cp_frac;
+      c1_cp_idx_q   <= c0_cp_idx;
+      c1_sec_idx_q  <= c0_sec_idx;
+      c1_ep_chip_q  <= c0_ep_chip;
     end
   end
 
   // ------------------------------------------------------------------------------------------
   // C1: delay-line positions. B / 2^27 = frac[31:27] + (8 - k) * 2^(5 - SPACING);
-  // o = B >>> 32 and h = B[31]; the chip is W[8 + c[n] + o].
+  // o = B >>> 32 and h = B[31]; the chip is W[8 + c[n] + o] (below).
   // ------------------------------------------------------------------------------------------
   logic [WIN_W-1:0] c1_win;
   logic [      2:0] c1_spacing;
@@ -290,23 +386,95 @@ module acg_codegen
   assign c1_spacing = b_spacing[c1_bank_q];
   assign c1_boc_en  = b_boc_en[c1_bank_q];
 
-  for (genvar k = 0; k < NUM_POS; k++) begin : g_pos
-    logic signed [OFS_W-1:0] ofs;  // (8 - k) * 2^(5 - SPACING)
+  // One LFSR advance for both banks: the bank of the word in C1 (a register) selects its
+  // LFSR registers and prepared terms, and loads the state after the word at the clock edge.
+  acg_code_lfsr_adv #(
+      .STEPS(L)
+  ) u_lfsr_adv (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .cfg_i     (b_lfsr_cfg[c1_bank_q]),
+      .code_len_i(b_code_len[c1_bank_q]),
+      .rows_i    (b_rows[c1_bank_q]),
+      .init_fb_i (b_init_fb[c1_bank_q]),
+      .mult_i    (b_mult[c1_bank_q]),
+      .state_i   (b_lfsr_state[c1_bank_q]),
+      .cnt_i     (b_lfsr_cnt[c1_bank_q]),
+      .to_end_i  (b_to_end[c1_bank_q]),
+      .adv_i     (c1_valid_q && !b_code_src[c1_bank_q]),
+      .steps_i   (c1_cadv_q),
+      .chips_o   (c1_lfsr_chips),
+      .state_d_o (c1_lfsr_state),
+      .cnt_d_o   (c1_lfsr_cnt),
+      .to_end_d_o(c1_to_end)
+  );
 
-    assign ofs = OFS_W'(POS_PROMPT - k) <<< (3'(SPC_MAX + 1) - c1_spacing);
+  // Window after the word: the c' new chips enter at the top, W'[j] = W[j + c'].
+  assign c1_src_chips = b_code_src[c1_bank_q] ? b_mem_chips[c1_bank_q] : c1_lfsr_chips;
+  assign c1_win_d     = WIN_W'({c1_src_chips, c1_win} >> c1_cadv_q);
 
-    for (genvar n = 0; n < L; n++) begin : g_smp
-      logic signed [OFS_W-1:0] bsum;
-      logic signed [   JW-1:0] widx;
-      logic                    half;
+  // Position k at spacing s: (8 - k) * 2^(5 - s) = 32 q + r with 0 <= r < 32, so
+  // B / 2^27 = 32 q + (frac[31:27] + r): o = q + carry and h = bit 4 of frac[31:27] + r. The
+  // chip W[8 + c[n] + o] is taken from the sample's view of the window, W[j + c[n]], at
+  // index 8 + q or 9 + q (q a constant of k and s), so no index adder is needed.
+  for (genvar k = 0; k < NUM_POS; k++) begin : g_pos_r
+    always_comb begin
+      pos_r[k] = FRAC_TOP_W'(ofs_rem(k, 0));
+      for (int s = 1; s <= SPC_MAX; s++) begin
+        if (c1_spacing == 3'(s)) begin
+          pos_r[k] = FRAC_TOP_W'(ofs_rem(k, s));
+        end
+      end
+    end
+  end
 
-      assign bsum = $signed({{(OFS_W - FRAC_TOP_W) {1'b0}}, c1_frac_top_q[n]}) + ofs;
-      assign half = bsum[FRAC_TOP_W-1];
+  for (genvar n = 0; n < L; n++) begin : g_smp
+    logic [VIEW_W-1:0] view;  // view[j] = W[j + c[n]]; c[n] <= n
+
+    always_comb begin
+      view = c1_win[VIEW_W-1:0];
+      for (int c = 1; c <= n; c++) begin
+        if (c1_chip_adv_q[n] == STEP_W'(c)) begin
+          view = c1_win[c+:VIEW_W];
+        end
+      end
+    end
+
+    for (genvar k = 0; k < NUM_POS; k++) begin : g_pos
+      logic [FRAC_TOP_W:0] tsum;  // frac[31:27] + r
+      logic                lo;  // chip at o = q
+      logic                hi;  // chip at o = q + 1
+      logic                carry;
+      logic                half;
+
+      always_comb begin
+        lo = view[WIN_PROMPT+ofs_quo(k, 0)];
+        hi = view[WIN_PROMPT+ofs_quo(k, 0)+1];
+        for (int s = 1; s <= SPC_MAX; s++) begin
+          if (c1_spacing == 3'(s)) begin
+            lo = view[WIN_PROMPT+ofs_quo(k, s)];
+            hi = view[WIN_PROMPT+ofs_quo(k, s)+1];
+          end
+        end
+      end
+
+      assign tsum          = {1'b0, c1_frac_top_q[n]} + {1'b0, pos_r[k]};
+      assign carry         = tsum[FRAC_TOP_W];
+      assign half          = tsum[FRAC_TOP_W-1];
       assign c1_half[n][k] = half;
-      assign widx = JW'(WIN_PROMPT) + $signed({2'b00, c1_chip_adv_q[n]}) + JW'(bsum >>> FRAC_TOP_W);
-      assign c1_pos[n][k] = c1_win[widx[4:0]] ^ c1_sec_chip_q[n] ^ (c1_boc_en && half);
+      assign c1_pos[n][k]  = (carry ? hi : lo) ^ c1_sec_chip_q[n] ^ (c1_boc_en && half);
 
 `ifndef SYNTHESIS
+      logic signed [JW-1:0] widx;
+      always_comb begin
+        widx = JW'(WIN_PROMPT) + $signed({2'b00, c1_chip_adv_q[n]}) + JW'(carry);
+        for (int s = 0; s <= SPC_MAX; s++) begin
+          if (c1_spacing == 3'(s)) begin
+            widx = widx + JW'(ofs_quo(k, s));
+          end
+        end
+      end
+
       a_win_index :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           c1_valid_q |-> ((widx >= JW'(1)) && (widx <= JW'(WIN_HEAD))))

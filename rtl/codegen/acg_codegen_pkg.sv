@@ -15,7 +15,7 @@ package acg_codegen_pkg;
   // Sizes
   // ------------------------------------------------------------------------------------------
   localparam int unsigned LFSR_W = 14;  // stages of each LFSR
-  localparam int unsigned MAX_STEP = 8;  // chips the generator advances in one cycle
+  localparam int unsigned MAX_STEP = 8;  // most chips a generator advances in one cycle
   localparam int unsigned STEP_W = 4;  // 0 .. MAX_STEP
   localparam int unsigned WIN_W = 32;  // chip window W[0 .. 31]
   localparam int unsigned WIN_PROMPT = 8;  // W[8] is the prompt chip at the word's start
@@ -78,6 +78,24 @@ package acg_codegen_pkg;
     logic [LFSR_W-1:0] init;       // initial state
     logic [LFSR_W-1:0] short_len;  // short-cycle length, 0 = none
   } acg_lfsr_cfg_t;
+
+  // Tap rows of an LFSR with feedback taps fb: row t - 1 holds the coefficients, over the
+  // present state, of the feedback bit produced by step t: f_1 = FB; f_(t+1) = (FB >> t) XOR
+  // the rows f_(t-b) of the stages b < t that FB selects (stage b + 1 holds f_(t-b) after t
+  // steps). A module advancing at most STEPS chips a cycle uses rows 0 .. STEPS - 1.
+  function automatic logic [MAX_STEP-1:0][LFSR_W-1:0] lfsr_tap_rows(logic [LFSR_W-1:0] fb);
+    logic [MAX_STEP-1:0][LFSR_W-1:0] rows;
+    rows[0] = fb;
+    for (int unsigned t = 1; t < MAX_STEP; t++) begin
+      rows[t] = fb >> t;
+      for (int unsigned b = 0; b < t; b++) begin
+        if (fb[b]) begin
+          rows[t] = rows[t] ^ rows[t-1-b];
+        end
+      end
+    end
+    return rows;
+  endfunction
 
   // ------------------------------------------------------------------------------------------
   // Acquisition code feeder: the job's code and the first replica sample (acg_code_feed)

@@ -1,5 +1,7 @@
 // Code generator. The context layouts it reads are in acg_pkg (rtl/common/common.f).
 rtl/codegen/acg_codegen_pkg.sv
+rtl/codegen/acg_code_lfsr_prep.sv
+rtl/codegen/acg_code_lfsr_adv.sv
 rtl/codegen/acg_code_lfsr.sv
 rtl/codegen/acg_code_memrd.sv
 rtl/codegen/acg_code_nco.sv
