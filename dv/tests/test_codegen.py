@@ -17,6 +17,7 @@ CODEGEN_TESTS = [
     "codegen.codegen_short",
     "codegen.codegen_mem",
     "codegen.codegen_strobes",
+    "codegen.codegen_start",
 ]
 
 

@@ -3,14 +3,16 @@
 //   with its prepared terms, 32-chip window) and its memory reader (acg_code_memrd), and the
 //   preparation of a taken context: P0 step multiples, remainders, LFSR tap rows and start
 //   indices; P1 the LFSR position and the memory-reader start; then, for INIT_PENDING, the
-//   LFSR fast-forward from code index 0 to (P - 8) mod CODE_LEN at one chip a cycle and the
-//   32 window chips (one LFSR chip a cycle, or L memory chips a cycle), and for a memory code
-//   the chip FIFO prefill. The run-time logic is shared by the generator's two banks
-//   (acg_codegen): the bank of a word loads the NCO state after the word in C0 and the LFSR
-//   state and window after the word in C1 from the shared code NCO and LFSR advance.
-// Latency: take_i in cycle T; ready in T + 3 for an LFSR context, T + 3 + X + 32 (X = (P -
-//   8) mod CODE_LEN) with INIT_PENDING, and after the FIFO holds more than 64 chips for a
-//   memory code. A swapped-out bank drains for 2 cycles before it is free.
+//   LFSR start run from code index 0 over X + 32 chips (X = (P - 8) mod CODE_LEN), whose
+//   last 32 chips are the window, up to 8 chips a cycle through the generator's shared
+//   acg_code_lfsr_ffwd, or the 32 window chips from the memory reader (L a cycle), and for a
+//   memory code the chip FIFO prefill. The run-time logic is shared by the generator's two
+//   banks (acg_codegen): the bank of a word loads the NCO state after the word in C0 and the
+//   LFSR state and window after the word in C1 from the shared code NCO and LFSR advance.
+// Latency: take_i in cycle T; ready in T + 3 for an LFSR context, T + 3 + N with
+//   INIT_PENDING (N <= ceil((X + 32) / 8) + the restarts in the run: the code end, SHORT),
+//   and after the FIFO holds more than 64 chips for a memory code. A swapped-out bank drains
+//   for 2 cycles before it is free.
 // Handshakes: take_i only while free; swap_in_i only while ready; swap_out_i only while
 //   active; c0_adv_i and c1_adv_i only while active (c0_adv_i also with swap_in_i).
 module acg_code_ctx
@@ -36,6 +38,9 @@ module acg_code_ctx
     input logic take_i,
     input state_t state_i,
     input cfg_t cfg_i,
+    // LFSR tap rows and short-cycle pattern of cfg_i (computed once in acg_codegen)
+    input logic [1:0][L-1:0][LFSR_W-1:0] rows_i,
+    input logic [1:0][L-1:0] mult_i,
     // Bank control
     input logic swap_in_i,
     input logic swap_out_i,
@@ -82,6 +87,15 @@ module acg_code_ctx
     input logic [1:0][LFSR_W-1:0] c1_lfsr_cnt_i,
     input logic [CIW-1:0] c1_to_end_i,
     input logic [WIN_W-1:0] c1_win_i,
+    // Start run (shared acg_code_lfsr_ffwd): chips still to run, and the state after this
+    // cycle's steps while the bank is in BANK_FFWD
+    output logic ffwd_o,
+    output logic [CIW:0] run_o,
+    input logic [STEP_W-1:0] ff_steps_i,
+    input logic [1:0][LFSR_W-1:0] ff_state_i,
+    input logic [1:0][LFSR_W-1:0] ff_cnt_i,
+    input logic [CIW-1:0] ff_to_end_i,
+    input logic [WIN_W-1:0] ff_win_i,
     // Memory-code RAM client of this context's reader
     output logic mem_req_o,
     output logic [ADDR_W-1:0] mem_addr_o,
@@ -96,77 +110,75 @@ module acg_code_ctx
     $error("acg_code_ctx: invalid configuration");
   end
 
-  localparam int unsigned SUB_CNT_W = 5;  // window fill chips 0 .. 31, drain cycles
-  localparam int unsigned LFSR_FILL = WIN_W;  // LFSR window fill: 32 cycles of one chip
+  localparam int unsigned SUB_CNT_W = 5;  // window fill cycles, drain cycles
   localparam int unsigned MEM_FILL = WIN_W / L;  // memory window fill: cycles of L chips
+  localparam int unsigned RUN_W = CIW + 1;  // start run, X + 32 chips
 
   typedef logic [STEP_W-1:0] step_t;
   typedef logic [LFSR_W-1:0] vec_t;
 
   // Configuration registers (loaded at take_i)
-  logic          [       CIW-1:0]         code_len_q;
-  logic          [       EPW-1:0]         epoch_chips_q;
-  logic          [       SIW-1:0]         sec_len_q;
-  logic          [SEC_CODE_W-1:0]         sec_code_q;
-  logic                                   sec_en_q;
-  logic                                   boc_en_q;
-  logic          [           2:0]         spacing_q;
-  logic                                   code_src_q;  // 0 dual LFSR, 1 memory code
-  logic          [MEM_SLOT_W-1:0]         mem_slot_q;
-  acg_lfsr_cfg_t [           1:0]         lfsr_cfg_q;
-  finger_t       [         F-1:0]         finger_q;
-  logic                                   cfg_err_q;
-  logic                                   init_q;  // INIT_PENDING
+  logic [CIW-1:0] code_len_q;
+  logic [EPW-1:0] epoch_chips_q;
+  logic [SIW-1:0] sec_len_q;
+  logic [SEC_CODE_W-1:0] sec_code_q;
+  logic sec_en_q;
+  logic boc_en_q;
+  logic [2:0] spacing_q;
+  logic code_src_q;  // 0 dual LFSR, 1 memory code
+  logic [MEM_SLOT_W-1:0] mem_slot_q;
+  acg_lfsr_cfg_t [1:0] lfsr_cfg_q;
+  finger_t [F-1:0] finger_q;
+  logic cfg_err_q;
+  logic init_q;  // INIT_PENDING
 
   // Control state
-  acg_cg_bank_e                           bank_q;
-  acg_cg_bank_e                           bank_d;
-  logic                                   p1_q;  // second preparation cycle
-  logic          [ SUB_CNT_W-1:0]         sub_q;  // window fill cycles, drain cycles
-  logic          [       CIW-1:0]         head_q;  // (CP_IDX + 24) mod CODE_LEN
-  logic          [       CIW-1:0]         ffwd_q;  // chips still to fast-forward
+  acg_cg_bank_e bank_q;
+  acg_cg_bank_e bank_d;
+  logic p1_q;  // second preparation cycle
+  logic [SUB_CNT_W-1:0] sub_q;  // window fill cycles, drain cycles
+  logic [CIW-1:0] head_q;  // (CP_IDX + 24) mod CODE_LEN
+  logic [RUN_W-1:0] ffwd_q;  // start run: chips still to run; memory
+                             // code: the start chip X
 
   // Code NCO registers
-  logic          [        NW-1:0]         cp_frac_q;
-  logic          [       CIW-1:0]         cp_idx_q;
-  logic          [       SIW-1:0]         sec_idx_q;
-  logic          [       EPW-1:0]         ep_chip_q;
-  logic          [       EPW-1:0]         rem_q;  // EPOCH_CHIPS - EP_CHIP, 1 .. EPOCH_CHIPS
-  logic          [       CIW-1:0]         to_wrap_q;  // CODE_LEN - CP_IDX, 1 .. CODE_LEN
-  logic          [           L:1][MW-1:0] mul_q;  // n * CODE_STEP
+  logic [NW-1:0] cp_frac_q;
+  logic [CIW-1:0] cp_idx_q;
+  logic [SIW-1:0] sec_idx_q;
+  logic [EPW-1:0] ep_chip_q;
+  logic [EPW-1:0] rem_q;  // EPOCH_CHIPS - EP_CHIP, 1 .. EPOCH_CHIPS
+  logic [CIW-1:0] to_wrap_q;  // CODE_LEN - CP_IDX, 1 .. CODE_LEN
+  logic [L:1][MW-1:0] mul_q;  // n * CODE_STEP
 
   // LFSR registers
-  vec_t          [           1:0]         lfsr_q;
-  vec_t          [           1:0]         lcnt_q;
-  logic          [       CIW-1:0]         to_end_q;  // CODE_LEN - head index, 1 .. CODE_LEN
-  logic                                   lfsr_ready;
+  vec_t [1:0] lfsr_q;
+  vec_t [1:0] lcnt_q;
+  logic [CIW-1:0] to_end_q;  // CODE_LEN - head index, 1 .. CODE_LEN
+  logic lfsr_ready;
+  logic [1:0][L-1:0][LFSR_W-1:0] rows_q;
+  logic [1:0][L-1:0] init_fb_q;  // feedback of steps 1 .. L from INIT
+  logic [1:0][L-1:0] mult_q;  // mult_q[v]: v is a multiple of SHORT
 
   // Datapath
-  logic          [     WIN_W-1:0]         win_q;
-  logic          [         L-1:0]         mem_chips;
-  logic          [CHIP_CNT_W-1:0]         mem_count;
-  logic                                   prep0;
-  logic                                   prep1;
-  logic                                   ffwd_adv;
-  logic                                   lfsr_fill;
-  logic                                   mem_fill;
-  logic                                   one_step;
-  logic                                   mem_pop;
-  logic                                   mem_en;
-  logic          [       CIW-1:0]         head_d;
-  logic          [       CIW-1:0]         ffwd_d;
-  logic                                   head_chip;
-  vec_t          [           1:0]         step_state;
-  vec_t          [           1:0]         step_cnt;
-  logic          [       CIW-1:0]         step_to_end;
-  logic                                   weight_rsvd;
-  logic                                   weight_pm1;
-  logic                                   weight_pm2;
-  logic          [         F-1:0]         has_p1;
-  logic          [         F-1:0]         has_m1;
-  logic          [         F-1:0]         has_p2;
-  logic          [         F-1:0]         has_m2;
-  logic                                   unused_ctx;
+  logic [WIN_W-1:0] win_q;
+  logic [L-1:0] mem_chips;
+  logic [CHIP_CNT_W-1:0] mem_count;
+  logic prep0;
+  logic prep1;
+  logic ffwd_adv;
+  logic mem_fill;
+  logic mem_pop;
+  logic mem_en;
+  logic [CIW-1:0] head_d;
+  logic [CIW-1:0] ffwd_d;
+  logic weight_rsvd;
+  logic weight_pm1;
+  logic weight_pm2;
+  logic [F-1:0] has_p1;
+  logic [F-1:0] has_m1;
+  logic [F-1:0] has_p2;
+  logic [F-1:0] has_m2;
+  logic unused_ctx;
 
   // ------------------------------------------------------------------------------------------
   // Configuration capture
@@ -235,7 +247,7 @@ module acg_code_ctx
         if (p1_q) begin
           if (!init_q) begin
             bank_d = code_src_q ? BANK_MFILL : BANK_READY;
-          end else if (!code_src_q && (ffwd_q != '0)) begin
+          end else if (!code_src_q) begin
             bank_d = BANK_FFWD;
           end else begin
             bank_d = BANK_FILL;
@@ -243,14 +255,12 @@ module acg_code_ctx
         end
       end
       BANK_FFWD: begin
-        if (ffwd_q == CIW'(1)) begin
-          bank_d = BANK_FILL;
+        if (ffwd_q == RUN_W'(ff_steps_i)) begin
+          bank_d = BANK_READY;
         end
       end
       BANK_FILL: begin
-        if (lfsr_fill && (sub_q == SUB_CNT_W'(LFSR_FILL - 1))) begin
-          bank_d = BANK_READY;
-        end else if (mem_fill && (sub_q == SUB_CNT_W'(MEM_FILL - 1))) begin
+        if (mem_fill && (sub_q == SUB_CNT_W'(MEM_FILL - 1))) begin
           bank_d = BANK_MFILL;
         end
       end
@@ -288,14 +298,15 @@ module acg_code_ctx
       p1_q   <= prep0;
       if (bank_d != bank_q) begin
         sub_q <= '0;
-      end else if (lfsr_fill || mem_fill || (bank_q == BANK_DRAIN)) begin
+      end else if (mem_fill || (bank_q == BANK_DRAIN)) begin
         sub_q <= sub_q + 1'b1;
       end
     end
   end
 
-  // Start indices from CP_IDX (P0): the head (P + 24) mod CODE_LEN and the fast-forward
-  // length (P - 8) mod CODE_LEN (CODE_LEN >= 32, so one correction suffices).
+  // Start indices from CP_IDX (P0): the head (P + 24) mod CODE_LEN and the window start
+  // X = (P - 8) mod CODE_LEN (CODE_LEN >= 32, so one correction suffices). An LFSR start
+  // runs X + 32 chips from code index 0; a memory code starts its reader at X.
   assign head_d = (cp_idx_q + CIW'(WIN_HEAD) >= code_len_q) ?
       cp_idx_q + CIW'(WIN_HEAD) - code_len_q : cp_idx_q + CIW'(WIN_HEAD);
   assign ffwd_d = (cp_idx_q >= CIW'(WIN_PROMPT)) ?
@@ -304,9 +315,9 @@ module acg_code_ctx
   always_ff @(posedge clk_i) begin
     if (prep0) begin
       head_q <= head_d;
-      ffwd_q <= ffwd_d;
+      ffwd_q <= code_src_q ? RUN_W'(ffwd_d) : RUN_W'(ffwd_d) + RUN_W'(WIN_W);
     end else if (ffwd_adv) begin
-      ffwd_q <= ffwd_q - 1'b1;
+      ffwd_q <= ffwd_q - RUN_W'(ff_steps_i);
     end
   end
 
@@ -356,42 +367,49 @@ module acg_code_ctx
   end
 
   // ------------------------------------------------------------------------------------------
-  // LFSR: prepared terms for the shared advance, and a one-chip step for the fast-forward
-  // and the window fill of a context with INIT_PENDING (feedback from the FB taps, restart
-  // of both registers at the code end, of one register at its SHORT).
+  // LFSR: prepared terms for the shared advance and the start run; the start run of a
+  // context with INIT_PENDING loads the state after each cycle's steps from the shared
+  // acg_code_lfsr_ffwd, whose new chips enter the window (its last 32 chips stay there).
   // ------------------------------------------------------------------------------------------
-  acg_code_lfsr_prep #(
-      .STEPS(L)
-  ) u_prep (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .cfg_i    (lfsr_cfg_q),
-      .prep_i   (prep0),
-      .done_o   (lfsr_ready),
-      .rows_o   (rows_o),
-      .init_fb_o(init_fb_o),
-      .mult_o   (mult_o)
-  );
-
-  for (genvar r = 0; r < 2; r++) begin : g_step
-    logic fb_bit;
-    logic rst_bit;
-
-    assign fb_bit = ^(lfsr_cfg_q[r].fb & lfsr_q[r]);
-    assign rst_bit = (to_end_q == CIW'(1)) ||
-        ((lfsr_cfg_q[r].short_len != '0) && (lfsr_cfg_q[r].short_len - lcnt_q[r] == vec_t'(1)));
-    assign step_state[r] = rst_bit ? lfsr_cfg_q[r].init : {lfsr_q[r][LFSR_W-2:0], fb_bit};
-    assign step_cnt[r] = rst_bit ? '0 : lcnt_q[r] + 1'b1;
+  // Tap rows and short-cycle pattern are taken with the context; the feedback bits of the
+  // INIT sequence follow in P0 from the rows (a parity of at most 14 bits each).
+  always_ff @(posedge clk_i) begin
+    if (take_i) begin
+      rows_q <= rows_i;
+      mult_q <= mult_i;
+    end
   end
 
-  assign step_to_end = (to_end_q == CIW'(1)) ? code_len_q : to_end_q - 1'b1;
-  assign head_chip   = (^(lfsr_q[0] & lfsr_cfg_q[0].out)) ^ (^(lfsr_q[1] & lfsr_cfg_q[1].out));
+  for (genvar r = 0; r < 2; r++) begin : g_init_fb
+    logic [L-1:0] init_fb_d;
 
-  assign ffwd_adv    = (bank_q == BANK_FFWD);
-  assign lfsr_fill   = (bank_q == BANK_FILL) && !code_src_q;
+    always_comb begin
+      for (int unsigned t = 0; t < L; t++) begin
+        init_fb_d[t] = ^(rows_q[r][t] & lfsr_cfg_q[r].init);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (prep0) begin
+        init_fb_q[r] <= init_fb_d;
+      end
+    end
+  end
+
+  // The prepared terms are complete from P1 on, until the bank takes another context.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lfsr_ready <= 1'b0;
+    end else if (take_i) begin
+      lfsr_ready <= 1'b0;
+    end else if (prep0) begin
+      lfsr_ready <= 1'b1;
+    end
+  end
+
+  assign ffwd_adv = (bank_q == BANK_FFWD);
   // A memory-code fill waits for L chips in the FIFO.
-  assign mem_fill    = (bank_q == BANK_FILL) && code_src_q && (mem_count >= CHIP_CNT_W'(L));
-  assign one_step    = ffwd_adv || lfsr_fill;
+  assign mem_fill = (bank_q == BANK_FILL) && code_src_q && (mem_count >= CHIP_CNT_W'(L));
 
   always_ff @(posedge clk_i) begin
     if (take_i) begin
@@ -405,10 +423,10 @@ module acg_code_ctx
         end
       end
       to_end_q <= init_q ? code_len_q : code_len_q - head_q;
-    end else if (one_step) begin
-      lfsr_q   <= step_state;
-      lcnt_q   <= step_cnt;
-      to_end_q <= step_to_end;
+    end else if (ffwd_adv) begin
+      lfsr_q   <= ff_state_i;
+      lcnt_q   <= ff_cnt_i;
+      to_end_q <= ff_to_end_i;
     end else if (c1_adv_i && !code_src_q) begin
       lfsr_q   <= c1_lfsr_state_i;
       lcnt_q   <= c1_lfsr_cnt_i;
@@ -422,8 +440,8 @@ module acg_code_ctx
   always_ff @(posedge clk_i) begin
     if (take_i) begin
       win_q <= state_i.chip_win;
-    end else if (lfsr_fill) begin
-      win_q <= {head_chip, win_q[WIN_W-1:1]};
+    end else if (ffwd_adv) begin
+      win_q <= ff_win_i;
     end else if (mem_fill) begin
       win_q <= WIN_W'({mem_chips, win_q} >> L);
     end else if (c1_adv_i) begin
@@ -447,7 +465,7 @@ module acg_code_ctx
       .code_len_i  (code_len_q),
       .en_i        (mem_en),
       .start_i     (prep1 && code_src_q),
-      .start_chip_i(init_q ? ffwd_q : head_q),
+      .start_chip_i(init_q ? ffwd_q[CIW-1:0] : head_q),
       .pop_i       (mem_pop),
       .pop_cnt_i   (c1_adv_i ? c1_steps_i : STEP_W'(L)),
       .chips_o     (mem_chips),
@@ -486,6 +504,11 @@ module acg_code_ctx
   assign to_end_o      = to_end_q;
   assign win_o         = win_q;
   assign mem_chips_o   = mem_chips;
+  assign rows_o        = rows_q;
+  assign init_fb_o     = init_fb_q;
+  assign mult_o        = mult_q;
+  assign ffwd_o        = ffwd_adv;
+  assign run_o         = ffwd_q;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -501,7 +524,7 @@ module acg_code_ctx
 
   cp_init_fast_forward :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      prep1 && init_q && !code_src_q && (ffwd_q > CIW'(1000)));
+      prep1 && init_q && !code_src_q && (ffwd_q > RUN_W'(1000 + WIN_W)));
 
   a_take_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> (bank_q == BANK_FREE))

@@ -4,7 +4,9 @@
 //   (acg_code_nco) of the word's bank (boundary, advance, state after the word). C1: window
 //   advance by c' chips (acg_code_lfsr_adv or the bank's memory reader), the chip of each of
 //   the 16 delay-line positions at each sample, secondary chip and BOC(1,1) subcarrier. C2:
-//   finger combiner (acg_code_comb). The banks share one memory-code RAM client port, the
+//   finger combiner (acg_code_comb). The channel start of the bank being prepared runs its
+//   LFSR from code index 0 through one shared acg_code_lfsr_ffwd, up to 8 chips a cycle,
+//   beside the active bank's words. The banks share one memory-code RAM client port, the
 //   active bank first.
 // Latency: a word entering with adv_i in cycle t leaves on rep_o with rep_valid_o in t + 3;
 //   wb_code_o in that cycle holds the state after it (after r samples for a boundary word)
@@ -121,6 +123,8 @@ module acg_codegen
   logic [1:0][ADDR_W-1:0] b_mem_addr;
   logic [1:0] b_mem_gnt;
   logic [1:0] b_mem_rvalid;
+  logic [1:0] b_ffwd;
+  logic [1:0][CIW:0] b_run;
 
   logic act_q;  // bank of the active context
   logic act_valid_q;
@@ -152,6 +156,18 @@ module acg_codegen
   logic [1:0][LFSR_W-1:0] c1_lfsr_cnt;
   logic [CIW-1:0] c1_to_end;
   logic [WIN_W-1:0] c1_win_d;
+
+  // Tap rows and short-cycle pattern of the presented context, for the bank that takes it
+  logic [1:0][L-1:0][LFSR_W-1:0] take_rows;
+  logic [1:0][L-1:0] take_mult;
+
+  // Shared start run (acg_code_lfsr_ffwd) of the bank being prepared
+  logic ff_bank;
+  step_t ff_steps;
+  logic [1:0][LFSR_W-1:0] ff_state;
+  logic [1:0][LFSR_W-1:0] ff_cnt;
+  logic [CIW-1:0] ff_to_end;
+  logic [WIN_W-1:0] ff_win;
 
   // ------------------------------------------------------------------------------------------
   // Pipeline registers
@@ -248,6 +264,25 @@ module acg_codegen
     end
   end
 
+  // ------------------------------------------------------------------------------------------
+  // LFSR tap rows and short-cycle pattern of the presented context: one copy of this logic
+  // for both banks, registered by the bank that takes the context (one take a cycle).
+  // ------------------------------------------------------------------------------------------
+  for (genvar r = 0; r < 2; r++) begin : g_take_terms
+    logic [MAX_STEP-1:0][LFSR_W-1:0] rows8;
+    logic [MAX_STEP-1:0]             mult8;
+
+    assign rows8        = lfsr_tap_rows((r == 0) ? nxt_cfg_i.l1_fb : nxt_cfg_i.l2_fb);
+    assign mult8        = short_multiples((r == 0) ? nxt_cfg_i.l1_short : nxt_cfg_i.l2_short);
+    assign take_rows[r] = rows8[L-1:0];
+    assign take_mult[r] = mult8[L-1:0];
+    // Rows and multiples past L belong to longer advances.
+    if (L < MAX_STEP) begin : g_unused_terms
+      logic unused_terms;
+      assign unused_terms = ^{rows8[MAX_STEP-1:L], mult8[MAX_STEP-1:L]};
+    end
+  end
+
   for (genvar b = 0; b < 2; b++) begin : g_ctx
     acg_code_ctx #(
         .CFG     (CFG),
@@ -260,6 +295,8 @@ module acg_codegen
         .take_i         (take[b]),
         .state_i        (nxt_state_i),
         .cfg_i          (nxt_cfg_i),
+        .rows_i         (take_rows),
+        .mult_i         (take_mult),
         .swap_in_i      (swap_in[b]),
         .swap_out_i     (swap_out[b]),
         .bank_o         (bank[b]),
@@ -302,6 +339,13 @@ module acg_codegen
         .c1_lfsr_cnt_i  (c1_lfsr_cnt),
         .c1_to_end_i    (c1_to_end),
         .c1_win_i       (c1_win_d),
+        .ffwd_o         (b_ffwd[b]),
+        .run_o          (b_run[b]),
+        .ff_steps_i     (ff_steps),
+        .ff_state_i     (ff_state),
+        .ff_cnt_i       (ff_cnt),
+        .ff_to_end_i    (ff_to_end),
+        .ff_win_i       (ff_win),
         .mem_req_o      (b_mem_req[b]),
         .mem_addr_o     (b_mem_addr[b]),
         .mem_gnt_i      (b_mem_gnt[b]),
@@ -309,6 +353,34 @@ module acg_codegen
         .mem_rdata_i    (mem_rdata_i)
     );
   end
+
+  // ------------------------------------------------------------------------------------------
+  // Channel start: one start run for both banks. Only one bank is prepared at a time (a
+  // context is taken only while no other next context is held), so the bank in BANK_FFWD
+  // selects the inputs, and only that bank loads the results.
+  // ------------------------------------------------------------------------------------------
+  assign ff_bank = b_ffwd[1];
+
+  acg_code_lfsr_ffwd #(
+      .STEPS(L)
+  ) u_lfsr_ffwd (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .cfg_i     (b_lfsr_cfg[ff_bank]),
+      .code_len_i(b_code_len[ff_bank]),
+      .rows_i    (b_rows[ff_bank]),
+      .adv_i     (|b_ffwd),
+      .state_i   (b_lfsr_state[ff_bank]),
+      .cnt_i     (b_lfsr_cnt[ff_bank]),
+      .to_end_i  (b_to_end[ff_bank]),
+      .win_i     (b_win[ff_bank]),
+      .run_i     (b_run[ff_bank]),
+      .steps_o   (ff_steps),
+      .state_d_o (ff_state),
+      .cnt_d_o   (ff_cnt),
+      .to_end_d_o(ff_to_end),
+      .win_d_o   (ff_win)
+  );
 
   // ------------------------------------------------------------------------------------------
   // C0: one code NCO for both banks. sel0 (swap_i selects the ready bank for the first word
@@ -577,6 +649,10 @@ module acg_codegen
   a_one_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(rdy[0] && rdy[1]))
   else $error("acg_codegen: two next contexts ready");
+
+  a_one_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(b_ffwd[0] && b_ffwd[1]))
+  else $error("acg_codegen: two context starts at once");
 
   a_one_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -97,6 +97,22 @@ package acg_codegen_pkg;
     return rows;
   endfunction
 
+  // Short-cycle pattern: bit v (0 .. MAX_STEP - 1) is set when v is a multiple of SHORT
+  // (SHORT = 0: only v = 0), for restarts every SHORT steps after a restart.
+  function automatic logic [MAX_STEP-1:0] short_multiples(logic [LFSR_W-1:0] short_len);
+    logic [MAX_STEP-1:0] mult;
+    mult[0] = 1'b1;
+    for (int unsigned v = 1; v < MAX_STEP; v++) begin
+      mult[v] = 1'b0;
+      for (int unsigned d = 1; d <= v; d++) begin
+        if (((v % d) == 0) && (short_len == LFSR_W'(d))) begin
+          mult[v] = 1'b1;
+        end
+      end
+    end
+    return mult;
+  endfunction
+
   // ------------------------------------------------------------------------------------------
   // Acquisition code feeder: the job's code and the first replica sample (acg_code_feed)
   // ------------------------------------------------------------------------------------------

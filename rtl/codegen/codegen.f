@@ -2,6 +2,7 @@
 rtl/codegen/acg_codegen_pkg.sv
 rtl/codegen/acg_code_lfsr_prep.sv
 rtl/codegen/acg_code_lfsr_adv.sv
+rtl/codegen/acg_code_lfsr_ffwd.sv
 rtl/codegen/acg_code_lfsr.sv
 rtl/codegen/acg_code_memrd.sv
 rtl/codegen/acg_code_nco.sv
