@@ -416,42 +416,38 @@ Missed targets and measured weaknesses
   one shared RAM write port cannot take. The read queues and crossings (common FIFOs, 6,192
   flops) stay in flops.
 - Code generator, smallest configuration: reduced, still over the 12,000-cell budget. The
-  two context banks now hold registers (configuration, code NCO, LFSR, window, LFSR prepared
-  terms) and their memory readers; one code NCO (C0) and one LFSR advance (C1) serve both
-  banks, the advance takes at most ``CFG.lane_smp`` chips a cycle, and the delay-line chip
-  is selected without index adders (doc/units/codegen.rst). ``make synth SYN_CFG=small
-  SYN_UNITS=codegen SYN_STAGE=1_synth SYN_CORES=2`` (``acg_codegen`` alone, ASAP7, after
-  synthesis): 43,737 cells and 2,933 flops before; 32,402 cells and 2,683 flops with the
-  shared NCO and LFSR advance alone (the C1 select, NCO wrap candidates and memory-reader
-  shifts that followed were not measured with this target: the machine's load left no time
-  for a second run). A generic Yosys synthesis of ``acg_codegen`` (``read_slang``,
-  ``synth``, no technology mapping): smallest configuration 34,329 cells and 2,932 flops
-  before, 21,032 and 2,678 after; with the hierarchy kept (``--keep-hierarchy``) 37,356 ->
-  22,142 (smallest) and 55,312 -> 40,936 (main); per part in doc/units/codegen.rst. What
-  remains (smallest, hierarchy kept): two memory readers 2 x 2,375 cells (their 128-chip
-  FIFOs with the word-insertion shifter), two banks' registers 2 x 2,800, the shared NCO
-  2,806, the combiner 2,363, the LFSR advance 2,214, the C1 positions and pipeline 3,038,
-  two LFSR tap-row preparations 2 x 684. Not done: a shared tap-row preparation (one
-  context is prepared at a time), a memory reader built of word registers and a read
-  pointer instead of the shifting FIFO, and widths narrowed to configuration maxima (the
-  configuration has no bound on CODE_LEN, SEC_LEN or the memory-code length below the
-  formats' widths).
-- Code generator: a channel start (INIT_PENDING) fast-forwards at one chip a cycle (the
-  bank's one-step LFSR) instead of eight, ``X + 32`` cycles after the preparation (X = (P -
-  8) mod CODE_LEN): at most 10,261 cycles for a 10,230-chip code and 1,054 for C/A, against
-  1,283 and 132 before. The channel unit's handover budget (doc/units/chan.rst) grows by up to
-  8,978 cycles to 12,396 for a 10,230-chip code, still inside its one-epoch target (its
-  figure is from the chapter's budget table, not measured with a 10,230-chip code), and after
-  a duty-cycle resume the fast-forwards of 64 channels a lane on 10,230-chip codes take up to
-  about 1.6 ms of lane time (power chapter; under 0.5 ms before); the acquisition feeders keep their eight-chip fast-forward. The top-level load
-  figures (test_top_load idle cycles between slots) were not re-measured with it.
-- Code generator timing, main configuration: met with almost no margin after the shared
+  two context banks hold registers (configuration, code NCO, LFSR, window, LFSR prepared
+  terms) and their memory readers; one code NCO (C0), one LFSR advance (C1, at most
+  ``CFG.lane_smp`` chips a cycle) and one channel-start run (8 chips a cycle) serve both
+  banks, and the tap rows of a taken context are computed once (doc/units/codegen.rst). A
+  generic Yosys synthesis of ``acg_codegen`` (``read_slang``, ``synth``, no technology
+  mapping; command in the chapter's Area section): smallest configuration 34,329 cells and
+  2,932 flops with two complete banks, 21,519 and 2,624 now; with the hierarchy kept 37,356
+  -> 22,865 (smallest) and 55,312 -> 40,409 (main). What remains (smallest, hierarchy kept):
+  two memory readers 2 x 2,375 cells (their 128-chip FIFOs with the word-insertion shifter),
+  two banks' registers and preparation 2 x 2,605, the shared NCO 2,806, the delay-line
+  positions with the bank selects and pipeline 3,712, the combiner 2,416, the LFSR advance
+  2,217, the channel-start run 1,754. ``make synth SYN_CFG=small SYN_UNITS=codegen
+  SYN_STAGE=1_synth SYN_CORES=2`` gave 43,737 cells before the sharing and was not re-run
+  (the machine's load left no time). Not done: a memory reader built of three 64-chip word
+  registers and a read position instead of the shifting FIFO, one set of registers for the
+  active context with a register-only next bank (no bank selects ahead of the shared
+  logic), and widths narrowed to configuration maxima (the configuration has no bound on
+  CODE_LEN, SEC_LEN or the memory-code length below the formats' widths).
+- Code generator timing, main configuration: met with little margin after the shared
   logic. ``make synth SYN_CFG=main SYN_UNITS=lane SYN_CORES=2`` (floorplan stage, slow
-  corner): the generator's worst setup slack is +2.9 ps (before +554.7 ps; 52,810 cells and
-  3,589 flops, before 65,673 and 3,591), the lane's own logic +683.5 ps, no negative slack.
-  The worst path was not extracted; the new terms on the generator's paths are the bank
-  select ahead of the code NCO (``swap_i`` chooses the ready bank) and the bank select
-  ahead of the LFSR advance and the window, each a 2-to-1 multiplexer with a wide fan-out.
+  corner): worst setup slack +5.7 ps at the end of the repair (before the sharing the
+  generator had +554.7 ps; 52,849 cells and 3,535 flops, before 65,673 and 3,591; the lane's
+  own logic 69,703 cells, 6,145 flops), no negative slack. Before the repair the worst
+  endpoints were the generator's C0 results (secondary chip, EP_CHIP, CODE_LEN - CP_IDX of
+  a bank): the bank select ahead of the code NCO (``swap_i`` chooses the ready bank) is on
+  those paths. The per-instance slack of the lane's own logic was not extracted in this run.
+- Code generator channel start, main configuration at the top level: test_top_load's main
+  case (``make test-long``), which failed with the one-chip start fast-forward (both lanes
+  100% busy), was not run to its end with the eight-chip start run: its main ``acg_top``
+  model was still compiling after 80 minutes on the loaded machine. The start latency is
+  measured at the unit level (test_codegen, codegen_start: 1,286 cycles from the take for
+  10,230-chip L5 and E5a codes, within the chapter's bound).
 - Common FIFO: the RAM storage of ``acg_fifo_sync`` (parameter ``RAM``) is exercised only
   through the DMA staging (test_dma, both configurations; test_sbuf, whose bench holds an
   ``acg_dma_stage``; the top-level tests); test_cc checks the flop storage only.

@@ -317,10 +317,10 @@ scheduler: eligibility refresh and EDF tree          16 + 9
 both lanes' active and next slots finish (the new    2 x (1024 + 10)
 channel is the earliest deadline and is granted as
 a next slot; SLOT_MAX = 1024 words)
-context load (hidden) and code fast-forward          10,261 (10230-chip code,
-                                                     one chip a cycle)
+context load (hidden) and code fast-forward          1,288 (10230-chip code,
+                                                     up to 8 chips a cycle)
 first word to accumulation                           7 + 9 (stream start)
-total                                                12,396
+total                                                3,423
 ==================================================== ===============
 
 The target is one epoch (409,200 cycles at 1 ms) plus 200 cycles; the job queue chapter adds

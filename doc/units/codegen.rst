@@ -27,7 +27,8 @@ Function
   Optimization of Time-Domain GNSS Receiver Baseband Architectures, section 4.2.4).
 * Context switch with no bubble: the generator holds an active and a next channel; at the
   slot change the next becomes active in one cycle.
-* Channel start: fast-forward of the LFSR from the code start to the start chip.
+* Channel start: fast-forward of the LFSR from the code start to the start chip, up to 8
+  chips a cycle.
 
 Modules
 -------
@@ -41,9 +42,12 @@ acg_code_lfsr      dual LFSR with multi-step advance of 0 .. 8 chips a cycle, sh
                    code-length restart (source of the acquisition code feeder; built of the
                    two modules below, which the lane generator uses directly)
 acg_code_lfsr_prep prepared terms of a dual LFSR for an advance of STEPS chips a cycle: tap
-                   rows, INIT feedback bits, short-cycle pattern (one per context bank)
+                   rows, INIT feedback bits, short-cycle pattern (in ``acg_code_lfsr``; a lane
+                   generator computes the same terms once for the context it takes)
 acg_code_lfsr_adv  multi-step advance of 0 .. STEPS chips from the present state and the
                    prepared terms (one per lane generator, STEPS = L)
+acg_code_lfsr_ffwd channel-start run of a dual LFSR, up to 8 chips a cycle, ending a cycle at
+                   a restart (one per lane generator, serving the bank being prepared)
 acg_code_memrd     memory-code chip reader: chip FIFO of 128 chips fed with 64-chip RAM words,
                    wrap at CODE_LEN, 0 .. STEPS chips a cycle (L in a lane generator, 8 in
                    the feeder)
@@ -188,12 +192,24 @@ and next context); the next one fills its FIFO during the current slot (``nxt_re
 waits for it).
 
 Channel start: a next context with INIT_PENDING is made ready by running the LFSR from
-code index 0 to ``(P - 8) mod CODE_LEN`` at one chip a cycle (the bank's one-step LFSR; the
-multi-step advance serves the active context) and then producing the 32 window chips one a
-cycle: ``((P - 8) mod CODE_LEN) + 32`` cycles (at most 10,261 for a 10230-chip code, 1,054
-for C/A). A memory code starts its reader at ``(P - 8) mod CODE_LEN`` and takes the 32 window
-chips L a cycle. The context that
-the lane writes back after the slot has INIT_PENDING clear and carries the generator state.
+code index 0 over ``X + 32`` chips, ``X = (P - 8) mod CODE_LEN``: every chip produced enters
+the window at the top, so the last 32 are the window W[0 .. 31] (code indices X .. X + 31)
+and the head is then ``(P + 24) mod CODE_LEN``. The run is done by one start-run unit per
+generator (``acg_code_lfsr_ffwd``), which serves the bank being prepared while the shared
+multi-step advance serves the active context's words; only one context is prepared at a
+time. A cycle of the run advances ``d = min(8, chips still to run, chips to the code end,
+chips to each register's SHORT restart)`` chips, so a restart falls on the last step of a
+cycle, where the register loads INIT; its feedback bits are parities of the bank's tap rows
+(L steps, applied 8 / L times in a chain). The run takes ``N <= ceil((X + 32) / 8) + R``
+cycles, R the restarts inside it (the code end, when the window crosses it, and the short
+cycles). For the longest code, 10,230 chips (X at most 10,229): at most 1,283 + 1 cycles for
+Galileo E5a (the code end) and 1,283 + 2 = 1,285 for GPS L5 (its XA short cycle at 8,190
+chips and the code end); 132 + 1 = 133 for C/A. A memory code starts its reader at X and
+takes the 32 window chips L a cycle. The context that the lane writes back after the slot has
+INIT_PENDING clear and carries the generator state. ``test_codegen`` (case
+``codegen_start``) measures the time from the take to ``nxt_ready_o`` against ``3 + N``
+with R counted from the LFSR definition: 1,286 cycles for L5 and for E5a with X = 10,229
+(bounds 1,288 and 1,287), 135 for C/A with X = 1,022 (bound 136).
 
 State
 -----
@@ -202,8 +218,8 @@ The generator keeps no per-channel RAM. Its per-channel state travels in the lan
 (``acg_lane_state_t``, lane chapter): CP_FRAC, CP_IDX, SEC_IDX, EP_CHIP, CODE_STEP, the 32-chip
 window, both LFSR states and both short-cycle counters (chips since the register's last
 restart). Inside the generator: two context register sets (active, next) with their step
-multiples, LFSR prepared terms and memory readers, one code NCO and one LFSR advance shared
-by both sets, and the C0 .. C2 pipeline registers.
+multiples, LFSR prepared terms and memory readers, one code NCO, one LFSR advance and one
+channel-start run shared by both sets, and the C0 .. C2 pipeline registers.
 
 Memory-code RAM
 ---------------
@@ -294,56 +310,61 @@ Area
 ----
 
 Cells and flops per part of ``acg_codegen`` in a generic Yosys synthesis with the hierarchy
-kept (``read_slang --keep-hierarchy`` of ``rtl/common/common.f`` and
-``rtl/codegen/codegen.f``, ``-G CFG=acg_pkg::ACG_CFG_MAIN`` or ``_SMALL``, top
-``acg_codegen``, ``synth``, ``stat``; no technology mapping), before and after the sharing
-of the run-time logic between the banks. Before, each bank had its own NCO, LFSR (advance,
-fast-forward, tap rows) and memory reader and the generator its C1; after, the banks keep
-registers, preparation and readers, and one NCO and one LFSR advance serve both.
+kept (``yosys -p "read_slang --keep-hierarchy -G CFG=acg_pkg::ACG_CFG_SMALL -Irtl/common -f
+rtl/common/common.f -f rtl/codegen/codegen.f --top acg_codegen; synth -top acg_codegen;
+stat"``, ``_MAIN`` for the main configuration; no technology mapping). Before: each bank with
+its own NCO, LFSR (multi-step advance, fast-forward, tap rows) and memory reader, and the
+generator's C1. Now: the banks keep registers, the INIT feedback bits and their memory
+readers; one NCO, one LFSR advance and one channel-start run serve both, and the tap rows of
+a taken context are computed once.
 
 Cells (flops), smallest configuration:
 
-=========================================== ================ ================
-Part, smallest                              before           after
-=========================================== ================ ================
-dual LFSR advance (per bank before, shared) 2 x 7,285 (324)  2,214 (0)
-LFSR tap rows and INIT terms, per bank      (in the above)   2 x 684 (128)
-code NCO, C0 (per bank before, shared)      2 x 3,779 (200)  2,806 (0)
-memory reader, per bank                     2 x 2,508 (227)  2 x 2,375 (227)
-bank registers and sequence, per bank       2 x 1,278 (471)  2 x 2,800 (744)
-finger combiner, C2                         2,348 (0)        2,363 (0)
-C1 positions, selects, pipeline, outputs    5,308 (520)      3,038 (512)
-whole                                       37,356 (2,964)   22,142 (2,710)
-=========================================== ================ ================
+================================================ ================ ================
+Part, smallest                                   before           now
+================================================ ================ ================
+LFSR multi-step advance, C1 (per bank before)    2 x 7,285 (324)  2,217 (0)
+LFSR channel-start run, 8 chips a cycle          (in the above)   1,754 (0)
+code NCO, C0 (per bank before)                   2 x 3,779 (200)  2,806 (0)
+memory reader, per bank                          2 x 2,508 (227)  2 x 2,375 (227)
+bank registers, preparation and sequence         2 x 1,278 (471)  2 x 2,605 (873)
+delay line (C1 positions), bank selects, tap-row 5,308 (520)      3,712 (512)
+terms, pipeline and output registers
+finger combiner, C2                              2,348 (0)        2,416 (0)
+whole                                            37,356 (2,964)   22,865 (2,712)
+================================================ ================ ================
 
 Cells (flops), main configuration:
 
-=========================================== ================ ================
-Part, main                                  before           after
-=========================================== ================ ================
-dual LFSR advance (per bank before, shared) 2 x 7,109 (324)  4,693 (0)
-LFSR tap rows and INIT terms, per bank      (in the above)   2 x 2,187 (256)
-code NCO, C0 (per bank before, shared)      2 x 6,815 (266)  5,177 (0)
-memory reader, per bank                     2 x 2,505 (227)  2 x 2,557 (227)
-bank registers and sequence, per bank       2 x 1,436 (583)  2 x 3,358 (922)
-finger combiner, C2                         9,180 (0)        9,182 (0)
-C1 positions, selects, pipeline, outputs    10,402 (870)     5,679 (858)
-whole                                       55,312 (3,670)   40,936 (3,668)
-=========================================== ================ ================
+================================================ ================ ================
+Part, main                                       before           now
+================================================ ================ ================
+LFSR multi-step advance, C1 (per bank before)    2 x 7,109 (324)  4,604 (0)
+LFSR channel-start run, 8 chips a cycle          (in the above)   1,749 (0)
+code NCO, C0 (per bank before)                   2 x 6,815 (266)  5,273 (0)
+memory reader, per bank                          2 x 2,505 (227)  2 x 2,510 (227)
+bank registers, preparation and sequence         2 x 1,436 (583)  2 x 3,520 (1,179)
+delay line (C1 positions), bank selects, tap-row 10,402 (870)     7,569 (858)
+terms, pipeline and output registers
+finger combiner, C2                              9,180 (0)        9,155 (0)
+whole                                            55,312 (3,670)   40,409 (3,670)
+================================================ ================ ================
 
-After the sharing the bank registers include the NCO state, step multiples and LFSR state
-that were counted with the NCO and LFSR before, and the bank's one-step LFSR of the channel
-start. Flattened (the same run without ``--keep-hierarchy``), smallest configuration: 34,329
-cells and 2,932 flops before, 21,032 and 2,678 after. With the ASAP7 flow (``make synth
+The bank registers now include the NCO state, step multiples, LFSR state and tap rows that
+were counted with the NCO and LFSR before. The bank selects are the 2-to-1 multiplexers that
+give the shared NCO, advance, start run and combiner the registers of their bank; with the
+delay-line chip selects they are the 1,623 two-input multiplexers of the generator module's
+own cells in the smallest configuration. Flattened (the same run without
+``--keep-hierarchy``): smallest configuration 34,329 cells and 2,932 flops before, 21,519
+and 2,624 now; main 38,811 cells and 3,543 flops now. With the ASAP7 flow (``make synth
 SYN_CFG=small SYN_UNITS=codegen SYN_STAGE=1_synth SYN_CORES=2``): 43,737 cells and 2,933
-flops before, 32,402 and 2,683 with the shared NCO and LFSR advance but before the C1
-select, the NCO wrap candidates and the reader's narrower shifts (not re-run; the flattened
-generic figure of that step is 23,457 cells). In the main configuration the lane run (``make synth
-SYN_CFG=main SYN_UNITS=lane SYN_CORES=2``, the lane's generator) gives 65,673 cells and
-3,591 flops before, 52,810 and 3,589 after (all changes), with the generator's worst setup
-slack at the floorplan stage +2.9 ps against +554.7 ps before: 409.2 MHz is met, with
-little margin (doc/known_issues.rst). The budget of
-the smallest configuration is 12,000 cells; doc/known_issues.rst lists what remains.
+flops before; the present design was not run with this target. In the main configuration
+the lane run (``make synth SYN_CFG=main SYN_UNITS=lane SYN_CORES=2``, the lane's generator)
+gives 65,673 cells and 3,591 flops before, 52,849 and 3,535 now, with the worst setup slack
+of the lane run at the floorplan stage +5.7 ps (on the generator's C0 paths, the end of
+the repair; +554.7 ps before the sharing): 409.2 MHz is met, with little margin
+(doc/known_issues.rst). The budget of the smallest configuration is 12,000 cells;
+doc/known_issues.rst lists what remains.
 
 Status
 ------
@@ -359,14 +380,17 @@ Readings chosen by the RTL (``rtl/codegen``) where this chapter leaves a point o
 
 * Modules. Besides the table above: ``acg_code_ctx`` (one context bank: the registers of
   the configuration, code NCO, dual LFSR and window, the LFSR prepared terms, the memory
-  reader, the one-step LFSR of the channel start and the preparation sequence; the
-  generator has two), ``acg_code_nco`` (C0, one per generator: the bank of the word is
+  reader and the preparation sequence; the generator has two), ``acg_code_lfsr_ffwd``
+  (the channel-start run, one per generator), ``acg_code_nco`` (C0, one per generator: the bank of the word is
   selected at its inputs), ``acg_code_comb`` (C2 combiner) and ``acg_codegen_pkg`` (sizes,
   bank states, the tap-row function, the write-back and feeder structs). The context
   layouts are those of ``acg_pkg``.
 * Shared logic and the swap. The banks hold registers only, besides their preparation
-  (step multiples, remainders, tap rows: one context is prepared at a time) and the
-  channel start's one-step LFSR. C0 of a word reads the NCO registers of bank
+  (step multiples, remainders, INIT feedback bits). The tap rows and the short-cycle pattern
+  of a context are computed once in the generator from ``nxt_cfg_i`` and registered by the
+  bank that takes it (one take a cycle); the channel-start run of the bank in BANK_FFWD goes
+  through the generator's one ``acg_code_lfsr_ffwd`` (one context is prepared at a time: a
+  context is taken only while no other next context is held). C0 of a word reads the NCO registers of bank
   ``swap_i ? ready bank : active bank`` through one 2-to-1 select ahead of the phase adders,
   and that bank loads the NCO state after the word at the clock edge. C1 reads the LFSR
   registers, prepared terms, window and memory chips of the bank of the word in C1 (a
@@ -384,11 +408,11 @@ Readings chosen by the RTL (``rtl/codegen``) where this chapter leaves a point o
   cycle after ``swap_i`` unless it presents a new context; a swapped-out bank is free again
   3 cycles after the swap. ``swap_i`` without ``adv_i`` makes the context active with no
   word.
-* Preparation time. A taken context (cycle T) spends T + 1 and T + 2 on the step multiples,
-  the remainders REM and CODE_LEN - CP_IDX, the LFSR tap rows and the start position. An
-  LFSR context without INIT_PENDING is ready in T + 3; with INIT_PENDING in
-  T + 3 + X + 32 (X = (P - 8) mod CODE_LEN), that is 3 cycles more than the count under
-  Channel start. A memory context is ready when its reader holds more than 64 chips (with
+* Preparation time. A taken context (cycle T, which registers the tap rows) spends T + 1
+  and T + 2 on the step multiples, the remainders REM and CODE_LEN - CP_IDX, the INIT
+  feedback bits and the start position. An LFSR context without INIT_PENDING is ready in
+  T + 3; with INIT_PENDING in T + 3 + N (N the start-run cycles under Channel start, X =
+  (P - 8) mod CODE_LEN), so at most T + 1,288 for a 10,230-chip code. A memory context is ready when its reader holds more than 64 chips (with
   INIT_PENDING after the 32 window chips have been taken from it, L a cycle).
 * Memory context without INIT_PENDING: the window comes from the context and the reader
   starts at the head, (CP_IDX + 24) mod CODE_LEN. The LFSR fields of a memory context are
@@ -400,8 +424,8 @@ Readings chosen by the RTL (``rtl/codegen``) where this chapter leaves a point o
   the chain: tap rows prepared with the context (``acg_code_lfsr_prep``) give the feedback
   bit of each step 1 .. STEPS as one parity of at most 14 bits over the present state;
   restarts (code start, short cycles, several in one word when SHORT < STEPS) select states
-  of the INIT sequence, whose first STEPS feedback bits are also prepared. The channel
-  start's one-step LFSR uses the feedback taps directly.
+  of the INIT sequence, whose first STEPS feedback bits are also prepared. The channel-start
+  run needs no INIT sequence: it stops each cycle at the next restart.
 * End-of-slot state. ``wb_code_o`` (``acg_cg_wb_t``: CP_FRAC, CP_IDX, SEC_IDX, EP_CHIP,
   window, both LFSR states and counters, CFG_ERR) is registered with ``rep_valid_o`` of each
   word and holds the state after that word, after r samples for a boundary word, until the

@@ -208,10 +208,11 @@ reference channel is not running, no epoch is counted and the block never parks.
 Budget: the propagation takes one request per running channel, about 8 cycles each (the
 reads of one request overlap the computation and writes of the previous one; measured by
 ``chan_prop``), about 128 x 8 = 1,024 cycles for 128 channels plus the scan of one channel a
-cycle, plus one code fast-forward per channel at its first slot (one chip a cycle, at most
-10,261 cycles for a 10,230-chip code and 1,054 for C/A, in the lane). With every one of 128
-channels on a 10,230-chip code the fast-forwards after a resume take up to about 1.6 ms of
-each lane's time (64 x 10,261 cycles); with C/A codes about 0.2 ms.
+cycle, plus one code fast-forward per channel at its first slot (up to 8 chips a cycle, at
+most 1,288 cycles from the take for a 10,230-chip code and 136 for C/A, in the lane, beside
+the running slot). With every one of 128 channels on a 10,230-chip code the fast-forwards
+after a resume take up to about 0.2 ms of each lane's time (64 x 1,288 cycles); the resume
+costs less than 0.5 ms of lane time per period.
 
 The RESUME bit is part of ``acg_lane_state_t`` (beat 0, bit 120), ``acg_epoch_close_t``
 (lane chapter) and the epoch record (beat 3, bit 17).

@@ -233,8 +233,8 @@ capture; the clock-gate enable is a clock-gating setup check of the ICG cell.
 | front end, one of four (fe) | 53,410 | 4,167 | 11 | sample +8,642, core +1,626, crossings +1,748 |
 | time base (timebase) | 1,134 | 197 | 0 | sample +9,387 |
 | sample buffer, snapshot capture, clock gate (sbuf) | 67,611 | 8,171 | 32 | sample +9,464, core +608, crossings +1,362; gate enable +1,900 |
-| lane, one of two (lane; before the code generator's shared logic: 70,519 cells, 6,138 flops, core +590) | 70,088 | 6,145 | 0 | core +684 |
-| its code generator (lane; before its shared NCO and LFSR advance: 65,673 cells, 3,591 flops, core +555) | 52,810 | 3,589 | 0 | core +3 |
+| lane, one of two (lane; before the code generator's shared logic: 70,519 cells, 6,138 flops, core +590) | 69,703 | 6,145 | 0 | core: the run's worst +6 (the lane's own not extracted) |
+| its code generator (lane; before its shared NCO, LFSR advance and start run: 65,673 cells, 3,591 flops, core +555) | 52,849 | 3,535 | 0 | core +6 |
 | code RAM (code_ram) | 930 | 170 | 4 | core +1,323 |
 | channel unit with the propagation datapath (chan; after the write-back register and the per-source host read check; before: 130,451 cells, 11,890 flops, core -547) | 133,060 | 12,033 | 50 | core +404 |
 | scheduler (sched; before the park terms) | 298,091 | 36,255 | 0 | core +373 |
@@ -309,9 +309,10 @@ The code generator alone in the smallest configuration (`make synth SYN_CFG=smal
 SYN_UNITS=codegen SYN_STAGE=1_synth SYN_CORES=2`, `acg_codegen` with the parameters the lane
 gives it, after synthesis), before and after one code NCO and one LFSR advance shared by its
 two context banks and the advance limited to the lane's samples a cycle (doc/units/codegen.rst;
-the later C1 select, NCO wrap candidates and memory-reader shifts were measured only by a
-generic Yosys synthesis: 34,329 cells before, 21,032 after, against 23,457 at the measured
-step; the budget is 12,000 cells, doc/known_issues.rst):
+the later C1 select, NCO wrap candidates, memory-reader shifts, the shared eight-chip
+channel-start run and the shared tap rows were measured only by a generic Yosys synthesis:
+34,329 cells before, 21,519 now, against 23,457 at the measured step; the budget is 12,000
+cells, doc/known_issues.rst):
 
 | code generator, smallest configuration | cells | flops | RAM macros |
 |---|---|---|---|
