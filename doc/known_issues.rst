@@ -437,11 +437,11 @@ Missed targets and measured weaknesses
 - Code generator timing, main configuration: met with little margin after the shared
   logic. ``make synth SYN_CFG=main SYN_UNITS=lane SYN_CORES=2`` (floorplan stage, slow
   corner): worst setup slack +5.7 ps at the end of the repair (before the sharing the
-  generator had +554.7 ps; 52,849 cells and 3,535 flops, before 65,673 and 3,591; the lane's
-  own logic 69,703 cells, 6,145 flops), no negative slack. Before the repair the worst
-  endpoints were the generator's C0 results (secondary chip, EP_CHIP, CODE_LEN - CP_IDX of
+  generator had +554.7 ps; 52,881 cells and 3,535 flops, before 65,673 and 3,591; the lane's
+  own logic +729.1 ps, 69,752 cells, 6,145 flops), no negative slack. Before the repair the
+  worst endpoints were the generator's C0 results (secondary chip, EP_CHIP, CODE_LEN - CP_IDX of
   a bank): the bank select ahead of the code NCO (``swap_i`` chooses the ready bank) is on
-  those paths. The per-instance slack of the lane's own logic was not extracted in this run.
+  those paths.
 - Code generator channel start, main configuration at the top level: test_top_load's main
   case (``make test-long``), which failed with the one-chip start fast-forward (both lanes
   100% busy), was not run to its end with the eight-chip start run: its main ``acg_top``
@@ -470,9 +470,8 @@ Missed targets and measured weaknesses
   own line below). Worst setup slack per clock: fe sample +8,641.8 ps, core +1,625.8 ps, crossings
   +1,747.6 ps; timebase sample +9,387.1 ps; sbuf (harness with snapshot capture and the
   clock gate) sample +9,464.1 ps, core +608.4 ps, crossings +1,361.7 ps, gate enable
-  +1,900.4 ps; lane run worst +5.7 ps on its code generator's paths (after the shared
-  NCO, LFSR advance and start run; the lane's own logic not extracted in that run; before the
-  sharing +589.6 and +554.7 ps); code_ram core +1,322.9 ps;
+  +1,900.4 ps; lane core +729.1 ps, its code generator +5.7 ps (after the shared NCO,
+  LFSR advance and start run; before the sharing +589.6 and +554.7 ps); code_ram core +1,322.9 ps;
   chan see below; sched core +372.7 ps (before the park terms); trk core +421.2 ps (after its RAM changes, below); lock core +784.2 ps (after its storage and sharing changes); jobq
   core +1,139.5 ps; dma (harness with its two clock gates, after the shared bus-side buffer
   RAM and the W queue) core +1,492.9 ps, bus +1,251.4 ps, crossings +2,020.2 ps, gate

@@ -360,7 +360,7 @@ and 2,624 now; main 38,811 cells and 3,543 flops now. With the ASAP7 flow (``mak
 SYN_CFG=small SYN_UNITS=codegen SYN_STAGE=1_synth SYN_CORES=2``): 43,737 cells and 2,933
 flops before; the present design was not run with this target. In the main configuration
 the lane run (``make synth SYN_CFG=main SYN_UNITS=lane SYN_CORES=2``, the lane's generator)
-gives 65,673 cells and 3,591 flops before, 52,849 and 3,535 now, with the worst setup slack
+gives 65,673 cells and 3,591 flops before, 52,881 and 3,535 now, with the worst setup slack
 of the lane run at the floorplan stage +5.7 ps (on the generator's C0 paths, the end of
 the repair; +554.7 ps before the sharing): 409.2 MHz is met, with little margin
 (doc/known_issues.rst). The budget of the smallest configuration is 12,000 cells;

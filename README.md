@@ -233,8 +233,8 @@ capture; the clock-gate enable is a clock-gating setup check of the ICG cell.
 | front end, one of four (fe) | 53,410 | 4,167 | 11 | sample +8,642, core +1,626, crossings +1,748 |
 | time base (timebase) | 1,134 | 197 | 0 | sample +9,387 |
 | sample buffer, snapshot capture, clock gate (sbuf) | 67,611 | 8,171 | 32 | sample +9,464, core +608, crossings +1,362; gate enable +1,900 |
-| lane, one of two (lane; before the code generator's shared logic: 70,519 cells, 6,138 flops, core +590) | 69,703 | 6,145 | 0 | core: the run's worst +6 (the lane's own not extracted) |
-| its code generator (lane; before its shared NCO, LFSR advance and start run: 65,673 cells, 3,591 flops, core +555) | 52,849 | 3,535 | 0 | core +6 |
+| lane, one of two (lane; before the code generator's shared logic: 70,519 cells, 6,138 flops, core +590) | 69,752 | 6,145 | 0 | core +729 |
+| its code generator (lane; before its shared NCO, LFSR advance and start run: 65,673 cells, 3,591 flops, core +555) | 52,881 | 3,535 | 0 | core +6 |
 | code RAM (code_ram) | 930 | 170 | 4 | core +1,323 |
 | channel unit with the propagation datapath (chan; after the write-back register and the per-source host read check; before: 130,451 cells, 11,890 flops, core -547) | 133,060 | 12,033 | 50 | core +404 |
 | scheduler (sched; before the park terms) | 298,091 | 36,255 | 0 | core +373 |
