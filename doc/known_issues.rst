@@ -447,7 +447,13 @@ Missed targets and measured weaknesses
   100% busy), was not run to its end with the eight-chip start run: its main ``acg_top``
   model was still compiling after 80 minutes on the loaded machine. The start latency is
   measured at the unit level (test_codegen, codegen_start: 1,286 cycles from the take for
-  10,230-chip L5 and E5a codes, within the chapter's bound).
+  10,230-chip L5 and E5a codes, within the chapter's bound). With the start run, test_codegen
+  (both configurations, 12 cases) and test_lane (both, 16 cases) pass; of the smallest
+  configuration's top-level cases (test_top_trk, test_top_ho, test_top_pwr, test_top_load,
+  ``-k small``, two workers) the ones that ran to their end passed: the five of top_trk,
+  top_ho_l1ca, top_ho_multi, top_load_close, top_pwr_cg, top_pwr_cg_test_mode and
+  top_pwr_duty; top_ho_race, top_ho_realtime, top_load and the other thirteen top_pwr cases
+  were not run to their end on the loaded machine.
 - Common FIFO: the RAM storage of ``acg_fifo_sync`` (parameter ``RAM``) is exercised only
   through the DMA staging (test_dma, both configurations; test_sbuf, whose bench holds an
   ``acg_dma_stage``; the top-level tests); test_cc checks the flop storage only.
