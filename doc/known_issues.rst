@@ -450,10 +450,10 @@ Missed targets and measured weaknesses
   10,230-chip L5 and E5a codes, within the chapter's bound). With the start run, test_codegen
   (both configurations, 12 cases) and test_lane (both, 16 cases) pass; of the smallest
   configuration's top-level cases (test_top_trk, test_top_ho, test_top_pwr, test_top_load,
-  ``-k small``, two workers) the ones that ran to their end passed: the five of top_trk,
-  top_ho_l1ca, top_ho_multi, top_load_close, top_pwr_cg, top_pwr_cg_test_mode and
-  top_pwr_duty; top_ho_race, top_ho_realtime, top_load and the other thirteen top_pwr cases
-  were not run to their end on the loaded machine.
+  ``-k small``, two workers) the 14 that ran to their end passed: the five of top_trk,
+  top_ho_l1ca, top_ho_multi, top_ho_race, top_load_close, top_pwr_cg, top_pwr_cg_test_mode,
+  top_pwr_duty, top_pwr_lane_skip and top_pwr_qch_deny; top_ho_realtime, top_load and the
+  other eleven top_pwr cases were not run to their end on the loaded machine.
 - Common FIFO: the RAM storage of ``acg_fifo_sync`` (parameter ``RAM``) is exercised only
   through the DMA staging (test_dma, both configurations; test_sbuf, whose bench holds an
   ``acg_dma_stage``; the top-level tests); test_cc checks the flop storage only.
