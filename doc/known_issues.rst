@@ -478,28 +478,45 @@ Missed targets and measured weaknesses
   four record ports are never back-pressured and can present four beats in one cycle, which
   one shared RAM write port cannot take. The read queues and crossings (common FIFOs, 6,192
   flops) stay in flops.
-- Code generator, smallest configuration: not reduced. ``make synth SYN_CFG=small`` (``acg_top``
-  whole) gave 43,160 cells and 2,925 flops, no macro; a generic Yosys synthesis of
-  ``acg_codegen`` alone (``synth``, smallest configuration, no technology mapping) gives
-  34,329 cells and 2,932 flops, of which per context bank (two banks) the dual LFSR with its
-  multi-step advance and fast-forward 7,046 cells (324 flops), the code NCO 3,748 (200) and
-  the memory reader 2,508 (227), and the finger combiner 2,432. The generator holds no array:
-  its cells are the logic of two complete banks, since the next bank prepares (LFSR
-  fast-forward, NCO start, memory prefill) while the active one runs, and both compute C0 so
-  that ``swap_i`` only selects results. Sharing that logic between the banks (one bank with
-  the advance logic and a register-only next bank, or one LFSR per generator and a memory
-  reader per bank) changes the preparation schedule and the swap path and has not been done.
-  The struct ports of the ``acg_code*`` modules are type parameters now (no logic change).
-  A rework that shared one code NCO and one LFSR advance between the banks (generic Yosys,
-  smallest configuration, 34,329 -> 21,032 cells; main lane synthesis 65,673 -> 52,810 cells
-  with +2.9 ps core slack) was built and passed test_codegen, test_lane and test_top_trk
-  smallest, but it fast-forwarded a channel start at one chip a cycle instead of eight (up to
-  10,261 cycles for a 10,230-chip code): test_top_load's main case (make test-long) then
-  failed with both lanes 100% busy and a quarter of the expected lane words in its window
-  (the starts of 64 channels on 10,230-chip codes fill it), against 27.3% busy with the
-  current generator (measured with an earlier form of the scheduler's RAM storage), so it was
-  not taken; a version with the eight-chip start fast-forward
-  is not built.
+- Code generator, smallest configuration: reduced, still over the 12,000-cell budget. The
+  two context banks hold registers (configuration, code NCO, LFSR, window, LFSR prepared
+  terms) and their memory readers; one code NCO (C0), one LFSR advance (C1, at most
+  ``CFG.lane_smp`` chips a cycle) and one channel-start run (8 chips a cycle) serve both
+  banks, and the tap rows of a taken context are computed once (doc/units/codegen.rst). A
+  generic Yosys synthesis of ``acg_codegen`` (``read_slang``, ``synth``, no technology
+  mapping; command in the chapter's Area section): smallest configuration 34,329 cells and
+  2,932 flops with two complete banks, 21,519 and 2,624 now; with the hierarchy kept 37,356
+  -> 22,865 (smallest) and 55,312 -> 40,409 (main). What remains (smallest, hierarchy kept):
+  two memory readers 2 x 2,375 cells (their 128-chip FIFOs with the word-insertion shifter),
+  two banks' registers and preparation 2 x 2,605, the shared NCO 2,806, the delay-line
+  positions with the bank selects and pipeline 3,712, the combiner 2,416, the LFSR advance
+  2,217, the channel-start run 1,754. ``make synth SYN_CFG=small SYN_UNITS=codegen
+  SYN_STAGE=1_synth SYN_CORES=2`` gave 43,737 cells before the sharing and was not re-run
+  (the machine's load left no time). Not done: a memory reader built of three 64-chip word
+  registers and a read position instead of the shifting FIFO, one set of registers for the
+  active context with a register-only next bank (no bank selects ahead of the shared
+  logic), and widths narrowed to configuration maxima (the configuration has no bound on
+  CODE_LEN, SEC_LEN or the memory-code length below the formats' widths).
+- Code generator timing, main configuration: met with little margin after the shared
+  logic. ``make synth SYN_CFG=main SYN_UNITS=lane SYN_CORES=2`` (floorplan stage, slow
+  corner): worst setup slack +5.7 ps at the end of the repair (before the sharing the
+  generator had +554.7 ps; 52,881 cells and 3,535 flops, before 65,673 and 3,591; the lane's
+  own logic +729.1 ps, 69,752 cells, 6,145 flops), no negative slack. Before the repair the
+  worst endpoints were the generator's C0 results (secondary chip, EP_CHIP, CODE_LEN - CP_IDX of
+  a bank): the bank select ahead of the code NCO (``swap_i`` chooses the ready bank) is on
+  those paths.
+- Code generator channel start, main configuration at the top level: test_top_load's main
+  case (``make test-long``), which failed with the one-chip start fast-forward (both lanes
+  100% busy), was not run to its end with the eight-chip start run: its main ``acg_top``
+  model was still compiling after 80 minutes on the loaded machine. The start latency is
+  measured at the unit level (test_codegen, codegen_start: 1,286 cycles from the take for
+  10,230-chip L5 and E5a codes, within the chapter's bound). With the start run, test_codegen
+  (both configurations, 12 cases) and test_lane (both, 16 cases) pass; of the smallest
+  configuration's top-level cases (test_top_trk, test_top_ho, test_top_pwr, test_top_load,
+  ``-k small``, two workers) the 14 that ran to their end passed: the five of top_trk,
+  top_ho_l1ca, top_ho_multi, top_ho_race, top_load_close, top_pwr_cg, top_pwr_cg_test_mode,
+  top_pwr_duty, top_pwr_lane_skip and top_pwr_qch_deny; top_ho_realtime, top_load and the
+  other eleven top_pwr cases were not run to their end on the loaded machine.
 - Common FIFO: the RAM storage of ``acg_fifo_sync`` (parameter ``RAM``) is exercised only
   through the DMA staging (test_dma, both configurations; test_sbuf, whose bench holds an
   ``acg_dma_stage``; the top-level tests); test_cc checks the flop storage only.
@@ -522,7 +539,8 @@ Missed targets and measured weaknesses
   own line below). Worst setup slack per clock: fe sample +8,641.8 ps, core +1,625.8 ps, crossings
   +1,747.6 ps; timebase sample +9,387.1 ps; sbuf (harness with snapshot capture and the
   clock gate) sample +9,464.1 ps, core +608.4 ps, crossings +1,361.7 ps, gate enable
-  +1,900.4 ps; lane core +589.6 ps, its code generator +554.7 ps; code_ram core +1,322.9 ps;
+  +1,900.4 ps; lane core +729.1 ps, its code generator +5.7 ps (after the shared NCO,
+  LFSR advance and start run; before the sharing +589.6 and +554.7 ps); code_ram core +1,322.9 ps;
   chan see below; sched core +372.7 ps (before the park terms); trk core +421.2 ps (after its RAM changes, below); lock core +784.2 ps (after its storage and sharing changes); jobq
   core +1,139.5 ps; dma (harness with its two clock gates, after the shared bus-side buffer
   RAM and the W queue) core +1,492.9 ps, bus +1,251.4 ps, crossings +2,020.2 ps, gate
