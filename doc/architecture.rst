@@ -182,6 +182,19 @@ requantizes to the stored width, collects AGC histograms and packs eight samples
 with the time tag of its first sample. Words cross into the core through an asynchronous
 FIFO; a word that finds the FIFO full is dropped, counted, and marks the stream discontinuous.
 
+Interference. Between blanking and the IF mixer each port has a cascade of adaptive complex
+notch filters (two in the main configuration, one in the smallest), first-order with a zero on
+the unit circle and a programmable pole contraction, each tracking its tone with a block
+sign-LMS loop on its 32-bit frequency word and a serial CORDIC for the coefficient. A spectrum
+monitor beside them (an N-point radix-2 transform of the blanked samples over one RAM, N = 256
+main, 64 smallest, power averaged over a programmable count) reports the four strongest local
+maxima against the floor; notches in automatic mode engage on a detected bin and release with
+hysteresis, or are forced by the host. A wideband jamming indicator watches the output
+histogram's power against a slow reference. Each port raises an interference cause on the
+error interrupt, and a spectrum dump crosses into the core through an asynchronous FIFO and
+goes out as records on the snapshot ring. With no notch engaged the sample path is
+bit-identical to the path without notches.
+
 Each band buffer (core clock) keeps a 48-bit write sample index, wider than the buffer, so a
 sample index is never ambiguous. Readers (lanes, acquisition, snapshot) address samples by
 index at any offset; a word not yet written is waited for, a word overwritten or spanning a

@@ -1143,6 +1143,39 @@ End record, 1 beat:
 [127:96]    32    RECORDS: data records presented (dropped ones included)
 =========== ===== ===========================================================================
 
+Spectrum records
+----------------
+
+A spectrum dump of front-end port p (front-end chapter, section *Spectrum dump*) writes
+``max(1, N / 32)`` spectrum records on ring 3 (RING_SNAP), N = ``CFG.fe_mon_points``, layout
+conventions as for the epoch record. Record r (r = 0 .. max(1, N/32) - 1) is 1 + n beats,
+n = min(8, N / 4). Beat 0:
+
+=========== ===== ===========================================================================
+Bits        Width Field
+=========== ===== ===========================================================================
+[7:0]       8     TYPE = 0x07 (spectrum)
+[11:8]      4     LEN_M1 = n: number of data beats (8; 4 for N = 16)
+[13:12]     2     PORT: front-end port p
+[15:14]     2     reserved
+[23:16]     8     DUMP_ID: the port's ``DUMP_CNT`` mod 256 when the dump started
+[31:24]     8     SEQ = r: record number in the dump, 0 for the first
+[63:32]     32    GROUP: the dumped group's number (``MON_RES_CNT`` after it was stored)
+[92:64]     29    FLOOR: the group's detector floor
+[95:93]     3     reserved
+[99:96]     4     L = log2 N
+[127:100]   28    reserved
+=========== ===== ===========================================================================
+
+Beats 1 .. n: data beat q (q = 1 .. n) holds bins ``k = 32 r + 4 (q - 1) + i``, i = 0 .. 3,
+bin i in bits [32 i + 28 : 32 i] as P[k] (29 bits, front-end chapter, section *Power and
+averaging*), bits [32 i + 31 : 32 i + 29] reserved (0). Bins k >= N/2 are the negative
+frequencies ``(k - N) * 81.84 MHz / N``.
+
+A dump's records are presented in order of SEQ, each whole; records of another port's dump
+or of a snapshot capture never interleave with a record but may come between two records of
+a dump. Any record may be missing if the DMA staging dropped it (REC_DROP).
+
 Status
 ------
 

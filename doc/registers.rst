@@ -223,7 +223,7 @@ Address Name         Type Reset       Description
 ======= ============ ==== =========== ==========================================================
 
 Only the defined bits below exist in IRQ_STATUS, IRQ_ENABLE, IRQ_PENDING and IRQ_SET (mask
-0x0FFF_01F1); the others are reserved (read 0, writes ignored).
+0xFFFF_01F1); the others are reserved (read 0, writes ignored).
 
 ======= ============= ====== ============================================== ==============
 Bits    Field         Domain Event (one-cycle pulse in the source domain)   Output line
@@ -240,7 +240,10 @@ Bits    Field         Domain Event (one-cycle pulse in the source domain)   Outp
 [25]    SBUF_OVERRUN  core   a buffer reader read overwritten data          ERROR
 [26]    REC_DROP      core   a record was dropped at DMA staging            ERROR
 [27]    JOB_ERR       core   acquisition job error                          ERROR
-[31:28] -
+[31:28] FE_INTF       sample port 0..3: unmasked interference cause         ERROR
+                             (notch engage or release, detection, jamming,
+                             notch saturation; the port's INTF_CAUSE and
+                             INTF_MASK, front-end chapter section 19)
 ======= ============= ====== ============================================== ==============
 
 Bit positions are ``acg_pkg::IRQB_*``.
@@ -315,7 +318,34 @@ Front-end port p (0x10000 + 0x1000 * p), filled in from ``doc/units/fe.rst``:
 ============= ============ ==== ========== ============================================
 Offset        Name         Type Reset      Description
 ============= ============ ==== ========== ============================================
--             -            -    -          see the front-end chapter
+0x000 - 0x050 CTRL ..      -    -          stream control, decimation, NCO, blanking,
+              CNT_WORD                     gain, AGC windows, counters (section 12.2)
+0x004 [2]     CMD.DUMP     WO   -          request a spectrum dump (section 20)
+0x054 - 0x060 NOTCH_CFG,   RW   chapter    notch pole contraction K and tracking step;
+              ENG_RATIO,                   engage and release thresholds and counts
+              REL_RATIO,                   (dynamic, taken by CMD.APPLY)
+              HYST_CNT
+0x064 - 0x06C MON_CTRL,    RW   chapter    spectrum monitor enable and averaging,
+              MON_INT,                     repetition interval, detection threshold
+              DET_RATIO                    (static)
+0x070 - 0x094 MON_CNT ..   RO/  0          monitor group counts, spectrum bin read
+              DET3         RW              (MON_IDX, MON_BIN), detector floor, status
+                                           and the four strongest entries
+0x098 - 0x0A0 JAM_CTRL,    RW/  chapter    wideband jamming indicator: control (static),
+              JAM_E,       RO              window energy, reference
+              JAM_REF
+0x0A4         INTF_CAUSE   W1C  0x0        interference causes (sticky)
+0x0A8         INTF_MASK    RW   0x1F       causes that raise IRQ_STATUS.FE_INTF[p]
+0x0AC         INTF_STAT    RO   chapter    engaged notches, jamming, dump busy, NN, L
+0x0B0, 0x0B4  CNT_NSAT,    RO   0          notch saturations, completed dumps
+              DUMP_CNT
+0x100 - 0x17C HIST_IN,     RO   0          AGC histograms
+              HIST_OUT
+0x180 + 0x10j NOTCH_CTRL,  RW/  chapter    notch j < ``CFG.fe_notches``: mode and tracking,
+ .. + 0xC     NOTCH_FREQ,  RO              host frequency (dynamic); status and current
+              NOTCH_STAT,                  frequency word
+              NOTCH_THETA
+0x800 - 0xFFF COEF         RW   undefined  filter coefficient window
 ============= ============ ==== ========== ============================================
 
 Time base (0x18000), filled in from ``doc/units/fe.rst``:
