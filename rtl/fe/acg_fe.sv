@@ -1,10 +1,12 @@
 // acg_fe: front-end conditioner of one RF port.
-// Function: unpack (acg_fe_unpack), pulse blanking (acg_fe_blank), IF translation
-//   (acg_fe_mix), polyphase decimating FIR (acg_fe_fir), requantization (acg_fe_requant),
-//   input and output AGC histograms (acg_fe_agc), packing of eight samples with time tag
-//   (acg_fe_pack) and the sample-to-core asynchronous FIFO; registers in acg_fe_regs.
+// Function: unpack (acg_fe_unpack), pulse blanking (acg_fe_blank), notch cascade
+//   (acg_fe_notch x CFG.fe_notches, control acg_fe_nctl), IF translation (acg_fe_mix),
+//   polyphase decimating FIR (acg_fe_fir), requantization (acg_fe_requant), input and output
+//   AGC histograms (acg_fe_agc), jamming indicator (acg_fe_jam), packing of eight samples
+//   with time tag (acg_fe_pack) and the sample-to-core asynchronous FIFO; registers in
+//   acg_fe_regs and acg_fe_iregs.
 // Latency: from the edge that accepts the sample completing a word to the FIFO write edge,
-//   10 sample cycles; then 2 to 3 core cycles to word_valid_o.
+//   10 + CFG.fe_notches sample cycles; then 2 to 3 core cycles to word_valid_o.
 // Handshakes: the RF port has valid only (never back-pressured). The core side is
 //   valid/ready, and the sample buffer keeps word_ready_i high (asserted); a word that finds
 //   the FIFO full is dropped, counted and signalled on drop_evt_o (one sample cycle).
@@ -16,32 +18,39 @@ module acg_fe #(
     parameter logic              [acg_pkg::REG_ADDR_W-1:0] BASE  = 20'h1_0000
 ) (
     // Sample clock and reset
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
     // RF sample port
-    input  logic                                          rf_valid_i,
-    input  logic                [acg_pkg::SMP_CODE_W-1:0] rf_i_i,
-    input  logic                [acg_pkg::SMP_CODE_W-1:0] rf_q_i,
+    input  logic                                             rf_valid_i,
+    input  logic                   [acg_pkg::SMP_CODE_W-1:0] rf_i_i,
+    input  logic                   [acg_pkg::SMP_CODE_W-1:0] rf_q_i,
     // Time base
-    input  logic                [    acg_pkg::TIME_W-1:0] time_i,
+    input  logic                   [    acg_pkg::TIME_W-1:0] time_i,
     // Register port (sample domain)
-    input  req_t                                          reg_req_i,
-    output rsp_t                                          reg_rsp_o,
+    input  req_t                                             reg_req_i,
+    output rsp_t                                             reg_rsp_o,
     // Events (sample domain)
-    output logic                                          drop_evt_o,
+    output logic                                             drop_evt_o,
+    output logic                                             intf_evt_o,
     // Core clock and reset
-    input  logic                                          core_clk_i,
-    input  logic                                          core_rst_ni,
+    input  logic                                             core_clk_i,
+    input  logic                                             core_rst_ni,
     // Words to the sample buffer (core domain)
-    output logic                                          word_valid_o,
-    output acg_pkg::acg_sword_t                           word_o,
-    input  logic                                          word_ready_i
+    output logic                                             word_valid_o,
+    output acg_pkg::acg_sword_t                              word_o,
+    input  logic                                             word_ready_i,
+    // Spectrum-dump beats to the record merger (core domain)
+    output logic                                             spec_valid_o,
+    output acg_pkg::acg_rec_beat_t                           spec_o,
+    input  logic                                             spec_ready_i
 );
 
   import acg_fe_pkg::*;
 
   localparam int unsigned P = CFG.fe_taps_per_phase;
   localparam int unsigned CROW_W = P * COEF_W;
+  localparam int unsigned NN = CFG.fe_notches;
+  localparam int unsigned NM = (NN > 0) ? NN : 1;
 
   if (!acg_pkg::cfg_ok(CFG)) begin : g_cfg_check
     $error("acg_fe: invalid configuration");
@@ -49,65 +58,139 @@ module acg_fe #(
   if ((P < 1) || (P > P_MAX) || (CFG.fe_max_decim > DECIM_LIMIT)) begin : g_fir_check
     $error("acg_fe: taps per phase must be 1 .. 16 and the largest decimation at most 32");
   end
+  if ((NN > NOTCH_MAX) || (CFG.fe_mon_points < 16) || (CFG.fe_mon_points > 1024))
+  begin : g_intf_check
+    $error("acg_fe: at most four notches, 16 .. 1024 monitor points");
+  end
 
   // Control
-  logic                                         run;
-  fe_stat_t                                     stat;
-  fe_dyn_t                                      dyn_host;
-  fe_dyn_t                                      dyn_snap;
-  logic                                         apply_req;
-  logic                                         apply_take;
-  logic                                         apply_busy;
-  logic                                         apply_done;
-  logic                   [          IDX_W-1:0] apply_idx;
+  logic                                                          run;
+  fe_stat_t                                                      stat;
+  fe_dyn_t                                                       dyn_host;
+  fe_dyn_t                                                       dyn_snap;
+  logic                                                          apply_req;
+  logic                                                          apply_take;
+  logic                                                          apply_busy;
+  logic                                                          apply_done;
+  logic                   [              IDX_W-1:0]              apply_idx;
   // IN
-  logic                                         in_valid;
-  fe_side_t                                     in_side;
-  logic signed            [          LVL_W-1:0] in_lvl_i;
-  logic signed            [          LVL_W-1:0] in_lvl_q;
-  logic                   [          MAG_W-1:0] in_mag_i;
-  logic                   [          MAG_W-1:0] in_mag_q;
-  logic                   [acg_pkg::TIME_W-1:0] ttag;
-  logic                                         ttag_cap;
-  logic                                         ttag_use;
+  logic                                                          in_valid;
+  fe_side_t                                                      in_side;
+  logic signed            [              LVL_W-1:0]              in_lvl_i;
+  logic signed            [              LVL_W-1:0]              in_lvl_q;
+  logic                   [              MAG_W-1:0]              in_mag_i;
+  logic                   [              MAG_W-1:0]              in_mag_q;
+  logic                   [    acg_pkg::TIME_W-1:0]              ttag;
+  logic                                                          ttag_cap;
+  logic                                                          ttag_use;
   // BLK
-  logic                                         blk_valid;
-  fe_side_t                                     blk_side;
-  logic signed            [          LVL_W-1:0] blk_lvl_i;
-  logic signed            [          LVL_W-1:0] blk_lvl_q;
-  logic                                         blank_evt;
+  logic                                                          blk_valid;
+  fe_side_t                                                      blk_side;
+  logic signed            [              LVL_W-1:0]              blk_lvl_i;
+  logic signed            [              LVL_W-1:0]              blk_lvl_q;
+  logic                                                          blank_evt;
+  // Notch cascade: stage j input at index j, the cascade output at index NN
+  logic                   [                   NN:0]              nt_valid;
+  fe_side_t               [                   NN:0]              nt_side;
+  logic                   [                   NN:0][ NBLK_W-1:0] nt_pos;
+  logic signed            [                   NN:0][   NF_W-1:0] nt_u_i;
+  logic signed            [                   NN:0][   NF_W-1:0] nt_u_q;
+  logic                   [                 NM-1:0]              nt_sat;
+  logic                   [                 NM-1:0]              cs_start;
+  logic                   [                 NM-1:0][PHASE_W-1:0] cs_theta;
+  logic                   [               NK_W-1:0]              cs_k;
+  logic                   [                 NM-1:0]              eng_next;
+  logic                   [                 NM-1:0]              cs_busy;
+  logic                   [                 NM-1:0]              d_valid;
+  logic                   [                 NM-1:0][        1:0] d_sign;
+  logic                                                          start_ready;
+  logic                                                          apply_done_notch;
+  logic                                                          apply_done_gain;
+  logic                                                          gain_seen_q;
+  logic                                                          notch_seen_q;
+  logic                   [                 NM-1:0]              n_eng;
+  logic                   [                 NM-1:0][PHASE_W-1:0] n_theta;
+  logic                   [                 NM-1:0][        1:0] n_mode;
+  logic                   [                 NM-1:0][  NHC_W-1:0] n_engc;
+  logic                   [                 NM-1:0][  NHC_W-1:0] n_relc;
+  logic                   [                 NM-1:0][        9:0] n_bin;
+  logic                                                          engage_evt;
+  logic                                                          release_evt;
+  logic                                                          nsat_evt;
+  // Interference registers
+  logic                   [              OFF_W-1:0]              sub_off;
+  logic                   [acg_pkg::REG_DATA_W-1:0]              sub_wr_val;
+  logic                   [acg_pkg::REG_DATA_W-1:0]              sub_w1c;
+  logic                                                          sub_wr_go;
+  logic                                                          sub_hit;
+  logic                                                          sub_ro;
+  logic                   [acg_pkg::REG_DATA_W-1:0]              sub_rd_val;
+  logic                                                          sub_wr_err;
+  logic                                                          cmd_clr;
+  logic                                                          cmd_dump;
+  fe_ncfg_t                                                      ncfg_host;
+  fe_nhost_arr_t                                                 notch_host;
+  logic                                                          mon_en;
+  logic                   [                    2:0]              mon_avg;
+  logic                   [          MON_INT_W-1:0]              mon_int;
+  logic                   [            RATIO_W-1:0]              det_ratio;
+  logic                                                          jam_en;
+  logic                   [        JAM_RATIO_W-1:0]              jam_ratio;
+  logic                   [           JAM_TC_W-1:0]              jam_tc;
+  logic                   [                    9:0]              mon_idx;
+  logic                                                          mon_rd_en;
+  logic                   [                   28:0]              mon_rd_data;
+  logic                   [             INTF_W-1:0]              cause_evt;
+  // Monitor and detector results
+  logic                                                          dec_trig;
+  logic                   [                    2:0]              dec_num;
+  logic                   [                    3:0][        9:0] dec_bin;
+  logic                   [                    3:0][RATIO_W-1:0] dec_ratio;
+  logic                   [              CNT_W-1:0]              mon_cnt;
+  logic                   [              CNT_W-1:0]              mon_res_cnt;
+  logic                   [                   28:0]              det_floor;
+  logic                   [                    2:0]              det_ndet;
+  logic                   [                    3:0][       31:0] det_word;
+  logic                                                          detect_evt;
+  // Jamming indicator and dump
+  logic                   [            JAM_E_W-1:0]              jam_e;
+  logic                   [            JAM_E_W-1:0]              jam_ref;
+  logic                                                          jam_now;
+  logic                                                          jam_evt;
+  logic                                                          dump_busy;
+  logic                   [              CNT_W-1:0]              dump_cnt;
   // MIX
-  logic                                         mix_valid;
-  fe_side_t                                     mix_side;
-  logic signed            [          MIX_W-1:0] mix_y_i;
-  logic signed            [          MIX_W-1:0] mix_y_q;
+  logic                                                          mix_valid;
+  fe_side_t                                                      mix_side;
+  logic signed            [              MIX_W-1:0]              mix_y_i;
+  logic signed            [              MIX_W-1:0]              mix_y_q;
   // FIR
-  logic                                         hc_rd_en;
-  logic                   [          ROW_W-1:0] hc_rd_row;
-  logic                   [         CROW_W-1:0] hc_rd_data;
-  logic                                         hc_wr_en;
-  logic                   [          ROW_W-1:0] hc_wr_row;
-  logic                   [         CROW_W-1:0] hc_wr_data;
-  logic                                         fo_valid;
-  logic signed            [          ACC_W-1:0] fo_y_i;
-  logic signed            [          ACC_W-1:0] fo_y_q;
-  logic                                         fo_apply;
+  logic                                                          hc_rd_en;
+  logic                   [              ROW_W-1:0]              hc_rd_row;
+  logic                   [             CROW_W-1:0]              hc_rd_data;
+  logic                                                          hc_wr_en;
+  logic                   [              ROW_W-1:0]              hc_wr_row;
+  logic                   [             CROW_W-1:0]              hc_wr_data;
+  logic                                                          fo_valid;
+  logic signed            [              ACC_W-1:0]              fo_y_i;
+  logic signed            [              ACC_W-1:0]              fo_y_q;
+  logic                                                          fo_apply;
   // Requantized outputs
-  logic                                         rq_valid;
-  acg_pkg::acg_smp_code_t                       rq_code_i;
-  acg_pkg::acg_smp_code_t                       rq_code_q;
-  logic                                         sat_i_evt;
-  logic                                         sat_q_evt;
+  logic                                                          rq_valid;
+  acg_pkg::acg_smp_code_t                                        rq_code_i;
+  acg_pkg::acg_smp_code_t                                        rq_code_q;
+  logic                                                          sat_i_evt;
+  logic                                                          sat_q_evt;
   // Histograms
-  fe_bins_t                                     hist_in;
-  fe_bins_t                                     hist_out;
-  logic                   [          CNT_W-1:0] agc_in_cnt;
-  logic                   [          CNT_W-1:0] agc_out_cnt;
+  fe_bins_t                                                      hist_in;
+  fe_bins_t                                                      hist_out;
+  logic                   [              CNT_W-1:0]              agc_in_cnt;
+  logic                   [              CNT_W-1:0]              agc_out_cnt;
   // FIFO write side
-  logic                                         wr_valid;
-  logic                                         wr_ready;
-  acg_pkg::acg_sword_t                          wr_data;
-  logic                                         word_evt;
+  logic                                                          wr_valid;
+  logic                                                          wr_ready;
+  acg_pkg::acg_sword_t                                           wr_data;
+  logic                                                          word_evt;
 
   // ------------------------------------------------------------------------------------------
   // Registers
@@ -139,6 +222,21 @@ module acg_fe #(
       .hist_out_i   (hist_out),
       .agc_in_cnt_i (agc_in_cnt),
       .agc_out_cnt_i(agc_out_cnt),
+      .sub_off_o    (sub_off),
+      .sub_wr_val_o (sub_wr_val),
+      .sub_w1c_o    (sub_w1c),
+      .sub_wr_go_o  (sub_wr_go),
+      .cmd_clr_o    (cmd_clr),
+      .cmd_dump_o   (cmd_dump),
+      .sub_hit_i    (sub_hit),
+      .sub_ro_i     (sub_ro),
+      .sub_rd_val_i (sub_rd_val),
+      .sub_wr_err_i (sub_wr_err),
+      .start_ready_i(start_ready),
+      .ncfg_i       (ncfg_host),
+      .notch_i      (notch_host),
+      .mon_rd_en_o  (mon_rd_en),
+      .mon_rd_data_i(mon_rd_data),
       .hc_rd_en_o   (hc_rd_en),
       .hc_rd_row_o  (hc_rd_row),
       .hc_rd_data_i (hc_rd_data),
@@ -146,6 +244,62 @@ module acg_fe #(
       .hc_wr_row_o  (hc_wr_row),
       .hc_wr_data_o (hc_wr_data)
   );
+
+  acg_fe_iregs #(
+      .CFG(CFG)
+  ) u_iregs (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .off_i        (sub_off),
+      .wr_val_i     (sub_wr_val),
+      .w1c_i        (sub_w1c),
+      .en_i         (run),
+      .wr_go_i      (sub_wr_go),
+      .cmd_clr_i    (cmd_clr),
+      .hit_o        (sub_hit),
+      .ro_o         (sub_ro),
+      .rd_val_o     (sub_rd_val),
+      .wr_err_o     (sub_wr_err),
+      .ncfg_o       (ncfg_host),
+      .notch_o      (notch_host),
+      .mon_en_o     (mon_en),
+      .mon_avg_o    (mon_avg),
+      .mon_int_o    (mon_int),
+      .det_ratio_o  (det_ratio),
+      .jam_en_o     (jam_en),
+      .jam_ratio_o  (jam_ratio),
+      .jam_tc_o     (jam_tc),
+      .mon_idx_o    (mon_idx),
+      .eng_i        (n_eng),
+      .theta_i      (n_theta),
+      .mode_i       (n_mode),
+      .engc_i       (n_engc),
+      .relc_i       (n_relc),
+      .bin_i        (n_bin),
+      .mon_cnt_i    (mon_cnt),
+      .mon_res_cnt_i(mon_res_cnt),
+      .det_floor_i  (det_floor),
+      .det_num_i    (dec_num),
+      .det_ndet_i   (det_ndet),
+      .det_word_i   (det_word),
+      .jam_e_i      (jam_e),
+      .jam_ref_i    (jam_ref),
+      .jam_now_i    (jam_now),
+      .dump_busy_i  (dump_busy),
+      .dump_cnt_i   (dump_cnt),
+      .cause_evt_i  (cause_evt),
+      .nsat_evt_i   (nsat_evt),
+      .intf_evt_o   (intf_evt_o)
+  );
+
+  always_comb begin
+    cause_evt                = '0;
+    cause_evt[INTFB_ENGAGE]  = engage_evt;
+    cause_evt[INTFB_RELEASE] = release_evt;
+    cause_evt[INTFB_DETECT]  = detect_evt;
+    cause_evt[INTFB_JAM]     = jam_evt;
+    cause_evt[INTFB_NSAT]    = nsat_evt;
+  end
 
   // ------------------------------------------------------------------------------------------
   // Sample path
@@ -200,6 +354,127 @@ module acg_fe #(
       .blank_evt_o(blank_evt)
   );
 
+  // ------------------------------------------------------------------------------------------
+  // Notch cascade between blanking and the mixer: u_0 = 256 * x, stage j maps u_j to u_{j+1}.
+  // ------------------------------------------------------------------------------------------
+  acg_fe_nctl #(
+      .CFG(CFG)
+  ) u_nctl (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .run_i        (run),
+      .host_ncfg_i  (dyn_host.ncfg),
+      .host_notch_i (dyn_host.notch),
+      .snap_ncfg_i  (dyn_snap.ncfg),
+      .snap_notch_i (dyn_snap.notch),
+      .start_ready_o(start_ready),
+      .apply_done_o (apply_done_notch),
+      .blk_valid_i  (blk_valid),
+      .blk_apply_i  (blk_side.apply),
+      .blk_pos_o    (nt_pos[0]),
+      .cs_start_o   (cs_start),
+      .cs_theta_o   (cs_theta),
+      .cs_k_o       (cs_k),
+      .eng_next_o   (eng_next),
+      .cs_busy_i    (cs_busy),
+      .d_valid_i    (d_valid),
+      .d_i          (d_sign),
+      .dec_trig_i   (dec_trig),
+      .dec_num_i    (dec_num),
+      .dec_bin_i    (dec_bin),
+      .dec_ratio_i  (dec_ratio),
+      .eng_o        (n_eng),
+      .theta_o      (n_theta),
+      .mode_o       (n_mode),
+      .engc_o       (n_engc),
+      .relc_o       (n_relc),
+      .bin_o        (n_bin),
+      .engage_evt_o (engage_evt),
+      .release_evt_o(release_evt)
+  );
+
+  assign nt_valid[0] = blk_valid;
+  assign nt_side[0]  = blk_side;
+  assign nt_u_i[0]   = NF_W'(blk_lvl_i) <<< NF_FRAC;
+  assign nt_u_q[0]   = NF_W'(blk_lvl_q) <<< NF_FRAC;
+
+  for (genvar j = 0; j < NN; j++) begin : g_notch
+    acg_fe_notch u_notch (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .run_i      (run),
+        .cs_start_i (cs_start[j]),
+        .cs_theta_i (cs_theta[j]),
+        .cs_k_i     (cs_k),
+        .eng_next_i (eng_next[j]),
+        .cs_busy_o  (cs_busy[j]),
+        .in_valid_i (nt_valid[j]),
+        .in_side_i  (nt_side[j]),
+        .in_pos_i   (nt_pos[j]),
+        .in_u_i_i   (nt_u_i[j]),
+        .in_u_q_i   (nt_u_q[j]),
+        .out_valid_o(nt_valid[j+1]),
+        .out_side_o (nt_side[j+1]),
+        .out_pos_o  (nt_pos[j+1]),
+        .out_u_i_o  (nt_u_i[j+1]),
+        .out_u_q_o  (nt_u_q[j+1]),
+        .out_sat_o  (nt_sat[j]),
+        .d_valid_o  (d_valid[j]),
+        .d_o        (d_sign[j])
+    );
+  end
+
+  if (NN == 0) begin : g_no_notch
+    assign nt_sat  = '0;
+    assign cs_busy = '0;
+    assign d_valid = '0;
+    assign d_sign  = '0;
+    // Nothing uses the notch requests or the block position without a notch.
+    logic unused_notch_ctl;
+    assign unused_notch_ctl = ^{cs_start, cs_theta, cs_k, eng_next, nt_pos};
+  end else begin : g_notch_used
+    // The block position leaves the last notch unused (the mixer has no block state).
+    logic unused_last_pos;
+    assign unused_last_pos = ^nt_pos[NN];
+  end
+
+  // A sample saturated in at least one notch: one count per sample. The samples leave the
+  // notches on consecutive cycles, so the flags of one sample are ORed along the cascade:
+  // the flag of notch j is delayed by NN - 1 - j cycles to line up at the cascade output.
+  logic [NM-1:0] nsat_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nsat_line_q <= '0;
+    end else if (!run) begin
+      nsat_line_q <= '0;
+    end else begin
+      for (int unsigned j = 0; j < NM; j++) begin
+        nsat_line_q[j] <= nt_sat[j] | ((j > 0) ? nsat_line_q[(j>0)?j-1 : 0] : 1'b0);
+      end
+    end
+  end
+
+  assign nsat_evt = (NN > 0) && (nt_sat[NM-1] || ((NM > 1) && nsat_line_q[(NM>1)?NM-2 : 0]));
+
+  // The update completes when the new GAIN has been requantized and the notch block that
+  // first uses the new notch values has started (either may come first).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gain_seen_q  <= 1'b0;
+      notch_seen_q <= 1'b0;
+    end else if (!run || apply_done) begin
+      gain_seen_q  <= 1'b0;
+      notch_seen_q <= 1'b0;
+    end else begin
+      if (apply_done_gain) gain_seen_q <= 1'b1;
+      if (apply_done_notch) notch_seen_q <= 1'b1;
+    end
+  end
+
+  assign apply_done = apply_busy & (apply_done_gain | gain_seen_q) &
+      (apply_done_notch | notch_seen_q);
+
   acg_fe_mix u_mix (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -207,10 +482,10 @@ module acg_fe #(
       .mix_en_i   (stat.mix_en),
       .freq_host_i(dyn_host.freq),
       .freq_snap_i(dyn_snap.freq),
-      .blk_valid_i(blk_valid),
-      .blk_side_i (blk_side),
-      .blk_lvl_i_i(blk_lvl_i),
-      .blk_lvl_q_i(blk_lvl_q),
+      .blk_valid_i(nt_valid[NN]),
+      .blk_side_i (nt_side[NN]),
+      .blk_lvl_i_i(nt_u_i[NN]),
+      .blk_lvl_q_i(nt_u_q[NN]),
       .mix_valid_o(mix_valid),
       .mix_side_o (mix_side),
       .mix_y_i_o  (mix_y_i),
@@ -259,7 +534,7 @@ module acg_fe #(
       .rq_code_q_o (rq_code_q),
       .sat_i_evt_o (sat_i_evt),
       .sat_q_evt_o (sat_q_evt),
-      .apply_done_o(apply_done)
+      .apply_done_o(apply_done_gain)
   );
 
   acg_fe_pack u_pack (
@@ -304,6 +579,47 @@ module acg_fe #(
       .bins_o (hist_out),
       .wcnt_o (agc_out_cnt)
   );
+
+  acg_fe_jam #(
+      .CFG(CFG)
+  ) u_jam (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .run_i    (run),
+      .en_i     (jam_en),
+      .ratio_i  (jam_ratio),
+      .tc_i     (jam_tc),
+      .bins_i   (hist_out),
+      .wcnt_i   (agc_out_cnt),
+      .e_o      (jam_e),
+      .ref_o    (jam_ref),
+      .now_o    (jam_now),
+      .jam_evt_o(jam_evt)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Spectrum monitor, detector and dump: not built yet (known issues). Until they are, no
+  // group completes, no decision is made, MON_BIN reads 0 and no spectrum record is sent.
+  // ------------------------------------------------------------------------------------------
+  assign dec_trig     = 1'b0;
+  assign dec_num      = '0;
+  assign dec_bin      = '0;
+  assign dec_ratio    = '0;
+  assign mon_cnt      = '0;
+  assign mon_res_cnt  = '0;
+  assign det_floor    = '0;
+  assign det_ndet     = '0;
+  assign det_word     = '0;
+  assign detect_evt   = 1'b0;
+  assign mon_rd_data  = '0;
+  assign dump_busy    = 1'b0;
+  assign dump_cnt     = '0;
+  assign spec_valid_o = 1'b0;
+  assign spec_o       = '0;
+
+  logic unused_mon_cfg;
+  assign unused_mon_cfg = ^{mon_en, mon_avg, mon_int, det_ratio, mon_idx, mon_rd_en, cmd_dump,
+                            spec_ready_i};
 
   // ------------------------------------------------------------------------------------------
   // Sample-to-core FIFO. The write side never waits: pack drops a word on a full FIFO.

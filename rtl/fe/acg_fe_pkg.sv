@@ -16,10 +16,12 @@ package acg_fe_pkg;
   localparam int unsigned PHASE_W = 32;  // NCO phase accumulator and frequency word
   localparam int unsigned TAB_IDX_W = 8;  // sin/cos table index, phase[31:24]
   localparam int unsigned TRIG_W = 8;  // table value, -127 .. 127
-  localparam int unsigned MIXP_W = LVL_W + TRIG_W + 1;  // xI * c + xQ * s, |v| <= 2700
-  localparam int unsigned MIX_RND_SH = 4;  // mixer output = (v + 8) >>> 4
-  localparam int unsigned MIX_BYP_SH = 3;  // bypass output = 8 * x
-  localparam int unsigned MIX_W = 9;  // mixer output, |y| <= 169
+  localparam int unsigned NF_W = 14;  // notch cascade value, 8 fractional bits, +-8192
+  localparam int unsigned NF_FRAC = 8;  // fractional bits of a cascade value
+  localparam int unsigned MIXIN_P_W = NF_W + TRIG_W + 1;  // zI * c + zQ * s, |v| < 2**21
+  localparam int unsigned MIX_RND_SH = 4 + NF_FRAC;  // mixer output = (v + 2**11) >>> 12
+  localparam int unsigned MIX_BYP_SH = NF_FRAC - 3;  // bypass output = (z + 16) >>> 5
+  localparam int unsigned MIX_W = 10;  // mixer output, |y| <= 361
   localparam int unsigned COEF_W = 12;  // FIR coefficient, two's complement
   localparam int unsigned PROD_W = COEF_W + MIX_W;  // one tap product
   localparam int unsigned PSUM_W = PROD_W + 4;  // sum of up to 16 tap products
@@ -42,6 +44,44 @@ package acg_fe_pkg;
   localparam int unsigned FIFO_DEPTH = 4;  // sample-to-core FIFO, words
   localparam int unsigned CNT_W = 32;  // event counters
   localparam int unsigned IDX_W = 32;  // sample index (APPLY_IDX)
+  // Notch filters
+  localparam int unsigned NOTCH_MAX = 4;  // most notches per port
+  localparam int unsigned NCO_W = 18;  // notch coefficient, 1.0 = 65536
+  localparam int unsigned NCOEF_ONE_SH = 16;  // product scale of the coefficient
+  localparam int unsigned NPROD_W = NCO_W + NF_W;  // one coefficient product, |.| < 2**31
+  localparam int unsigned NSUM_W = 34;  // notch sum s, |s| < 2**32
+  localparam int unsigned NR_W = 16;  // a * u[n-1] rounded to the cascade scale
+  localparam int unsigned NG_W = NF_W + NR_W;  // gradient product g, |g| < 2**29
+  localparam int unsigned NGS_W = 35;  // block gradient sum, |G| < 2**34
+  localparam int unsigned NBLK_W = 5;  // position within a notch block of 32 samples
+  localparam int unsigned NK_W = 4;  // pole contraction K field, 2 .. 12
+  localparam int unsigned NK_MIN = 2;
+  localparam int unsigned NK_MAX = 12;
+  localparam int unsigned NSTEP_W = 5;  // tracking step field, 0 .. 24
+  localparam int unsigned NSTEP_MAX = 24;
+  localparam int unsigned NHC_W = 4;  // hysteresis counts
+  localparam int unsigned RATIO_W = 16;  // ratio, 4 fractional bits
+  localparam int unsigned MON_INT_W = 24;  // monitor repetition interval R
+  localparam int unsigned MON_AVG_MAX = 4;  // largest MON_CTRL.AVG
+  localparam logic [MON_INT_W-1:0] MON_INT_RST = 24'h01_0000;
+  localparam logic [2:0] MON_AVG_RST = 3'd2;
+  localparam int unsigned CS_PH_W = 18;  // CORDIC phase, a full turn = 2**18
+  localparam int unsigned CS_W = 21;  // CORDIC x and y, 2 guard bits
+  localparam int unsigned CS_Z_W = 20;  // CORDIC residual angle
+  localparam int unsigned CS_ITER = 16;  // CORDIC iterations
+  localparam int unsigned CS_GUARD = 2;  // guard bits dropped with rounding at the end
+  localparam int signed CS_C = 159188;  // 2**18 / CORDIC gain, rounded
+  // Jamming indicator
+  localparam int unsigned JAM_E_W = 25;  // window energy, < 2**25
+  localparam int unsigned JAM_RATIO_W = 8;  // threshold ratio, 4 fractional bits
+  localparam int unsigned JAM_TC_W = 4;  // reference time constant
+  // Interference causes (INTF_CAUSE bits)
+  localparam int unsigned INTF_W = 5;
+  localparam int unsigned INTFB_ENGAGE = 0;
+  localparam int unsigned INTFB_RELEASE = 1;
+  localparam int unsigned INTFB_DETECT = 2;
+  localparam int unsigned INTFB_JAM = 3;
+  localparam int unsigned INTFB_NSAT = 4;
 
   // ------------------------------------------------------------------------------------------
   // Register offsets of a front-end port (byte offset from the port's base)
@@ -67,8 +107,31 @@ package acg_fe_pkg;
   localparam logic [OFF_W-1:0] FE_CNT_SAT_Q = 12'h048;
   localparam logic [OFF_W-1:0] FE_CNT_DROP = 12'h04C;
   localparam logic [OFF_W-1:0] FE_CNT_WORD = 12'h050;
+  localparam logic [OFF_W-1:0] FE_NOTCH_CFG = 12'h054;
+  localparam logic [OFF_W-1:0] FE_ENG_RATIO = 12'h058;
+  localparam logic [OFF_W-1:0] FE_REL_RATIO = 12'h05C;
+  localparam logic [OFF_W-1:0] FE_HYST_CNT = 12'h060;
+  localparam logic [OFF_W-1:0] FE_MON_CTRL = 12'h064;
+  localparam logic [OFF_W-1:0] FE_MON_INT = 12'h068;
+  localparam logic [OFF_W-1:0] FE_DET_RATIO = 12'h06C;
+  localparam logic [OFF_W-1:0] FE_MON_CNT = 12'h070;
+  localparam logic [OFF_W-1:0] FE_MON_RES_CNT = 12'h074;
+  localparam logic [OFF_W-1:0] FE_MON_IDX = 12'h078;
+  localparam logic [OFF_W-1:0] FE_MON_BIN = 12'h07C;
+  localparam logic [OFF_W-1:0] FE_DET_FLOOR = 12'h080;
+  localparam logic [OFF_W-1:0] FE_DET_STAT = 12'h084;
+  localparam logic [OFF_W-1:0] FE_DET0 = 12'h088;  // 4 words
+  localparam logic [OFF_W-1:0] FE_JAM_CTRL = 12'h098;
+  localparam logic [OFF_W-1:0] FE_JAM_E = 12'h09C;
+  localparam logic [OFF_W-1:0] FE_JAM_REF = 12'h0A0;
+  localparam logic [OFF_W-1:0] FE_INTF_CAUSE = 12'h0A4;
+  localparam logic [OFF_W-1:0] FE_INTF_MASK = 12'h0A8;
+  localparam logic [OFF_W-1:0] FE_INTF_STAT = 12'h0AC;
+  localparam logic [OFF_W-1:0] FE_CNT_NSAT = 12'h0B0;
+  localparam logic [OFF_W-1:0] FE_DUMP_CNT = 12'h0B4;
   localparam logic [OFF_W-1:0] FE_HIST_IN = 12'h100;  // 16 words
   localparam logic [OFF_W-1:0] FE_HIST_OUT = 12'h140;  // 16 words
+  localparam logic [OFF_W-1:0] FE_NOTCH = 12'h180;  // 0x180 + 0x10 * j: CTRL, FREQ, STAT, TH
   localparam logic [OFF_W-1:0] FE_COEF = 12'h800;  // 0x800 + 0x40 * row + 4 * tap
 
   // Reset values of the writable registers
@@ -80,6 +143,16 @@ package acg_fe_pkg;
   localparam logic [SHIFT_W-1:0] SHIFT_RST = 5'd0;
   localparam logic [AGC_W-1:0] AGC_IN_WIN_RST = 16'h1000;
   localparam logic [AGC_W-1:0] AGC_OUT_WIN_RST = 16'h0400;
+  localparam logic [NK_W-1:0] NK_RST = 4'd8;
+  localparam logic [NSTEP_W-1:0] NSTEP_RST = 5'd12;
+  localparam logic [RATIO_W-1:0] ENG_RATIO_RST = 16'h0200;
+  localparam logic [RATIO_W-1:0] REL_RATIO_RST = 16'h0100;
+  localparam logic [RATIO_W-1:0] DET_RATIO_RST = 16'h0100;
+  localparam logic [NHC_W-1:0] ENG_CNT_RST = 4'd2;
+  localparam logic [NHC_W-1:0] REL_CNT_RST = 4'd3;
+  localparam logic [JAM_RATIO_W-1:0] JAM_RATIO_RST = 8'h20;
+  localparam logic [JAM_TC_W-1:0] JAM_TC_RST = 4'd4;
+  localparam logic [INTF_W-1:0] INTF_MASK_RST = 5'h1F;
 
   // Register offsets of the sample time base
   localparam logic [OFF_W-1:0] TB_TIME_LO = 12'h000;
@@ -91,8 +164,36 @@ package acg_fe_pkg;
   // ------------------------------------------------------------------------------------------
   // Structs
   // ------------------------------------------------------------------------------------------
+  // Notch modes (NOTCH_CTRL.MODE)
+  typedef enum logic [1:0] {
+    NMODE_OFF   = 2'd0,
+    NMODE_FORCE = 2'd1,
+    NMODE_AUTO  = 2'd2
+  } fe_nmode_e;
+
+  // Host values of one notch
+  typedef struct packed {
+    logic [1:0]         mode;   // NOTCH_CTRL.MODE (fe_nmode_e)
+    logic               track;  // NOTCH_CTRL.TRACK
+    logic [PHASE_W-1:0] freq;   // NOTCH_FREQ
+  } fe_nhost_t;
+
+  // Host values common to the notches of a port
+  typedef struct packed {
+    logic [NK_W-1:0]    k;          // NOTCH_CFG.K
+    logic [NSTEP_W-1:0] step;       // NOTCH_CFG.STEP
+    logic [RATIO_W-1:0] eng_ratio;  // ENG_RATIO
+    logic [RATIO_W-1:0] rel_ratio;  // REL_RATIO
+    logic [NHC_W-1:0]   eng_cnt;    // HYST_CNT.ENG_CNT
+    logic [NHC_W-1:0]   rel_cnt;    // HYST_CNT.REL_CNT
+  } fe_ncfg_t;
+
+  typedef fe_nhost_t [NOTCH_MAX-1:0] fe_nhost_arr_t;
+
   // Dynamic registers: host copy, snapshot at an update, working copy in each stage.
   typedef struct packed {
+    fe_ncfg_t           ncfg;   // notch registers common to the port
+    fe_nhost_arr_t      notch;  // notch j registers
     logic [PHASE_W-1:0] freq;   // NCO_FREQ
     logic [THR_W-1:0]   thr;    // BLANK_THR
     logic [EXT_W-1:0]   ext;    // BLANK_EXT

@@ -2,10 +2,12 @@
 // Function: decodes the port's 4 KiB range (addr - BASE), holds the static and dynamic
 //   registers and the event counters, raises the update request (CMD.APPLY), reads the
 //   histogram banks and performs coefficient accesses as read-modify-write of a whole RAM row
-//   (the RAM has no write mask). Register rules and the map are those of the front-end
-//   chapter of the specification.
+//   (the RAM has no write mask); the interference registers are decoded by acg_fe_iregs
+//   (sub-decoder port), MON_BIN by a read of the monitor's result RAM. Register rules and the
+//   map are those of the front-end chapter of the specification.
 // Latency: a register access is answered (ready) in the cycle after the request is first
-//   seen; a coefficient access in the third cycle. Writes take effect at the edge that ends
+//   seen; a coefficient access and a MON_BIN read in the third cycle; a CTRL write that
+//   enables the port waits until the notch coefficients of the host values are ready. Writes take effect at the edge that ends
 //   the cycle in which the request is first seen (coefficients one cycle later).
 // Handshakes: register port (acg_pkg protocol): request held until ready, ready one cycle,
 //   next request at the earliest in the cycle after ready.
@@ -16,40 +18,57 @@ module acg_fe_regs #(
     parameter logic              [acg_pkg::REG_ADDR_W-1:0] BASE  = 20'h1_0000
 ) (
     // Clock and reset
-    input  logic                                                                clk_i,
-    input  logic                                                                rst_ni,
+    input  logic                                                                     clk_i,
+    input  logic                                                                     rst_ni,
     // Register port
-    input  req_t                                                                reg_req_i,
-    output rsp_t                                                                reg_rsp_o,
+    input  req_t                                                                     reg_req_i,
+    output rsp_t                                                                     reg_rsp_o,
     // Configuration to the datapath
-    output logic                                                                run_o,
-    output acg_fe_pkg::fe_stat_t                                                stat_o,
-    output acg_fe_pkg::fe_dyn_t                                                 dyn_o,
-    output logic                                                                apply_req_o,
+    output logic                                                                     run_o,
+    output acg_fe_pkg::fe_stat_t                                                     stat_o,
+    output acg_fe_pkg::fe_dyn_t                                                      dyn_o,
+    output logic                                                                     apply_req_o,
     // Update status from the input stage
-    input  logic                                                                apply_take_i,
-    input  logic                                                                apply_busy_i,
-    input  logic                 [                       acg_fe_pkg::IDX_W-1:0] apply_idx_i,
+    input  logic                                                                     apply_take_i,
+    input  logic                                                                     apply_busy_i,
+    input  logic                      [                       acg_fe_pkg::IDX_W-1:0] apply_idx_i,
     // Events (one-cycle pulses)
-    input  logic                                                                blank_evt_i,
-    input  logic                                                                sat_i_evt_i,
-    input  logic                                                                sat_q_evt_i,
-    input  logic                                                                drop_evt_i,
-    input  logic                                                                word_evt_i,
+    input  logic                                                                     blank_evt_i,
+    input  logic                                                                     sat_i_evt_i,
+    input  logic                                                                     sat_q_evt_i,
+    input  logic                                                                     drop_evt_i,
+    input  logic                                                                     word_evt_i,
     // Status
-    input  logic                                                                fifo_full_i,
+    input  logic                                                                     fifo_full_i,
     // Histograms
-    input  acg_fe_pkg::fe_bins_t                                                hist_in_i,
-    input  acg_fe_pkg::fe_bins_t                                                hist_out_i,
-    input  logic                 [                       acg_fe_pkg::CNT_W-1:0] agc_in_cnt_i,
-    input  logic                 [                       acg_fe_pkg::CNT_W-1:0] agc_out_cnt_i,
+    input  acg_fe_pkg::fe_bins_t                                                     hist_in_i,
+    input  acg_fe_pkg::fe_bins_t                                                     hist_out_i,
+    input  logic                      [                       acg_fe_pkg::CNT_W-1:0] agc_in_cnt_i,
+    input  logic                      [                       acg_fe_pkg::CNT_W-1:0] agc_out_cnt_i,
+    // Interference register sub-decoder (acg_fe_iregs)
+    output logic                      [                       acg_fe_pkg::OFF_W-1:0] sub_off_o,
+    output logic                      [                     acg_pkg::REG_DATA_W-1:0] sub_wr_val_o,
+    output logic                      [                     acg_pkg::REG_DATA_W-1:0] sub_w1c_o,
+    output logic                                                                     sub_wr_go_o,
+    output logic                                                                     cmd_clr_o,
+    output logic                                                                     cmd_dump_o,
+    input  logic                                                                     sub_hit_i,
+    input  logic                                                                     sub_ro_i,
+    input  logic                      [                     acg_pkg::REG_DATA_W-1:0] sub_rd_val_i,
+    input  logic                                                                     sub_wr_err_i,
+    input  logic                                                                     start_ready_i,
+    input  acg_fe_pkg::fe_ncfg_t                                                     ncfg_i,
+    input  acg_fe_pkg::fe_nhost_arr_t                                                notch_i,
+    // Monitor result RAM read (MON_BIN)
+    output logic                                                                     mon_rd_en_o,
+    input  logic                      [                                        28:0] mon_rd_data_i,
     // Coefficient RAM host port
-    output logic                                                                hc_rd_en_o,
-    output logic                 [                       acg_fe_pkg::ROW_W-1:0] hc_rd_row_o,
-    input  logic                 [CFG.fe_taps_per_phase*acg_fe_pkg::COEF_W-1:0] hc_rd_data_i,
-    output logic                                                                hc_wr_en_o,
-    output logic                 [                       acg_fe_pkg::ROW_W-1:0] hc_wr_row_o,
-    output logic                 [CFG.fe_taps_per_phase*acg_fe_pkg::COEF_W-1:0] hc_wr_data_o
+    output logic                                                                     hc_rd_en_o,
+    output logic                      [                       acg_fe_pkg::ROW_W-1:0] hc_rd_row_o,
+    input  logic                      [CFG.fe_taps_per_phase*acg_fe_pkg::COEF_W-1:0] hc_rd_data_i,
+    output logic                                                                     hc_wr_en_o,
+    output logic                      [                       acg_fe_pkg::ROW_W-1:0] hc_wr_row_o,
+    output logic                      [CFG.fe_taps_per_phase*acg_fe_pkg::COEF_W-1:0] hc_wr_data_o
 );
 
   import acg_fe_pkg::*;
@@ -67,9 +86,10 @@ module acg_fe_regs #(
     $error("acg_fe_regs: BASE must be aligned to 4 KiB");
   end
 
-  typedef enum logic {
+  typedef enum logic [1:0] {
     ST_IDLE,  // waiting for a request, or the response is on the port
-    ST_COEF   // coefficient row read data available: merge and write back
+    ST_COEF,  // coefficient row read data available: merge and write back
+    ST_MON    // monitor result RAM read data available
   } state_e;
 
   typedef logic [DW-1:0] word_t;
@@ -91,6 +111,9 @@ module acg_fe_regs #(
   logic                        wr_err;
   logic                        wr_go;
   logic                        coef_go;
+  logic                        mon_go;
+  logic                        start_wait;
+  word_t                       w1c_mask;
   logic                        resp_valid;
   logic                        resp_mapped;
   word_t                       resp_value;
@@ -210,7 +233,11 @@ module acg_fe_regs #(
           ro     = 1'b1;
           rd_val = cnt_word_q;
         end
-        default:        hit = 1'b0;
+        default: begin
+          hit    = sub_hit_i;
+          ro     = sub_ro_i;
+          rd_val = sub_rd_val_i;
+        end
       endcase
     end
   end
@@ -231,18 +258,39 @@ module acg_fe_regs #(
       FE_AGC_IN_WIN, FE_AGC_OUT_WIN: begin
         wr_err = en_q || (wr_val == '0) || (wr_val[DW-1:AGC_W] != '0);
       end
-      default: wr_err = 1'b0;
+      FE_CTRL, FE_CMD, FE_NCO_FREQ, FE_BLANK_THR, FE_BLANK_EXT, FE_GAIN: wr_err = 1'b0;
+      default:                                                           wr_err = sub_wr_err_i;
     endcase
   end
 
-  assign wr_go     = req_new & reg_req_i.write & ~is_coef & hit & ~ro & ~wr_err;
+  // A write that enables the port waits for the notch coefficients of the host values.
+  assign start_wait = reg_req_i.valid & reg_req_i.write & (off == FE_CTRL) & in_range &
+      wr_val[0] & ~en_q & ~start_ready_i;
+
+  assign wr_go = req_new & reg_req_i.write & ~is_coef & hit & ~ro & ~wr_err & ~start_wait;
   assign cmd_apply = wr_go & (off == FE_CMD) & wr_val[0];
-  assign cmd_clr   = wr_go & (off == FE_CMD) & wr_val[1];
+  assign cmd_clr = wr_go & (off == FE_CMD) & wr_val[1];
+  assign cmd_dump_o = wr_go & (off == FE_CMD) & wr_val[2] & en_q;
+
+  // Write-one-to-clear value: the strobed bytes of the write data only.
+  always_comb begin
+    for (int unsigned b = 0; b < SW; b++) begin
+      w1c_mask[8*b+:8] = reg_req_i.wstrb[b] ? reg_req_i.wdata[8*b+:8] : 8'd0;
+    end
+  end
+
+  assign sub_off_o = off;
+  assign sub_wr_val_o = wr_val;
+  assign sub_w1c_o = w1c_mask;
+  assign sub_wr_go_o = wr_go;
+  assign cmd_clr_o = cmd_clr;
 
   // ------------------------------------------------------------------------------------------
   // Access sequencing and response
   // ------------------------------------------------------------------------------------------
-  assign coef_go   = req_new & is_coef & coef_ok & ~en_q;
+  assign coef_go = req_new & is_coef & coef_ok & ~en_q;
+  assign mon_go = req_new & in_range & ~is_coef & ~is_hist & (off == FE_MON_BIN) & ~reg_req_i.write;
+  assign mon_rd_en_o = mon_go;
 
   always_comb begin
     state_d = state_q;
@@ -250,6 +298,8 @@ module acg_fe_regs #(
       ST_IDLE: begin
         if (coef_go) begin
           state_d = ST_COEF;
+        end else if (mon_go) begin
+          state_d = ST_MON;
         end
       end
       default: state_d = ST_IDLE;
@@ -268,20 +318,24 @@ module acg_fe_regs #(
     hc_wr_data_o[coef_tap*COEF_W+:COEF_W] = coef_new;
   end
 
-  assign hc_rd_en_o  = coef_go;
+  assign hc_rd_en_o = coef_go;
   assign hc_rd_row_o = coef_row;
-  assign hc_wr_en_o  = (state_q == ST_COEF) & reg_req_i.write;
+  assign hc_wr_en_o = (state_q == ST_COEF) & reg_req_i.write;
   assign hc_wr_row_o = coef_row;
 
   // Response: a register access (or a refused coefficient access) is offered to the response
   // stage in the cycle it is first seen; an allowed coefficient access in ST_COEF, with the
   // old coefficient sign-extended as its read value.
-  assign resp_valid  = (state_q == ST_COEF) | (reg_req_i.valid & ~coef_go);
+  assign resp_valid  = (state_q == ST_COEF) | (state_q == ST_MON) |
+      (reg_req_i.valid & ~coef_go & ~mon_go & ~start_wait);
 
   always_comb begin
     if (state_q == ST_COEF) begin
       resp_mapped = 1'b1;
       resp_value  = word_t'(coef_old);
+    end else if (state_q == ST_MON) begin
+      resp_mapped = 1'b1;
+      resp_value  = word_t'(mon_rd_data_i);
     end else if (is_coef) begin
       resp_mapped = 1'b0;
       resp_value  = '0;
@@ -423,6 +477,8 @@ module acg_fe_regs #(
     dyn_o.ext          = ext_q;
     dyn_o.gain         = gain_q;
     dyn_o.shift        = shift_q;
+    dyn_o.ncfg         = ncfg_i;
+    dyn_o.notch        = notch_i;
   end
 
   // Unused: the byte offset within a word, and the response stage's access strobe (the
@@ -445,8 +501,9 @@ module acg_fe_regs #(
 
   // An allowed coefficient access is answered from ST_COEF, one cycle after its RAM read.
   a_coef_answered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == ST_COEF) |-> resp_access)
-  else $error("acg_fe_regs: coefficient access not answered from ST_COEF");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((state_q == ST_COEF) || (state_q == ST_MON)) |-> resp_access)
+  else $error("acg_fe_regs: coefficient or MON_BIN access not answered from its state");
 
   a_coef_only_disabled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q == ST_COEF) |-> !en_q)

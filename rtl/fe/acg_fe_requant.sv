@@ -154,11 +154,11 @@ module acg_fe_requant #(
 
   // Assertions
 `ifndef SYNTHESIS
-  // |Y| < 2**28 and G < 2**8, so the 40-bit product cannot overflow.
+  // |Y| < 2**29 and G < 2**8, so the 40-bit product cannot overflow.
   a_fo_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      step |-> ((fo_y_i_i < (1 <<< 28)) && (fo_y_i_i > -(1 <<< 28)) &&
-                (fo_y_q_i < (1 <<< 28)) && (fo_y_q_i > -(1 <<< 28))))
+      step |-> ((fo_y_i_i < (1 <<< 29)) && (fo_y_i_i > -(1 <<< 29)) &&
+                (fo_y_q_i < (1 <<< 29)) && (fo_y_q_i > -(1 <<< 29))))
   else $error("acg_fe_requant: filter output beyond its bound");
 
   a_code2_low_zero :

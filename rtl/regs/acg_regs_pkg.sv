@@ -69,7 +69,7 @@ package acg_regs_pkg;
   // ------------------------------------------------------------------------------------------
   localparam logic [IRQ_SRC_W-1:0] IRQ_BUS_MASK =
       (32'hF << IRQB_RING_THRESH) | (32'hF << IRQB_RING_ERR);
-  localparam logic [IRQ_SRC_W-1:0] IRQ_SMP_MASK = 32'hF << IRQB_FE_DROP;
+  localparam logic [IRQ_SRC_W-1:0] IRQ_SMP_MASK = (32'hF << IRQB_FE_DROP) | (32'hF << IRQB_FE_INTF);
   localparam logic [IRQ_SRC_W-1:0] IRQ_CORE_MASK =
       (32'h1 << IRQB_JOB_DONE) | (32'h1 << IRQB_LOCK_CHANGE) |
       (32'h1 << IRQB_CHAN_OVERRUN) | (32'h1 << IRQB_SBUF_OVERRUN) |

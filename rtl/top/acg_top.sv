@@ -347,15 +347,18 @@ module acg_top #(
   // ------------------------------------------------------------------------------------------
   // Sample domain: register demultiplexer, time base, front-end conditioners
   // ------------------------------------------------------------------------------------------
-  acg_reg_req_t              smp_tgt_req   [N_SMP_TGT];
-  acg_reg_rsp_t              smp_tgt_rsp   [N_SMP_TGT];
-  logic         [TIME_W-1:0] smp_time;
-  logic                      tcap_valid;
-  logic         [TIME_W-1:0] tcap_time;
-  logic         [    NP-1:0] fe_drop_evt;
-  logic         [    NP-1:0] fe_word_valid;
-  logic         [    NP-1:0] fe_word_ready;
-  acg_sword_t   [    NP-1:0] fe_word;
+  acg_reg_req_t               smp_tgt_req   [N_SMP_TGT];
+  acg_reg_rsp_t               smp_tgt_rsp   [N_SMP_TGT];
+  logic          [TIME_W-1:0] smp_time;
+  logic                       tcap_valid;
+  logic          [TIME_W-1:0] tcap_time;
+  logic          [    NP-1:0] fe_drop_evt;
+  logic          [    NP-1:0] fe_intf_evt;
+  logic          [    NP-1:0] fe_spec_valid;
+  acg_rec_beat_t [    NP-1:0] fe_spec;
+  logic          [    NP-1:0] fe_word_valid;
+  logic          [    NP-1:0] fe_word_ready;
+  acg_sword_t    [    NP-1:0] fe_word;
 
   acg_reg_demux #(
       .N        (N_SMP_TGT),
@@ -403,17 +406,27 @@ module acg_top #(
         .reg_req_i   (smp_tgt_req[p]),
         .reg_rsp_o   (smp_tgt_rsp[p]),
         .drop_evt_o  (fe_drop_evt[p]),
+        .intf_evt_o  (fe_intf_evt[p]),
         .core_clk_i  (clk_core_i),
         .core_rst_ni (rst_core_n),
         .word_valid_o(fe_word_valid[p]),
         .word_o      (fe_word[p]),
-        .word_ready_i(fe_word_ready[p])
+        .word_ready_i(fe_word_ready[p]),
+        .spec_valid_o(fe_spec_valid[p]),
+        .spec_o      (fe_spec[p]),
+        .spec_ready_i(1'b1)
     );
   end
+
+  // The spectrum-dump record merger into ring 3 is not built yet (known issues): the ports
+  // send no spectrum beats.
+  logic unused_fe_spec;
+  assign unused_fe_spec = ^{fe_spec_valid, fe_spec};
 
   always_comb begin : p_irq_evt_smp
     irq_evt_smp                   = '0;
     irq_evt_smp[IRQB_FE_DROP+:NP] = fe_drop_evt;
+    irq_evt_smp[IRQB_FE_INTF+:NP] = fe_intf_evt;
   end
 
   // ------------------------------------------------------------------------------------------
