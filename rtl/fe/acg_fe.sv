@@ -6,7 +6,8 @@
 //   with time tag (acg_fe_pack) and the sample-to-core asynchronous FIFO; registers in
 //   acg_fe_regs and acg_fe_iregs.
 // Latency: from the edge that accepts the sample completing a word to the FIFO write edge,
-//   10 + CFG.fe_notches sample cycles; then 2 to 3 core cycles to word_valid_o.
+//   10 sample cycles (the notch cascade shares the MIX cycle); then 2 to 3 core cycles to
+//   word_valid_o.
 // Handshakes: the RF port has valid only (never back-pressured). The core side is
 //   valid/ready, and the sample buffer keeps word_ready_i high (asserted); a word that finds
 //   the FIFO full is dropped, counted and signalled on drop_evt_o (one sample cycle).
@@ -51,6 +52,7 @@ module acg_fe #(
   localparam int unsigned CROW_W = P * COEF_W;
   localparam int unsigned NN = CFG.fe_notches;
   localparam int unsigned NM = (NN > 0) ? NN : 1;
+  localparam int unsigned MON_L = $clog2(CFG.fe_mon_points);
 
   if (!acg_pkg::cfg_ok(CFG)) begin : g_cfg_check
     $error("acg_fe: invalid configuration");
@@ -90,9 +92,7 @@ module acg_fe #(
   logic signed            [              LVL_W-1:0]              blk_lvl_q;
   logic                                                          blank_evt;
   // Notch cascade: stage j input at index j, the cascade output at index NN
-  logic                   [                   NN:0]              nt_valid;
-  fe_side_t               [                   NN:0]              nt_side;
-  logic                   [                   NN:0][ NBLK_W-1:0] nt_pos;
+  logic                   [             NBLK_W-1:0]              nt_pos;
   logic signed            [                   NN:0][   NF_W-1:0] nt_u_i;
   logic signed            [                   NN:0][   NF_W-1:0] nt_u_q;
   logic                   [                 NM-1:0]              nt_sat;
@@ -355,7 +355,8 @@ module acg_fe #(
   );
 
   // ------------------------------------------------------------------------------------------
-  // Notch cascade between blanking and the mixer: u_0 = 256 * x, stage j maps u_j to u_{j+1}.
+  // Notch cascade between blanking and the mixer, inside the MIX cycle: u_0 = 256 * x, notch
+  // j maps u_j to u_{j+1} combinationally from its state registers.
   // ------------------------------------------------------------------------------------------
   acg_fe_nctl #(
       .CFG(CFG)
@@ -371,7 +372,7 @@ module acg_fe #(
       .apply_done_o (apply_done_notch),
       .blk_valid_i  (blk_valid),
       .blk_apply_i  (blk_side.apply),
-      .blk_pos_o    (nt_pos[0]),
+      .blk_pos_o    (nt_pos),
       .cs_start_o   (cs_start),
       .cs_theta_o   (cs_theta),
       .cs_k_o       (cs_k),
@@ -393,34 +394,28 @@ module acg_fe #(
       .release_evt_o(release_evt)
   );
 
-  assign nt_valid[0] = blk_valid;
-  assign nt_side[0]  = blk_side;
-  assign nt_u_i[0]   = NF_W'(blk_lvl_i) <<< NF_FRAC;
-  assign nt_u_q[0]   = NF_W'(blk_lvl_q) <<< NF_FRAC;
+  assign nt_u_i[0] = NF_W'(blk_lvl_i) <<< NF_FRAC;
+  assign nt_u_q[0] = NF_W'(blk_lvl_q) <<< NF_FRAC;
 
   for (genvar j = 0; j < NN; j++) begin : g_notch
     acg_fe_notch u_notch (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .run_i      (run),
-        .cs_start_i (cs_start[j]),
-        .cs_theta_i (cs_theta[j]),
-        .cs_k_i     (cs_k),
-        .eng_next_i (eng_next[j]),
-        .cs_busy_o  (cs_busy[j]),
-        .in_valid_i (nt_valid[j]),
-        .in_side_i  (nt_side[j]),
-        .in_pos_i   (nt_pos[j]),
-        .in_u_i_i   (nt_u_i[j]),
-        .in_u_q_i   (nt_u_q[j]),
-        .out_valid_o(nt_valid[j+1]),
-        .out_side_o (nt_side[j+1]),
-        .out_pos_o  (nt_pos[j+1]),
-        .out_u_i_o  (nt_u_i[j+1]),
-        .out_u_q_o  (nt_u_q[j+1]),
-        .out_sat_o  (nt_sat[j]),
-        .d_valid_o  (d_valid[j]),
-        .d_o        (d_sign[j])
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .run_i     (run),
+        .cs_start_i(cs_start[j]),
+        .cs_theta_i(cs_theta[j]),
+        .cs_k_i    (cs_k),
+        .eng_next_i(eng_next[j]),
+        .cs_busy_o (cs_busy[j]),
+        .in_valid_i(blk_valid),
+        .in_pos_i  (nt_pos),
+        .in_u_i_i  (nt_u_i[j]),
+        .in_u_q_i  (nt_u_q[j]),
+        .out_u_i_o (nt_u_i[j+1]),
+        .out_u_q_o (nt_u_q[j+1]),
+        .out_sat_o (nt_sat[j]),
+        .d_valid_o (d_valid[j]),
+        .d_o       (d_sign[j])
     );
   end
 
@@ -432,30 +427,17 @@ module acg_fe #(
     // Nothing uses the notch requests or the block position without a notch.
     logic unused_notch_ctl;
     assign unused_notch_ctl = ^{cs_start, cs_theta, cs_k, eng_next, nt_pos};
-  end else begin : g_notch_used
-    // The block position leaves the last notch unused (the mixer has no block state).
-    logic unused_last_pos;
-    assign unused_last_pos = ^nt_pos[NN];
   end
 
-  // A sample saturated in at least one notch: one count per sample. The samples leave the
-  // notches on consecutive cycles, so the flags of one sample are ORed along the cascade:
-  // the flag of notch j is delayed by NN - 1 - j cycles to line up at the cascade output.
-  logic [NM-1:0] nsat_line_q;
-
+  // A sample saturated in at least one notch: one count per sample (the notches of the
+  // cascade take the sample in the same cycle).
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      nsat_line_q <= '0;
-    end else if (!run) begin
-      nsat_line_q <= '0;
+      nsat_evt <= 1'b0;
     end else begin
-      for (int unsigned j = 0; j < NM; j++) begin
-        nsat_line_q[j] <= nt_sat[j] | ((j > 0) ? nsat_line_q[(j>0)?j-1 : 0] : 1'b0);
-      end
+      nsat_evt <= run & (|nt_sat);
     end
   end
-
-  assign nsat_evt = (NN > 0) && (nt_sat[NM-1] || ((NM > 1) && nsat_line_q[(NM>1)?NM-2 : 0]));
 
   // The update completes when the new GAIN has been requantized and the notch block that
   // first uses the new notch values has started (either may come first).
@@ -482,8 +464,8 @@ module acg_fe #(
       .mix_en_i   (stat.mix_en),
       .freq_host_i(dyn_host.freq),
       .freq_snap_i(dyn_snap.freq),
-      .blk_valid_i(nt_valid[NN]),
-      .blk_side_i (nt_side[NN]),
+      .blk_valid_i(blk_valid),
+      .blk_side_i (blk_side),
       .blk_lvl_i_i(nt_u_i[NN]),
       .blk_lvl_q_i(nt_u_q[NN]),
       .mix_valid_o(mix_valid),
@@ -598,28 +580,78 @@ module acg_fe #(
   );
 
   // ------------------------------------------------------------------------------------------
-  // Spectrum monitor, detector and dump: not built yet (known issues). Until they are, no
-  // group completes, no decision is made, MON_BIN reads 0 and no spectrum record is sent.
+  // Spectrum monitor (blanked samples, before the notches) and detector
   // ------------------------------------------------------------------------------------------
-  assign dec_trig     = 1'b0;
-  assign dec_num      = '0;
-  assign dec_bin      = '0;
-  assign dec_ratio    = '0;
-  assign mon_cnt      = '0;
-  assign mon_res_cnt  = '0;
-  assign det_floor    = '0;
-  assign det_ndet     = '0;
-  assign det_word     = '0;
-  assign detect_evt   = 1'b0;
-  assign mon_rd_data  = '0;
+  logic             pw_valid;
+  logic [MON_L-1:0] pw_k;
+  logic [     28:0] pw_p;
+  logic             mon_int_start;
+  logic             res_wr;
+
+  acg_fe_mon #(
+      .CFG(CFG)
+  ) u_mon (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .run_i      (run),
+      .en_i       (mon_en),
+      .avg_i      (mon_avg),
+      .int_i      (mon_int),
+      .blk_valid_i(blk_valid),
+      .blk_lvl_i_i(blk_lvl_i),
+      .blk_lvl_q_i(blk_lvl_q),
+      .int_start_o(mon_int_start),
+      .pw_valid_o (pw_valid),
+      .pw_k_o     (pw_k),
+      .pw_p_o     (pw_p),
+      .rd_en_i    (mon_rd_en),
+      .rd_idx_i   (mon_idx[MON_L-1:0]),
+      .rd_data_o  (mon_rd_data),
+      .res_lock_i (1'b0),
+      .res_wr_o   (res_wr)
+  );
+
+  acg_fe_det #(
+      .CFG(CFG)
+  ) u_det (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .run_i        (run),
+      .det_ratio_i  (det_ratio),
+      .pw_valid_i   (pw_valid),
+      .pw_k_i       (pw_k),
+      .pw_p_i       (pw_p),
+      .res_wr_i     (res_wr),
+      .int_start_i  (mon_int_start),
+      .dec_trig_o   (dec_trig),
+      .dec_num_o    (dec_num),
+      .dec_bin_o    (dec_bin),
+      .dec_ratio_o  (dec_ratio),
+      .mon_cnt_o    (mon_cnt),
+      .mon_res_cnt_o(mon_res_cnt),
+      .floor_o      (det_floor),
+      .ndet_o       (det_ndet),
+      .det_word_o   (det_word),
+      .detect_evt_o (detect_evt)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Spectrum dump: not built yet (known issues). CMD.DUMP has no effect, DUMP_BUSY and
+  // DUMP_CNT read 0 and no spectrum record is sent.
+  // ------------------------------------------------------------------------------------------
   assign dump_busy    = 1'b0;
   assign dump_cnt     = '0;
   assign spec_valid_o = 1'b0;
   assign spec_o       = '0;
 
-  logic unused_mon_cfg;
-  assign unused_mon_cfg = ^{mon_en, mon_avg, mon_int, det_ratio, mon_idx, mon_rd_en, cmd_dump,
-                            spec_ready_i};
+  logic unused_dump;
+  assign unused_dump = ^{cmd_dump, spec_ready_i};
+
+  if (MON_L < 10) begin : g_idx_unused
+    // The bin index register is 10 bits wide; only L bits address the result RAM.
+    logic unused_idx_msb;
+    assign unused_idx_msb = ^mon_idx[9:MON_L];
+  end
 
   // ------------------------------------------------------------------------------------------
   // Sample-to-core FIFO. The write side never waits: pack drops a word on a full FIFO.

@@ -84,6 +84,7 @@ module acg_fe_nctl #(
   } nst_t;
 
   nc_state_e                            state_q;
+  logic                                 first_calc_q;
   logic      [ NBLK_W-1:0]              pos_q;
   logic                                 boundary;
   logic                                 first_blk_q;
@@ -152,7 +153,7 @@ module acg_fe_nctl #(
   // notch has taken the next-block values before they are replaced) -> compute.
   // ------------------------------------------------------------------------------------------
   assign calc_go = (state_q == NC_WAIT) && (wait_q >= WAIT_W'(NN + 1)) &&
-      (&(d_have_q | {NM{first_blk_q | (NN == 0)}}));
+      (&(d_have_q | {NM{first_calc_q | (NN == 0)}}));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -177,7 +178,6 @@ module acg_fe_nctl #(
   end
 
   // The first block of a stream has no block before it: its signs are not waited for.
-  logic first_calc_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

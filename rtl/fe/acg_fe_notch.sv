@@ -1,4 +1,4 @@
-// acg_fe_notch: one adaptive complex notch filter of the front-end cascade (stage NT j).
+// acg_fe_notch: one adaptive complex notch filter of the front-end cascade (inside MIX).
 // Function: while engaged, v[n] = clamp((u[n] * 2**16 - a u[n-1] + b v[n-1] + 2**15) >>> 16)
 //   with b = a - (a >>> K), else u[n] passed unchanged (state v = 0); the block sign-LMS
 //   gradient g = Im(v[n] conj(r[n])), r = a u[n-1] rounded, summed over each block of 32
@@ -6,36 +6,35 @@
 //   a rotation CORDIC (two iterations a cycle) and b, computed on a request from the notch
 //   control into the next-block registers and taken with the engaged flag at the first
 //   sample of the next block (front-end chapter, notch filters).
-// Latency: one cycle from in_* to out_*; the block sign two cycles after the block's last
-//   sample enters; the coefficient 10 cycles after cs_start_i.
+// Latency: none on the sample path (out_* is combinational from in_* and the state
+//   registers: the products a u[n-1] and b v[n-1] come from registers, so only an add, the
+//   rounding and the clamp lie between in_* and out_*; the cascade and the mixer share the
+//   MIX cycle); the block sign two cycles after the block's last sample; the coefficient 10
+//   cycles after cs_start_i.
 // Handshakes: valid only (no stall); cs_start_i only while cs_busy_o is low (asserted).
 module acg_fe_notch (
     // Clock and reset
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
     // Control from the notch control
-    input  logic                                           run_i,
-    input  logic                                           cs_start_i,
-    input  logic                 [acg_fe_pkg::PHASE_W-1:0] cs_theta_i,
-    input  logic                 [   acg_fe_pkg::NK_W-1:0] cs_k_i,
-    input  logic                                           eng_next_i,
-    output logic                                           cs_busy_o,
+    input  logic                                  run_i,
+    input  logic                                  cs_start_i,
+    input  logic        [acg_fe_pkg::PHASE_W-1:0] cs_theta_i,
+    input  logic        [   acg_fe_pkg::NK_W-1:0] cs_k_i,
+    input  logic                                  eng_next_i,
+    output logic                                  cs_busy_o,
     // Samples in
-    input  logic                                           in_valid_i,
-    input  acg_fe_pkg::fe_side_t                           in_side_i,
-    input  logic                 [ acg_fe_pkg::NBLK_W-1:0] in_pos_i,
-    input  logic signed          [   acg_fe_pkg::NF_W-1:0] in_u_i_i,
-    input  logic signed          [   acg_fe_pkg::NF_W-1:0] in_u_q_i,
-    // Samples out
-    output logic                                           out_valid_o,
-    output acg_fe_pkg::fe_side_t                           out_side_o,
-    output logic                 [ acg_fe_pkg::NBLK_W-1:0] out_pos_o,
-    output logic signed          [   acg_fe_pkg::NF_W-1:0] out_u_i_o,
-    output logic signed          [   acg_fe_pkg::NF_W-1:0] out_u_q_o,
-    output logic                                           out_sat_o,
+    input  logic                                  in_valid_i,
+    input  logic        [ acg_fe_pkg::NBLK_W-1:0] in_pos_i,
+    input  logic signed [   acg_fe_pkg::NF_W-1:0] in_u_i_i,
+    input  logic signed [   acg_fe_pkg::NF_W-1:0] in_u_q_i,
+    // Samples out (same cycle)
+    output logic signed [   acg_fe_pkg::NF_W-1:0] out_u_i_o,
+    output logic signed [   acg_fe_pkg::NF_W-1:0] out_u_q_o,
+    output logic                                  out_sat_o,
     // Block gradient sign (+1, 0, -1) of the block that just ended
-    output logic                                           d_valid_o,
-    output logic signed          [                    1:0] d_o
+    output logic                                  d_valid_o,
+    output logic signed [                    1:0] d_o
 );
 
   import acg_fe_pkg::*;
@@ -133,13 +132,9 @@ module acg_fe_notch (
   logic                      sat;
   logic signed [   PS_W-1:0] r_i;
   logic signed [   PS_W-1:0] r_q;
-  // Output stage
-  logic                      out_valid_q;
-  fe_side_t                  out_side_q;
-  logic        [ NBLK_W-1:0] out_pos_q;
-  logic signed [   NF_W-1:0] out_u_i_q;
-  logic signed [   NF_W-1:0] out_u_q_q;
-  logic                      out_sat_q;
+  // Gradient stage inputs
+  logic                      g_valid_q;
+  logic        [ NBLK_W-1:0] g_pos_q;
   logic                      g_eng_q;
   logic signed [   NF_W-1:0] g_v_i_q;
   logic signed [   NF_W-1:0] g_v_q_q;
@@ -277,8 +272,9 @@ module acg_fe_notch (
     p_q = mul(coef_use.ai, u_prev_q_q) + mul(coef_use.aq, u_prev_i_q);
     q_i = mul(coef_use.bi, v_prev_i_q) - mul(coef_use.bq, v_prev_q_q);
     q_q = mul(coef_use.bi, v_prev_q_q) + mul(coef_use.bq, v_prev_i_q);
-    s_i = (NSUM_W'(in_u_i_i) <<< NCOEF_ONE_SH) - NSUM_W'(p_i) + NSUM_W'(q_i);
-    s_q = (NSUM_W'(in_u_q_i) <<< NCOEF_ONE_SH) - NSUM_W'(p_q) + NSUM_W'(q_q);
+    // q - p depends on the state only; the sample adds last (the short path).
+    s_i = (NSUM_W'(in_u_i_i) <<< NCOEF_ONE_SH) + (NSUM_W'(q_i) - NSUM_W'(p_i));
+    s_q = (NSUM_W'(in_u_q_i) <<< NCOEF_ONE_SH) + (NSUM_W'(q_q) - NSUM_W'(p_q));
     t_i = (s_i + NSUM_W'(1 << (NCOEF_ONE_SH - 1))) >>> NCOEF_ONE_SH;
     t_q = (s_q + NSUM_W'(1 << (NCOEF_ONE_SH - 1))) >>> NCOEF_ONE_SH;
     r_i = (p_i + PS_W'(1 << (NCOEF_ONE_SH - 1))) >>> NCOEF_ONE_SH;
@@ -329,33 +325,26 @@ module acg_fe_notch (
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q <= 1'b0;
+      g_valid_q <= 1'b0;
     end else begin
-      out_valid_q <= step;
+      g_valid_q <= step;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (step) begin
-      out_side_q <= in_side_i;
-      out_pos_q  <= in_pos_i;
-      out_u_i_q  <= eng_use ? v_i : in_u_i_i;
-      out_u_q_q  <= eng_use ? v_q : in_u_q_i;
-      out_sat_q  <= eng_use & sat;
-      g_eng_q    <= eng_use;
-      g_v_i_q    <= v_i;
-      g_v_q_q    <= v_q;
-      g_r_i_q    <= NR_W'(r_i);
-      g_r_q_q    <= NR_W'(r_q);
+      g_pos_q <= in_pos_i;
+      g_eng_q <= eng_use;
+      g_v_i_q <= v_i;
+      g_v_q_q <= v_q;
+      g_r_i_q <= NR_W'(r_i);
+      g_r_q_q <= NR_W'(r_q);
     end
   end
 
-  assign out_valid_o = out_valid_q;
-  assign out_side_o  = out_side_q;
-  assign out_pos_o   = out_pos_q;
-  assign out_u_i_o   = out_u_i_q;
-  assign out_u_q_o   = out_u_q_q;
-  assign out_sat_o   = out_valid_q & out_sat_q;
+  assign out_u_i_o = eng_use ? v_i : in_u_i_i;
+  assign out_u_q_o = eng_use ? v_q : in_u_q_i;
+  assign out_sat_o = step & eng_use & sat;
 
   // ------------------------------------------------------------------------------------------
   // Gradient: g = vQ rI - vI rQ while engaged, summed over the block; sign at its last sample.
@@ -366,7 +355,7 @@ module acg_fe_notch (
       g = (NG_W + 1)'($signed(NG_W'(g_v_q_q)) * $signed(NG_W'(g_r_i_q))) -
           (NG_W + 1)'($signed(NG_W'(g_v_i_q)) * $signed(NG_W'(g_r_q_q)));
     end
-    g_tot = ((out_pos_q == '0) ? '0 : g_sum_q) + NGS_W'(g);
+    g_tot = ((g_pos_q == '0) ? '0 : g_sum_q) + NGS_W'(g);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -379,10 +368,10 @@ module acg_fe_notch (
       d_valid_q <= 1'b0;
       d_q       <= '0;
     end else begin
-      d_valid_q <= out_valid_q && (out_pos_q == POS_LAST);
-      if (out_valid_q) begin
+      d_valid_q <= g_valid_q && (g_pos_q == POS_LAST);
+      if (g_valid_q) begin
         g_sum_q <= g_tot;
-        if (out_pos_q == POS_LAST) begin
+        if (g_pos_q == POS_LAST) begin
           d_q <= (g_tot > 0) ? 2'sd1 : ((g_tot < 0) ? -2'sd1 : 2'sd0);
         end
       end
