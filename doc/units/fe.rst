@@ -64,7 +64,7 @@ filter length P * D              64 .. 512    32 .. 256
 NN, notch filters                2            1            ``CFG.fe_notches`` (0 .. 4)
 N, monitor points (L = log2 N)   256 (8)      64 (6)       ``CFG.fe_mon_points`` (16 .. 1024)
 monitor bin spacing              319.7 kHz    1.279 MHz    81.84 MHz / N
-sample-path latency (section 14) 12 cycles    11 cycles    10 + NN
+sample-path latency (section 14) 10 cycles    10 cycles    the notches share the MIX cycle
 ================================ ============ ============ ===================================
 
 Elaboration checks (``acg_fe``): ``acg_pkg::cfg_ok(CFG)``, 1 <= P <= 16,
@@ -372,7 +372,10 @@ conditioner answers err = 1 and changes nothing for:
 Reads have no side effects. Timing: a register access is answered (``ready``) in the cycle
 after the request is first seen; a coefficient access and a ``MON_BIN`` read in the third
 cycle. A write takes effect
-at the edge that ends the cycle in which the request is first seen.
+at the edge that ends the cycle in which the request is first seen. A CTRL write that sets EN
+while the port is disabled is answered only once the notch coefficients of the host values
+are computed: at most 11 cycles after the last write of ``NOTCH_FREQ_j`` or ``NOTCH_CFG.K``
+(or the reset), otherwise at once.
 
 12.2 Map
 ~~~~~~~~
@@ -563,30 +566,35 @@ read is CAP_CNT, CAP_LO, CAP_HI, CAP_CNT (repeat if the counts differ).
 ------------
 
 Every stage advances every sample-clock cycle (valid-tagged, no stall); each stage has one
-cycle for its work. Edge e0 is the edge at which the sample is accepted; NN =
-``CFG.fe_notches`` and e(m + NN) is written e'm below (e'm = em when NN = 0).
+cycle for its work. Edge e0 is the edge at which the sample is accepted.
 
 ======== ========== ============================================================
 Edge     Register   Work in the cycle before the edge
 ======== ========== ============================================================
 e0       IN         port sample; branch counter, output position, sample index,
-                    notch block position, apply flag, time tag capture
-                    (``time_i``) for a word's first output
+                    apply flag, time tag capture (``time_i``) for a word's first
+                    output
 e1       BLK        unpack, magnitude, moving sum, threshold, blanking
-e(2+j)   NT j       notch j (j = 0 .. NN-1): a * u[n-1] and rho a * v[n-1]
-                    (4 + 4 products of 18 x 14 bits), sum, rounding, clamp
-e'2      MIX        NCO table look-up, complex multiply, rounding, phase update
-e'3      FH         history and coefficient RAM read (address from MIX)
-e'4      FP         history row shift and write-back, 2 * P products (12 x 10 bits)
-e'5      FS         adder tree of P products (I and Q)
-e'6      FO         branch accumulation; valid for the sample with r = 0
-e'7      RQ1        gain product (32 x 8 bits)
-e'8      RQ2        shift, saturation, code; output histogram input
-e'9      PK         packing; the word is offered to the FIFO in the next cycle
+e2       MIX        notch cascade: per notch the sum, rounding and clamp of
+                    ``u * 2**16 + (q - p)``, where p = a u[n-1] and q = b v[n-1]
+                    (8 products of 18 x 14 bits) come from the notch's state
+                    registers; then the NCO table look-up, complex multiply,
+                    rounding, phase update; notch state and block position
+e3       FH         history and coefficient RAM read (address from MIX)
+e4       FP         history row shift and write-back, 2 * P products (12 x 10 bits)
+e5       FS         adder tree of P products (I and Q)
+e6       FO         branch accumulation; valid for the sample with r = 0
+e7       RQ1        gain product (32 x 8 bits)
+e8       RQ2        shift, saturation, code; output histogram input
+e9       PK         packing; the word is offered to the FIFO in the next cycle
 ======== ========== ============================================================
 
-Beside the sample path: the notch gradient (two 14 x 15 products and the block sum) one cycle
-after NT j; the block boundary update of section 16.5 at the first sample of a block; the
+The cascade adds no cycle: between the blanked sample and the mixer each notch puts one
+34-bit add, the rounding and the clamp (the products depend on the previous sample only and
+are formed from registers); NN = 2 such steps and the mixer fit the 12.22 ns cycle.
+
+Beside the sample path: the notch gradient (two 14 x 16 products and the block sum) one cycle
+after MIX; the block boundary update of section 16.5 at the first sample of a block; the
 serial CORDIC (two iterations a cycle, plus a cycle for b) during the block before the one
 that uses the coefficient (a block lasts at least 32 cycles); the monitor's capture write
 from BLK into its transform RAM; the transform, power, averaging and detector passes between
@@ -595,14 +603,14 @@ the RAM's one read and one write port, a drain of 8 cycles between stages, one p
 N + 8 cycles, four divisions); the jamming energy two cycles after an output window completes.
 
 The input histogram is fed from IN, the blanking counter from BLK. Latency from the accepting
-edge of the sample that completes a word to the FIFO write edge: 10 + NN sample cycles (main
-12, small 11); then 2 to 3 core cycles to ``word_valid_o``. RAMs: two ``acg_ram_1r1w`` of
+edge of the sample that completes a word to the FIFO write edge: 10 sample cycles, with or
+without notches; then 2 to 3 core cycles to ``word_valid_o``. RAMs: two ``acg_ram_1r1w`` of
 ``CFG.fe_max_decim`` words (coefficients P * 12 bits, history P * 20 bits), and the three
 monitor RAMs of section 2. The history RAM is written (row of sample n
 at e4) in the cycle in which the next sample's row is read; the rows differ because D >= 4
 makes consecutive samples use different rows, and a row is read again only D samples later.
 The time tag captured at e0 is held in one register until the word's first output reaches PK
-(9 + NN cycles); the next capture comes at least 8 * D >= 32 cycles later.
+(9 cycles); the next capture comes at least 8 * D >= 32 cycles later.
 
 15. Assertions
 --------------
@@ -753,7 +761,8 @@ For each sample n of a block in which the notch is engaged, with p and v of sect
 to the notch frequency with the sign reversed: for a tone at angular offset
 delta = 2 pi (TH - f) / 2**32, ``Im(v conj(r))`` has the sign of -delta, so adding
 ``d * 2**STEP`` to TH moves the zero onto the tone and keeps it on a swept tone (the
-frequency word moves by at most ``2**STEP`` per block; STEP = 12: 4.9 kHz per block, 190 kHz per ms).
+frequency word moves by at most ``2**STEP`` per block; STEP = 12: 4.9 kHz per block,
+190 kHz per ms).
 
 Block boundary: at the first sample of block k+1 the state of every notch is updated from the
 state of block k, in this order:
@@ -800,7 +809,7 @@ MODE_old and FREQ_old the values in effect for block k_h - 1:
   block k_h, STEP and TRACK for the step computed at the end of block k_h).
 
 ``APPLY_BUSY`` (section 12.3) now clears when both the output that first uses the new GAIN has
-been requantized and block k_h has started (its first sample has passed the notch stages); an
+been requantized and block k_h has started (its first sample has reached the notch cascade); an
 APPLY written meanwhile is held as before. A write of MODE = 3 answers err = 1 and keeps the
 old value, as does K outside 2 .. 12 or STEP outside 0 .. 24 (section 12.1).
 
