@@ -5,9 +5,13 @@ Each satellite has one or more spreading components on one carrier (GPS L1 C/A: 
 E1 OS: E1-B data and E1-C pilot; GPS L5 and Galileo E5a: I data and Q pilot), its own code
 phase (delay), carrier and code Doppler, carrier phase, C/N0 and data bits. The sum of the
 satellites is scaled against complex Gaussian noise of standard deviation 'sigma' per
-component, an optional IF offset moves every carrier, optional pulsed interference is added,
-and the result is quantized with a programmable step. Everything is deterministic for a
-given seed.
+component, an optional IF offset moves every carrier, optional pulsed interference, CW or
+linearly swept tones and wideband noise bursts are added, and the result is quantized with a
+programmable step. Everything is deterministic for a given seed.
+
+Interference power is stated relative to the in-band noise power: the power of the generated
+noise in a bandwidth B centred on 0 Hz, 2 sigma^2 B / fs (B = fs, the whole port band, unless
+given). A tone of J/N = j dB in B thus has amplitude sqrt(10^(j/10) 2 sigma^2 B / fs).
 
 Time: sample n of a run is at t = n / fs with fs = 81.84 MHz by default. The code phase of a
 satellite (in chips, counted from the start of its code epoch 0) is
@@ -174,6 +178,86 @@ class Pulse:
     phase: float = np.pi / 4
 
 
+def inband_noise_power(sigma, band_hz=None, fs=FS_PORT):
+    """Power of the complex noise of 'sigma' per component within band_hz (default: fs)."""
+    b = fs if band_hz is None else band_hz
+    return 2.0 * sigma * sigma * b / fs
+
+
+@dataclass
+class Tone:
+    """CW interference: complex tone exp(j (phase + 2 pi (freq_hz t + sweep_hz_s t^2 / 2)))
+    of power jn_db dB above the in-band noise power in band_hz (default: the port band), t the
+    run time n / fs; its instantaneous frequency freq_hz + sweep_hz_s t (a linear sweep in Hz
+    per second) is relative to the band centre, the IF offset added like a carrier. Present
+    over samples [start, start + length) (length None: to the end)."""
+
+    freq_hz: float
+    jn_db: float
+    phase: float = 0.0
+    sweep_hz_s: float = 0.0
+    band_hz: float = None
+    start: int = 0
+    length: int = None
+
+    def amplitude(self, sigma, fs):
+        return np.sqrt(10.0 ** (self.jn_db / 10.0) * inband_noise_power(sigma, self.band_hz, fs))
+
+    def freq_at(self, t):
+        return self.freq_hz + self.sweep_hz_s * t
+
+    def add(self, x, t, sigma, fs, if_hz, n0, seed):
+        lo, hi = _span(self.start, self.length, n0, len(x))
+        if hi > lo:
+            tt = t[lo:hi]
+            ph = self.phase + 2 * np.pi * ((self.freq_hz + if_hz) * tt
+                                           + 0.5 * self.sweep_hz_s * tt * tt)
+            x[lo:hi] += self.amplitude(sigma, fs) * np.exp(1j * ph)
+
+
+@dataclass
+class NoiseBurst:
+    """Wideband jamming: complex white Gaussian noise over the whole port band, of power
+    jn_db dB above the in-band noise power in band_hz (default: the port band, so 0 dB doubles
+    the noise), over samples [start, start + length). Its random numbers come from a stream
+    of their own (the run's seed and 'key'), so adding a burst leaves the base noise as it
+    was."""
+
+    start: int
+    length: int
+    jn_db: float
+    band_hz: float = None
+    key: int = 0
+
+    def add(self, x, t, sigma, fs, if_hz, n0, seed):
+        lo, hi = _span(self.start, self.length, n0, len(x))
+        if hi > lo:
+            p = 10.0 ** (self.jn_db / 10.0) * inband_noise_power(sigma, self.band_hz, fs)
+            s = np.sqrt(p / 2.0)
+            # the whole burst is drawn, then the part inside this run taken, so a run split
+            # at n0 gives the same samples
+            rng = np.random.default_rng([seed, 7919, self.key, self.start])
+            w = rng.standard_normal((2, self.length))
+            off = max(0, n0 - self.start)
+            w = w[:, off:off + hi - lo]
+            x[lo:hi] += s * (w[0] + 1j * w[1])
+
+
+def _span(start, length, n0, n):
+    lo = max(0, start - n0)
+    hi = n if length is None else min(n, start + length - n0)
+    return lo, hi
+
+
+def total_sigma(sigma, interference=(), fs=FS_PORT):
+    """Per-component standard deviation of noise plus tones and bursts (every one on): the
+    quantizer step an ideal AGC would set for a threshold at one sigma."""
+    p = 2.0 * sigma * sigma
+    for j in interference:
+        p += 10.0 ** (j.jn_db / 10.0) * inband_noise_power(sigma, j.band_hz, fs)
+    return float(np.sqrt(p / 2.0))
+
+
 @dataclass
 class PortSignal:
     """Quantized port samples: i_code/q_code are 4-bit component codes (uint8)."""
@@ -195,12 +279,13 @@ def quantize(x, bits, step):
 
 
 def composite(sats, n, bits=2, sigma=1.0, step=None, if_hz=0.0, pulses=(), seed=1,
-              fs=FS_PORT, n0=0, noise=True):
+              fs=FS_PORT, n0=0, noise=True, interference=()):
     """Generate n port samples (sample indices n0 .. n0 + n - 1) of the sum of 'sats'.
 
     Carrier power of a satellite is C/N0 * N0 with N0 = 2 sigma^2 / fs (complex noise of
     variance sigma^2 per component over the port bandwidth). step defaults to sigma (2-bit:
-    threshold at one sigma) or sigma / 2 (4-bit)."""
+    threshold at one sigma) or sigma / 2 (4-bit). 'interference' holds Tone and NoiseBurst
+    items, added after the noise and the pulses."""
     if step is None:
         step = sigma if bits == 2 else sigma / 2
     t = (n0 + np.arange(n, dtype=np.float64)) / fs
@@ -219,6 +304,8 @@ def composite(sats, n, bits=2, sigma=1.0, step=None, if_hz=0.0, pulses=(), seed=
         if hi > lo:
             tt = t[lo:hi]
             x[lo:hi] += p.amplitude * sigma * np.exp(1j * (p.phase + 2 * np.pi * p.freq_hz * tt))
+    for j in interference:
+        j.add(x, t, sigma, fs, if_hz, n0, seed)
     return PortSignal(quantize(x.real, bits, step), quantize(x.imag, bits, step), bits, fs, x)
 
 

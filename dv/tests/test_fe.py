@@ -83,3 +83,53 @@ def test_signal_generator():
     e5 = sg.galileo_e5a([1] * 14, [0] * 13 + [1], cn0_dbhz=55)
     sig5 = sg.composite([l5, e5], 20460, bits=4, seed=4)
     assert sig5.i_code.max() <= 15 and len(sig5.q_code) == 20460
+
+
+def test_interference_generator():
+    """Tones and noise bursts of the signal generator against their definitions: a CW tone's
+    power over the in-band noise power (measured in an FFT bin and in the band), two tones
+    1 MHz apart at their bins, a linear sweep's instantaneous frequency from the phase
+    difference, a noise burst's power and its confinement to its samples, the base noise
+    unchanged by a burst, and the ideal-AGC step."""
+    fs = sg.FS_PORT
+    n = 1 << 16
+    band = 4.092e6
+    tones = [sg.Tone(1.5e6, 30.0, phase=0.3, band_hz=band),
+             sg.Tone(2.5e6, 24.0, phase=1.1, band_hz=band)]
+    clean = sg.composite([], n, bits=4, seed=21)
+    sig = sg.composite([], n, bits=4, seed=21, interference=tones)
+    jam = sig.x - clean.x
+    pn = sg.inband_noise_power(1.0, band, fs)
+    assert abs(pn - 2.0 * band / fs) < 1e-12
+    spec = np.fft.fft(jam) / n
+    for tn in tones:
+        k = int(round(tn.freq_hz / fs * n))
+        p_bin = np.sum(np.abs(spec[k - 2:k + 3]) ** 2)
+        jn = 10 * np.log10(p_bin / pn)
+        assert abs(jn - tn.jn_db) < 0.2, (tn.freq_hz, jn)
+    # the measured in-band noise power of the generated noise
+    spec_n = np.fft.fft(clean.x) / np.sqrt(n)
+    f = np.fft.fftfreq(n, 1 / fs)
+    inb = np.sum(np.abs(spec_n[np.abs(f) < band / 2]) ** 2) / n
+    assert abs(10 * np.log10(inb / pn)) < 0.2, inb
+    # a linear sweep: instantaneous frequency f0 + k t, 100 kHz per ms
+    sw = sg.Tone(-0.8e6, 10.0, sweep_hz_s=1.0e8)
+    x = sg.composite([], n, bits=4, seed=21, noise=False, interference=[sw]).x
+    dphi = np.angle(x[1:] * np.conj(x[:-1]))
+    t = (np.arange(n - 1) + 0.5) / fs
+    assert np.max(np.abs(dphi * fs / (2 * np.pi) - sw.freq_at(t))) < 1.0
+    # a noise burst: 6 dB over the whole-band noise inside its span, nothing outside; the base
+    # noise is unchanged
+    b = sg.NoiseBurst(start=20000, length=30000, jn_db=6.0)
+    y = sg.composite([], n, bits=4, seed=21, interference=[b])
+    d = y.x - clean.x
+    assert np.all(d[:20000] == 0) and np.all(d[50000:] == 0)
+    p = np.mean(np.abs(d[20000:50000]) ** 2) / sg.inband_noise_power(1.0, None, fs)
+    assert abs(10 * np.log10(p) - 6.0) < 0.1, p
+    # a run split at n0 holds the same burst samples
+    y2 = sg.composite([], n - 30000, bits=4, seed=21, n0=30000, interference=[b], noise=False)
+    y1 = sg.composite([], n, bits=4, seed=21, interference=[b], noise=False)
+    assert np.allclose(y2.x, y1.x[30000:])
+    # ideal-AGC step: per-component deviation of noise plus the two tones
+    s = sg.total_sigma(1.0, tones, fs)
+    assert abs(s - np.std(sig.x.real)) / s < 0.02, (s, np.std(sig.x.real))
