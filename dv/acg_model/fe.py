@@ -1,7 +1,8 @@
 """Front-end conditioner model (acg_fe) and sample time base model (acg_timebase).
 
 Bit-exact from the front-end chapter of the specification (doc/units/fe.rst): unpack,
-pulse blanking, IF translation with the 256-entry table, polyphase decimating FIR (computed
+pulse blanking, the notch cascade and the spectrum monitor (dv/acg_model/fe_intf.py), IF
+translation with the 256-entry table on the cascade output, polyphase decimating FIR (computed
 here as the direct-form sum that the chapter defines), requantization with gain, shift and
 saturation counts, AGC histograms with windows, packing with time tags and disc flags.
 
@@ -15,6 +16,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from . import fe_intf as fi
 from .smp import SMP_PER_WORD, SWord
 
 # Register offsets (from the port's BASE).
@@ -113,6 +115,7 @@ class FeStatic:
     blank_win: int = 4
     agc_in_win: int = 0x1000
     agc_out_win: int = 0x400
+    intf: object = None  # fe_intf.IntfStatic (None: reset values)
 
 
 @dataclass
@@ -124,6 +127,7 @@ class FeDynamic:
     ext: int = 0
     gain: int = 1
     shift: int = 0
+    intf: object = None  # fe_intf.IntfDynamic, the notch registers (None: reset values)
 
     def gain_reg(self):
         return (self.gain & 0xFF) | ((self.shift & 0x1F) << 8)
@@ -145,6 +149,9 @@ class FeResult:
     word_sample: np.ndarray  # accepted-sample number that completes each word
     y: np.ndarray = field(repr=False, default=None)  # mixer output (complex int)
     big_y: np.ndarray = field(repr=False, default=None)  # filter output (complex int)
+    intf: object = None  # fe_intf.CascadeResult: cascade output, blocks, groups, events
+    jam: list = None  # fe_intf.jamming() per output window
+    cnt_nsat: int = 0
 
 
 def coef_rows(coef, decim, taps_per_phase):
@@ -205,12 +212,16 @@ def histograms(mag_i, mag_q, window):
 class FeModel:
     """One stream of one conditioner port.
 
-    taps_per_phase and stored_bits come from the configuration (P, CFG.smp_bits). updates is a
-    list of (n0, FeDynamic): the snapshot taken by accepted sample n0."""
+    taps_per_phase and stored_bits come from the configuration (P, CFG.smp_bits), notches and
+    mon_points too (CFG.fe_notches, CFG.fe_mon_points). updates is a list of (n0, FeDynamic):
+    the snapshot taken by accepted sample n0 (its intf field: the notch registers)."""
 
-    def __init__(self, taps_per_phase, stored_bits, static, dyn0, updates=()):
+    def __init__(self, taps_per_phase, stored_bits, static, dyn0, updates=(), notches=0,
+                 mon_points=64):
         self.P = taps_per_phase
         self.stored_bits = stored_bits
+        self.nn = notches
+        self.n_points = mon_points
         self.st = static
         self.dyn0 = dyn0
         self.updates = sorted(updates, key=lambda u: u[0])
@@ -243,6 +254,12 @@ class FeModel:
         bi = np.where(blank, 0, xi)
         bq = np.where(blank, 0, xq)
 
+        # Notch cascade (z = 256 x with every notch disengaged) and spectrum monitor
+        idyn = [(n0, d.intf or fi.IntfDynamic()) for n0, d in self.updates]
+        casc = fi.run_cascade(bi, bq, self.nn, self.n_points, self.dyn0.intf or fi.IntfDynamic(),
+                              idyn, st.intf or fi.IntfStatic())
+        zi, zq = casc.zi, casc.zq
+
         # IF translation
         freq = _piecewise(n, self.dyn0, self.updates, "nco_freq")
         phi = np.concatenate(([0], np.cumsum(freq)[:-1])) % (1 << 32) if n else freq
@@ -250,13 +267,13 @@ class FeModel:
         if st.mix_en:
             c = COS_TAB[k]
             sn = SIN_TAB[k]
-            vi = bi * c + bq * sn
-            vq = bq * c - bi * sn
-            yi = (vi + 8) >> 4
-            yq = (vq + 8) >> 4
+            vi = zi * c + zq * sn
+            vq = zq * c - zi * sn
+            yi = (vi + (1 << 11)) >> 12
+            yq = (vq + (1 << 11)) >> 12
         else:
-            yi = 8 * bi
-            yq = 8 * bq
+            yi = (zi + 16) >> 5
+            yq = (zq + 16) >> 5
 
         # Polyphase decimating FIR (direct form)
         h = np.asarray(st.coef, dtype=np.int64)
@@ -290,9 +307,10 @@ class FeModel:
                 val |= ((int(ci[o]) << 4) | int(cq[o])) << (8 * j)
             words.append(SWord(val, int(times[word_sample[w]]), 1 if w == 0 else 0))
 
+        jam = fi.jamming(hist_out, self.stored_bits, st.intf or fi.IntfStatic())
         return FeResult(words, ci, cq, blank, int(blank.sum()), int(sat_i.sum()),
                         int(sat_q.sum()), hist_in, hist_out, word_sample,
-                        yi + 1j * yq, big_i + 1j * big_q)
+                        yi + 1j * yq, big_i + 1j * big_q, casc, jam, int(casc.nsat.sum()))
 
 
 def apply_drops(words, written):
