@@ -136,10 +136,11 @@ class FeIntfTestBase(FeTestBase):
         await self.program(st, dyn)
         await self.wr(fem.CMD, fem.CMD_CLR_CNT)
         await self.wr(fi.INTF_CAUSE, 0x1F)
-        self.send(sig)
-        await self.sample_cycles(40)
         en_edge = await self.enable(st)
         t_en = self.fe_reg.last_ready_edge_ps
+        # sent after the enable: accepted sample m is sample m of 'sig'
+        sent0 = len(self.rf.mon.cycles[0])
+        self.send(sig)
         applies = await during(en_edge) if during is not None else []
         await self.drain_driver(40)
         if settle is None:
@@ -149,6 +150,10 @@ class FeIntfTestBase(FeTestBase):
         updates = [(int(np.searchsorted(edges, a)), d) for a, d in applies]
         res = self.model(st, dyn, en_edge, int(edges[-1]) + 1, updates)
         res.updates = updates
+        first = int(np.searchsorted(self.rf.mon.arrays(0)[0], en_edge))
+        if first != sent0 or len(edges) != len(sig.i_code):
+            self.error(f"{what}: {len(edges)} samples accepted from sample {first - sent0} of "
+                       f"the {len(sig.i_code)} sent")
         if updates:
             await self.check_reg(fem.APPLY_IDX, updates[-1][0], f"{what} APPLY_IDX")
         await self.check_intf_regs(res, what, running=True)

@@ -14,7 +14,7 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))  # dv/: the model package
 
 from acg_runner import run_tb  # noqa: E402
-from acg_model import codes, fe as fem, signal as sg, smp  # noqa: E402
+from acg_model import codes, fe as fem, fe_intf as fi, signal as sg, smp  # noqa: E402
 
 FE_TESTS = [
     "fe.fe_bitexact",
@@ -25,6 +25,15 @@ FE_TESTS = [
     "fe.fe_drop",
     "fe.fe_reset",
     "fe.fe_regs",
+    "fe.fe_intf_regs",
+    "fe.fe_notch_host",
+    "fe.fe_notch_auto",
+    "fe.fe_notch_sweep",
+    "fe.fe_notch_sat",
+    "fe.fe_mon_spectrum",
+    "fe.fe_jam",
+    "fe.fe_intf_irq",
+    "fe.fe_spec_dump",
     "fe.fe_agc",  # last: an assertion failure stops the simulation
 ]
 
@@ -38,6 +47,14 @@ def fe_sources():
 def test_fe(module, cfg):
     run_tb(module, "acg_fe_tb", fe_sources(), module, cfg=cfg, seed=11)
 
+
+
+def test_intf_model_self_check():
+    """The interference model's slow independent checks: the CORDIC against the exponential,
+    the transform against numpy.fft and a float transform within the stage bound, the twiddle
+    table against the mixer's, the notch's steady-state response against the analytic
+    transfer function."""
+    fi.self_check()
 
 
 def test_codes_and_tables():
