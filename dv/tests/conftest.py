@@ -21,6 +21,7 @@ for _p in (str(_DV), str(_DV / "tests")):
 _RUN_TIME = (
     ("test_top_trk[top_trk_axi_err-main]", 600),
     ("test_top_trk[", 900),
+    ("test_top_intf[", 900),
     ("test_top_load[top_load-main]", 900),
     ("test_top_acq[main]", 850),
     ("test_top_acq_busy[main]", 600),
@@ -46,6 +47,9 @@ _LONG_CASES = (
     "test_top_ho[top_ho_l1ca-main]",
     "test_top_ho[top_ho_multi-main]",
     "test_top_ho[top_ho_race-main]",
+    # interference: C/N0 under a CW tone with and without the notch (the main whole-block
+    # model and 90 epochs of 32 us)
+    "test_top_intf[top_intf_cn0-main]",
     # tracking (test_top_trk keeps top_trk_l5_e1, which needs the main configuration)
     "test_top_trk[top_trk_l1ca-main]",
     "test_top_trk[top_trk_shadow_same_cycle-main]",

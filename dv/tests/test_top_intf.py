@@ -17,9 +17,10 @@ from acg_runner import run_tb  # noqa: E402
 SOURCES = ["rtl/top/acg_top.f", "dv/sva/acg_axil_chk.sv", "dv/sva/acg_axi_wr_chk.sv",
            "dv/sva/acg_rf_chk.sv", "dv/sva/acg_qch_chk.sv", "dv/tb/acg_tb_top.sv"]
 
-# (module, configurations): the C/N0 comparison runs in the smallest configuration.
+# (module, configurations): make test runs the smallest configuration; the main
+# configuration's case is in make test-long (conftest.py, _LONG_CASES).
 MODULES = [
-    ("top_intf.top_intf_cn0", ["small"]),
+    ("top_intf.top_intf_cn0", ["main", "small"]),
 ]
 CASES = [(m, c) for m, cfgs in MODULES for c in cfgs]
 
