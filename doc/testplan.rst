@@ -76,6 +76,34 @@ Unit tests
    factor, blanking on pulsed interference, IF translation, saturation counters, AGC windows,
    time capture, full core-side FIFO (drops, disc, counter, event), reset under traffic
 
+``test_fe``, front-end interference (built; configurations: main, small)
+   notch cascade, spectrum monitor, jamming indicator, causes and spectrum dump against the
+   model ``dv/acg_model/fe_intf.py`` (written from the front-end chapter, sections 16 to 20),
+   every case with its words, counters and interference registers bit-exact:
+   ``fe_intf_regs`` reset values of every new register, read-back with reserved bits, the
+   error answers (MODE 3, K and STEP out of range, zero hysteresis counts, AVG over 4, MON_INT
+   off its grid or range, MON_IDX >= N, notch offsets of absent notches, static writes while
+   running), RO writes, W1C; ``fe_notch_host`` bypass (every notch OFF, or AUTO with the
+   monitor off, identical to the path without notches), notches forced at a host frequency
+   with tracking, CMD.APPLY changes at block floor(n0 / 32) + 2, the steady-state attenuation
+   at the tone (printed, FE_NOTCH_ATT, target at least 30 dB); ``fe_notch_auto`` engage after
+   ENG_CNT detecting groups at the tone's bin word, release REL_CNT groups after the tone
+   ends, a second notch never taking a claimed entry; ``fe_notch_sweep`` a tone swept at 100
+   kHz per millisecond over 0.4 ms, the worst attenuation over 1,024-sample windows (printed,
+   FE_NOTCH_SWEEP, target at least 20 dB); ``fe_notch_sat`` an input built against the notch's
+   impulse response to pass the 14-bit clamp (CNT_NSAT, NSAT; the 2-bit input cannot reach it);
+   ``fe_mon_spectrum`` every bin of the result RAM through MON_IDX / MON_BIN, the detector
+   entries, two tones 1 MHz apart and three bins apart as the two strongest detected entries
+   (FE_MON); ``fe_jam`` a wideband noise burst flagged in the windows inside it and nowhere
+   else; ``fe_intf_irq`` INTF_CAUSE set whatever the mask, intf_evt pulses per unmasked event
+   cycle for masks 0, DETECT, ENGAGE and all, write-one-to-clear per bit; ``fe_spec_dump`` the
+   records of two dumps at the dump port against the formats chapter's layout. Model
+   self-check (``test_intf_model_self_check``): the CORDIC against the exponential, the
+   transform against numpy.fft and a float transform within the chapter's stage bound, the
+   notch's steady-state response against the analytic transfer function; the signal
+   generator's tones, sweeps and noise bursts against their definitions
+   (``test_interference_generator``).
+
 ``test_sbuf`` (built; configurations: main, small)
    sample buffer: random writer and random readers on all ports with random backpressure, every
    word checked against the model; a reader lagging at the wrap flagged overrun exactly as the
@@ -209,6 +237,17 @@ Top-level tests
 
 All through ``dv/tb/acg_tb_top.sv`` (``acg_top`` as ``u_top`` with flat AXI signals and the
 protocol checkers bound).
+
+``test_top_intf`` (built; configurations: small in make test, main in make test-long)
+   ``top_intf_cn0``: a tracked GPS L1 C/A channel (33-chip epochs, C/N0 estimator M = 10,
+   K = 1) in one stream of three segments: clean (30 epochs), a CW tone 30 dB above the noise
+   in the 4.092 MHz channel band with notch 0 forced on it through CMD.APPLY (40 epochs), the
+   same tone with the notch off (20 epochs); every epoch record bit-exact against the model
+   (front-end model with the cascade and the two applied updates at their APPLY_IDX samples);
+   the segment means of the block's C/N0 estimates printed (TOP_INTF_CN0): clean within 4 dB of
+   the generated 50 dB-Hz, without the notch at least 10 dB below clean, with the notch within
+   3 dB of clean (the requirement). Not yet built: the spectrum record on the snapshot ring at
+   the top level (the dump port is checked at the unit, ``fe_spec_dump``).
 
 ``test_regs`` (built; configurations: main, small)
    registers in all three domains through AXI4-Lite: reset values, write and read-back, W1C
@@ -389,6 +428,9 @@ per-lane sample-buffer read rate           one word a cycle              test_sb
 sample-buffer background port read rate    guaranteed share (sbuf        test_sbuf
                                            chapter, read priorities)
 context switch idle cycles                 0 (design goal)               test_lane
+notch attenuation at a CW tone, steady     at least 30 dB                test_fe (fe_notch_host)
+notch on a tone swept at 100 kHz/ms        at least 20 dB, worst window  test_fe (fe_notch_sweep)
+C/N0 with a 30 dB tone and the notch       within 3 dB of the clean run  test_top_intf
 ========================================== ============================= =====================
 
 Cover points

@@ -92,6 +92,11 @@ class FeIntfTestBase(FeTestBase):
         self.imon = IntfEvtMonitor("imon", self)
         self.smon = SpecMonitor("smon", self)
 
+    async def init_inputs(self):
+        await super().init_inputs()
+        if self.smon.ready is not None:
+            self.smon.ready.value = 1
+
     def require_evt(self):
         if self.imon.h is None:
             raise AssertionError("testbench has no intf_evt (acg_fe.intf_evt_o): the test "

@@ -1,8 +1,9 @@
 // acg_fe_tb: Verilator testbench wrapper of one front-end conditioner and the time base.
 // Function: instantiates acg_timebase (registers at 0x18000) and acg_fe (port 0, registers
-//   at 0x10000) with CFG = `ACG_CFG, and breaks their register-port structs and the output
-//   word into flat signals for cocotb. The two register ports are separate (fe_reg_*,
-//   tb_reg_*); the test drives each with its own requester.
+//   at 0x10000) with CFG = `ACG_CFG, and breaks their register-port structs, the output
+//   word and the spectrum-dump beat (its valid is spec_valid_o) into flat signals for cocotb.
+//   The two register ports are separate (fe_reg_*, tb_reg_*); the test drives each with its
+//   own requester.
 // Latency: none (wiring only).
 // Handshakes: those of acg_fe and acg_timebase; clocks and resets are driven by the test.
 `ifndef ACG_CFG
@@ -42,14 +43,20 @@ module acg_fe_tb #(
     output logic                                               tb_reg_ready,
     output logic [                    acg_pkg::REG_DATA_W-1:0] tb_reg_rdata,
     output logic                                               tb_reg_err,
-    // Drop event (sample clock)
+    // Drop and interference events (sample clock)
     output logic                                               drop_evt,
+    output logic                                               intf_evt,
     // Output word, FIFO read side (core clock)
     output logic                                               word_valid,
     input  logic                                               word_ready,
     output logic [acg_pkg::SMP_PER_WORD*acg_pkg::SMP_IQ_W-1:0] word_smp,
     output logic [                        acg_pkg::TIME_W-1:0] word_ttag,
-    output logic                                               word_disc
+    output logic                                               word_disc,
+    // Spectrum-dump beats (core clock)
+    output logic                                               spec_valid,
+    input  logic                                               spec_ready,
+    output logic                                               spec_last,
+    output logic [                    acg_pkg::DMA_BEAT_W-1:0] spec_data
 );
 
   // Reset gate: low from time 0 (declaration initializer), set by the test once the resets
@@ -61,11 +68,12 @@ module acg_fe_tb #(
   assign rst_smp_dut_n  = rst_smp_n & rst_arm;
   assign rst_core_dut_n = rst_core_n & rst_arm;
 
-  acg_pkg::acg_reg_req_t fe_req;
-  acg_pkg::acg_reg_rsp_t fe_rsp;
-  acg_pkg::acg_reg_req_t tb_req;
-  acg_pkg::acg_reg_rsp_t tb_rsp;
-  acg_pkg::acg_sword_t   word;
+  acg_pkg::acg_reg_req_t  fe_req;
+  acg_pkg::acg_reg_rsp_t  fe_rsp;
+  acg_pkg::acg_reg_req_t  tb_req;
+  acg_pkg::acg_reg_rsp_t  tb_rsp;
+  acg_pkg::acg_sword_t    word;
+  acg_pkg::acg_rec_beat_t spec;
 
   always_comb begin
     fe_req       = '0;
@@ -94,6 +102,8 @@ module acg_fe_tb #(
   assign word_smp     = word.smp;
   assign word_ttag    = word.ttag;
   assign word_disc    = word.disc;
+  assign spec_last    = spec.last;
+  assign spec_data    = spec.data;
 
   acg_timebase #(
       .req_t(acg_pkg::acg_reg_req_t),
@@ -125,11 +135,15 @@ module acg_fe_tb #(
       .reg_req_i   (fe_req),
       .reg_rsp_o   (fe_rsp),
       .drop_evt_o  (drop_evt),
+      .intf_evt_o  (intf_evt),
       .core_clk_i  (clk_core),
       .core_rst_ni (rst_core_dut_n),
       .word_valid_o(word_valid),
       .word_o      (word),
-      .word_ready_i(word_ready)
+      .word_ready_i(word_ready),
+      .spec_valid_o(spec_valid),
+      .spec_o      (spec),
+      .spec_ready_i(spec_ready)
   );
 
 endmodule
