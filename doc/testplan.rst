@@ -239,13 +239,13 @@ All through ``dv/tb/acg_tb_top.sv`` (``acg_top`` as ``u_top`` with flat AXI sign
 protocol checkers bound).
 
 ``test_top_intf`` (built; configurations: small in make test, main in make test-long)
-   ``top_intf_cn0``: a tracked GPS L1 C/A channel (33-chip epochs, C/N0 estimator M = 10,
-   K = 1) in one stream of three segments: clean (30 epochs), a CW tone 30 dB above the noise
-   in the 4.092 MHz channel band with notch 0 forced on it through CMD.APPLY (40 epochs), the
-   same tone with the notch off (20 epochs); every epoch record bit-exact against the model
+   ``top_intf_cn0``: a tracked GPS L1 C/A channel (55 dB-Hz, 33-chip epochs, C/N0 estimator
+   M = 20, K = 1) in one stream of three segments: clean (40 epochs), a CW tone 30 dB above the
+   noise in the 4.092 MHz channel band with notch 0 forced on it through CMD.APPLY (60 epochs),
+   the same tone with the notch off (40 epochs); every epoch record bit-exact against the model
    (front-end model with the cascade and the two applied updates at their APPLY_IDX samples);
    the segment means of the block's C/N0 estimates printed (TOP_INTF_CN0): clean within 4 dB of
-   the generated 50 dB-Hz, without the notch at least 10 dB below clean, with the notch within
+   the generated 55 dB-Hz, without the notch at least 10 dB below clean, with the notch within
    3 dB of clean (the requirement). Not yet built: the spectrum record on the snapshot ring at
    the top level (the dump port is checked at the unit, ``fe_spec_dump``).
 

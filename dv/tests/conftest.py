@@ -48,7 +48,7 @@ _LONG_CASES = (
     "test_top_ho[top_ho_multi-main]",
     "test_top_ho[top_ho_race-main]",
     # interference: C/N0 under a CW tone with and without the notch (the main whole-block
-    # model and 90 epochs of 32 us)
+    # model and 140 epochs of 32 us)
     "test_top_intf[top_intf_cn0-main]",
     # tracking (test_top_trk keeps top_trk_l5_e1, which needs the main configuration)
     "test_top_trk[top_trk_l1ca-main]",

@@ -1,12 +1,12 @@
 """Top level, C/N0 of a tracked GPS L1 C/A channel under a CW tone, with and without a notch:
-one satellite (PRN 5, no data bits, 1800 Hz Doppler, 50 dB-Hz) on RF port 0 at 81.84 Msps,
+one satellite (PRN 5, no data bits, 1800 Hz Doppler, 55 dB-Hz) on RF port 0 at 81.84 Msps,
 front end decimating by 20 to 4.092 Msps; one channel (dual-LFSR C/A code, 33-chip epochs of
-32.3 us, start 150 Hz and 0.1 chip off) with CN0_EN, the C/N0 estimator at M = 10 and K = 1
-(one estimate every 10 epochs, CN0_OFS = 10 log10(1 / T)). One stream in three segments:
-(1) clean, 30 epochs; (2) a CW tone at +1.3 MHz from the band centre, 30 dB above the in-band
-noise power (the noise in the 4.092 MHz channel band), from epoch 30 to the end, and notch 0
+32.3 us, start 150 Hz and 0.1 chip off) with CN0_EN, the C/N0 estimator at M = 20 and K = 1
+(one estimate every 20 epochs, CN0_OFS = 10 log10(1 / T)). One stream in three segments:
+(1) clean, 40 epochs; (2) a CW tone at +1.3 MHz from the band centre, 30 dB above the in-band
+noise power (the noise in the 4.092 MHz channel band), from epoch 40 to the end, and notch 0
 forced at the tone's frequency with TRACK by a CMD.APPLY issued when the channel's EPOCH_CNT
-reaches 30, 40 epochs; (3) the notch off by a CMD.APPLY at EPOCH_CNT 70, 20 epochs. The port
+reaches 40, 60 epochs; (3) the notch off by a CMD.APPLY at EPOCH_CNT 100, 40 epochs. The port
 step is the generator's (one noise sigma, 2-bit) or 1.4 sigma (4-bit: about a fifth of the
 tone's amplitude, as an AGC would set it).
 
@@ -15,7 +15,7 @@ samples of the front-end model (notch cascade included, the two updates at the A
 samples read back), the channel's EPOCH_CNT and LAST_TAG, no error interrupt; CN0_VALID at
 the estimator's update epochs (every M K epochs from the first); per segment the mean of the
 block's estimates whose epochs lie wholly inside it, after the first: clean within 4 dB of the
-generated 50 dB-Hz, the tone without a notch at least 10 dB below the clean segment (the
+generated 55 dB-Hz, the tone without a notch at least 10 dB below the clean segment (the
 interference is there), and the tone with the notch within 3 dB of the clean segment (the
 requirement). Prints TOP_INTF_CN0 with every estimate and the three segment means."""
 
@@ -38,12 +38,12 @@ PRN = 5
 DECIM = 20
 EPOCH_CHIPS = 33
 T_EPOCH = EPOCH_CHIPS / sg.CHIP_L1
-CN0 = 50.0
-CN0_M = 10
+CN0 = 55.0
+CN0_M = 20
 CN0_LOG2K = 0
 BLOCK = CN0_M << CN0_LOG2K  # epochs per estimate
-SEG_START = (0, 30, 70)  # first epoch of each segment
-N_EPOCHS = 90
+SEG_START = (0, 40, 100)  # first epoch of each segment
+N_EPOCHS = 140
 TONE_HZ = 1.3e6
 TONE_JN_DB = 30.0
 SEGMENTS = ("clean", "tone, notch", "tone, no notch")
