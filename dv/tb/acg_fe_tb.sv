@@ -1,8 +1,9 @@
 // acg_fe_tb: Verilator testbench wrapper of one front-end conditioner and the time base.
 // Function: instantiates acg_timebase (registers at 0x18000) and acg_fe (port 0, registers
-//   at 0x10000) with CFG = `ACG_CFG, and breaks their register-port structs and the output
-//   word into flat signals for cocotb. The two register ports are separate (fe_reg_*,
-//   tb_reg_*); the test drives each with its own requester.
+//   at 0x10000) with CFG = `ACG_CFG, and breaks their register-port structs, the output
+//   word and the spectrum-dump beat (its valid is spec_valid_o) into flat signals for cocotb.
+//   The two register ports are separate (fe_reg_*, tb_reg_*); the test drives each with its
+//   own requester.
 // Latency: none (wiring only).
 // Handshakes: those of acg_fe and acg_timebase; clocks and resets are driven by the test.
 `ifndef ACG_CFG
