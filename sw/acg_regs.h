@@ -200,7 +200,9 @@
 #define ACG_IRQ_REC_DROP_MASK      0x04000000u
 #define ACG_IRQ_JOB_ERR_SHIFT      27u
 #define ACG_IRQ_JOB_ERR_MASK       0x08000000u
-#define ACG_IRQ_DEFINED_MASK       0x0FFF01F1u
+#define ACG_IRQ_FE_INTF_SHIFT      28u
+#define ACG_IRQ_FE_INTF_MASK       0xF0000000u
+#define ACG_IRQ_DEFINED_MASK       0xFFFF01F1u
 #define ACG_IRQ_ERROR_MASK         0xFFFF0000u
 
 /* Interrupt output lines (irq_o index, IRQ_LINES bit) */

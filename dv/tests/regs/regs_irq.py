@@ -1,6 +1,6 @@
 """Top level: interrupt registers and outputs.
 
-IRQ_SET (W1S) sets status bits, only the defined ones (mask 0x0FFF_01F1), and reads 0;
+IRQ_SET (W1S) sets status bits, only the defined ones (mask 0xFFFF_01F1), and reads 0;
 IRQ_STATUS is write-one-to-clear with byte strobes (a strobed-off byte clears nothing);
 IRQ_PENDING = IRQ_STATUS AND IRQ_ENABLE; IRQ_LINES and the irq outputs follow the documented
 functions of IRQ_PENDING (JOB_DONE bit 0, RING_THRESH OR of [7:4], LOCK_CHANGE bit 8, ERROR
