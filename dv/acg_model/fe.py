@@ -59,9 +59,10 @@ PIPE_TO_FIFO = 10  # sample cycles from the accepting edge to the FIFO write edg
 
 
 def pipe_to_fifo(notches):
-    """Sample cycles from the accepting edge to the FIFO write edge: 10 + NN (one notch
-    stage each, front-end chapter section 14)."""
-    return PIPE_TO_FIFO + notches
+    """Sample cycles from the accepting edge to the FIFO write edge: 10 with or without
+    notches (the cascade shares the MIX cycle, front-end chapter section 14)."""
+    del notches
+    return PIPE_TO_FIFO
 
 # Time base registers (from 0x18000).
 TB_TIME_LO = 0x000

@@ -228,6 +228,7 @@ module acg_sbuf_tb #(
       .data_i      (data[SP]),
       .rec_o       (rec),
       .rec_drop_i  (stage_drop),
+      .quiet_o     (),
       .reg_req_i   (snap_reg_req),
       .reg_rsp_o   (snap_reg_rsp)
   );

@@ -582,11 +582,20 @@ module acg_fe #(
   // ------------------------------------------------------------------------------------------
   // Spectrum monitor (blanked samples, before the notches) and detector
   // ------------------------------------------------------------------------------------------
-  logic             pw_valid;
-  logic [MON_L-1:0] pw_k;
-  logic [     28:0] pw_p;
-  logic             mon_int_start;
-  logic             res_wr;
+  logic                               pw_valid;
+  logic                   [MON_L-1:0] pw_k;
+  logic                   [     28:0] pw_p;
+  logic                               mon_int_start;
+  logic                               res_wr;
+
+  logic                               dump_rd_en;
+  logic                   [MON_L-1:0] dump_rd_idx;
+  logic                               dump_lock;
+  logic                               pub;
+  logic                               pub_stored;
+  logic                               dwr_valid;
+  logic                               dwr_ready;
+  acg_pkg::acg_rec_beat_t             dwr_beat;
 
   acg_fe_mon #(
       .CFG(CFG)
@@ -604,10 +613,10 @@ module acg_fe #(
       .pw_valid_o (pw_valid),
       .pw_k_o     (pw_k),
       .pw_p_o     (pw_p),
-      .rd_en_i    (mon_rd_en),
-      .rd_idx_i   (mon_idx[MON_L-1:0]),
+      .rd_en_i    (mon_rd_en | dump_rd_en),
+      .rd_idx_i   (mon_rd_en ? mon_idx[MON_L-1:0] : dump_rd_idx),
       .rd_data_o  (mon_rd_data),
-      .res_lock_i (1'b0),
+      .res_lock_i (dump_lock),
       .res_wr_o   (res_wr)
   );
 
@@ -632,26 +641,60 @@ module acg_fe #(
       .floor_o      (det_floor),
       .ndet_o       (det_ndet),
       .det_word_o   (det_word),
-      .detect_evt_o (detect_evt)
+      .detect_evt_o (detect_evt),
+      .pub_o        (pub),
+      .pub_stored_o (pub_stored)
   );
 
   // ------------------------------------------------------------------------------------------
-  // Spectrum dump: not built yet (known issues). CMD.DUMP has no effect, DUMP_BUSY and
-  // DUMP_CNT read 0 and no spectrum record is sent.
+  // Spectrum dump: sequencer on the result RAM's read port (after host reads) and the
+  // crossing FIFO of record beats into the core domain.
   // ------------------------------------------------------------------------------------------
-  assign dump_busy    = 1'b0;
-  assign dump_cnt     = '0;
-  assign spec_valid_o = 1'b0;
-  assign spec_o       = '0;
-
-  logic unused_dump;
-  assign unused_dump = ^{cmd_dump, spec_ready_i};
+  acg_fe_dump #(
+      .CFG (CFG),
+      .PORT(32'(BASE[OFF_W+1:OFF_W]))
+  ) u_dump (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .run_i       (run),
+      .cmd_dump_i  (cmd_dump),
+      .busy_o      (dump_busy),
+      .cnt_o       (dump_cnt),
+      .pub_i       (pub),
+      .pub_stored_i(pub_stored),
+      .group_i     (mon_res_cnt),
+      .floor_i     (det_floor),
+      .host_rd_i   (mon_rd_en),
+      .rd_en_o     (dump_rd_en),
+      .rd_idx_o    (dump_rd_idx),
+      .rd_data_i   (mon_rd_data),
+      .lock_o      (dump_lock),
+      .wr_valid_o  (dwr_valid),
+      .wr_beat_o   (dwr_beat),
+      .wr_ready_i  (dwr_ready)
+  );
 
   if (MON_L < 10) begin : g_idx_unused
     // The bin index register is 10 bits wide; only L bits address the result RAM.
     logic unused_idx_msb;
     assign unused_idx_msb = ^mon_idx[9:MON_L];
   end
+
+  acg_fifo_async #(
+      .data_t(acg_pkg::acg_rec_beat_t),
+      .DEPTH (FIFO_DEPTH)
+  ) u_spec_fifo (
+      .wr_clk_i  (clk_i),
+      .wr_rst_ni (rst_ni),
+      .wr_valid_i(dwr_valid),
+      .wr_ready_o(dwr_ready),
+      .wr_data_i (dwr_beat),
+      .rd_clk_i  (core_clk_i),
+      .rd_rst_ni (core_rst_ni),
+      .rd_valid_o(spec_valid_o),
+      .rd_ready_i(spec_ready_i),
+      .rd_data_o (spec_o)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Sample-to-core FIFO. The write side never waits: pack drops a word on a full FIFO.

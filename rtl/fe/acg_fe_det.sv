@@ -38,7 +38,11 @@ module acg_fe_det #(
     output logic [                   28:0]                          floor_o,
     output logic [                    2:0]                          ndet_o,
     output logic [                    3:0][                   31:0] det_word_o,
-    output logic                                                    detect_evt_o
+    output logic                                                    detect_evt_o,
+    // Publication pulse (the registers above hold the new group) and whether its spectrum
+    // was stored in the result RAM
+    output logic                                                    pub_o,
+    output logic                                                    pub_stored_o
 );
 
   import acg_fe_pkg::*;
@@ -94,6 +98,8 @@ module acg_fe_det #(
   logic      [CNT_W-1:0]              mon_res_cnt_q;
   logic      [     28:0]              pub_floor_q;
   logic                               detect_evt_q;
+  logic                               pub_q;
+  logic                               pub_stored_q;
 
   assign start = run_i & ~run_q;
 
@@ -276,6 +282,8 @@ module acg_fe_det #(
       mon_res_cnt_q <= '0;
       detect_evt_q  <= 1'b0;
       dec_pend_q    <= 1'b0;
+      pub_q         <= 1'b0;
+      pub_stored_q  <= 1'b0;
     end else if (start) begin
       pub_num_q     <= '0;
       pub_bin_q     <= '0;
@@ -286,8 +294,10 @@ module acg_fe_det #(
       mon_res_cnt_q <= '0;
       detect_evt_q  <= 1'b0;
       dec_pend_q    <= 1'b0;
+      pub_q         <= 1'b0;
     end else begin
       detect_evt_q <= 1'b0;
+      pub_q        <= 1'b0;
       if (int_start_i) dec_pend_q <= 1'b0;
       if (run_i && (state_q == DS_PUB)) begin
         logic [NENT-1:0] det;
@@ -302,6 +312,8 @@ module acg_fe_det #(
         mon_cnt_q    <= mon_cnt_q + CNT_W'(1);
         detect_evt_q <= |det;
         dec_pend_q   <= 1'b1;
+        pub_q        <= 1'b1;
+        pub_stored_q <= res_seen_q;
         if (res_seen_q) mon_res_cnt_q <= mon_cnt_q + CNT_W'(1);
       end
     end
@@ -315,6 +327,8 @@ module acg_fe_det #(
   assign mon_res_cnt_o = mon_res_cnt_q;
   assign floor_o       = pub_floor_q;
   assign detect_evt_o  = detect_evt_q;
+  assign pub_o         = pub_q;
+  assign pub_stored_o  = pub_stored_q;
 
   always_comb begin
     ndet_o = '0;

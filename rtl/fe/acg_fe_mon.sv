@@ -50,6 +50,7 @@ module acg_fe_mon #(
   localparam int unsigned PW = 2 * XW - 1;  // |X|**2 < 2**29, held in 31 bits
   localparam int unsigned AW = 34;  // accumulation, < 2**33
   localparam int unsigned DRAIN = 8;
+  localparam int unsigned AVG_CW = 5;  // captures within a group, 0 .. 15
 
   if ((L < 4) || (L > 10)) begin : g_cfg_check
     $error("acg_fe_mon: 16 .. 1024 points");
@@ -149,8 +150,6 @@ module acg_fe_mon #(
   logic        [         28:0] res_rd_data;
   logic        [         28:0] fwd_q;
   logic                        fwd_use_q;
-
-  localparam int unsigned AVG_CW = 5;  // captures within a group, 0 .. 15
 
   assign step        = run_i & en_i & blk_valid_i;
 

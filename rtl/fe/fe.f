@@ -13,5 +13,6 @@ rtl/fe/acg_fe_pack.sv
 rtl/fe/acg_fe_jam.sv
 rtl/fe/acg_fe_mon.sv
 rtl/fe/acg_fe_det.sv
+rtl/fe/acg_fe_dump.sv
 rtl/fe/acg_fe.sv
 rtl/fe/acg_timebase.sv

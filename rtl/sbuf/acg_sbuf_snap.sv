@@ -45,6 +45,9 @@ module acg_sbuf_snap #(
     // Ring-3 record port of the DMA, and its staging drop pulse
     output rec_t                              rec_o,
     input  logic                              rec_drop_i,
+    // No record within the next 54 cycles (idle, done or waiting for the strobe): another
+    // record source may use the ring-3 port for a short record
+    output logic                              quiet_o,
     // Register port (core domain)
     input  req_t                              reg_req_i,
     output rsp_t                              reg_rsp_o
@@ -179,6 +182,7 @@ module acg_sbuf_snap #(
   );
 
   assign cap_evt = cap_rd_valid && (state_q == SN_WAIT_CAP);
+  assign quiet_o = (state_q == SN_IDLE) || (state_q == SN_DONE) || (state_q == SN_WAIT_CAP);
 
   // ------------------------------------------------------------------------------------------
   // Start, abort and the mapping cycle

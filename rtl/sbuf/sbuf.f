@@ -10,3 +10,4 @@ rtl/sbuf/acg_sbuf_snap_tmap.sv
 rtl/sbuf/acg_sbuf_snap_regs.sv
 rtl/sbuf/acg_sbuf_snap_cmd.sv
 rtl/sbuf/acg_sbuf_snap.sv
+rtl/sbuf/acg_sbuf_spec.sv

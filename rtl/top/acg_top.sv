@@ -355,6 +355,7 @@ module acg_top #(
   logic          [    NP-1:0] fe_drop_evt;
   logic          [    NP-1:0] fe_intf_evt;
   logic          [    NP-1:0] fe_spec_valid;
+  logic          [    NP-1:0] fe_spec_ready;
   acg_rec_beat_t [    NP-1:0] fe_spec;
   logic          [    NP-1:0] fe_word_valid;
   logic          [    NP-1:0] fe_word_ready;
@@ -414,14 +415,11 @@ module acg_top #(
         .word_ready_i(fe_word_ready[p]),
         .spec_valid_o(fe_spec_valid[p]),
         .spec_o      (fe_spec[p]),
-        .spec_ready_i(1'b1)
+        .spec_ready_i(fe_spec_ready[p])
     );
   end
 
-  // The spectrum-dump record merger into ring 3 is not built yet (known issues): the ports
-  // send no spectrum beats.
-  logic unused_fe_spec;
-  assign unused_fe_spec = ^{fe_spec_valid, fe_spec};
+  // The ports' spectrum-dump beats are merged onto ring 3 by acg_sbuf_spec (core domain).
 
   always_comb begin : p_irq_evt_smp
     irq_evt_smp                   = '0;
@@ -444,6 +442,9 @@ module acg_top #(
   acg_sbuf_pkg::sbuf_seg_t [       NP-1:0] sbuf_seg;
   logic                                    sbuf_overrun_evt;
   acg_rec_beat_t                           rec_snap;
+  acg_rec_beat_t                           rec_snap_cap;
+  logic                                    snap_quiet;
+  logic                                    snap_drop;
   // Per-ring staging drop pulses: only snapshot capture counts its dropped records; the
   // other producers leave the count to the DMA's DROP registers.
   // verilator lint_off UNUSEDSIGNAL
@@ -515,10 +516,28 @@ module acg_top #(
       .data_valid_i(sbuf_data_valid[NL+1]),
       .data_ready_o(sbuf_data_ready[NL+1]),
       .data_i      (sbuf_data[NL+1]),
-      .rec_o       (rec_snap),
-      .rec_drop_i  (rec_stage_drop[RING_SNAP]),
+      .rec_o       (rec_snap_cap),
+      .rec_drop_i  (snap_drop),
+      .quiet_o     (snap_quiet),
       .reg_req_i   (core_tgt_req[CT_SNAP]),
       .reg_rsp_o   (core_tgt_rsp[CT_SNAP])
+  );
+
+  // Spectrum records of the front-end ports share ring 3 with snapshot capture.
+  acg_sbuf_spec #(
+      .CFG  (CFG),
+      .rec_t(acg_rec_beat_t)
+  ) u_spec (
+      .clk_i       (clk_core_i),
+      .rst_ni      (rst_core_n),
+      .spec_valid_i(fe_spec_valid),
+      .spec_i      (fe_spec),
+      .spec_ready_o(fe_spec_ready),
+      .snap_rec_i  (rec_snap_cap),
+      .snap_quiet_i(snap_quiet),
+      .snap_drop_o (snap_drop),
+      .rec_o       (rec_snap),
+      .rec_drop_i  (rec_stage_drop[RING_SNAP])
   );
 
   // ------------------------------------------------------------------------------------------
