@@ -91,6 +91,21 @@ Features not yet built
   park terms are not timed: the scheduler was not re-run (its last run took 1 h 44 min in
   Yosys).
 
+- Front-end interference: the top-level targets (C/N0 of a tracked L1 C/A channel with a CW
+  tone 30 dB above the in-band noise within 3 dB of the run without interference, at least
+  30 dB attenuation at the tone, a tone swept at 100 kHz per ms at least 20 dB down, two
+  tones 1 MHz apart as two detections) are not measured yet: test_top_intf was not run on
+  this RTL (it needs the main-configuration top-level model).
+- Front-end interference: the spectrum-dump path (acg_fe_dump, the crossing FIFO and the
+  ring-3 merger acg_sbuf_spec beside snapshot capture) is built and linted; no top-level run
+  has taken a spectrum record from ring 3 yet.
+- Front-end interference: the software register header (sw/acg_regs.h) has the interference
+  interrupt bits but not the new front-end registers (0x054 .. 0x0B4, 0x180 .. 0x1BF); the
+  header test (regs_header) needs their index ranges and range rules first.
+- Front-end interference: the smallest configuration's 64-point monitor has bins 1.279 MHz
+  apart, so two tones 1 MHz apart are one local maximum there (the two-tone target is for
+  the main configuration's 256 points, 319.7 kHz bins).
+
 Failing tests
 -------------
 

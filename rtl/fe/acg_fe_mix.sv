@@ -45,8 +45,9 @@ module acg_fe_mix (
   logic signed [MIXIN_P_W-1:0] v_q;
   logic signed [MIXIN_P_W-1:0] r_i;
   logic signed [MIXIN_P_W-1:0] r_q;
-  logic signed [     NF_W-1:0] b_i;
-  logic signed [     NF_W-1:0] b_q;
+  // One bit above the cascade value: z + 16 must not wrap at z = 8191.
+  logic signed [       NF_W:0] b_i;
+  logic signed [       NF_W:0] b_q;
   logic signed [    MIX_W-1:0] y_i;
   logic signed [    MIX_W-1:0] y_q;
   logic                        mix_valid_q;
@@ -94,8 +95,8 @@ module acg_fe_mix (
     r_i = (v_i + MIXIN_P_W'(1 << (MIX_RND_SH - 1))) >>> MIX_RND_SH;
     r_q = (v_q + MIXIN_P_W'(1 << (MIX_RND_SH - 1))) >>> MIX_RND_SH;
     // Bypass: 8 * z / 256 rounded half up, (z + 16) >>> 5; |z| <= 8192 gives |b| <= 256.
-    b_i = (blk_lvl_i_i + NF_W'(1 << (MIX_BYP_SH - 1))) >>> MIX_BYP_SH;
-    b_q = (blk_lvl_q_i + NF_W'(1 << (MIX_BYP_SH - 1))) >>> MIX_BYP_SH;
+    b_i = ((NF_W + 1)'(blk_lvl_i_i) + (NF_W + 1)'(1 << (MIX_BYP_SH - 1))) >>> MIX_BYP_SH;
+    b_q = ((NF_W + 1)'(blk_lvl_q_i) + (NF_W + 1)'(1 << (MIX_BYP_SH - 1))) >>> MIX_BYP_SH;
   end
 
   always_comb begin
@@ -141,8 +142,8 @@ module acg_fe_mix (
 
   // The rounded products' upper bits are only range-checked (assertion below).
   logic unused_rnd_msb;
-  assign unused_rnd_msb = ^{r_i[MIXIN_P_W-1:MIX_W], r_q[MIXIN_P_W-1:MIX_W], b_i[NF_W-1:MIX_W],
-                            b_q[NF_W-1:MIX_W]};
+  assign unused_rnd_msb = ^{r_i[MIXIN_P_W-1:MIX_W], r_q[MIXIN_P_W-1:MIX_W], b_i[NF_W:MIX_W],
+                            b_q[NF_W:MIX_W]};
 
   assign mix_valid_o = mix_valid_q;
   assign mix_side_o = mix_side_q;

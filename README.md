@@ -134,6 +134,12 @@ tests through AXI4-Lite and the AXI4 memory model):
 - front-end conditioner per port (unpack, pulse blanking, IF mixer, polyphase decimating FIR,
   requantization, AGC histograms, time tags, sample-to-core FIFO) and the sample time base
   with time capture;
+- front-end interference mitigation per port (notch cascade of `fe_notches` adaptive complex
+  notches between blanking and the mixer with block sign-LMS tracking, an N-point spectrum
+  monitor with detector and automatic engage and release, wideband jamming indicator,
+  interference interrupt cause, spectrum dump onto ring 3): built and linted; what its unit
+  tests have run and what is not measured yet (the top-level interference targets) is in
+  doc/known_issues.rst;
 - sample buffer (banked band buffers, a read port for each lane, the acquisition reader and
   the snapshot reader, exact overrun check, read priorities with a guaranteed share for the
   acquisition and snapshot readers) and snapshot capture (host, time or time-capture trigger,
