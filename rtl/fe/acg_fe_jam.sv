@@ -37,6 +37,8 @@ module acg_fe_jam #(
 
   logic        [  CNT_W-1:0] wcnt_q;
   logic                      win_done;
+  logic                      start;
+  logic                      run_q;
   logic                      s1_q;
   logic                      s2_q;
   logic        [   PE_W-1:0] pe_i_q;
@@ -68,21 +70,22 @@ module acg_fe_jam #(
     return acc;
   endfunction
 
-  assign win_done = run_i && en_i && (wcnt_i != wcnt_q);
+  // A window completes when the counter steps by one (the histogram clears it to 0 in the
+  // first cycle of a stream, which is not a window).
+  assign win_done = run_i && en_i && (wcnt_i == wcnt_q + CNT_W'(1));
+  assign start    = run_i && !run_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wcnt_q <= '0;
-      s1_q   <= 1'b0;
-      s2_q   <= 1'b0;
-    end else if (!run_i) begin
-      wcnt_q <= '0;
+      run_q  <= 1'b0;
       s1_q   <= 1'b0;
       s2_q   <= 1'b0;
     end else begin
       wcnt_q <= wcnt_i;
+      run_q  <= run_i;
       s1_q   <= win_done;
-      s2_q   <= s1_q;
+      s2_q   <= s1_q & run_i;
     end
   end
 
@@ -107,7 +110,8 @@ module acg_fe_jam #(
       first_q <= 1'b1;
       now_q   <= 1'b0;
       evt_q   <= 1'b0;
-    end else if (!run_i) begin
+    end else if (start) begin
+      // Stream start; the values of the last stream stay readable while disabled.
       e_q     <= '0;
       ref_q   <= '0;
       first_q <= 1'b1;
