@@ -1035,6 +1035,10 @@ the common cells) reads them besides their use as asynchronous resets. The unit 
 ``dv/acg_model/fe.py``, written from this chapter).
 
 Sections 16 .. 20 (notch filters, spectrum monitor, jamming indicator, interference status,
-spectrum dump) are the specification of the interference features; the reference model and
-their tests are written from them. What of them is built and what was run is listed in the
-known-issues chapter until every part passes.
+spectrum dump) are the specification of the interference features; the reference model
+(``dv/acg_model/fe_intf.py``) and their unit cases in ``dv/tests/fe/`` are written from them.
+Built to them: ``acg_fe_notch`` and ``acg_fe_nctl`` (notch cascade and its block control),
+``acg_fe_mon`` and ``acg_fe_det`` (monitor and detector), ``acg_fe_jam``, ``acg_fe_iregs``
+(registers), ``acg_fe_dump`` with its crossing FIFO and, in rtl/sbuf, ``acg_sbuf_spec`` (the
+ring-3 merger). Lint (both configurations) and the elaboration check cover them. Which unit
+cases pass on this RTL, what fails and what was not run is in the known-issues chapter.
