@@ -458,7 +458,7 @@ module acg_fe_nctl #(
   // ------------------------------------------------------------------------------------------
   always_comb begin
     for (int unsigned j = 0; j < NM; j++) begin
-      eng_o[j]   = (NN > 0) && cur_q[j].e && run_i;
+      eng_o[j]   = (NN > 0) && cur_q[j].e;
       theta_o[j] = cur_q[j].th;
       mode_o[j]  = cur_q[j].mode;
       engc_o[j]  = engc_q[j];
