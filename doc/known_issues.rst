@@ -106,15 +106,13 @@ Features not yet built
   apart, so two tones 1 MHz apart are one local maximum there (the two-tone target is for
   the main configuration's 256 points, 319.7 kHz bins).
 - Front-end interference unit cases (dv/tests/test_fe.py, model dv/acg_model/fe_intf.py), state
-  on this RTL: fe_intf_regs (main, small), fe_mon_spectrum (main), fe_jam (main, small),
-  fe_notch_sat, fe_notch_auto, fe_intf_irq and fe_spec_dump (main) pass; fe_notch_sat
-  (small) matched the model's words and failed only on NOTCH_STAT.ENGAGED after the stream
-  stop before that was fixed (re-run listed below); fe_notch_host
-  (main) matches the forced, tracking stream bit for bit but fails the case "APPLY OFF then
-  FORCE" (six words of 40 differ in a few samples, CNT_SAT off by 1 to 2: the switch-over of
-  the applied notch values differs from the model; cause not found yet); fe_mon_spectrum
-  (small) fails its two-tone case by the resolution limit above. Not run on this RTL:
-  test_top_intf.
+  on this RTL: fe_intf_regs, fe_jam, fe_notch_sat, fe_notch_auto, fe_notch_sweep,
+  fe_intf_irq and fe_spec_dump pass on both configurations, fe_mon_spectrum on the main
+  configuration. fe_notch_host fails on both: its forced, tracking stream matches the model
+  bit for bit, but in the case "APPLY OFF then FORCE" a few samples of some words differ
+  (main: six words of 40 and CNT_SAT off by 1 to 2; small: one word): the switch-over of the
+  applied notch values differs from the model; cause not found yet. fe_mon_spectrum (small)
+  fails its two-tone case by the resolution limit above. Not run on this RTL: test_top_intf.
 - Front-end interference: the tracking notch's steady-state attenuation at the tone measured
   by fe_notch_host (main, CW tone, K = 8, on the model's cascade output, which the words match
   bit for bit) is 28.7 dB, below the 30 dB target.
