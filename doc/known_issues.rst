@@ -116,6 +116,12 @@ Features not yet built
 - Front-end interference: the tracking notch's steady-state attenuation at the tone measured
   by fe_notch_host (main, CW tone, K = 8, on the model's cascade output, which the words match
   bit for bit) is 28.7 dB, below the 30 dB target.
+- Front end with the interference units, ``make synth SYN_CFG=main SYN_UNITS=fe`` (one run,
+  stopped in the floorplan stage): after synthesis 127,381 cells, 7,833 flops, 18 RAM
+  macros (the table in README, before these units: 53,410 cells, 4,167 flops, 11 macros).
+  The floorplan timing did not finish: while its timing repair ran, the worst path was in
+  the core domain at the dump FIFO's read data (spec_o, -347 ps against the port's output
+  delay); the sample-clock slack with the notches is not measured yet.
 - Interrupt mask 0xFFFF_01F1 (FE_INTF bits): the register tests (test_regs) were not re-run
   with it; their environment's defined mask follows the register chapter.
 
