@@ -89,6 +89,40 @@ Features not yet built
   the channel unit with ``acg_chan_prop`` meets core +404.4 ps (its own line); the
   scheduler with its park terms meets core +524.1 ps (scheduler storage line below).
 
+- Front-end interference: the top-level targets (C/N0 of a tracked L1 C/A channel with a CW
+  tone 30 dB above the in-band noise within 3 dB of the run without interference, at least
+  30 dB attenuation at the tone, a tone swept at 100 kHz per ms at least 20 dB down, two
+  tones 1 MHz apart as two detections) are not measured yet: test_top_intf was not run on
+  this RTL (it needs the main-configuration top-level model).
+- Front-end interference: the spectrum-dump path (acg_fe_dump, the crossing FIFO and the
+  ring-3 merger acg_sbuf_spec beside snapshot capture) is built and linted; no top-level run
+  has taken a spectrum record from ring 3 yet.
+- Front-end interference: the software register header (sw/acg_regs.h) has the interference
+  interrupt bits but not the new front-end registers (0x054 .. 0x0B4, 0x180 .. 0x1BF); the
+  header test (regs_header) needs their index ranges and range rules first.
+- Front-end interference: the smallest configuration's 64-point monitor has bins 1.279 MHz
+  apart, so two tones 1 MHz apart are one local maximum there (the two-tone target is for
+  the main configuration's 256 points, 319.7 kHz bins).
+- Front-end interference unit cases (dv/tests/test_fe.py, model dv/acg_model/fe_intf.py), state
+  on this RTL: fe_intf_regs, fe_jam, fe_notch_sat, fe_notch_auto, fe_notch_sweep,
+  fe_intf_irq and fe_spec_dump pass on both configurations, fe_mon_spectrum on the main
+  configuration. fe_notch_host fails on both: its forced, tracking stream matches the model
+  bit for bit, but in the case "APPLY OFF then FORCE" a few samples of some words differ
+  (main: six words of 40 and CNT_SAT off by 1 to 2; small: one word): the switch-over of the
+  applied notch values differs from the model; cause not found yet. fe_mon_spectrum (small)
+  fails its two-tone case by the resolution limit above. Not run on this RTL: test_top_intf.
+- Front-end interference: the tracking notch's steady-state attenuation at the tone measured
+  by fe_notch_host (main, CW tone, K = 8, on the model's cascade output, which the words match
+  bit for bit) is 28.7 dB, below the 30 dB target.
+- Front end with the interference units, ``make synth SYN_CFG=main SYN_UNITS=fe`` (one run,
+  stopped in the floorplan stage): after synthesis 127,381 cells, 7,833 flops, 18 RAM
+  macros (the table in README, before these units: 53,410 cells, 4,167 flops, 11 macros).
+  The floorplan timing did not finish: while its timing repair ran, the worst path was in
+  the core domain at the dump FIFO's read data (spec_o, -347 ps against the port's output
+  delay); the sample-clock slack with the notches is not measured yet.
+- Interrupt mask 0xFFFF_01F1 (FE_INTF bits): the register tests (test_regs) were not re-run
+  with it; their environment's defined mask follows the register chapter.
+
 Failing tests
 -------------
 

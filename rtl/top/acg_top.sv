@@ -347,15 +347,19 @@ module acg_top #(
   // ------------------------------------------------------------------------------------------
   // Sample domain: register demultiplexer, time base, front-end conditioners
   // ------------------------------------------------------------------------------------------
-  acg_reg_req_t              smp_tgt_req   [N_SMP_TGT];
-  acg_reg_rsp_t              smp_tgt_rsp   [N_SMP_TGT];
-  logic         [TIME_W-1:0] smp_time;
-  logic                      tcap_valid;
-  logic         [TIME_W-1:0] tcap_time;
-  logic         [    NP-1:0] fe_drop_evt;
-  logic         [    NP-1:0] fe_word_valid;
-  logic         [    NP-1:0] fe_word_ready;
-  acg_sword_t   [    NP-1:0] fe_word;
+  acg_reg_req_t               smp_tgt_req   [N_SMP_TGT];
+  acg_reg_rsp_t               smp_tgt_rsp   [N_SMP_TGT];
+  logic          [TIME_W-1:0] smp_time;
+  logic                       tcap_valid;
+  logic          [TIME_W-1:0] tcap_time;
+  logic          [    NP-1:0] fe_drop_evt;
+  logic          [    NP-1:0] fe_intf_evt;
+  logic          [    NP-1:0] fe_spec_valid;
+  logic          [    NP-1:0] fe_spec_ready;
+  acg_rec_beat_t [    NP-1:0] fe_spec;
+  logic          [    NP-1:0] fe_word_valid;
+  logic          [    NP-1:0] fe_word_ready;
+  acg_sword_t    [    NP-1:0] fe_word;
 
   acg_reg_demux #(
       .N        (N_SMP_TGT),
@@ -403,17 +407,24 @@ module acg_top #(
         .reg_req_i   (smp_tgt_req[p]),
         .reg_rsp_o   (smp_tgt_rsp[p]),
         .drop_evt_o  (fe_drop_evt[p]),
+        .intf_evt_o  (fe_intf_evt[p]),
         .core_clk_i  (clk_core_i),
         .core_rst_ni (rst_core_n),
         .word_valid_o(fe_word_valid[p]),
         .word_o      (fe_word[p]),
-        .word_ready_i(fe_word_ready[p])
+        .word_ready_i(fe_word_ready[p]),
+        .spec_valid_o(fe_spec_valid[p]),
+        .spec_o      (fe_spec[p]),
+        .spec_ready_i(fe_spec_ready[p])
     );
   end
+
+  // The ports' spectrum-dump beats are merged onto ring 3 by acg_sbuf_spec (core domain).
 
   always_comb begin : p_irq_evt_smp
     irq_evt_smp                   = '0;
     irq_evt_smp[IRQB_FE_DROP+:NP] = fe_drop_evt;
+    irq_evt_smp[IRQB_FE_INTF+:NP] = fe_intf_evt;
   end
 
   // ------------------------------------------------------------------------------------------
@@ -432,6 +443,9 @@ module acg_top #(
   acg_sbuf_pkg::sbuf_seg_t [       NP-1:0] sbuf_seg;
   logic                                    sbuf_overrun_evt;
   acg_rec_beat_t                           rec_snap;
+  acg_rec_beat_t                           rec_snap_cap;
+  logic                                    snap_quiet;
+  logic                                    snap_drop;
   // Per-ring staging drop pulses: only snapshot capture counts its dropped records; the
   // other producers leave the count to the DMA's DROP registers.
   // verilator lint_off UNUSEDSIGNAL
@@ -508,10 +522,28 @@ module acg_top #(
       .data_valid_i(sbuf_data_valid[NL+1]),
       .data_ready_o(sbuf_data_ready[NL+1]),
       .data_i      (sbuf_data[NL+1]),
-      .rec_o       (rec_snap),
-      .rec_drop_i  (rec_stage_drop[RING_SNAP]),
+      .rec_o       (rec_snap_cap),
+      .rec_drop_i  (snap_drop),
+      .quiet_o     (snap_quiet),
       .reg_req_i   (core_tgt_req[CT_SNAP]),
       .reg_rsp_o   (core_tgt_rsp[CT_SNAP])
+  );
+
+  // Spectrum records of the front-end ports share ring 3 with snapshot capture.
+  acg_sbuf_spec #(
+      .CFG  (CFG),
+      .rec_t(acg_rec_beat_t)
+  ) u_spec (
+      .clk_i       (clk_core_i),
+      .rst_ni      (rst_core_n),
+      .spec_valid_i(fe_spec_valid),
+      .spec_i      (fe_spec),
+      .spec_ready_o(fe_spec_ready),
+      .snap_rec_i  (rec_snap_cap),
+      .snap_quiet_i(snap_quiet),
+      .snap_drop_o (snap_drop),
+      .rec_o       (rec_snap),
+      .rec_drop_i  (rec_stage_drop[RING_SNAP])
   );
 
   // ------------------------------------------------------------------------------------------
