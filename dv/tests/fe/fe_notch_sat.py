@@ -1,5 +1,7 @@
 """Notch saturation: an input built to drive an engaged notch past its 14-bit output (notch 0
-forced at one eighth of the sample rate, K = 2, TRACK off; each 40-sample period of full-scale
+forced near one eighth of the sample rate, K = 2, TRACK off; two streams: TH = 2**29 + 5 *
+2**14, and TH = 2**29 exactly, the CORDIC's tie between two quarter turns (p + 2**15 = 2**16:
+quarter 1 and z = -2**15); each 40-sample period of full-scale
 levels is chosen against the notch's impulse response so that the real part of the output at
 the period's last sample reaches 15 (1 + (sqrt 2 + rho) / (1 + rho)) = 33.5 levels, over the
 8191 / 256 limit). Words, CNT_NSAT and the NSAT cause against the model, which clamps one
@@ -16,14 +18,14 @@ from acg_model import fe_intf as fi
 from acg_model.smp import code_from_level
 from acg_model import signal as sg
 
-TH = 1 << 29
+THS = (((1 << 29) + (5 << 14), "off the tie"), (1 << 29, "at the 45-degree tie"))
 K = 2
 PERIOD = 40
 REPS = 24
 
 
-def pattern(amp):
-    a = np.exp(2j * np.pi * TH / 2 ** 32)
+def pattern(amp, th):
+    a = np.exp(2j * np.pi * th / 2 ** 32)
     rho = 1 - 2.0 ** -K
     m = np.arange(PERIOD)
     h = np.where(m == 0, 1.0, (rho - 1) * rho ** (m - 1.0) * a ** m)
@@ -40,17 +42,21 @@ class FeNotchSat(FeIntfTestBase):
     WATCHDOG_CYCLES = 200000
 
     async def body(self):
+        for th, name in THS:
+            await self.one(th, name)
+
+    async def one(self, th, name):
         bits = self.smp_bits
         amp = 15 if bits == 4 else 3
-        u, peak = pattern(amp)
+        u, peak = pattern(amp, th)
         ic = code_from_level(u.real.astype(np.int64), bits)
         qc = code_from_level(u.imag.astype(np.int64), bits)
         sig = sg.PortSignal(ic, qc, bits, sg.FS_PORT)
         st = default_static(self.cfg_name, 8, seed=3, fmt2=(bits == 2))
         gain, shift = shift_for(self.cfg_name, st, 4.0)
-        notches = [fi.NotchHost(fi.MODE_FORCE, 0, TH)] + [fi.NotchHost()] * (self.nn - 1)
+        notches = [fi.NotchHost(fi.MODE_FORCE, 0, th)] + [fi.NotchHost()] * (self.nn - 1)
         dyn = fem.FeDynamic(gain=gain, shift=shift, intf=fi.IntfDynamic(k=K, notches=notches))
-        res = await self.run_intf(st, dyn, sig, what="notch saturation")
+        res = await self.run_intf(st, dyn, sig, what=f"notch saturation, TH {name}")
         # the first period starts from rest; every later one ends over the limit
         limit = 8191 / 256
         want = REPS - 1 if peak > limit + 0.5 else 0
@@ -61,5 +67,5 @@ class FeNotchSat(FeIntfTestBase):
         cause = bool(self.causes(res) & fi.CAUSE_NSAT)
         if cause != bool(want):
             self.error(f"NSAT cause {cause}, expected {bool(want)}")
-        self.logger.info(f"saturation: analytic peak {peak:.2f} levels (limit {limit:.2f}), "
-                         f"CNT_NSAT {got}")
+        self.logger.info(f"saturation, TH {name}: analytic peak {peak:.2f} levels (limit "
+                         f"{limit:.2f}), CNT_NSAT {got}")
