@@ -7,6 +7,9 @@ weakness found by review or by a test. Nothing here is claimed done anywhere els
 Features not yet built
 ----------------------
 
+- Front-end interference tests: the spectrum record on the snapshot ring is not checked at the
+  top level (no test_top_intf case yet); the records are checked at the conditioner's dump
+  port (test_fe, fe_spec_dump), which needs the spectrum monitor in the RTL.
 - Snapshot capture: built and unit-tested (test_sbuf, both configurations).
 - Snapshot capture: an ABORT cannot withdraw a read command already offered to the read port;
   the capture ends once that command's samples have been read (they are written when it is
@@ -94,6 +97,37 @@ Features not yet built
 Failing tests
 -------------
 
+- test_fe, every stream case (the conditioner cases before the interference features
+  included) and every top-level case, on the front-end RTL of the notch cascade as merged
+  (acg_fe_nctl): the simulation stops at the assertion a_calc_before_boundary at the second
+  notch block of each stream. The sequencer's compute condition waits for the block signs of
+  the block before the first one (it takes ``first_blk_q``, which clears at the stream's first
+  sample, where ``first_calc_q`` holds for the whole first block). Run with that one-line
+  change made locally, not committed (``first_calc_q`` in ``calc_go``), ``make test``'s front-end
+  cases gave: fe_bitexact, fe_drop and fe_intf_regs pass in both configurations; the notch
+  streams are bit-exact (words, CNT_NSAT, notch and status registers while running) in
+  fe_notch_host, fe_notch_sweep and the main configuration's APPLY stream; the failures below
+  remain.
+- test_fe, fe_notch_auto, fe_mon_spectrum, fe_intf_irq, fe_spec_dump (both configurations): the
+  spectrum monitor is not in the RTL yet (MON_CNT, MON_RES_CNT, DET_*, MON_BIN read 0; no
+  engage, no DETECT); these cases check it.
+- test_fe, fe_notch_host, fe_notch_sweep, fe_jam: after a stream stop the RTL reads NOTCH_STAT
+  with ENGAGED 0 and JAM_E, JAM_REF 0; the front-end chapter (section 12.2) says they keep their
+  values until the next stream start.
+- test_fe, fe_notch_sat (main): with notch 0 forced at TH = 2**29 exactly (the CORDIC's tie
+  between quarter turns, qd = 1 and z = -2**15 by section 16.4) the words differ from the
+  fourth output on, before any saturation; the stream off the tie is the saturation check.
+- test_fe, fe_notch_host (smallest configuration): in the stream with CMD.APPLY one output
+  sample of word 3 (before the first APPLY, notch 0 forced with tracking on a noisy tone)
+  differs from the model by one code; not yet determined which side is wrong.
+- test_fe, fe_mon_spectrum (smallest configuration): two tones 1 MHz apart are not two
+  detections with 1.279 MHz bins (the front-end chapter, section 17.4, says so); tones three
+  bins apart are.
+- test_top_intf, top_intf_cn0 (smallest configuration): with 2-bit port samples a CW tone 30
+  dB above the in-band noise captures the port's 2-bit quantizer before the notch sees it;
+  the model predicts the notched C/N0 about 10 dB below the clean one (42.2 against 52.6
+  dB-Hz; the 4-bit main configuration: 53.0 against 52.1), against the 3 dB the requirement
+  allows.
 - test_top_pwr, state of the runs on the integrated design (CI pre-check on a clean clone,
   ``make test``, smallest configuration and the main-configuration idle quiesce and test-mode
   cases): every case passed but top_pwr_qch_deny, whose ring-full request now lands in the
@@ -115,6 +149,17 @@ Failing tests
 Missed targets and measured weaknesses
 --------------------------------------
 
+- Notch steady-state attenuation (target at least 30 dB; test_fe, fe_notch_host, printed as
+  FE_NOTCH_ATT): main configuration 28.7 dB on the first of two tones (the sign-LMS settles
+  1.7 to 2.2 kHz off the tone with the second tone and the 4-bit harmonics present), smallest
+  32.6 dB; measured on the model's cascade output, which the block's words matched bit for bit
+  (run with the local change above). Swept tone at 100 kHz per ms (target at least 20 dB;
+  fe_notch_sweep): worst window 27.8 dB (main).
+- Front-end chapter, section 16.4: its algorithm gives |a| within 1.24 * 2**-15 of 1 and the
+  angle within 2.6 * 2**-17 turn of TH (the model over 20,000 random words), not the stated
+  2**-15 and about 2**-17; the notch's zero sits up to 1.6 kHz from TH, which the tracking
+  closes. Section 16.5: STEP = 12 moves TH by 4096 words, 78 Hz a block (200 kHz per ms),
+  not 4.9 kHz a block.
 - Scheduler storage in RAM (main configuration 298,091 -> 128,402 cells, 17,144 flops, 48
   macros, core +460.6 ps in ``make synth SYN_CFG=main SYN_UNITS=sched SYN_CORES=2`` with the
   park terms; START, epoch start and EPOCH_SAMPLES in eight banks read by the refresh sweep,
