@@ -26,8 +26,9 @@ class FeRegisters(FeTestBase):
             await self.check_reg(off, val, f"reset value 0x{off:03x}")
             if self.fe_reg.last_wait != 1:
                 self.error(f"read 0x{off:03x} answered after {self.fe_reg.last_wait} cycles")
-        # Unmapped offsets.
-        bad = [0x038, 0x03C, 0x054, 0x0FC, 0x180, 0x7FC]
+        # Unmapped offsets (0x054 .. 0x0B4 and 0x180 .. 0x1BF are the interference registers:
+        # the first offsets after each range stand in their place).
+        bad = [0x038, 0x03C, 0x0B8, 0x0FC, 0x1C0, 0x7FC]
         if p < 16:
             bad += [fem.COEF + 4 * p, fem.COEF + 0x40 * 31 + 4 * 15]
         for off in bad:
