@@ -146,4 +146,8 @@ module acg_fe_tb #(
       .spec_ready_i(spec_ready)
   );
 
+  // The beat's own valid bit repeats spec_valid.
+  logic unused_spec_valid_bit;
+  assign unused_spec_valid_bit = spec.valid;
+
 endmodule
