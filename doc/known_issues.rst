@@ -97,17 +97,6 @@ Features not yet built
 Failing tests
 -------------
 
-- test_fe, every stream case (the conditioner cases before the interference features
-  included) and every top-level case, on the front-end RTL of the notch cascade as merged
-  (acg_fe_nctl): the simulation stops at the assertion a_calc_before_boundary at the second
-  notch block of each stream. The sequencer's compute condition waits for the block signs of
-  the block before the first one (it takes ``first_blk_q``, which clears at the stream's first
-  sample, where ``first_calc_q`` holds for the whole first block). Run with that one-line
-  change made locally, not committed (``first_calc_q`` in ``calc_go``), ``make test``'s front-end
-  cases gave: fe_bitexact, fe_drop and fe_intf_regs pass in both configurations; the notch
-  streams are bit-exact (words, CNT_NSAT, notch and status registers while running) in
-  fe_notch_host, fe_notch_sweep and the main configuration's APPLY stream; the failures below
-  remain.
 - test_fe, fe_notch_auto, fe_mon_spectrum, fe_intf_irq, fe_spec_dump (both configurations): the
   spectrum monitor is not in the RTL yet (MON_CNT, MON_RES_CNT, DET_*, MON_BIN read 0; no
   engage, no DETECT); these cases check it.

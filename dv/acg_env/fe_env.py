@@ -225,18 +225,16 @@ class FeTestBase(AcgTestBase):
             self.check_latency(exp[:n], got[:n], latency_edges, what)
 
     def check_latency(self, exp, got, complete_edges, what):
-        """Words appear 2 to 3 core cycles after the FIFO write, which is 10 + NN sample
-        cycles after the accepting edge of the word's completing sample (fe.rst sections 10,
-        14; NN = CFG.fe_notches)."""
+        """Words appear 2 to 3 core cycles after the FIFO write, which is 10 sample cycles
+        after the accepting edge of the word's completing sample (fe.rst sections 10, 14)."""
         lo, hi = 10 ** 9, -1
-        pipe = fem.pipe_to_fifo(self.cfg["fe_notches"])
         for k, ((w, t_ps), edge) in enumerate(zip(got, complete_edges)):
-            t_write = self.edge_time(int(edge) + pipe)
+            t_write = self.edge_time(int(edge) + fem.PIPE_TO_FIFO)
             n_core = self.edge_count("clk_core", t_write, t_ps)
             lo, hi = min(lo, n_core), max(hi, n_core)
             if not 2 <= n_core <= 3:
                 self.error(f"{what}: word {k} seen {n_core} core edges after its FIFO write "
-                           f"edge (accept + {pipe} sample cycles), specified 2 to 3")
+                           "edge (accept + 10 sample cycles), specified 2 to 3")
         self.logger.info(f"{what}: FIFO write to word_valid_o: {lo} .. {hi} core cycles")
 
     async def run_stream(self, st, dyn, sig, valid=None, pre=None, during=None, what="",

@@ -55,13 +55,7 @@ STATUS_FIFO_FULL = 1 << 2
 STATUS_FMT4_OK = 1 << 3
 
 FIFO_WORDS = 4
-PIPE_TO_FIFO = 10  # sample cycles from the accepting edge to the FIFO write edge, no notch
-
-
-def pipe_to_fifo(notches):
-    """Sample cycles from the accepting edge to the FIFO write edge: 10 + NN (one notch
-    stage each, front-end chapter section 14)."""
-    return PIPE_TO_FIFO + notches
+PIPE_TO_FIFO = 10  # sample cycles from the accepting edge to the FIFO write edge
 
 # Time base registers (from 0x18000).
 TB_TIME_LO = 0x000

@@ -67,9 +67,8 @@ class FeFifoDrop(FeTestBase):
         exp = fem.apply_drops(res.words, written)
         self.check_words(exp, got, "FIFO drop")
         dropped = written.count(False)
-        # FIFO write edges of the model words (completing sample + 10 + NN cycles).
-        wr_edges = (res.edges[res.word_sample + 7 * decim]
-                    + fem.pipe_to_fifo(self.cfg["fe_notches"]))
+        # FIFO write edges of the model words (completing sample + 10 cycles).
+        wr_edges = res.edges[res.word_sample + 7 * decim] + fem.PIPE_TO_FIFO
         after_stop = [k for k in range(len(res.words)) if stop_edge < wr_edges[k]]
         first_drop = written.index(False) if dropped else None
         if not dropped:
