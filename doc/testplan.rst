@@ -91,7 +91,8 @@ Unit tests
    ends, a second notch never taking a claimed entry; ``fe_notch_sweep`` a tone swept at 100
    kHz per millisecond over 0.4 ms, the worst attenuation over 1,024-sample windows (printed,
    FE_NOTCH_SWEEP, target at least 20 dB); ``fe_notch_sat`` an input built against the notch's
-   impulse response to pass the 14-bit clamp (CNT_NSAT, NSAT; the 2-bit input cannot reach it);
+   impulse response to pass the 14-bit clamp (CNT_NSAT, NSAT; the 2-bit input cannot reach it),
+   with TH off and at the CORDIC's tie between quarter turns;
    ``fe_mon_spectrum`` every bin of the result RAM through MON_IDX / MON_BIN, the detector
    entries, two tones 1 MHz apart and three bins apart as the two strongest detected entries
    (FE_MON); ``fe_jam`` a wideband noise burst flagged in the windows inside it and nowhere
