@@ -21,6 +21,7 @@ SOURCES = ["rtl/top/acg_top.f", "dv/sva/acg_axil_chk.sv", "dv/sva/acg_axi_wr_chk
 # configuration's case is in make test-long (conftest.py, _LONG_CASES).
 MODULES = [
     ("top_intf.top_intf_cn0", ["main", "small"]),
+    ("top_intf.top_intf_dump", ["main", "small"]),
 ]
 CASES = [(m, c) for m, cfgs in MODULES for c in cfgs]
 
