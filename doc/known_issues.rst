@@ -7,9 +7,6 @@ weakness found by review or by a test. Nothing here is claimed done anywhere els
 Features not yet built
 ----------------------
 
-- Front-end interference tests: the spectrum record on the snapshot ring is not checked at the
-  top level (no test_top_intf case yet); the records are checked at the conditioner's dump
-  port (test_fe, fe_spec_dump), which needs the spectrum monitor in the RTL.
 - Snapshot capture: built and unit-tested (test_sbuf, both configurations).
 - Snapshot capture: an ABORT cannot withdraw a read command already offered to the read port;
   the capture ends once that command's samples have been read (they are written when it is
@@ -97,12 +94,12 @@ Features not yet built
 Failing tests
 -------------
 
-- test_fe, fe_notch_auto, fe_mon_spectrum, fe_intf_irq, fe_spec_dump (both configurations): the
-  spectrum monitor is not in the RTL yet (MON_CNT, MON_RES_CNT, DET_*, MON_BIN read 0; no
-  engage, no DETECT); these cases check it.
-- test_fe, fe_notch_host, fe_notch_sweep, fe_jam: after a stream stop the RTL reads NOTCH_STAT
-  with ENGAGED 0 and JAM_E, JAM_REF 0; the front-end chapter (section 12.2) says they keep their
-  values until the next stream start.
+- test_fe, fe_notch_host, fe_notch_sweep, fe_notch_auto, fe_intf_irq, fe_jam: after a stream
+  stop the RTL reads NOTCH_STAT with ENGAGED 0 (and, before the spectrum-monitor RTL, JAM_E
+  and JAM_REF 0); the front-end chapter (section 12.2) says NOTCH_STAT, JAM_E and JAM_REF
+  keep their values until the next stream start. With the monitor RTL, fe_intf_irq (main) is
+  otherwise bit-exact: words, monitor counts, detector entries and floor, notch state and
+  INTF_CAUSE while running, and 0, 3, 1 and 4 intf_evt pulses for the four masks.
 - test_fe, fe_notch_sat (main): with notch 0 forced at TH = 2**29 exactly (the CORDIC's tie
   between quarter turns, qd = 1 and z = -2**15 by section 16.4) the words differ from the
   fourth output on, before any saturation; the stream off the tie is the saturation check.
