@@ -247,8 +247,9 @@ protocol checkers bound).
    (front-end model with the cascade and the two applied updates at their APPLY_IDX samples);
    the segment means of the block's C/N0 estimates printed (TOP_INTF_CN0): clean within 4 dB of
    the generated 55 dB-Hz, without the notch at least 10 dB below clean, with the notch within
-   3 dB of clean (the requirement). Not yet built: the spectrum record on the snapshot ring at
-   the top level (the dump port is checked at the unit, ``fe_spec_dump``).
+   3 dB of clean (the requirement). ``top_intf_dump``: a CMD.DUMP of the port's first monitor
+   group, the spectrum records in ring 3 beat by beat against the model and the formats
+   chapter's layout, the strongest bin the tone's, DUMP_CNT, no ring-3 drop.
 
 ``test_regs`` (built; configurations: main, small)
    registers in all three domains through AXI4-Lite: reset values, write and read-back, W1C
