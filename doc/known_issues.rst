@@ -94,21 +94,29 @@ Features not yet built
 Failing tests
 -------------
 
-- test_fe, fe_notch_host, fe_notch_sweep, fe_notch_auto, fe_intf_irq, fe_jam: after a stream
-  stop the RTL reads NOTCH_STAT with ENGAGED 0 (and, before the spectrum-monitor RTL, JAM_E
-  and JAM_REF 0); the front-end chapter (section 12.2) says NOTCH_STAT, JAM_E and JAM_REF
-  keep their values until the next stream start. With the monitor RTL, fe_intf_irq (main) is
-  otherwise bit-exact: words, monitor counts, detector entries and floor, notch state and
-  INTF_CAUSE while running, and 0, 3, 1 and 4 intf_evt pulses for the four masks.
-- test_fe, fe_notch_sat (main): with notch 0 forced at TH = 2**29 exactly (the CORDIC's tie
-  between quarter turns, qd = 1 and z = -2**15 by section 16.4) the words differ from the
-  fourth output on, before any saturation; the stream off the tie is the saturation check.
-- test_fe, fe_notch_host (smallest configuration): in the stream with CMD.APPLY one output
+- test_fe on the front-end RTL with the spectrum monitor and the dump (smallest
+  configuration, run once): fe_bitexact, fe_regs, fe_notch_auto and fe_spec_dump pass;
+  fe_notch_host, fe_notch_sweep, fe_notch_sat, fe_intf_irq and fe_jam fail only on the
+  read-back after a stream stop: the RTL reads NOTCH_STAT with ENGAGED 0, and JAM_E and JAM_REF
+  0, where the front-end chapter (section 12.2) says NOTCH_STAT, JAM_E and JAM_REF keep their
+  values until the next stream start (every word, CNT_NSAT, monitor count, detector entry,
+  notch state and INTF_CAUSE while running is bit-exact, and intf_evt pulses 0, 3, 1 and 4
+  times for the four masks); fe_notch_host besides: in its stream with CMD.APPLY one output
   sample of word 3 (before the first APPLY, notch 0 forced with tracking on a noisy tone)
-  differs from the model by one code; not yet determined which side is wrong.
+  differs from the model by one code, not yet determined which side is wrong. The main
+  configuration's interference cases were run on the RTL before the dump (fe_intf_irq,
+  fe_notch_host, fe_notch_sweep, fe_jam: the same after-stop failures only), not on the last.
+- test_fe, fe_notch_sat (main, RTL before the dump): with notch 0 forced at TH = 2**29 exactly
+  (the CORDIC's tie between quarter turns, qd = 1 and z = -2**15 by section 16.4) the words
+  differ from the fourth output on, before any saturation; the stream off the tie saturates
+  as the model does. Not run on the last RTL in the main configuration.
 - test_fe, fe_mon_spectrum (smallest configuration): two tones 1 MHz apart are not two
   detections with 1.279 MHz bins (the front-end chapter, section 17.4, says so); tones three
-  bins apart are.
+  bins apart are, and the result RAM read through MON_BIN and the detector registers match the
+  model.
+- test_top_intf (top_intf_cn0, top_intf_dump): not run on the interference RTL; the
+  whole-block model did not finish building in the time left on a loaded machine. On the RTL
+  before the notch cascade the harness passed (clean and tone-without-notch segments).
 - test_top_intf, top_intf_cn0 (smallest configuration): with 2-bit port samples a CW tone 30
   dB above the in-band noise captures the port's 2-bit quantizer before the notch sees it;
   the model predicts the notched C/N0 about 10 dB below the clean one (42.2 against 52.6
