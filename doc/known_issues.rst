@@ -147,8 +147,8 @@ Missed targets and measured weaknesses
   FE_NOTCH_ATT): main configuration 28.7 dB on the first of two tones (the sign-LMS settles
   1.7 to 2.2 kHz off the tone with the second tone and the 4-bit harmonics present), smallest
   32.6 dB; measured on the model's cascade output, which the block's words matched bit for bit
-  (run with the local change above). Swept tone at 100 kHz per ms (target at least 20 dB;
-  fe_notch_sweep): worst window 27.8 dB (main).
+  in that stream. Swept tone at 100 kHz per ms (target at least 20 dB, met; fe_notch_sweep,
+  FE_NOTCH_SWEEP): worst 1,024-sample window 22.2 dB (smallest), 27.8 dB (main).
 - Front-end chapter, section 16.4: its algorithm gives |a| within 1.24 * 2**-15 of 1 and the
   angle within 2.6 * 2**-17 turn of TH (the model over 20,000 random words), not the stated
   2**-15 and about 2**-17; the notch's zero sits up to 1.6 kHz from TH, which the tracking
