@@ -106,10 +106,12 @@ Failing tests
   differs from the model by one code, not yet determined which side is wrong. The main
   configuration's interference cases were run on the RTL before the dump (fe_intf_irq,
   fe_notch_host, fe_notch_sweep, fe_jam: the same after-stop failures only), not on the last.
-- test_fe, fe_notch_sat (main, RTL before the dump): with notch 0 forced at TH = 2**29 exactly
-  (the CORDIC's tie between quarter turns, qd = 1 and z = -2**15 by section 16.4) the words
-  differ from the fourth output on, before any saturation; the stream off the tie saturates
-  as the model does. Not run on the last RTL in the main configuration.
+- test_fe, fe_notch_sat (main configuration, last RTL): CNT_NSAT and the NSAT cause match the
+  model (24 saturated samples a stream), but the words differ from the first saturated sample
+  on (word 1) with TH off the CORDIC's tie, and from the first word (before any saturation)
+  with TH = 2**29 exactly (the tie between quarter turns: qd = 1 and z = -2**15 by section
+  16.4): the RTL's notch output or state after a clamp, and its coefficient at the tie, differ
+  from the chapter's. fe_spec_dump passes in the main configuration too.
 - test_fe, fe_mon_spectrum (smallest configuration): two tones 1 MHz apart are not two
   detections with 1.279 MHz bins (the front-end chapter, section 17.4, says so); tones three
   bins apart are, and the result RAM read through MON_BIN and the detector registers match the
