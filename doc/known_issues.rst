@@ -126,6 +126,36 @@ Features not yet built
 Failing tests
 -------------
 
+- test_fe on the front-end RTL with the spectrum monitor and the dump (smallest
+  configuration, run once): fe_bitexact, fe_regs, fe_notch_auto and fe_spec_dump pass;
+  fe_notch_host, fe_notch_sweep, fe_notch_sat, fe_intf_irq and fe_jam fail only on the
+  read-back after a stream stop: the RTL reads NOTCH_STAT with ENGAGED 0, and JAM_E and JAM_REF
+  0, where the front-end chapter (section 12.2) says NOTCH_STAT, JAM_E and JAM_REF keep their
+  values until the next stream start (every word, CNT_NSAT, monitor count, detector entry,
+  notch state and INTF_CAUSE while running is bit-exact, and intf_evt pulses 0, 3, 1 and 4
+  times for the four masks); fe_notch_host besides: in its stream with CMD.APPLY one output
+  sample of word 3 (before the first APPLY, notch 0 forced with tracking on a noisy tone)
+  differs from the model by one code, not yet determined which side is wrong. The main
+  configuration's interference cases were run on the RTL before the dump (fe_intf_irq,
+  fe_notch_host, fe_notch_sweep, fe_jam: the same after-stop failures only), not on the last.
+- test_fe, fe_notch_sat (main configuration, last RTL): CNT_NSAT and the NSAT cause match the
+  model (24 saturated samples a stream), but the words differ from the first saturated sample
+  on (word 1) with TH off the CORDIC's tie, and from the first word (before any saturation)
+  with TH = 2**29 exactly (the tie between quarter turns: qd = 1 and z = -2**15 by section
+  16.4): the RTL's notch output or state after a clamp, and its coefficient at the tie, differ
+  from the chapter's. fe_spec_dump passes in the main configuration too.
+- test_fe, fe_mon_spectrum (smallest configuration): two tones 1 MHz apart are not two
+  detections with 1.279 MHz bins (the front-end chapter, section 17.4, says so); tones three
+  bins apart are, and the result RAM read through MON_BIN and the detector registers match the
+  model.
+- test_top_intf (top_intf_cn0, top_intf_dump): not run on the interference RTL; the
+  whole-block model did not finish building in the time left on a loaded machine. On the RTL
+  before the notch cascade the harness passed (clean and tone-without-notch segments).
+- test_top_intf, top_intf_cn0 (smallest configuration): with 2-bit port samples a CW tone 30
+  dB above the in-band noise captures the port's 2-bit quantizer before the notch sees it;
+  the model predicts the notched C/N0 about 10 dB below the clean one (42.2 against 52.6
+  dB-Hz; the 4-bit main configuration: 53.0 against 52.1), against the 3 dB the requirement
+  allows.
 - test_top_pwr, state of the runs on the integrated design (CI pre-check on a clean clone,
   ``make test``, smallest configuration and the main-configuration idle quiesce and test-mode
   cases): every case passed but top_pwr_qch_deny, whose ring-full request now lands in the
@@ -209,7 +239,17 @@ Missed targets and measured weaknesses
 - make mutants, m02 and m03 are waived as equivalent at the boundary of the unit that reads
   the mutated register (the reasons are in dv/mutants/mutants.tsv); neither equivalence is
   proved by eqy or mcy, and no eqy set-up exists in the repository.
-
+- Notch steady-state attenuation (target at least 30 dB; test_fe, fe_notch_host, printed as
+  FE_NOTCH_ATT): main configuration 28.7 dB on the first of two tones (the sign-LMS settles
+  1.7 to 2.2 kHz off the tone with the second tone and the 4-bit harmonics present), smallest
+  32.6 dB; measured on the model's cascade output, which the block's words matched bit for bit
+  in that stream. Swept tone at 100 kHz per ms (target at least 20 dB, met; fe_notch_sweep,
+  FE_NOTCH_SWEEP): worst 1,024-sample window 22.2 dB (smallest), 27.8 dB (main).
+- Front-end chapter, section 16.4: its algorithm gives |a| within 1.24 * 2**-15 of 1 and the
+  angle within 2.6 * 2**-17 turn of TH (the model over 20,000 random words), not the stated
+  2**-15 and about 2**-17; the notch's zero sits up to 1.6 kHz from TH, which the tracking
+  closes. Section 16.5: STEP = 12 moves TH by 4096 words, 78 Hz a block (200 kHz per ms),
+  not 4.9 kHz a block.
 - Test top_acq_multi, main configuration (``make test-long``): its first main run failed
   on the model's own list (PRN 12 listed twice: its Doppler sidelobe three bins from the peak
   lies outside the reset zone of +-1 bin, which the specification keeps as an entry of its

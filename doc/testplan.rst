@@ -114,7 +114,8 @@ Unit tests
    ends, a second notch never taking a claimed entry; ``fe_notch_sweep`` a tone swept at 100
    kHz per millisecond over 0.4 ms, the worst attenuation over 1,024-sample windows (printed,
    FE_NOTCH_SWEEP, target at least 20 dB); ``fe_notch_sat`` an input built against the notch's
-   impulse response to pass the 14-bit clamp (CNT_NSAT, NSAT; the 2-bit input cannot reach it);
+   impulse response to pass the 14-bit clamp (CNT_NSAT, NSAT; the 2-bit input cannot reach it),
+   with TH off and at the CORDIC's tie between quarter turns;
    ``fe_mon_spectrum`` every bin of the result RAM through MON_IDX / MON_BIN, the detector
    entries, two tones 1 MHz apart and three bins apart as the two strongest detected entries
    (FE_MON); ``fe_jam`` a wideband noise burst flagged in the windows inside it and nowhere
@@ -275,8 +276,9 @@ protocol checkers bound).
    (front-end model with the cascade and the two applied updates at their APPLY_IDX samples);
    the segment means of the block's C/N0 estimates printed (TOP_INTF_CN0): clean within 4 dB of
    the generated 55 dB-Hz, without the notch at least 10 dB below clean, with the notch within
-   3 dB of clean (the requirement). Not yet built: the spectrum record on the snapshot ring at
-   the top level (the dump port is checked at the unit, ``fe_spec_dump``).
+   3 dB of clean (the requirement). ``top_intf_dump``: a CMD.DUMP of the port's first monitor
+   group, the spectrum records in ring 3 beat by beat against the model and the formats
+   chapter's layout, the strongest bin the tone's, DUMP_CNT, no ring-3 drop.
 
 ``test_regs`` (built; configurations: main, small)
    registers in all three domains through AXI4-Lite: reset values, write and read-back, W1C
