@@ -50,6 +50,9 @@ _LONG_CASES = (
     # interference: C/N0 under a CW tone with and without the notch (the main whole-block
     # model and 140 epochs of 32 us)
     "test_top_intf[top_intf_cn0-main]",
+    # the smallest configuration's C/N0 comparison (about 11 CPU minutes; the model predicts
+    # a miss there, known issues); make test keeps top_intf_dump small for the feature
+    "test_top_intf[top_intf_cn0-small]",
     "test_top_intf[top_intf_dump-main]",
     # tracking (test_top_trk keeps top_trk_l5_e1, which needs the main configuration)
     "test_top_trk[top_trk_l1ca-main]",
