@@ -163,17 +163,6 @@ Failing tests
   configuration). Its main-configuration cases now all run in ``make test-long``;
   each was run once on the main configuration with read-only design visibility, one or two at
   a time on a loaded machine, and each passed.
-- test_top_acq_list[top_acq.top_acq_abort-main] (``make test-long``) fails; it passes in the
-  smallest configuration (``make test``). In the main run the first trial's abort came while
-  the entry was still pending (ignored, as specified), so the test aborted again once the
-  engine held the job (it waits for samples: 4,904 cycles with the acquisition reader's command
-  valid); the second trial's abort then landed in the descriptor read-out and gave its
-  STATUS 5 record five cycles after the register answer, as specified, but the probe saw 180
-  cycles of the acquisition reader's command valid after that trial's submit, which the test
-  takes as engine read commands. Not yet determined: whether the engine's reader still presents
-  a command after the engine's abort of the previous job (an RTL fault) or the probe counts
-  valid cycles of a command that belongs to the previous trial.
-
 Missed targets and measured weaknesses
 --------------------------------------
 
@@ -259,7 +248,8 @@ Missed targets and measured weaknesses
   runs on the merged tree: test_acq (24 modules), test_jobq, test_sw, test_cc and the
   smallest-configuration cases of test_top_acq and test_top_ho pass on both configurations
   where they have them (one run); of the main-configuration top-level cases top_acq_multi
-  passes (after the zone change above) and top_acq_abort fails (failing tests above); test_top_acq
+  passes (after the zone change above) and top_acq_abort failed (it passes since the
+  sample-buffer read port has a cancel, below); test_top_acq
   main (top_acq_peaks), top_acq_busy main (92.5% busy), top_acq_mapfull main, top_ho_l1ca
   main (191 cycles from the result to the first prompt accumulation) and top_load_close main
   passed, one run each (make test-long cases run by name), with an earlier form of the
@@ -581,8 +571,11 @@ Missed targets and measured weaknesses
   those paths.
 - Code generator channel start, main configuration at the top level: test_top_load's main
   case (``make test-long``), which failed with the one-chip start fast-forward (both lanes
-  100% busy), was not run to its end with the eight-chip start run: its main ``acg_top``
-  model was still compiling after 80 minutes on the loaded machine. The start latency is
+  100% busy), passes with the eight-chip start run and the scheduler's RAM storage on the
+  merged tree (one run, ``ACG_SUITE=full``, the case by name): lane busy 27.19% and 27.11%,
+  1,513 records, no overrun, no dropped record, epoch close to write-back at most 189
+  cycles, back-to-back slot idle cycles 1 / 2.56 / 9 and 1 / 2.59 / 9; top_load_close main
+  passes in the same run (worst close to write-back 254 cycles). The start latency is
   measured at the unit level (test_codegen, codegen_start: 1,286 cycles from the take for
   10,230-chip L5 and E5a codes, within the chapter's bound). With the start run, test_codegen
   (both configurations, 12 cases) and test_lane (both, 16 cases) pass; of the smallest
@@ -663,11 +656,10 @@ Missed targets and measured weaknesses
   header's SCHED_INFO reset value, which now carries the refresh width of each
   configuration (header corrected), and passed when run again (its CHAN_PTR reads answer).
   Top level, smallest configuration: test_top_load 2 of 2 passed (3.26% lane busy, epoch
-  close to write-back 159 cycles), test_top_trk 5 of 5 passed, test_top_ho 4 of 4 passed. Not
-  run on this tree: test_top_pwr (smallest configuration) and top_load main: the main whole-block model's
-  build had not finished after 55 minutes on the loaded machine and was stopped, so the
-  main-configuration top-level load and handover figures of README are those of the earlier
-  scheduler.
+  close to write-back 159 cycles), test_top_trk 5 of 5 passed, test_top_ho 4 of 4 passed.
+  top_load main and top_load_close main pass on the merged tree with the code generator's
+  start run (the code-generator line below); the main-configuration handover figure of
+  README (top_ho_l1ca main) is that of the earlier scheduler (not run on this tree).
 - Scheduler size and timing, main configuration (``make synth SYN_CFG=main SYN_UNITS=sched
   SYN_CORES=2``, floorplan stage, with the park terms): 81,092 cells (75,101 after
   synthesis), 10,936 flops, 24 RAM macros (16 fakeregfile_128x64 for the START, epoch start

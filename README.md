@@ -239,12 +239,12 @@ test_top_trk's L5/E1 records) only in `make test-long`. Targets are the requirem
 | context load with both lanes and host traffic | at most 26 cycles | 22 / 16 | test_chan_traffic |
 | context load carrying a commit, against the other lane's commit load at every offset, host reads and engine configuration reads | at most 26 cycles | 25 / 18 | test_chan (chan_load_commit) |
 | epoch-record DMA write-data utilization, coalesced, ring 0 alone | at least 80% | 100.0% / 84.3% | test_dma |
-| lane busy at the top level, 64 channels at 20.46 Msps + 64 at 4.092 Msps (32 us epochs) / 8 channels | at most 50% | 30.0% and 29.6% / 3.3% | test_top_load |
+| lane busy at the top level, 64 channels at 20.46 Msps + 64 at 4.092 Msps (32 us epochs) / 8 channels | at most 50% | 27.19% and 27.11% / 3.26% | test_top_load (main in make test-long, one run) |
 | overruns and dropped records under that load | 0 | 0 / 0 | test_top_load |
-| epoch close to NCO write-back at the top level under that load | at most 1,500 cycles | 168 / 159 | test_top_load |
+| epoch close to NCO write-back at the top level under that load | at most 1,500 cycles | 189 / 159 | test_top_load |
 | epoch-record DMA write-data utilization at the top level, coalesced | at least 80% | 100.0% / 100.0% | test_top_load |
-| epoch close to NCO write-back at the top level, every channel started at the same sample (128 / 8 closing together) | at most 1,500 cycles per channel | 170 / 159 | test_top_load (top_load_close) |
-| idle cycles between back-to-back slots at the top level (min/mean/max) | 0 | 1 / 4.2 / 14 (lane 0), 1 / 4.0 / 18 (lane 1) / no pair | test_top_load |
+| epoch close to NCO write-back at the top level, every channel started at the same sample (128 / 8 closing together) | at most 1,500 cycles per channel | 254 / 159 | test_top_load (top_load_close) |
+| idle cycles between back-to-back slots at the top level (min/mean/max) | 0 | 1 / 2.56 / 9 (lane 0), 1 / 2.59 / 9 (lane 1) / no pair | test_top_load |
 | epoch records in memory bit-exact against the model, closed-loop tracking | all | all (L1 C/A, L5, E1-C) / all (L1 C/A) | test_top_trk |
 | lock unit response latency, one request per 8 cycles | fixed 96 cycles | 96 at every response / 96 | test_lock |
 | acquisition partial correlations per busy cycle | 2,048 (main) | 2,048 / 128 | test_acq |
@@ -252,7 +252,7 @@ test_top_trk's L5/E1 records) only in `make test-long`. Targets are the requirem
 | acquisition engine busy, three Doppler passes of 1 ms coherent x 4 non-coherent, samples buffered | at least 90% (main) | 95.5% / 94.0% | test_acq (acq_meas3) |
 | acquisition engine busy, as above, 240 blocks (15 ms) / 120 blocks | at least 90% (main) | 97.6% / 95.9% | test_acq (acq_meas_long) |
 | acquisition engine busy with the map dump, two 48-block passes and the verification | at least 90% (main) | 93.6% / 88.7% | test_acq (acq_map_full) |
-| acquisition at the top level, one 64-block job through the job queue, samples buffered: partial correlations per busy cycle, busy | 2,048 and at least 90% (main) | 2,048, 92.5% (search of a word a cycle; not rerun with the split search) / 128, 91.7% (split search; SRCH_STALL 57 / 28) | test_top_acq (top_acq_busy) |
+| acquisition at the top level, one 64-block job through the job queue, samples buffered: partial correlations per busy cycle, busy | 2,048 and at least 90% (main) | 2,048, 91.4% / 128, 91.7% (split search, half a word a cycle; SRCH_STALL 54 / 28; main in make test-long, one run) | test_top_acq (top_acq_busy) |
 | job queue: engine result to handover request | at most 4 cycles | 1 / 1 | test_jobq |
 | confirmation to the handed-over channel's first prompt accumulation | one epoch plus 200 cycles | 201 / 183 cycles (epoch 13,200); three handovers 191, 201, 187 / 183 each | test_top_ho (top_ho_l1ca, top_ho_multi; main in make test-long) |
 | tracking capacity at the top level with 1 ms epochs, 64 channels at 20.46 Msps + 64 at 4.092 Msps / 8 channels, 5 or 6 epochs a channel: lane busy, overruns, records bit-exact | at most 50%, none, all | 24.42% and 24.46%, 0, 644 of 644 / 2.07%, 0, 41 of 41 | make perf (perf_top_load; one run each, 85 and 48 minutes) |
@@ -324,7 +324,7 @@ capture; the clock-gate enable is a clock-gating setup check of the ICG cell.
 
 | unit (SYN_UNITS) | cells | flops | RAM macros | worst setup slack (ps) |
 |---|---|---|---|---|
-| front end, one of four (fe) | 53,410 | 4,167 | 11 | sample +8,642, core +1,626, crossings +1,748 |
+| front end, one of four (fe; before the interference units; with them 127,381 cells, 7,833 flops, 18 macros after synthesis, floorplan timing not finished: doc/known_issues.rst) | 53,410 | 4,167 | 11 | sample +8,642, core +1,626, crossings +1,748 |
 | time base (timebase) | 1,134 | 197 | 0 | sample +9,387 |
 | sample buffer, snapshot capture, clock gate (sbuf) | 67,611 | 8,171 | 32 | sample +9,464, core +608, crossings +1,362; gate enable +1,900 |
 | lane, one of two (lane; before the code generator's shared logic: 70,519 cells, 6,138 flops, core +590) | 69,752 | 6,145 | 0 | core +729 |
