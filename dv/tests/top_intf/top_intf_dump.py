@@ -55,7 +55,7 @@ class TopIntfDump(TopSnapTestBase):
             if cnt >= 1 and not st & (1 << 9):
                 break
             await self.drain_driver(200)
-        await self.wait_dma_idle()
+        await self.wait_dma_idle(20000)  # ring 3 has no coalescing wait (burst_tmo 0)
         recs, wr = await self.read_ring3()
         # the model: the monitor on the port's levels (no blanking), accepted sample m being
         # sample m of the stream (the port is enabled before the stream is sent)
