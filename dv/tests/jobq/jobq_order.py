@@ -1,7 +1,8 @@
 """Start order and job fields: random descriptors with random priorities submitted at random
 times while jobs run (each start checked against the model's best pending entry: highest PRIO,
 then oldest), then batches submitted under JQ_CTRL.HOLD and released at once (the whole start
-order fixed by the model). Every job's fields, every handover request and every record
+order fixed by the model; JQ_STATUS under HOLD: HOLD set, BUSY clear, the pending count, the
+reserved bits 0). Every job's fields, every handover request and every record
 (engine STATUS 0, 1, 2, 5, 6, 7 and the handover's 3 and 4) are checked against the model by
 the environment; at the end the counters and JQ_PENDING are compared with the model."""
 
@@ -9,6 +10,9 @@ import pyuvm
 
 from acg_env.jobq_env import JobqTestBase
 from acg_model import jobq as jm
+
+# JQ_STATUS bits the register table leaves undefined ([7:6], [15:12], [31:29]): read as 0.
+STATUS_RESERVED = 0xE000_F0C0
 
 REQUIRED = ["cp_jobq_priority_order", "cp_jobq_age_order", "cp_handover_ok",
             "cp_handover_no_free"] + [f"status_{s}" for s in range(8)]
@@ -40,6 +44,12 @@ class JobqOrder(JobqTestBase):
             st = await self.rd(g + jm.GLB_STATUS)
             if not st >> 3 & 1 or st & 1:
                 self.error(f"JQ_STATUS 0x{st:x} under HOLD with nothing running")
+            if st & STATUS_RESERVED:
+                self.error(f"JQ_STATUS 0x{st:x}: reserved bits set (mask 0x{STATUS_RESERVED:x})")
+            npend = bin(self.model.pending_mask()).count("1")
+            if st >> 24 & 0x1F != npend:
+                self.error(f"JQ_STATUS 0x{st:x}: {st >> 24 & 0x1F} pending entries, "
+                           f"expected {npend}")
             exp_order = self.model.order()
             await self.check_globals()
             await self.wr(g + jm.GLB_CTRL, 0)
