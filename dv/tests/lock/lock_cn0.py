@@ -7,7 +7,9 @@ blocks), every response bit-exact against the model, and the estimates against t
 - the floor (zero prompts: WB = 0, then pure noise) gives CN0 = 0 with CN0_VALID, the ceiling
   (noise-free prompts: NB = M WB exactly) gives 65535; M = 31 and M = 2 with K = 128;
 - prompt sums near full scale (normalization shift 21) and of a few LSB (shift 0), CN0_OFS
-  negative and large (the usat_16 clamp).
+  negative and large (the usat_16 clamp);
+- prompts in the Q arm only that drop 133-fold at a block start (M = 4, K = 1): the blocks'
+  normalization shift taken from LQ, not from LI or the epoch's prompts.
 Prints LOCK_CN0 with the estimates."""
 
 import math
@@ -31,8 +33,8 @@ class LockCn0(LockTestBase):
         self.start_loop()
         rng = self.rng
         big = self.NCH > 8
-        ch = dict(step=[1, 2], ms2=3, floor=4, ceil=5, scale=6, m2=7) if not big else \
-            dict(step=[10, 11], ms2=33, floor=50, ceil=71, scale=99, m2=120)
+        ch = dict(step=[1, 2], ms2=3, floor=4, ceil=5, scale=6, m2=7, quad=0) if not big else \
+            dict(step=[10, 11], ms2=33, floor=50, ceil=71, scale=99, m2=120, quad=0)
         # stepping C/N0, 1 ms epochs, on two channels at once
         p = ls.prof(cn0_log2k=2)
         for c, levels in zip(ch["step"], LEVELS):
@@ -81,6 +83,14 @@ class LockCn0(LockTestBase):
         a, b = ls.prompt_sums(rng, 260, 1e4, 42.0, phase=0.3)
         pm = ls.prof(cn0_m=2, cn0_log2k=7)
         self.add_stream(seq_stream(ch["m2"], sig_reqs(ch["m2"], a, b, pm, cn0_en=1)))
+        # Q arm only (phase error a quarter turn, noise-free: LI stays 0), then 133 times
+        # weaker with noise from a block start: the shift of the blocks after the drop comes
+        # from LQ (the filtered |Q_P| before the epoch), larger than the epoch's own prompts
+        a, b = ls.prompt_sums(rng, 24, 4e5, None, phase=0.25)
+        c, d = ls.prompt_sums(rng, 24, 3e3, 45.0, phase=0.25)
+        pq = ls.prof(cn0_m=4, cn0_log2k=0)
+        self.add_stream(seq_stream(ch["quad"], sig_reqs(ch["quad"], a + c, b + d, pq,
+                                                        cn0_en=1)))
         await self.wait_streams()
 
         logs = {s.ch: s.log for s in self.streams}
