@@ -153,20 +153,23 @@ Missed targets and measured weaknesses
 - make coverage: no code is excluded yet (no verilator coverage_off region); default arms of
   full case statements and assertion helper logic are counted as line and branch points.
 
-- make mutants has not completed a run. Three partial runs on the shared 8-core machine
-  under a load of 30 to 80 (MUT_JOBS=2; a unit model took up to 14 minutes to build there,
-  the smallest whole-block model over 50 without finishing), the first and last stopped for
-  time: every unmutated case run passed (22 distinct cases); 28 rows ran. Killed (19): m01,
-  m04, m05, m06, m08, m09, m10, m12, m14, m15, m16, m17, m18, m19, m22, m24, m26, m28, m29
-  (each by a model check or an assertion, its message in the run's line; m06 and m09 with
-  the cases the table names now). Waived (2): m02, m03. Survived, no test written yet (6):
-  m11 (C/N0 takes the PLL's I arm for Q), m13 (the loop engine's profile-commit forwarding
-  dropped), m20 (JQ_STATUS reserved bits read as ones), m23 (C/N0 bit alignment inverted),
-  m25 (quiesce seen during a park not recorded), m27 (the unpacker's index not cleared when
-  stopped). Error (1): m21, whose new text did not build (a width warning); its new text is
-  corrected (the same fault, sized) and not yet run. Not run: m07 (register decode, on the
-  whole-block model) and m30 (snapshot header block count). The target fails until every
-  row has run and the six survivors have tests.
+- make mutants has not completed a run of all 30 rows in one go. Three partial runs on the
+  shared 8-core machine under a load of 30 to 80 (MUT_JOBS=2; a unit model took up to 14
+  minutes to build there, the smallest whole-block model over 50 without finishing), the
+  first and last stopped for time, ran 28 rows; later runs with MUT_IDS (MUT_JOBS=1, a load
+  of about 8 to 13) ran m11, m13, m20, m21, m23, m27 and m30 again or for the first time;
+  every unmutated case run passed (26 distinct cases). Killed (26): m01, m04 to m06, m08 to
+  m24, m26 to m30 (each by a model check or an assertion, its message in the
+  run's line; m06, m09, m23 and m27 with the second cases the table names; m11, m13 and m20
+  by checks added for them, m21 with its corrected text). Waived (2): m02, m03. Survived (1):
+  m25 (quiesce seen during a park not recorded), equivalent under the specification at
+  acg_pwr_core's ports (reason in dv/mutants/mutants.tsv) but not proved and not waivable
+  (the two waivers are used), so the target fails on it. Not run to the end: m07 (register
+  decode, on the whole-block model of the smallest configuration).
+- The power chapter says a change of PWR_CTRL.G takes effect at the next run phase;
+  acg_pwr_core compares the idle count with the register's current G (g_eff reads g_q), so a
+  G written during an idle changes that idle's length and gap. Read from the RTL while
+  analysing m25; no test checks it yet.
 - make mutants, m06 (scheduler, closed-slot branch) survived sched_wrap, which checks the
   overrun branch beside the drawn line; the row names sched_edf, which kills it.
 - make mutants, m09 (acquisition code feeder: a start is ignored unless the feeder is idle)

@@ -190,11 +190,15 @@ Unit tests
    records bit-exact for both orders, both banks, overrides, aiding, false-lock correction,
    secondary phase flip, first, overrun and resume messages; initiation interval and latency
    measured (GAP_MIN at least 8, LAT under 300); 128 (8) channels closing together: every
-   write-back within 1,500 cycles of its close (cp_all_channels_close_together)
+   write-back within 1,500 cycles of its close (cp_all_channels_close_together); a profile's
+   first COMMIT timed around the issue of a message that uses it: the reset values when the
+   commit's edge ends the issue cycle, the new set when the issue cycle starts at the edge or
+   later, at least one issue starting at the edge (trk_commit)
 
 ``test_lock`` (built; configurations: main, small)
    lock unit with requests from the model: lock counters at the LO and LP thresholds, C/N0
-   bit-exact at several C/N0 values and at the floor and ceiling, false-lock detection, bit
+   bit-exact at several C/N0 values and at the floor and ceiling, a Q-arm-only channel whose
+   prompts drop at a block start (the block shift from LQ), false-lock detection, bit
    synchronization found, failed, and waiting for a context, secondary synchronization of CS25,
    NH20, NH10 and CS100 with both polarities, symbols; LOCK_LAT fixed
 
@@ -231,7 +235,7 @@ Unit tests
    job queue with an engine model: priority and age order, refused writes, result records
    of 8 + ceil(S / 2) beats (random PEAKS with the entries above it 0, group bests, SRCH_STALL
    beyond the 15-bit record field: saturated, cp_jobq_stall_saturated), handover requests, no
-   free channel
+   free channel; JQ_STATUS under HOLD (HOLD, BUSY, pending count, reserved bits 0)
 
 Top-level tests
 ---------------
@@ -692,16 +696,28 @@ of a kind per unit. No drawn line was passed over. The faults are the usual oper
 inverted or constant conditions, a relational or arithmetic operator replaced, a term
 dropped, an operand replaced, an off-by-one.
 
-Each row names the case most related to its line. Two rows name a second case: m06's line is
+Each row names the case most related to its line. Rows that name a second case: m06's line is
 the scheduler's closed-slot branch, which sched_wrap (the overrun branch beside it) lets
 survive and sched_edf kills; m09's line is in the acquisition code feeder, which the codegen
-testbench of its first case (codegen_mem, survived) does not contain, so it names acq_ca.
-Waived (two, the
-limit): m02 and m03, each equivalent at the boundary of the unit that reads the mutated
-register, with the reason in the table; neither is proved by eqy.
+testbench of its first case (codegen_mem, survived) does not contain, so it names acq_ca;
+m27 (the unpacker's sample index not cleared while the port is disabled) survived fe_reset
+and names fe_if, whose APPLY_IDX check in its third stream sees the index carried over; m23
+(C/N0 block realignment at bit synchronization inverted) survived lock_cn0, which declares
+no bit synchronization, and names lock_bsync (C/N0 bit-exact after the decision). Checks
+added for survivors, expected values from the register tables and the model: m20 (JQ_STATUS
+reserved bits read as ones) by jobq_order, which reads JQ_STATUS under HOLD (HOLD set, BUSY
+clear, the pending count, bits [7:6], [15:12] and [31:29] 0); m11 (C/N0 shift from the PLL's
+LI in place of LQ) by lock_cn0's Q-arm-only channel whose prompts drop 133-fold at a block
+start; m13 (the loop engine's forwarding of a profile's first COMMIT dropped) by trk_commit,
+a new case that times a profile's first COMMIT around the issue of a message that uses it.
+Waived (two, the limit): m02 and m03, each equivalent at the boundary of the unit that reads
+the mutated register, with the reason in the table; neither is proved by eqy. m25 (quiesce
+seen during a park not recorded) has no killing test and is not waived: under the
+specification it is equivalent at acg_pwr_core's ports (the reason is in the table's note);
+it is not proved, so ``make mutants`` fails on it.
 
-Measured: ``make mutants`` has not completed a run; the rows run so far and their results
-are in doc/known_issues.rst.
+Measured: ``make mutants`` has not completed a run of all 30 rows in one go; every row has
+run in partial runs (``MUT_IDS``), the results are in doc/known_issues.rst.
 
 Status
 ------

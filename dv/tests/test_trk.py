@@ -16,6 +16,7 @@ from acg_runner import run_tb  # noqa: E402
 
 TRK_TESTS = [
     "trk.trk_regs",
+    "trk.trk_commit",
     "trk.trk_random",
     "trk.trk_burst",
     "trk.trk_aid_ovr",
