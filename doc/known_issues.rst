@@ -157,15 +157,15 @@ Missed targets and measured weaknesses
   shared 8-core machine under a load of 30 to 80 (MUT_JOBS=2; a unit model took up to 14
   minutes to build there, the smallest whole-block model over 50 without finishing), the
   first and last stopped for time, ran 28 rows; later runs with MUT_IDS (MUT_JOBS=1, a load
-  of about 8 to 13) ran m11, m13, m20, m21, m23, m27 and m30 again or for the first time;
-  every unmutated case run passed (26 distinct cases). Killed (26): m01, m04 to m06, m08 to
-  m24, m26 to m30 (each by a model check or an assertion, its message in the
-  run's line; m06, m09, m23 and m27 with the second cases the table names; m11, m13 and m20
-  by checks added for them, m21 with its corrected text). Waived (2): m02, m03. Survived (1):
-  m25 (quiesce seen during a park not recorded), equivalent under the specification at
-  acg_pwr_core's ports (reason in dv/mutants/mutants.tsv) but not proved and not waivable
-  (the two waivers are used), so the target fails on it. Not run to the end: m07 (register
-  decode, on the whole-block model of the smallest configuration).
+  of about 8 to 13) ran m07, m11, m13, m20, m21, m23, m27 and m30 again or for the first
+  time; every unmutated case run passed (27 distinct cases). Killed (27): m01, m04 to m24,
+  m26 to m30 (each by a model check or an assertion, its message in the run's line; m06, m09,
+  m23 and m27 with the second cases the table names; m11, m13 and m20 by checks added for
+  them, m21 with its corrected text; m07 on the whole-block model of the smallest
+  configuration). Waived (2): m02, m03. Survived (1): m25 (quiesce seen during a park not
+  recorded), equivalent under the specification at acg_pwr_core's ports (reason in
+  dv/mutants/mutants.tsv) but not proved and not waivable (the two waivers are used), so the
+  target fails on it.
 - The power chapter says a change of PWR_CTRL.G takes effect at the next run phase;
   acg_pwr_core compares the idle count with the register's current G (g_eff reads g_q), so a
   G written during an idle changes that idle's length and gap. Read from the RTL while
