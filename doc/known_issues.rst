@@ -153,19 +153,21 @@ Missed targets and measured weaknesses
 - make coverage: no code is excluded yet (no verilator coverage_off region); default arms of
   full case statements and assertion helper logic are counted as line and branch points.
 
-- make mutants has not completed a run of all 30 rows in one go. Three partial runs on the
-  shared 8-core machine under a load of 30 to 80 (MUT_JOBS=2; a unit model took up to 14
-  minutes to build there, the smallest whole-block model over 50 without finishing), the
-  first and last stopped for time, ran 28 rows; later runs with MUT_IDS (MUT_JOBS=1, a load
-  of about 8 to 13) ran m07, m11, m13, m20, m21, m23, m27 and m30 again or for the first
-  time; every unmutated case run passed (27 distinct cases). Killed (27): m01, m04 to m24,
-  m26 to m30 (each by a model check or an assertion, its message in the run's line; m06, m09,
-  m23 and m27 with the second cases the table names; m11, m13 and m20 by checks added for
-  them, m21 with its corrected text; m07 on the whole-block model of the smallest
-  configuration). Waived (2): m02, m03. Survived (1): m25 (quiesce seen during a park not
-  recorded), equivalent under the specification at acg_pwr_core's ports (reason in
-  dv/mutants/mutants.tsv) but not proved and not waivable (the two waivers are used), so the
-  target fails on it.
+- make mutants fails: m25 survives. Last full run (``MUT_JOBS=1 make mutants``, 1,265 s on the
+  shared machine at a load of about 15): every unmutated case passed (25 distinct cases); 24
+  killed, 2 waived (m02, m03), 1 survived (m25), 3 errors: m05 and m06, whose drawn lines
+  had moved and whose text is no longer unique in the file, and m29, whose new text named
+  cp_idx_now, which the file no longer has. The table now gives m05's and m06's lines in the
+  current tree and m29's new text with the current operand (the same fault); these three
+  were then run alone (``MUT_IDS``) and are killed. So every row has run on this tree: 27
+  killed (m06, m09, m23 and m27 by the second cases the table names; m11, m13 and m20 by
+  checks added for them; m21 with its corrected text), 2 waived, 1 survived, but not in one
+  run. m25 (quiesce seen during a park not recorded) is equivalent under the specification
+  at acg_pwr_core's ports (reason in dv/mutants/mutants.tsv), not proved by eqy or mcy and not
+  waivable (the two waivers are used).
+- make mutants places a moved line only by its unique text; a drawn line whose text occurs
+  twice in the file after an edit (m05 and m06 after the scheduler and sample-buffer changes)
+  needs its line updated in the table by hand.
 - The power chapter says a change of PWR_CTRL.G takes effect at the next run phase;
   acg_pwr_core compares the idle count with the register's current G (g_eff reads g_q), so a
   G written during an idle changes that idle's length and gap. Read from the RTL while

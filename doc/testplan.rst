@@ -716,8 +716,10 @@ seen during a park not recorded) has no killing test and is not waived: under th
 specification it is equivalent at acg_pwr_core's ports (the reason is in the table's note);
 it is not proved, so ``make mutants`` fails on it.
 
-Measured: ``make mutants`` has not completed a run of all 30 rows in one go; every row has
-run in partial runs (``MUT_IDS``), the results are in doc/known_issues.rst.
+Measured (``make mutants``, ``MUT_JOBS=1``): the last full run, 1,265 s, killed 24, waived 2,
+let m25 survive and gave 3 errors (m05 and m06 not placed, m29's new text naming a removed
+signal); after the table's fixes for those three, a run of them alone killed each. The target
+fails on m25; details in doc/known_issues.rst.
 
 Status
 ------
