@@ -27,7 +27,9 @@ class RegsErrors(RegsTestBase):
         p = self.p
         bus = [0x0002C, 0x000FC, 0x00114, 0x001FC, 0x00200, 0x00FFC, 0x01008, 0x01FFC,
                0x02000, 0x0FFFC]
-        smp = [FE_BASE + 0x058, FE_BASE + 0x060, FE_BASE + 0x180, 0x14000, 0x17FFC, 0x18014,
+        # front end: 0x054 .. 0x0B4 and 0x180 .. 0x1BF hold the interference registers (front-end
+        # chapter, 12.2), so the probes are the first offsets after those ranges
+        smp = [FE_BASE + 0x0B8, FE_BASE + 0x0FC, FE_BASE + 0x1C0, 0x14000, 0x17FFC, 0x18014,
                0x18FFC, 0x19000, 0x1FFFC]
         smp += [FE_BASE + FE_STRIDE * q for q in range(p["ports"], 4)]
         core = [SB_BASE + 0x00C, SB_BASE + 0x1FFC, SB_BASE + 0x2000, SB_BASE + 0x1FFFC, 0x49000,
