@@ -667,6 +667,17 @@ Missed targets and measured weaknesses
   changes below): 444,442 cells for the smallest configuration, far above the 40,000-cell
   limit of a whole-design layout; the loop engine alone had 184,704 cells (31,563 flops: its
   state arrays were at most 4,096 bits each and stayed in flops).
+- Size, smallest configuration, ``make synth SYN_CFG=small`` (``acg_top`` whole after
+  synthesis, one run, started for make gl) on the tree before the scheduler storage, the
+  code generator's shared logic, the split search and the front-end interference units:
+  649,451 cells; acquisition 167,719, loop engine 85,159, channel unit 66,900, DMA 56,641,
+  lock unit 58,568, front end 47,469, code generator 43,220, scheduler 35,969, lane 33,051,
+  sample buffer with snapshot capture 25,862, job queue 19,157, registers 5,358, power
+  controller 2,233 (against at most 250,000). The present tree is not synthesized whole; its
+  scheduler alone is 17,618 cells and its code generator about 21,500 (generic synthesis),
+  and the front end grew with the interference units (above). The per-unit report failed on
+  that run (the clock gates, snapshot capture and power controller of acg_top were not in its
+  unit list; fixed, and the report above is from the same netlist read again).
 - Size after the storage changes (``make synth SYN_CFG=small``, ``acg_top`` whole after
   synthesis, with the lock unit, acquisition engine and job queue): 741,449 cells; per unit
   acquisition engine 207,666, lock unit 122,733, loop engine 120,329 (19,320 flops, 51

@@ -37,6 +37,9 @@ TOP_UNITS = [
     (r"u_(sbuf|chan|sched|trk|lock|acq|jobq|dma|regs)$", None),
     (r"u_(smp|core)_demux$", "regs"),
     (r"u_rst_[a-z]+$", "common"),
+    (r"u_snap$", "sbuf"),
+    (r"u_pwr_core$", "pwr_core"),
+    (r"(g_cg_[a-z]+\[\d+\]\.u_cg|u_cg_[a-z_]+)$", "common"),
 ]
 TNS_RE = re.compile(r"^tns max (-?[\d.eE+-]+)$")
 WNS_RE = re.compile(r"^wns max (-?[\d.eE+-]+)$")

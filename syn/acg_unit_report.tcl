@@ -49,6 +49,10 @@ proc acg_unit_of {name} {
     {^u_smp_demux/}                 regs
     {^u_core_demux/}                regs
     {^u_rst_[a-z]+/}                common
+    {^u_snap/}                      sbuf
+    {^u_pwr_core/}                  pwr_core
+    {^g_cg_[a-z]+\[[0-9]+\]\.u_cg/} common
+    {^u_cg_[a-z_]+/}                common
   } {
     if {[regexp $re $n]} {
       return $unit
