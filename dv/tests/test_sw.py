@@ -254,8 +254,10 @@ def test_sw_records():
     # next record would leave fewer than one beat free before the consumer's read index
     # (results DMA, sections 6 and 7: one beat always stays unwritten).
     mem = bytearray(rng.integers(0, 256, size=size, dtype=np.uint8).tobytes())
+    # irq_clear: the defined IRQ_STATUS bits of the register chapter (0xFFFF_01F1, with the
+    # front-end interference bits 28 .. 31)
     expected = ["init rc=0 chans=128 fingers=8 ports=4 lanes=2 sections=16 bins=8 "
-                "irq_enable=0 irq_clear=268370417",
+                f"irq_enable=0 irq_clear={0xFFFF_01F1}",
                 f"setup rc=0 base_lo={RING_BASE & 0xFFFF_F000} base_hi={RING_BASE >> 32} "
                 f"size={SIZE_LOG2} wr_idx=0 rd_idx=0 burst={(64 << 16) | 16} irq_count=4 "
                 f"irq_tmo=1000 ctrl=1"]
