@@ -297,12 +297,16 @@ Missed targets and measured weaknesses
   model's build 988 after (not measured before). The two shortened cases pass on the new
   epoch counts (one run each): 212,847 core cycles instead of 292,048 (top_trk_l1ca) and
   273,481 instead of 431,881 (top_trk_shadow_same_cycle). The 60-minute aim stays open.
-- ``make gl`` (gate-level simulation of the smallest configuration) has not yet run on a
-  netlist: ``make synth SYN_CFG=small SYN_UNITS=top`` did not reach its netlist on the
-  loaded machine (over 95 minutes, most of it in the gate mapping of the acquisition
-  engine). Its testbench (dv/gl) ran only on a hand-written stand-in with acg_top's ports,
-  where the X check fails on an unknown output and the AXI4-Lite accesses complete. Its time
-  and whether the netlist leaves reset with every control output known are open.
+- ``make gl`` (gate-level simulation of the smallest configuration), one run of its tests
+  (dv/gl/test_gl.py, Icarus Verilog 13, 6 min 53 s) on the netlist of ``make synth
+  SYN_CFG=small SYN_UNITS=top`` of the earlier tree (649,451 cells, the size line below; the
+  synthesis took about three hours on the loaded machine and its per-unit report failed,
+  since fixed): gl_reset fails: AXI4 WLAST is X in all 200 bus cycles after reset (it came
+  from the W queue's storage, which is not reset, while WVALID is 0); every other control
+  output is known; gl_regs passes (register reset values in the three clock domains,
+  SCRATCH written and read back, all OKAY). WLAST is now forced to 0 while WVALID is 0
+  (acg_dma); no netlist with that change has been simulated, and no tracking or DMA record
+  case has run at gate level.
 
 - Lock unit storage: the formats chapter's per-channel fields need about 540 bits packed
   plainly; the unit keeps 512 RAM bits a channel by narrower widths that the value ranges

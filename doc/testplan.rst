@@ -55,9 +55,11 @@ formal       SymbiYosys proofs of arbiters, FIFOs, the register bridge, the DMA 
              property also as concurrent SVA run in Verilator
 mutants      30 one-line RTL faults drawn with shuf across the units, half in       built
              control logic, one table (old text, new text, catching test)
-gl           smallest configuration's netlist in Icarus: control outputs known      built, not
-             after reset from X, register access through AXI4-Lite (below)          yet run on
-                                                                                    a netlist
+gl           smallest configuration's netlist in Icarus: control outputs known      built; run
+             after reset from X, register access through AXI4-Lite (below)          once, reset
+                                                                                    check fails
+                                                                                    (known
+                                                                                    issues)
 ============ ====================================================================== ===========
 
 ``make test`` (the CI's test command) runs every unit test module on both configurations,
@@ -77,8 +79,9 @@ VERSION, CONFIG_ID (from its field table), SCRATCH, CG_EN, QCH_STATUS, DMA_STATU
 front-end port's DECIM and GAIN and SBUF_CONFIG (bus, sample and core domains), SCRATCH
 written and read back with two patterns, every response OKAY with known data. The struct
 ports' layouts are typed in from acg_pkg and checked against the netlist's port widths. Not
-covered at gate level: a tracking or DMA record case (not tried; the netlist has not been
-simulated yet, see the known issues).
+covered at gate level: a tracking or DMA record case (not tried). One run, on an earlier
+tree's netlist: gl_reset failed (WLAST unknown after reset, since forced to 0 without
+WVALID), gl_regs passed (known issues).
 
 Unit tests
 ----------

@@ -306,7 +306,9 @@ module acg_dma #(
     axi_req_o.awvalid = aw_valid;
     axi_req_o.wdata   = w_data;
     axi_req_o.wstrb   = '1;
-    axi_req_o.wlast   = w_last;
+    // WLAST from the W queue's storage (not reset) is forced to 0 while no beat is offered,
+    // so that the output is known from reset (the gate-level reset check).
+    axi_req_o.wlast   = w_valid & w_last;
     axi_req_o.wvalid  = w_valid;
     axi_req_o.bready  = b_ready;
   end

@@ -132,9 +132,10 @@ Only `make test-full` runs (not CI):
   output of acg_top (AXI4-Lite and AXI4 valid, ready and wlast, QACCEPTn, QDENY, QACTIVE,
   every interrupt line) 0 or 1 in each of 200 bus cycles; then register reset values in the
   three clock domains and SCRATCH written and read back through AXI4-Lite, all OKAY. A
-  missing netlist, model or tool fails it. Not yet run on a netlist: the synthesis did not
-  finish on the loaded machine; the testbench ran only on a hand-written stand-in with
-  acg_top's ports (its X check fails on an X output). Time: not measured.
+  missing netlist, model or tool fails it. Run once, on the netlist of an earlier tree
+  (synthesis about three hours on a loaded machine, the tests 6 min 53 s): the reset check
+  failed on AXI4 WLAST (unknown while WVALID is 0; now forced to 0 then, not re-run at gate
+  level), the register accesses passed (doc/known_issues.rst).
 - `make formal`: the SymbiYosys proofs of dv/formal, one line per proof (name, unbounded or
   bmc depth N, result, seconds); anything but PASS fails it. Proved unbounded: the round-robin
   and fixed-priority arbiters (one-hot grant to a requester, starvation bound), the
