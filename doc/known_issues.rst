@@ -803,7 +803,14 @@ Missed targets and measured weaknesses
   its own unit, ``make synth SYN_CFG=main SYN_UNITS=acq_pi_sec SYN_CORES=2``: 30,919 cells,
   4,838 flops, 76 RAM macro tiles, core +992.5 ps (floorplan stage, slow corner; a few
   minutes of Yosys). The shared control of ``acg_acq_pi`` (stage registers, bank request
-  decode) is not run on its own.
+  decode) is not run on its own. A whole run (``make synth SYN_CFG=main SYN_UNITS=acq_pi
+  SYN_CORES=3``, one run) finished Yosys in 24 min 48 s with 479,430 cells; the floorplan
+  stage's timing repair began at a worst setup slack of -172.1 ns on 9,732 endpoints, all at
+  RAM macro pins of the section banks (worst: section 0, bank 0), and was at -145.4 ns when
+  the run was stopped for time: the shared stage control and bank requests of
+  ``acg_acq_pi`` fan out unregistered to the 16 sections' 1,216 macro tiles (wire-load
+  estimate, no buffering at that stage). Not fixed: a register stage per section for the
+  shared control and requests (one more cycle in the read-modify-write pipeline).
 
 Software header against the RTL
 -------------------------------
