@@ -296,7 +296,13 @@ Missed targets and measured weaknesses
   whole-block model's build with runtime objects 329 before, 211 after; main whole-block
   model's build 988 after (not measured before). The two shortened cases pass on the new
   epoch counts (one run each): 212,847 core cycles instead of 292,048 (top_trk_l1ca) and
-  273,481 instead of 431,881 (top_trk_shadow_same_cycle). The 60-minute aim stays open.
+  273,481 instead of 431,881 (top_trk_shadow_same_cycle). The CI command on the tree with
+  the front-end interference, read-port cancel and mutant-killing cases (clean clone, JOBS=5
+  pinned to five cores): 46 min 57 s, 128.5 CPU minutes; at that CPU time two cores cannot
+  finish within 60 minutes, so the aim is missed after the second attempt (not measured on
+  two cores; the largest items stay the main whole-block model for top_trk_l5_e1, 489 s of
+  its run, and the smallest configuration's handover and tracking cases of 3 to 6 minutes
+  each).
 - ``make gl`` (gate-level simulation of the smallest configuration), one run of its tests
   (dv/gl/test_gl.py, Icarus Verilog 13, 6 min 53 s) on the netlist of ``make synth
   SYN_CFG=small SYN_UNITS=top`` of the earlier tree (649,451 cells, the size line below; the
