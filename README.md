@@ -106,7 +106,7 @@ instead of 431,881). The 60-minute aim is therefore not confirmed.
 The CI command on the tree with this release's front-end interference cases, the read-port
 cancel cases and the new mutant-killing cases (clean clone, `env -i PATH="$PATH" HOME= JOBS=5
 taskset -c 2-6 bash .ci/run`, the other three cores busy with other runs): 46 min 57 s,
-123.9 CPU minutes user and 4.6 system (311 cases and 3 expected failures; three new cases
+123.9 CPU minutes user and 4.6 system (314 cases, 3 of them expected failures; three new cases
 failed there and were corrected before the run below). At about 128 CPU minutes the command
 cannot finish within 60 minutes on two cores: the aim is missed (not measured on two cores).
 
