@@ -107,8 +107,11 @@ The CI command on the tree with this release's front-end interference cases, the
 cancel cases and the new mutant-killing cases (clean clone, `env -i PATH="$PATH" HOME= JOBS=5
 taskset -c 2-6 bash .ci/run`, the other three cores busy with other runs): 46 min 57 s,
 123.9 CPU minutes user and 4.6 system (314 cases, 3 of them expected failures; three new cases
-failed there and were corrected before the run below). At about 128 CPU minutes the command
-cannot finish within 60 minutes on two cores: the aim is missed (not measured on two cores).
+failed there and were corrected before the run below). With them corrected (clean clone,
+`env -i PATH="$PATH" HOME= JOBS=7 bash .ci/run`, eight cores shared with a layout run): 32 min
+20 s, 121.7 CPU minutes user and 4.7 system, 313 passed and 3 expected failures. At about 126
+CPU minutes the command cannot finish within 60 minutes on two cores: the aim is missed (not
+measured on two cores).
 
 Only `make test-full` runs (not CI):
 
