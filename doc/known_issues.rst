@@ -731,6 +731,13 @@ Missed targets and measured weaknesses
   acquisition reader's command ready, which arrives 1,346.8 ps into the cycle; its other
   half, in ``acg_acq_rd`` from ``sb_cmd_ready_i``, is timed from 488.8 ps only. The sum of
   the two pieces is not measured.
+- Layout of the job queue (``make pnr UNIT=jobq SYN_CFG=small PNR_CORES=2``, one run on a
+  copy of the tree before this release's changes, on the loaded machine): 18,836 cells after
+  synthesis; through placement, clock tree and global routing (after global routing, WC
+  corner: core worst setup slack +804.5 ps, no hold violation, core minimum period 1,639.5
+  ps); detailed routing was in its fourth optimization iteration with 664 violations (1,546,
+  5,386, 2,614 and 1,267 in the earlier passes) after about 3 h 55 min when the run was left;
+  no final report, so no DRC, antenna, BC-corner or power figure. Not counted as laid out.
 - Layout (``make pnr UNIT=<unit> SYN_CFG=small``, stock OpenROAD flow on ASAP7, one unit at a
   time with ``PNR_CORES=2``): run to the end on the register block with the Q-Channel
   controller (regs) and on the time base (timebase) only: every net routed, 0 router DRC and
