@@ -735,8 +735,8 @@ Missed targets and measured weaknesses
   copy of the tree before this release's changes, on the loaded machine): 18,836 cells after
   synthesis; through placement, clock tree and global routing (after global routing, WC
   corner: core worst setup slack +804.5 ps, no hold violation, core minimum period 1,639.5
-  ps); detailed routing was in its fourth optimization iteration with 664 violations (1,546,
-  5,386, 2,614 and 1,267 in the earlier passes) after about 3 h 55 min when the run was left;
+  ps); detailed routing was in its fourth optimization pass, its violation count falling
+  (664 at the last progress line), after about 3 h 55 min when the run was left;
   no final report, so no DRC, antenna, BC-corner or power figure. Not counted as laid out.
 - Layout (``make pnr UNIT=<unit> SYN_CFG=small``, stock OpenROAD flow on ASAP7, one unit at a
   time with ``PNR_CORES=2``): run to the end on the register block with the Q-Channel
