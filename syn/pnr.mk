@@ -9,9 +9,21 @@
 # room for the buffers that timing repair, the clock tree and hold repair insert after
 # placement without growing the die, and for the RAM macros' halos and pin access. Square
 # core, 2 um margin to the die edge for the pin placer.
+# A unit whose RAM macro is taller than that core (the smallest configuration's sample buffer:
+# one fakeram7_2048x39, 20.3 x 166.6 um, in a core of about 115 um at 40%) gets a fixed square
+# core instead (ACG_CORE_SIDE_<unit>, um): the macro, its halos and 15 um of the pin placer's
+# and power grid's margin; the flow takes either the utilization or the areas, not both.
+ACG_CORE_SIDE_sbuf := 190
+ACG_CORE_SIDE = $(ACG_CORE_SIDE_$(SYN_UNIT))
+ifeq ($(ACG_CORE_SIDE),)
 export CORE_UTILIZATION  = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
+else
+export CORE_AREA = 2 2 $(ACG_CORE_SIDE) $(ACG_CORE_SIDE)
+export DIE_AREA  = 0 0 $(shell echo $$(( $(ACG_CORE_SIDE) + 2 ))) \
+                   $(shell echo $$(( $(ACG_CORE_SIDE) + 2 )))
+endif
 
 # RAM macros (sample buffer bank, job-queue payload): placed by the flow's macro placer,
 # which groups them with the logic of their wrapper from the kept hierarchy and keeps their
