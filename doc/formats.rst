@@ -766,6 +766,66 @@ An OVERRUN record carries the partial sums up to the point where the channel sto
 loop fields (E_P, E_F, D_DLL, CODE_CORR, CAR_LOOP) are 0, CAR_FW_NEXT and CODE_STEP_NEXT
 repeat the epoch's words, and no loop state is updated.
 
+
+Two-component epoch record (specified, not built)
+-------------------------------------------------
+
+A two-component channel (pilot and data component, COMP_MODE = 2; code generator chapter,
+section *Two-component channels*) writes a record of TYPE 0x08 on ring 0 instead of TYPE
+0x01. It is specified here and not built: no RTL writes it yet, and the reference model
+(``acg_model.trk.record_beats2``, ``unpack_record2``) is its only producer.
+
+Decision: a new record TYPE, not a flag in TYPE 0x01. The reserved bits of the eight beats
+(27 in all: beat 0 [23], [31:26], [127:126]; beat 1 [63:60]; beat 3 [31:18]) cannot hold the
+two 32-bit data prompt values, and a flag that lengthens TYPE 0x01 would make a fixed-length
+record variable for software that checks TYPE and LEN_M1 together (the driver's record
+functions return ``ACG_E_FORMAT`` on an unexpected TYPE or length). TYPE 0x01 keeps its 8
+beats for one-component channels; TYPE 0x08 has 9 beats (LEN_M1 = 8, 144 bytes, below the
+DMA's MAX_REC of 16 beats) and keeps every field of beats 0 .. 7 at its TYPE 0x01 offset,
+so one parser reads both.
+
+Beats 0 .. 7: as section *Epoch record*, with TYPE = 0x08 and LEN_M1 = 8, and these
+readings for a two-component channel:
+
+* E_P: the discriminator of the epoch (PLL_4Q below): Costas -16384 .. 16384 or four-quadrant
+  -32768 .. 32767, both 2^-16 turn (loop-engine chapter, section *Two-component channels*).
+* E_F, D_DLL: the combined values when FLL_SRC or DLL_SRC is set.
+* BIT_SYNC, BIT_POS, SYM_VALID, SYM_BIT, SYM_SOFT: the data component's symbol alignment and
+  symbols (lock chapter, section *Two-component channels*); CN0, OPT_LOCK, PESS_LOCK,
+  SEC_SYNC and SEC_NEG are the pilot's.
+* Finger sums: each finger of its component (FCOMP); TAG_SEC_IDX is the pilot's SEC_IDX.
+
+Beat 8:
+
+=========== ===== ===========================================================================
+Bits        Width Field
+=========== ===== ===========================================================================
+[31:0]      32    DP_I: ``I_D'``, the data prompt in the pilot's carrier frame (signed)
+[63:32]     32    DP_Q: ``Q_D'`` (signed)
+[68:64]     5     TAG_SEC2_IDX: SEC2_IDX at the boundary sample
+[69]        1     TAG_SEC2_VALID: the data secondary index is aligned to the pilot's
+[70]        1     PLL_4Q: E_P is the four-quadrant discriminator (0: Costas)
+[71]        1     FLL_SRC: E_F combines both components
+[72]        1     DLL_SRC: D_DLL combines both components
+[74:73]     2     DROT of the epoch's configuration
+[77:75]     3     FSEL_D: finger of the data prompt
+[127:78]    50    reserved (0)
+=========== ===== ===========================================================================
+
+An OVERRUN record of a two-component channel carries DP_I and DP_Q of the partial sums, like
+the finger sums; its loop fields are 0 as in TYPE 0x01. The arithmetic behind the new fields
+(second code, finger component select, four-quadrant discriminator, rotation, combined FLL
+and DLL, data symbols) is specified in the sections *Two-component channels* of the code
+generator, lane, loop-engine and lock chapters; it belongs to this chapter's definition and
+moves here when it is built.
+
+Software. The register header and the driver (``sw/``) are to carry, when the feature is
+built: the record TYPE 0x08 with its beat-8 field macros and a decoder of DP_I, DP_Q and
+the flags; the channel configuration's new words (register chapter, section
+*Two-component channels*) in ``acg_chan_cfg_t``; and a default two-component configuration
+with the reset finger assignment of the lane chapter. They are not updated yet
+(doc/known_issues.rst).
+
 Acquisition engine
 ------------------
 

@@ -7,6 +7,14 @@ weakness found by review or by a test. Nothing here is claimed done anywhere els
 Features not yet built
 ----------------------
 
+- Two-component channels (pilot and data component: second code, finger component select,
+  four-quadrant PLL, combined FLL and DLL, data symbols, record TYPE 0x08, two-component
+  handover): specified, not built in the RTL (sections *Two-component channels* of the code
+  generator, lane, loop-engine, lock, register and job queue chapters); the reference model
+  implements them; the software header and driver are not updated, no E5a-Q 100-chip
+  secondary code is typed into the model (a memory code stands in) and SEC2_OFS = 0 is read
+  from the interface specifications' alignment of the two secondary codes, not checked
+  against a recorded signal.
 - Snapshot capture: built and unit-tested (test_sbuf, both configurations).
 - Snapshot capture: an ABORT cannot withdraw a read command already offered to the read port;
   the capture ends once that command's samples have been read (they are written when it is

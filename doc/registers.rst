@@ -473,3 +473,84 @@ Offset        Name         Type Reset      Description
 ============= ============ ==== ========== ============================================
 -             -            -    -          see the trk and lock chapters
 ============= ============ ==== ========== ============================================
+
+Two-component channels (specified, not built)
+---------------------------------------------
+
+Per-channel configuration of the two-component channels (pilot and data component; code
+generator, lane, loop-engine and lock chapters, sections *Two-component channels*). These
+registers are specified and not built: the channel windows of the present RTL answer err = 1
+at 0x0B0 .. 0x0BC and 0x0E0 .. 0x0EC and keep LOOP_CTRL [31:27] at 0.
+
+Channel window (0x40000 + 0x100 c), shadow bank like 0x040 .. 0x0AC (reads return the active
+bank with CTRL.RD_ACTIVE), committed whole with the other shadow fields:
+
+====== ============== ==== =========== ==============================================================
+Offset Name           Type Reset       Fields
+====== ============== ==== =========== ==============================================================
+0x090  LOOP_CTRL      RW   0x0000_0070 new fields: [28:27] PLL_DISC (0 Costas, 1 four-quadrant, 2
+                                       automatic, 3 as 0), [29] FLL_SRC, [30] DLL_SRC (0 pilot, 1
+                                       both components); [31] reserved
+0x0B0  COMP_CFG       RW   see text    [1:0] COMP_MODE (0 one component, 2 pilot and data, 1 and 3
+                                       refused at the commit), [2] CODE2_SRC, [3] BOC2_EN,
+                                       [4] SEC2_EN, [9:5] SEC2_LEN (0 means 32), [14:10] SEC2_OFS,
+                                       [16:15] DROT, [22:17] MEM_SLOT2, [30:23] FCOMP (bit f: finger
+                                       f on the data component)
+0x0B4  SEC2_CODE      RW   0           data secondary code, chip k at bit k
+0x0B8  DATA_FSEL      RW   see text    [2:0] FSEL_D, [5:3] FSEL_DE, [8:6] FSEL_DL
+0x0E0  L1B_TAPS       RW   0           [13:0] L1B FB, [29:16] L1B OUT
+0x0E4  L1B_INIT       RW   0           [13:0] L1B INIT, [29:16] L1B SHORT
+0x0E8  L2B_TAPS       RW   0           [13:0] L2B FB, [29:16] L2B OUT
+0x0EC  L2B_INIT       RW   0           [13:0] L2B INIT, [29:16] L2B SHORT
+0x0CC  CP_POS         RW*  0           new state fields: [25:21] SEC2_IDX, [26] SEC2_VALID
+====== ============== ==== =========== ==============================================================
+
+Reset values: COMP_CFG 0x7000_0000 in the main configuration (FCOMP = 0xE0, COMP_MODE = 0),
+0x0400_0000 in the smallest (FCOMP = 0x08); DATA_FSEL 0x0000_01F5 main (FSEL_D 5, FSEL_DE
+6, FSEL_DL 7), 0x0000_0003 smallest (FSEL_D 3, FSEL_DE and FSEL_DL 0). Check: (0xE0 << 23)
+= 0x7000_0000; (0x08 << 23) = 0x0400_0000; 5 + (6 << 3) + (7 << 6) = 501 = 0x1F5. The commit
+check adds: COMP_MODE 1 or 3; with COMP_MODE = 2, FSEL_D (and with DLL_SRC = 1 FSEL_DE,
+FSEL_DL) at or above ``num_fingers``; SEC2_EN with SEC2_OFS at or above SEC2_LEN (0 read as
+32); MEM_SLOT2 at or above ``code_slots`` with CODE2_SRC = 1. Each refuses the commit like
+the channel chapter's other configuration errors. 0x0BC answers err = 1. Templates (global
+block, TEMPLATE t at 0x48100 + 0x100 t) cover the same new offsets (0x0B0 .. 0x0B8 and
+0x0E0 .. 0x0EC of the template's window), so a handover can start a two-component channel
+(job queue chapter).
+
+Word layouts. The fields map onto the channel's words as follows (bit 0 of a word is the
+least significant; the field order of a line runs from the low bits up):
+
+=========================== ============ ==================================================
+Word                        Bits         Fields
+=========================== ============ ==================================================
+lane configuration beat 0   [127:77]     SEC2_CODE [108:77], SEC2_LEN [113:109], SEC2_OFS
+(``acg_lane_cfg_t``,                     [118:114], SEC2_EN [119], BOC2_EN [120], CODE2_SRC
+reserved today)                          [121], COMP_MODE [123:122], DROT [125:124],
+                                         reserved [127:126]
+lane configuration beat 4   [127:96]     FCOMP [103:96], reserved [127:104]
+loop beat 5 (LOOP_CTRL)     [31:27]      PLL_DISC [28:27], FLL_SRC [29], DLL_SRC [30],
+                                         reserved [31]
+``acg_comp2_cfg_t``         [127:0]      L1B_FB [13:0], L1B_OUT [27:14], L1B_INIT [41:28],
+(configuration word 7 of                 L1B_SHORT [55:42], L2B_FB [69:56], L2B_OUT
+the bank)                                [83:70], L2B_INIT [97:84], L2B_SHORT [111:98],
+                                         MEM_SLOT2 [117:112], FSEL_D [120:118], FSEL_DE
+                                         [123:121], FSEL_DL [126:124], reserved [127]
+``acg_lane_state2_t``       [127:0]      CHIP_WIN2 [31:0], LFSR1B [45:32], LFSR2B [59:46],
+(state word 7 of the                     LFSR1B_CNT [73:60], LFSR2B_CNT [87:74], SEC2_IDX
+channel)                                 [92:88], SEC2_VALID [93], reserved [127:94]
+=========================== ============ ==================================================
+
+Storage of the two new words: in the main configuration a component-2 RAM of the channel
+unit (``acg_ram_1r1w``, 384 x 128, word ``3 c`` the state word and ``3 c + 1 + k`` the
+configuration word of bank k), read on its own port during a load (code generator chapter,
+*Context-load bound*); in the smallest configuration the unused words 8 c + 7 of the state
+and configuration word 7 of each bank in the shared RAM. The reference model packs and
+unpacks these layouts (``acg_model.lane``: ``CFG2_LAYOUT``, ``STATE2_LAYOUT``,
+``pack_comp2_cfg``, ``pack_state2``).
+
+Acquisition engine and job queue: the descriptor flag HO_DATA (CTRL [24]) and the
+per-group companion codes ACQ_COMP g are specified in the job queue chapter, section
+*Two-component handover*.
+
+The software header (``sw/acg_regs.h``) does not list these registers yet
+(doc/known_issues.rst).

@@ -562,3 +562,14 @@ Run so far: the section, the rotations, the code chain, the control, the data bl
 trackers, the post-integrator section and the split search (core +202.5 ps, 78,952 cells,
 over its 60,000-cell target) with positive slack at 409.2 MHz; the post-integrator whole is not run (figures in the
 README's Synthesis table and the known issues).
+
+Two-component handover (specified, not built)
+---------------------------------------------
+
+For handovers into two-component channels the engine gets one register per code group,
+ACQ_COMP g (0x70400 + 4 g, 0 <= g < S: [13:0] COMP_L2_INIT, [19:14] COMP_MEM_SLOT), the
+companion code of the group's code (the other component of the same satellite), and copies
+the peak's group companion into its result beside ``ho_l2_init`` and ``ho_mem_slot``. The
+search itself is unchanged: one code per group, pilot or data (the job queue chapter's
+section *Two-component handover* has the descriptor flag HO_DATA and the channel
+initialization). Not built.

@@ -451,3 +451,194 @@ Readings chosen by the RTL (``rtl/codegen``) where this chapter leaves a point o
   ``adv_i`` moves to the next one, code index increasing with wrap at CODE_LEN; the BOC(1,1)
   sign is the chip's second half for SPC = 2 (sample 1) and SPC = 4 (samples 2, 3) and is
   not applied for SPC = 1 or 3.
+
+Two-component channels (specified, not built)
+---------------------------------------------
+
+This section specifies the second code of a two-component channel. It is not built in the
+RTL: ``rtl/codegen`` generates one code per channel, and doc/known_issues.rst lists the
+feature as not built. The reference model implements it (``acg_model.codegen``: ``Code2Cfg``,
+``word2``; ``acg_model.codes``: secondary codes).
+
+Components. GPS L5, Galileo E5a and Galileo E1 OS each send a dataless *pilot* and a *data*
+component on one carrier and one code clock. A two-component channel (COMP_MODE = 2)
+correlates both in the same lane pass:
+
+* component P, the pilot: the existing code fields (CODE_SRC, MEM_SLOT, L1_*, L2_*, BOC_EN,
+  SEC_EN, SEC_LEN, SEC_CODE, SEC_IDX). The carrier loop tracks it.
+* component D, the data component: the new fields below, with their own primary code,
+  secondary code and secondary index.
+* shared by both: the code NCO (CP_FRAC, CP_IDX, EP_CHIP, CODE_STEP), CODE_LEN, EPOCH_CHIPS,
+  SPACING and so the delay-line offsets ``o`` and half-chip bits ``h`` of every position.
+
+COMP_MODE (2 bits): 0 one component (the behaviour of the sections above, unchanged);
+2 pilot and data; 1 and 3 reserved (the channel unit refuses the commit with SHADOW_ERR, as
+for its other configuration checks). GPS L1 C/A channels keep COMP_MODE = 0.
+
+Second-code fields (configuration, active and shadow bank):
+
+============== ====== ======================================================================
+Field          Bits   Meaning
+============== ====== ======================================================================
+CODE2_SRC      1      source of the D primary code: 0 dual LFSR (L1B, L2B), 1 memory slot
+MEM_SLOT2      6      memory-code slot of the D primary code (CODE2_SRC = 1)
+L1B_*          4 x 14 first register of the D pair: FB, OUT, INIT, SHORT, encoded as L1_*
+                      (bit j - 1 stands for stage j)
+L2B_*          4 x 14 second register of the D pair: FB, OUT, INIT, SHORT, encoded as L2_*
+BOC2_EN        1      BOC(1,1) subcarrier on D (Galileo E1: BOC_EN = BOC2_EN = 1)
+SEC2_EN        1      D has a secondary code (SEC2_CODE, SEC2_LEN)
+SEC2_LEN       5      D secondary code length, 1 .. 31, code 0 means 32
+SEC2_CODE      32     D secondary code, chip k at bit k (1 means -1)
+SEC2_OFS       5      D secondary index at the pilot's secondary index 0 (below)
+DROT           2      carrier phase of D relative to P, in quarter turns (loop-engine chapter)
+FCOMP          8      bit f: finger f correlates against D (lane chapter)
+============== ====== ======================================================================
+
+The D primary code p2[i] follows section *Primary code chips* of the formats chapter with the
+D fields in place of the P fields (the L1B, L2B registers restart from their INIT at i = 0 and
+at their SHORT like L1, L2; a memory code is bit i of slot MEM_SLOT2). The D code has the same
+CODE_LEN as P: the supported pairs are codes of equal length and chip rate.
+
+Second-code state (dynamic context, written back with the state):
+
+============== ====== ======================================================================
+Field          Bits   Meaning
+============== ====== ======================================================================
+CHIP_WIN2      32     W2[j] = p2[(P - 8 + j) mod CODE_LEN], the D window (convention above)
+LFSR1B, LFSR2B 2 x 14 D register states at the generator head (P + 24) mod CODE_LEN
+LFSR1B_CNT     14     chips since D register 1's last restart (as LFSR1_CNT)
+LFSR2B_CNT     14     chips since D register 2's last restart (as LFSR2_CNT)
+SEC2_IDX       5      index of the current primary period in the D secondary code
+SEC2_VALID     1      SEC2_IDX is aligned to the transmitted D secondary code
+============== ====== ======================================================================
+
+Delay line of D. For position k and sample n, with ``o``, ``h``, ``i`` and ``c[n]`` as in the
+formats chapter (section *Replica delay line*):
+
+::
+
+    s2[n]    = SEC2_IDX, plus one (SEC2_IDX + 1 == SEC2_LEN' ? 0 : SEC2_IDX + 1)
+               if P + c[n] >= CODE_LEN                  # SEC2_LEN' = SEC2_LEN, 0 read as 32
+    sec2     = SEC2_EN and SEC2_VALID and SEC2_CODE[s2[n]]
+    boc2     = BOC2_EN and h
+    r2[k][n] = p2[i] XOR sec2 XOR boc2                   # 1 means -1
+
+SEC2_IDX advances with the same primary-code wrap as SEC_IDX (section *Code NCO* of the
+formats chapter): ``wrap ? (SEC2_IDX + 1 == SEC2_LEN' ? 0 : SEC2_IDX + 1) : SEC2_IDX``, a
+compare and an increment, no modulo. Until SEC2_VALID is set the D replica carries no
+secondary chip: the D prompt then shows the D secondary code's signs epoch by epoch.
+
+Secondary codes of the supported signals (chip 0 first; 1 means -1):
+
+============ ========= ====== ===================================== ========================
+Signal       Component Length Code                                  Field
+============ ========= ====== ===================================== ========================
+GPS L5       Q5, P     20     NH20 = 00000100110101001110           SEC_CODE, SEC_LEN 20
+GPS L5       I5, D     10     NH10 = 0000110101                     SEC2_CODE, SEC2_LEN 10
+Galileo E5a  E5a-Q, P  100    per satellite (ICD table)             SEC_CODE, SEC_LEN 100
+Galileo E5a  E5a-I, D  20     CS20 = hex 842E9                      SEC2_CODE, SEC2_LEN 20
+Galileo E1   E1-C, P   25     CS25 = hex 380AD90, first 25 bits     SEC_CODE, SEC_LEN 25
+Galileo E1   E1-B, D   none   -                                     SEC2_EN = 0
+============ ========= ====== ===================================== ========================
+
+The GPS codes are those of the GPS L5 interface specification (IS-GPS-705, Neuman-Hofman
+codes); the Galileo codes those of the Galileo OS signal-in-space ICD (secondary codes
+table). Every D secondary code of the supported signals has at most 20 chips, so SEC2_CODE
+has 32 bits and SEC2_LEN 5; the pilot's codes of up to 100 chips stay in the 128-bit
+SEC_CODE. Properties that the design relies on, computed by the model's self-check
+(``codes.sec_code_properties``): the peak aperiodic autocorrelation sidelobe is 2 for NH10,
+NH20 and CS25 and 4 for CS20; the smallest Hamming distance between a code and any of its
+non-zero cyclic shifts is 4 (NH10), 8 (NH20), 12 (CS25) and 8 (CS20), and between a code and
+the complement of any cyclic shift 4, 8, 11 and 8. The pilot's secondary synchronization
+(lock chapter) is therefore unique with SC_ERR at most 1 for NH10, 3 for NH20 and CS20 and 5
+for CS25. The E5a-Q codes are not typed into the model (the model uses a 100-chip memory code
+for them, and doc/known_issues.rst says so).
+
+Secondary phase of D. The pilot's secondary synchronization (lock chapter) gives the D code
+phase: the write-back that resets SEC_IDX to 0 (``sec_reset``) also sets ``SEC2_IDX =
+SEC2_OFS`` and ``SEC2_VALID = 1`` at the same epoch start. SEC2_OFS is the D secondary index
+in the primary period whose pilot secondary index is 0. For GPS L5 and Galileo E5a both
+secondary codes restart at every common period start of the message frame, so SEC2_OFS = 0
+(D index = P index mod SEC2_LEN: the pilot's period of 20 or 100 primary periods is a whole
+number of D periods of 10 or 20); E1-B has no secondary code. A START or handover clears
+SEC2_VALID and SEC2_IDX.
+
+BOC on both. The BOC(1,1) bit of each position, ``h`` of the shared delay line, applies to P
+with BOC_EN and to D with BOC2_EN. Galileo E1 sets both (the E1 OS signal is modelled as
+BOC(1,1), as in the signal generator).
+
+Finger combiner. Each finger takes all four taps from one component: ``FCOMP[f] = 0`` reads
+``r[POS_t][n]``, ``FCOMP[f] = 1`` reads ``r2[POS_t][n]``; the weights and the sum are those of
+section *Finger functions* of the formats chapter. The correlator thesis describes a delay
+line from which each finger selects its replica independently (Eerola, Design and Silicon
+Area Optimization of Time-Domain GNSS Receiver Baseband Architectures, section 4.2.4,
+Table 10, the delay-selection case); the component bit extends the selection to a second
+delay line. In the combiner the bit is the top bit of a 5-bit position ``{FCOMP[f], POS_t}``
+into the 32 position chips of the sample: one more 2-to-1 level in front of each tap's
+16-to-1 select.
+
+Settings per signal (the model's ``codegen.dual_settings``):
+
+============= ============== =============== ====== ==== =========================================
+Signal        P code         D code          BOC    DROT Epoch, symbols
+============= ============== =============== ====== ==== =========================================
+Galileo E1    E1-C, memory,  E1-B, memory,   both   2    4 ms (EPOCH_CHIPS = CODE_LEN = 4092);
+B/C           CS25           no secondary                one 250 sps symbol per epoch
+GPS L5        Q5, LFSR,      I5, LFSR,       none   3    1 ms; 100 sps, one symbol per NH10 period
+              NH20           NH10
+Galileo E5a   E5a-Q, LFSR,   E5a-I, LFSR,    none   3    1 ms; 50 sps, one symbol per CS20 period
+              100-chip       CS20
+GPS L1 C/A    C/A            -               -      -    COMP_MODE = 0
+============= ============== =============== ====== ==== =========================================
+
+DROT is the phase of the D carrier ahead of the P carrier in quarter turns: E1-B enters the
+E1 OS signal with the opposite sign of E1-C (half a turn, DROT = 2); the L5 and E5a pilots
+are in quadrature ahead of the data (``s = d + j p``: the data a quarter turn behind the pilot,
+DROT = 3). The loop engine applies it (loop-engine chapter).
+
+Context cost. Per channel the dynamic context grows by the second-code state: 32 + 2 x 14 +
+2 x 14 + 5 + 1 = 94 bits, held in a ninth state word (``acg_lane_state2_t``, 128 bits, 34
+reserved). The configuration grows by the D code fields: 49 bits in the reserved top of lane
+beat 0 (SEC2_CODE, SEC2_LEN, SEC2_OFS, SEC2_EN, BOC2_EN, CODE2_SRC, COMP_MODE, DROT), FCOMP
+(8 bits) in the reserved top of lane beat 4 and a new configuration word
+(``acg_comp2_cfg_t``: the L1B and L2B fields, 112 bits, MEM_SLOT2 and the loop engine's data
+finger selects). Word layouts are in the register chapter's section *Two-component channels*.
+Inside the generator each of the two context banks grows by the D window (32), the D LFSR
+states and counters (56), SEC2_IDX and SEC2_VALID (6), the D secondary configuration (39)
+and the D pair's prepared terms and INIT feedback bits (as many as the P pair's); each bank
+gets a second memory reader (128-chip FIFO). Shared logic added once per generator: a second
+LFSR multi-step advance and a second channel-start run (the two pairs run in parallel, so the
+start time N is that of the longer pair and unchanged: at most 1,288 cycles for a 10,230-chip
+code), the D positions of C1 (16 L more registered bits) and the component select of C2.
+Estimated from the area table above (main configuration, generic synthesis, not measured):
+about 4,600 cells for the second advance, 1,750 for the second start run, 5,000 for the two
+readers, 3,000 for the bank registers, 3,800 for the D positions and 2,700 for the combiner's
+component selects: about 21,000 cells more than the present 40,409.
+
+Context-load bound. A two-component load carries two more words than today: state word 8
+(``acg_lane_state2_t``) and the bank's configuration word ``acg_comp2_cfg_t``, 14 words in
+all. In the main configuration both words are in a component-2 RAM of the channel unit
+(``acg_ram_1r1w``, 384 x 128: the state word and the two banks' configuration words per
+channel, 49,152 bits) with its own read port, and they reach the lane on a second context
+beat port (``ctx_beat2_i``) in parallel with the ordinary beats: the load time stays 15
+cycles without contention (17 at an epoch start), at most 26 with the other lane's load, and
+the lane's ordinary 12 beats still end in T + 14 after a swap in T (lane chapter), so the
+load stays hidden behind a 16-word slot. In the smallest configuration the state and
+configuration share one RAM and one read port: the two words are read there (state word 8 c
++ 7 and configuration word 7 of the bank, unused today), serially after the ordinary 12, so
+its load takes 2 cycles more (17 without contention); a 16-buffer-word slot lasts 32 lane
+cycles at L = 4, so the load is still hidden. The write-back sends 8 state beats instead of
+7 for a two-component channel.
+
+Memory-code RAM load. With both components from memory (Galileo E1) a lane's active context
+reads two 64-chip words per at most 8 cycles: two lanes 4 words per 8 cycles, with the 16
+acquisition feeders at most 0.75 of the RAM's cycles (0.5 before). A lane reader's request
+waits for at most three other lane readers; its FIFO holds 64 chips of margin, 8 cycles at
+the maximum of 8 chips a cycle, so no reader underflows. At the target sample rate of E1,
+4.092 Msps (2 chips a word), each reader needs one word per 32 cycles.
+
+Assertions to add when built: a finger with FCOMP set only with COMP_MODE = 2; SEC2_IDX below
+SEC2_LEN'; the D window index within 1 .. 24 (as P); both start runs done before
+``nxt_ready_o``. Cover points: cp_dual_sec2_wrap (SEC2_IDX wraps), cp_dual_sec2_align (a
+context loaded with SEC2_VALID newly set), cp_dual_fcomp_mixed (fingers on both components in
+one context), cp_dual_both_memory (both readers active in one slot).

@@ -339,3 +339,63 @@ Clarifications
 * TPL selects the channel unit's template TPL (mod the template count: 4 main, 2 smallest).
 * ``quiesce_i`` is in the core domain; until the power controller's quiesce sequence is built
   ``acg_top`` ties it low.
+
+Two-component handover (specified, not built)
+---------------------------------------------
+
+A confirmed peak of a search for a pilot code, or for a data code, starts a two-component
+channel (code generator chapter, section *Two-component channels*) when the job's handover
+template asks for it: the template's COMP_CFG has COMP_MODE = 2 (register chapter, section
+*Two-component channels*; templates cover the new channel-window offsets). With a template
+of COMP_MODE = 0 the handover is the one of section *Result, handover and record*, unchanged.
+This is specified and not built in ``rtl/jobq``, ``rtl/acq`` or ``rtl/chan``.
+
+Which component was searched. Descriptor CTRL [24] HO_DATA (reserved today, reset 0): 0 the
+job's code is the template's pilot (component P), 1 its data component (D). The two codes of
+one satellite share phase and Doppler, so either search gives the channel's start values
+(HO_SIDX, HO_CP_FRAC, HO_FW, HO_STEP) for both; searching the pilot is usual (no data-bit
+sign changes in the coherent interval), searching the data code is allowed.
+
+Companion code. The template holds what both components of a signal share (LFSR feedback and
+output taps, short cycles, the secondary codes, DROT, FCOMP, the loop selects); what differs
+per satellite is the companion code's identity: the other register-2 INIT of an LFSR pair
+(GPS L5 XB of I5 against Q5, Galileo E5a register 2 of E5a-I against E5a-Q) or the other
+memory slot (Galileo E1-B against E1-C). The acquisition engine gets one register per code
+group for it:
+
+====== ============== ==== =========== ==========================================================
+Offset Name           Type Reset       Fields
+====== ============== ==== =========== ==========================================================
+0x400  ACQ_COMP g     RW   0           at 0x70400 + 4 g, 0 <= g < S: [13:0] COMP_L2_INIT,
+                                       [19:14] COMP_MEM_SLOT: the companion of code group g's
+                                       code (group 0: the descriptor's code)
+====== ============== ==== =========== ==========================================================
+
+The engine copies the peak's group companion into its result (``ho_comp_l2_init``,
+``ho_comp_mem_slot``) as it does ``ho_l2_init`` and ``ho_mem_slot``; the job queue passes them
+with HO_DATA in the handover request. ``acg_ho_req_t`` grows by ``ho_data`` (1 bit),
+``comp_l2_init`` (14) and ``comp_mem_slot`` (6).
+
+Channel initialization with a COMP_MODE = 2 template (the channel chapter's INIT, extended):
+
+* HO_DATA = 0: the pilot's code fields (CODE_SRC, BOC_EN, MEM_SLOT, CODE_LEN, L1_*, L2_*) are
+  the request's, as today; the data component's are the template's, with L2B_INIT =
+  ``comp_l2_init`` and MEM_SLOT2 = ``comp_mem_slot``.
+* HO_DATA = 1: the data component's code fields (CODE2_SRC = ``code_src``, BOC2_EN =
+  ``boc_en``, MEM_SLOT2, L1B_*, L2B_*) are the request's, CODE_LEN the request's; the pilot's
+  are the template's, with L2_INIT = ``comp_l2_init`` and MEM_SLOT = ``comp_mem_slot``.
+* The state starts with SEC_IDX = 0, SEC2_IDX = 0, SEC2_VALID = 0 and INIT_PENDING = 1 (both
+  LFSR pairs fast-forwarded in parallel); the channel synchronizes its pilot's secondary code
+  like a one-component channel (the secondary index of a search is not handed over; see the
+  known issues of the acquisition secondary code).
+
+Budget. INIT writes the configuration word 7 of both banks and the state word 7 beside the
+present 14 and 7 writes; in the main configuration these go to the component-2 RAM on its own
+write port, so INIT stays within 24 cycles and the handover budget of 3,423 cycles (channel
+chapter) and 3,422 + 4 (this chapter) is unchanged; in the smallest configuration the three
+writes share the one RAM, 27 cycles (+3). The channel-start run of the longer pair sets the
+code fast-forward term (1,288 cycles for a 10,230-chip code), as before. Against the target
+of one epoch plus 200 cycles nothing changes.
+
+Cover points to add: cp_handover_dual_pilot, cp_handover_dual_data (a two-component start from
+each kind of search), cp_handover_dual_memory (E1 B/C: both codes from memory slots).

@@ -511,3 +511,97 @@ Readings chosen by the RTL where this chapter leaves a point open (RTL in ``rtl/
 * Modules: the epoch-close message is formed from the write-back register in
   ``acg_lane_ctx`` (not in ``acg_lane_acc``); ``acg_lane_epoch`` is the C0 boundary finder;
   the shared types are in ``acg_pkg``; ``acg_lane_pkg`` keeps the lane's own constants.
+
+Two-component channels (specified, not built)
+---------------------------------------------
+
+This section specifies the lane's part of the two-component channels (pilot and data
+component on one carrier and code clock; code generator chapter, section *Two-component
+channels*). It is not built in ``rtl/lane``; the reference model implements it
+(``acg_model.lane``: ``lane_word2``, ``run_slot2``).
+
+Finger component select. Each finger f has a component bit FCOMP[f] (configuration, lane beat
+4 [96 + f]): 0 correlates it against the pilot's replica, 1 against the data component's.
+The bit and the finger's four taps (position and weight) define the finger's replica
+``R[f][n]``, formed in the code generator's C2 from the position chips of its component. A
+single-component channel (COMP_MODE = 0) ignores FCOMP (the data positions are not formed).
+
+Both replica streams in the wipe-off. C1 of the code generator registers the position chips
+of both components, ``r[k][n]`` and ``r2[k][n]`` (2 x 16 L bits), and C2 gives each finger its
+replica from its component's chips; stage 2 multiplies every sample by each finger's replica
+as today (``u = x * R[f][n]``, widths and the masked sums of stage 3 unchanged). The carrier
+mixing, rounding and accumulation (stages 4 and 5) are per finger and do not depend on the
+component. A finger therefore correlates one component with all the finger-function
+freedom of the formats chapter (prompt, early, late, strobes), and both components share the
+word's carrier phase, as they share the carrier.
+
+Reset finger assignment. When COMP_MODE = 2 is set the fingers should be programmed as below
+(the driver's default two-component configuration and the handover templates of the
+register chapter); FCOMP and the loop engine's data finger selects have these reset values,
+the finger taps keep their reset value 0 (software programs them, as for every channel).
+``d`` is the early-late offset in delay-line positions (spacing ``d 2^-SPACING`` chip):
+
+====== ============================ ======================= ===========================
+Finger Main configuration (8)       Smallest (4)            Taps (position: weight)
+====== ============================ ======================= ===========================
+0      pilot prompt (FSEL_P)        pilot prompt            8: +1
+1      pilot early (FSEL_E)         pilot early             8 - d: +1
+2      pilot late (FSEL_L)          pilot late              8 + d: +1
+3      pilot very early             data prompt (FSEL_D)    8 - 2d: +1 (main), 8: +1
+4      pilot very late              -                       8 + 2d: +1
+5      data prompt (FSEL_D)         -                       8: +1
+6      data early (FSEL_DE)         -                       8 - d: +1
+7      data late (FSEL_DL)          -                       8 + d: +1
+====== ============================ ======================= ===========================
+
+FCOMP reset: 0xE0 in the main configuration (fingers 5 .. 7 on the data component), 0x08 in
+the smallest (finger 3). The data early and late fingers are needed only with DLL_SRC = 1
+(loop-engine chapter); without it fingers 6 and 7 are free for any other function of either
+component. The smallest configuration has no room for them: DLL_SRC = 1 there needs two
+pilot fingers given up, and the channel unit refuses a commit whose data finger selects
+reach past ``num_fingers`` (as for FSEL_P, FSEL_E and FSEL_L).
+
+Timing: 8 samples a cycle, no bubble. The per-word pipeline keeps its stages and its latency
+(7 cycles from entry to accumulation): C0 is shared (one code NCO), C1 forms the D positions
+beside the P positions (the same ``o``, ``h`` and window index ``8 + c[n] + o``, a second
+32-chip window and the D secondary chip per sample: the same logic depth in parallel), and C2
+adds one 2-to-1 select level in front of each tap's 16-to-1 select (about 50 ps against the
+three-level 5-bit adder that sets C2's path). One lane word a cycle (8 samples in the main
+configuration, 4 in the smallest) holds for two-component channels. The swap condition (b),
+the code generator's next context ready, covers both components: the two LFSR start runs
+work in parallel, both memory readers prefill in parallel, so a two-component context is
+ready as early as a one-component context of the slower of its two sources.
+
+Context. The lane's three context registers (next, active, write-back) each grow by the
+94 bits of the second-code state (``acg_lane_state2_t``) and by the configuration bits it
+reads (49 in lane beat 0, 8 in beat 4, 118 of ``acg_comp2_cfg_t``: the L1B and L2B fields
+and MEM_SLOT2); the epoch-close message grows by TAG_SEC2_IDX (5 bits) and TAG_SEC2_VALID
+(1 bit), the D secondary index and its valid flag at the boundary sample, to 772 bits. The
+load takes 14 words; in the main configuration the two new words arrive on the second beat
+port during the ordinary 12 beats (code generator chapter, *Context-load bound*), so the
+sequence of the section *Slot sequence* and the figures of *Clarifications* (beats in
+T + 3 .. T + 14, generator ready in T + 17 after a swap in T) are unchanged; in the smallest
+configuration they follow the 12 beats (T + 15, T + 16; ready in T + 19), hidden within the
+32 lane cycles of a 16-buffer-word slot. The write-back of a two-component slot sends 8
+state beats (index 7 the second-code state word); the channel unit writes index 7 into the
+component-2 RAM (main) or word 8 c + 7 (smallest). At a boundary close the write-back keeps
+the second-code state like the code state (SEC2_IDX after the boundary, SEC2_VALID
+unchanged).
+
+Busy budget. The word count per epoch is that of a single-component channel: both
+components are correlated in the same pass, so the busy figures of section *Throughput and
+busy budget* hold for 64 two-component channels of L5 or E5a at 20.46 Msps and 64 of E1 B/C
+(or L1 C/A) at 4.092 Msps with 1 ms epochs (E1 B/C with EPOCH_CHIPS = 1023 of its 4,092-chip
+code; with 4 ms epochs a quarter of the slot ends). The only added costs are the smallest configuration's two load cycles (hidden) and a
+memory-code load of up to 0.75 of the code RAM's cycles with two E1 channels on both lanes
+(code generator chapter), which a lane reader absorbs in its FIFO. The estimate stays 25.5%
+per lane against the target of at most 50%; like the figures above it is computed, not
+measured, and no two-component test exists yet.
+
+Assertions to add: the second beat port's beats only during a load, index 7 and 15 once
+each; no data position formed with COMP_MODE = 0; 8 write-back beats exactly for a
+two-component slot.
+
+Cover points to add: cp_dual_load_smallest_serial (a two-component load in the smallest
+configuration behind a 16-word slot), cp_dual_back_to_back (a two-component slot followed
+at once by a one-component slot and the reverse).

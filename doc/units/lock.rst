@@ -269,3 +269,102 @@ bit-exact against the model, the latency exact at every response.
 Not built or not checked: the cover point cp_bit_flip_pull_in is left to the top-level
 tracking test (the unit does not see the carrier phase); no synthesis or timing run of the
 unit exists.
+
+Two-component channels (specified, not built)
+---------------------------------------------
+
+This section specifies the lock unit's part of the two-component channels (pilot P and data
+component D; code generator chapter, section *Two-component channels*). It is not built in
+``rtl/lock``; the reference model implements it (``acg_model.lock``: ``LockModel.request``
+with the request's data-component fields, ``make_req`` arguments ``comp2``, ``i_d``,
+``sec2_en``, ``sec2_valid``, ``tag_sec2_idx``, ``tag_cp0``).
+
+Division of work. On a two-component channel every pilot function stays on the pilot's prompt
+(``i_p``, ``q_p`` of the request, finger FSEL_P): the optimistic and pessimistic phase lock,
+C/N0, the false-frequency-lock detector and the secondary-code synchronization (SC_EN, with
+the pilot's SEC_LEN and SEC_CODE), all as in the formats chapter. The CN0 field is the
+pilot's C/N0; with equal power in both components, as in the supported signals, the
+signal's total is 3 dB more. The data component gives the symbols: the symbol extraction of
+the formats chapter (SYM_EN) takes the rotated data prompt ``I_D'`` (loop-engine chapter)
+instead of ``I_P`` and its own alignment below. The energy-search bit synchronization is not
+used (BS_EN acts as 0 on a two-component channel): its symbol boundaries come from the code
+phase, since the data symbols of all supported two-component signals are whole secondary (or
+primary) code periods, and the tracking-loop thesis uses its bit-transition search for GPS
+L1 C/A only, because Galileo E1 OS has pilot and data modes (Leon Huaca, Doppler-effect
+mitigation algorithm for GPS receivers on FPGA, section 3.8).
+
+Request fields added to ``acg_lock_req_t`` (from the epoch-close message and the
+configuration):
+
+============== ====== =====================================================================
+Field          Bits   Meaning
+============== ====== =====================================================================
+comp2          1      COMP_MODE = 2
+i_d            32     ``I_D'``: the data prompt in the pilot's carrier frame (signed)
+sec2_en        1      SEC2_EN of the epoch's configuration
+sec2_valid     1      TAG_SEC2_VALID: the D secondary index is aligned (lane chapter)
+tag_sec2_idx   5      TAG_SEC2_IDX: SEC2_IDX at the boundary sample
+tag_cp0        1      TAG_CP_IDX = 0: the boundary sample starts a primary code period
+============== ====== =====================================================================
+
+The pilot's secondary synchronization gives the data component its code phase: in the epoch
+of SEC_SYNC the write-back resets SEC_IDX and, on a two-component channel, sets SEC2_IDX to
+SEC2_OFS and SEC2_VALID (code generator chapter). The lane applies it at the next epoch
+start, so ``sec2_valid`` is 1 from the first epoch after the synchronization on. From then on
+the data replica carries its secondary code (GPS L5 I5: NH10, Galileo E5a-I: CS20) and the
+data prompt of each epoch is the data symbol times the signal amplitude: the data
+component's secondary code is removed in the correlator.
+
+Data symbols (two-component channel, SYM_EN, not OVERRUN):
+
+::
+
+    aligned = SEC_SYNC and sec2_valid                # SEC_SYNC after this epoch's update
+    if not aligned:
+        SYM_SUM = 0;  SYM_CNT = 0;  D_FULL = 0       # no symbol
+    else:
+        SYM_SUM = SYM_SUM + i_d                      # 37-bit signed, as the formats chapter
+        SYM_CNT = min(SYM_CNT + 1, 63)
+        end = tag_cp0 and (not sec2_en or tag_sec2_idx == 0)
+        if end:
+            if D_FULL:
+                SYM_VALID = 1;  SYM_BIT = (SYM_SUM < 0)
+                SYM_SOFT  = ssat_16(SYM_SUM >>> SYM_SHIFT)
+            SYM_SUM = 0;  SYM_CNT = 0;  D_FULL = 1
+
+In the epoch of the synchronization itself ``sec2_valid`` is still 0, so SEC_SYNC before
+or after that epoch's update gives the same result. A symbol ends at the epoch whose
+boundary sample starts a new data secondary period (TAG_CP_IDX
+0 and TAG_SEC2_IDX 0), or, without a data secondary code (E1-B), a new primary period. The
+first symbol after the alignment is dropped (D_FULL = 0 until the first end), as it may be
+partial. SYM_EPOCHS is not used by a two-component channel; SYM_SHIFT is. The sum holds at
+most 32 epochs of 32-bit values (at most 20 for the supported signals), within the 37 bits of
+SYM_SUM. BIT_SYNC reports ``aligned and D_FULL`` and BIT_POS the epoch's position in the symbol
+(SYM_CNT before this epoch's increment, 0 for the first epoch of a symbol); both are 0 before
+the alignment.
+
+============== ====== ================ ================= ========================================
+Signal         Epoch  Symbol           Epochs a symbol   End of a symbol
+============== ====== ================ ================= ========================================
+GPS L5 I5      1 ms   100 sps          10 (NH10)         TAG_CP_IDX 0 and TAG_SEC2_IDX 0
+Galileo E5a-I  1 ms   50 sps           20 (CS20)         TAG_CP_IDX 0 and TAG_SEC2_IDX 0
+Galileo E1-B   4 ms   250 sps          1 (no secondary)  every epoch (each ends a code period)
+Galileo E1-B   1 ms   250 sps          4                 TAG_CP_IDX 0
+============== ====== ================ ================= ========================================
+
+The pilot's secondary synchronization of the formats chapter needs epochs of one primary
+period (E1-C with 4 ms epochs, L5 Q5 and E5a-Q with 1 ms); software may lengthen the pilot's
+epochs after SEC_SYNC with SEC_EN. SC_ERR must stay below half the codes' smallest distance
+between cyclic shifts (code generator chapter): at most 1 for NH10, 3 for NH20 and CS20, 5
+for CS25. Before the pilot's secondary code is wiped off (SEC_EN = 0) the C/N0 blocks sum
+prompts of both signs and read low, as before bit synchronization on GPS L1 C/A.
+
+State added per channel: D_FULL (1 bit); the data symbol reuses the channel's symbol sum and
+count (a pilot has no symbols of its own), so the 467-bit main word grows to 468 bits.
+Pipeline: the symbol step (c18 .. c20) takes ``i_d`` in place of ``I_P`` and the alignment
+terms of the request; no new cycle, LOCK_LAT stays 96.
+
+Assertions to add: BS_EN never takes a search context on a two-component channel. Cover
+points to add: cp_dsym_first_dropped (the partial first symbol after the alignment),
+cp_dsym_l5, cp_dsym_e5a, cp_dsym_e1 (a symbol of each kind), cp_dsym_neg (a -1 symbol with
+SEC_NEG set at the synchronization).

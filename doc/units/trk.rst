@@ -480,3 +480,159 @@ Readings chosen where this chapter or the formats chapter leaves a choice; the R
   top_trk_l1ca and top_trk_lock in the smallest configuration, all passing with the figures
   of before (TRK_BURST: close to write-back 1,186 main and 225 smallest, acceptance to
   write-back of an idle engine 160 and 159). The other test_top_trk cases were not re-run.
+
+Two-component channels (specified, not built)
+---------------------------------------------
+
+This section specifies the loop engine's part of the two-component channels (a dataless pilot
+P and a data component D on one carrier and code clock; code generator chapter, section
+*Two-component channels*). It is not built in ``rtl/trk``; the reference model implements it
+(``acg_model.trk``: ``pll_4q``, ``costas_or_4q``, ``rotate_data``, ``cross_dot2``, ``dll2``,
+``disc2``, and ``pre_lock`` with its ``disc`` argument). The arithmetic below is exact
+integer arithmetic in the notation of the formats chapter and is part of its definition.
+
+Configuration (loop-engine fields; register chapter, section *Two-component channels*):
+
+============== ====== =====================================================================
+Field          Bits   Meaning
+============== ====== =====================================================================
+PLL_DISC       2      LOOP_CTRL [28:27]: 0 Costas (reset), 1 four-quadrant, 2 automatic
+                      (four-quadrant in an epoch whose configuration has SEC_EN = 1, Costas
+                      otherwise), 3 acts as 0
+FLL_SRC        1      LOOP_CTRL [29]: 0 pilot prompt, 1 non-coherent combination of both
+DLL_SRC        1      LOOP_CTRL [30]: 0 pilot early and late, 1 combination of both
+FSEL_D         3      data prompt finger (reset 5 main, 3 smallest)
+FSEL_DE        3      data early finger (reset 6 main, 0 smallest), read with DLL_SRC = 1
+FSEL_DL        3      data late finger (reset 7 main, 0 smallest), read with DLL_SRC = 1
+DROT           2      D carrier phase ahead of P, quarter turns (lane beat 0)
+============== ====== =====================================================================
+
+FLL_SRC and DLL_SRC act only with COMP_MODE = 2 (a one-component channel uses the pilot
+terms, whatever their value). PLL_DISC acts on every channel: a one-component channel of a
+dataless code may also use the four-quadrant discriminator.
+
+Four-quadrant PLL discriminator. A pilot carries no data, so the carrier loop needs no
+immunity to half-turn rotations, which is what the Costas discriminator is for (Leon Huaca,
+Doppler-effect mitigation algorithm for GPS receivers on FPGA, section 3.4.1: a Costas loop
+is used for a composite signal when the system must be immune to rotations of pi rad; the
+arctangent is the last discriminator of Table 3.1). The four-quadrant arctangent of the
+prompt is the pure PLL discriminator: the same CORDIC as the Costas one, without the fold
+into the right half-plane:
+
+::
+
+    x', y' = norm_24(I_P, Q_P)                            # one shift for both, |I_P| <= 2^31 - 1
+    E_P    = (x' == 0 and y' == 0) ? 0 : phase(x', y')    # -32768 .. 32767, 2^-16 turn
+
+Its output is linear over a whole turn (plus or minus half a turn) against a quarter turn
+for Costas: the pull-in range doubles, and a loop that starts more than a quarter turn off
+turns to the true phase instead of locking half a turn away. Near lock both have the slope
+of one turn per turn, so the loop coefficients (formats chapter, *Loop filters*) do not
+change with the select; ``T(K, e)`` stays exact since ``|E_P| <= 2^15``. The pilot's prompt
+must have its secondary code wiped off for it (SEC_EN = 1 after the secondary
+synchronization, lock chapter): with SEC_EN = 0 the prompt changes sign with every secondary
+chip and only the Costas discriminator can track it. PLL_DISC = 2 makes that switch at the
+commit that sets SEC_EN. The discriminator used is reported in the record (PLL_4Q, formats
+chapter) and E_P keeps its field (16-bit signed, now -32768 .. 32767).
+
+Data prompt and absolute polarity. The data prompt is turned into the pilot's carrier frame
+by DROT quarter turns (exact: the sums are symmetric-saturated, so a negation never
+overflows):
+
+::
+
+    (I_D, Q_D)   = finger sums of FSEL_D
+    (I_D', Q_D') = ( I_D,  Q_D)     DROT = 0
+                   ( Q_D, -I_D)     DROT = 1          # D a quarter turn ahead of P
+                   (-I_D, -Q_D)     DROT = 2          # Galileo E1: E1-B against E1-C
+                   (-Q_D,  I_D)     DROT = 3          # GPS L5, Galileo E5a: D a quarter turn behind
+
+Once the pilot's secondary code is synchronized (SEC_SYNC; a negative polarity adds the half
+turn to the carrier at that epoch's write-back, formats chapter) and tracked with the
+four-quadrant discriminator, the pilot prompt's I is positive and the carrier phase is that
+of the pilot itself, not ambiguous by half a turn. ``I_D'`` then carries the data symbol with
+its transmitted sign: the symbol bit is ``I_D' < 0`` (1 means -1, as chips), with no Costas
+ambiguity and no need for a preamble to resolve it. The lock unit forms the symbols (lock
+chapter); the record carries ``I_D'`` and ``Q_D'``.
+
+Non-coherent FLL combination (FLL_SRC = 1). Both components' cross and dot products over
+the same two epochs, normalized together so that their weights stay in proportion, summed
+before the arctangent. The data pair is always folded (its symbol may change between the
+two epochs); the pilot pair follows FLL_FOLD. A common rotation leaves cross and dot
+unchanged, so the unrotated data sums are used:
+
+::
+
+    a, b, c, d, e, f, g, h = norm_11(I_P[n-1], Q_P[n-1], I_P[n], Q_P[n],
+                                     I_D[n-1], Q_D[n-1], I_D[n], Q_D[n])
+    crossP = a * d - c * b;   dotP = a * c + b * d
+    if FLL_FOLD and dotP < 0:  crossP, dotP = -crossP, -dotP
+    crossD = e * h - g * f;   dotD = e * g + f * h
+    if dotD < 0:               crossD, dotD = -crossD, -dotD
+    cross  = crossP + crossD;  dot = dotP + dotD             # |.| <= 2^22, 23-bit signed
+    dot', cross' = norm_24(dot, cross)
+    E_F    = (dot' == 0 and cross' == 0) ? 0 : phase(dot', cross')
+
+E_F is 0 and the frequency terms are skipped under the same conditions as for the pilot
+(FLL_EN = 0, no valid previous prompt). The loop state keeps the previous data prompt (I_D,
+Q_D) beside the previous pilot prompt, with the same valid flag.
+
+Non-coherent DLL combination (DLL_SRC = 1). The early and late envelopes of both components
+are added before the normalized early-minus-late ratio:
+
+::
+
+    iE, qE, iL, qL, jE, rE, jL, rL = norm_24(I_E, Q_E, I_L, Q_L, I_DE, Q_DE, I_DL, Q_DL)
+    mE = mag(iE, qE) + mag(jE, rE)        # each mag 26-bit (gain K), sum < 2^26
+    mL = mag(iL, qL) + mag(jL, rL)
+    D  = (mE + mL == 0) ? 0 : div(mE - mL, mE + mL)      # Q1.15, divider of the DLL row
+
+The divider row of the formats chapter (NUM_W 27, DEN_W 27, Q_W 17, FRAC 15) holds the sums:
+each magnitude is at most ``K sqrt(2) 2^23`` (about 1.954e7), so ``mE + mL`` is below 7.82e7
+< 2^27 and ``|mE - mL|`` below 3.91e7 < 2^26. D, the code filter and CODE_STEP_next are
+otherwise unchanged.
+
+Pipeline and budget (design figures for the build):
+
+* Configuration fetch: 5 beats for a two-component channel (lane beats 0 and 1, loop beats 0
+  and 1, and ``acg_comp2_cfg_t`` for the data finger selects); acceptance to issue at most 14
+  cycles.
+* CORDIC: six inputs per two-component message (pilot early and late, data early and late,
+  pilot prompt, FLL) at k = 3 .. 8 of its frame; one-component messages keep four. The
+  divider input waits for the last magnitude (k = 24, D at k = 43); the lock request moves to
+  k = 48 (CODE_CORR after the code filter), its response to k = 144, the NCO write-back and
+  the loop state write to k = 151. The pipeline has fixed latency for every message, so
+  issue-to-write-back becomes 151 cycles for all channels (TRK_INFO then reads 151).
+* Record: 9 beats for a two-component message (TYPE 0x08, formats chapter) at k = 151 ..
+  159. The record port takes one beat a cycle, so an issue follows a two-component issue by
+  at least 9 cycles (8 after a one-component issue); every shared resource then stays within
+  its message's frame.
+* Loop state: 321 bits per channel (the previous data prompt, 64 bits, added): main 128 x
+  321 = 41,088 bits, smallest 8 x 321.
+* Lock request: the rotated data prompt ``I_D'`` and the data-component fields (lock
+  chapter).
+
+========================================================= ===========================================
+Quantity                                                  Value
+========================================================= ===========================================
+issue to NCO write-back                                   151 cycles (150 today)
+initiation interval                                       8 cycles, 9 after a two-component issue
+all 128 channels two-component, closing together          9 x 127 + 14 + 151 + 9 = 1,317 cycles from
+                                                          the first close to the last write-back
+                                                          (target at most 1,500)
+the target load (64 L5 or E5a, 64 E1 B/C or L1 C/A)       at most 1,317 cycles, as above
+epoch rate capacity                                       409.2 M / 9 = 45.5 M epochs/s
+========================================================= ===========================================
+
+These figures are computed from the schedule, not measured; no RTL of them exists.
+
+Records per epoch: a two-component channel's record is TYPE 0x08 (9 beats); a one-component
+channel's stays TYPE 0x01 (8 beats). E_P is the discriminator selected for that epoch, E_F
+and D_DLL are the combined values when FLL_SRC or DLL_SRC is set.
+
+Assertions to add: FSEL_D, FSEL_DE and FSEL_DL below ``num_fingers`` for a committed
+two-component configuration; at least 9 cycles after a two-component issue; 9 record beats
+with ``last`` on beat 8 for a two-component message. Cover points to add: cp_pll_4q (an
+epoch with the four-quadrant discriminator and ``|E_P| > 16384``), cp_pll_auto_switch
+(PLL_DISC = 2 changes discriminator at a commit), cp_fll_combined, cp_dll_combined,
+cp_drot[0..3].
