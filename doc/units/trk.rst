@@ -533,7 +533,12 @@ must have its secondary code wiped off for it (SEC_EN = 1 after the secondary
 synchronization, lock chapter): with SEC_EN = 0 the prompt changes sign with every secondary
 chip and only the Costas discriminator can track it. PLL_DISC = 2 makes that switch at the
 commit that sets SEC_EN. The discriminator used is reported in the record (PLL_4Q, formats
-chapter) and E_P keeps its field (16-bit signed, now -32768 .. 32767).
+chapter) and E_P keeps its field (16-bit signed, now -32768 .. 32767). Accuracy, measured by
+the model's self-check (``test_dual_model``, ``test_dual_disc_4q``: 20,000 random prompt
+sums of every magnitude up to 2^31 against numpy's arctan2): at most 3.5 x 2^-16 turn when a
+sum has a magnitude of at least 2^12 (bound 4); for smaller sums the CORDIC's truncation
+dominates (up to 1,798 x 2^-16 turn for a sum of 1), as for the Costas discriminator, which
+is the same angle folded into the right half-plane within the same bound.
 
 Data prompt and absolute polarity. The data prompt is turned into the pilot's carrier frame
 by DROT quarter turns (exact: the sums are symmetric-saturated, so a negation never

@@ -246,3 +246,139 @@ def word(cfg, st, lane_smp, code, num_fingers):
     return WordOut(rep=rep, pos=pos, mask=mask, close=int(close), bpos=m, c=c, state=new,
                    wrap=wrap)
 
+
+
+# ------------------------------------------------------------------------------------------
+# Two-component channels (code generator chapter, section Two-component channels): the data
+# component D beside the pilot P (the CodeCfg fields above). Both share the code NCO,
+# CODE_LEN, EPOCH_CHIPS and SPACING; D has its own primary code (LFSR pair L1B, L2B or
+# memory slot MEM_SLOT2), secondary code (SEC2_CODE, SEC2_LEN, 0 means 32), secondary index
+# SEC2_IDX with its valid flag, and BOC2_EN. FCOMP bit f puts finger f on D.
+# ------------------------------------------------------------------------------------------
+COMP_ONE = 0
+COMP_PD = 2
+SEC2_LEN_MAX = 32
+
+
+@dataclass
+class Code2Cfg:
+    """Data-component fields of a two-component channel's configuration."""
+
+    comp_mode: int = COMP_PD
+    code2_src: int = 0  # 0 dual LFSR (L1B, L2B), 1 memory code
+    mem_slot2: int = 0
+    boc2_en: int = 0
+    sec2_en: int = 0
+    sec2_len: int = 0  # 0 means 32
+    sec2_code: int = 0  # 32 bits, chip k at bit k
+    sec2_ofs: int = 0
+    drot: int = 0  # D carrier ahead of P, quarter turns
+    fcomp: int = 0  # bit f: finger f on D
+    l1b_fb: int = 0
+    l1b_out: int = 0
+    l1b_init: int = 0
+    l1b_short: int = 0
+    l2b_fb: int = 0
+    l2b_out: int = 0
+    l2b_init: int = 0
+    l2b_short: int = 0
+
+    def sec2_length(self):
+        return SEC2_LEN_MAX if self.sec2_len == 0 else self.sec2_len
+
+    def as_code_cfg(self, cfg, sec_active):
+        """The D code as a CodeCfg of the shared code NCO: D's source, LFSR or memory fields,
+        BOC and secondary code (applied only when SEC2_EN and SEC2_VALID: sec_active)."""
+        return replace(cfg, code_src=self.code2_src, mem_slot=self.mem_slot2,
+                       l1_fb=self.l1b_fb, l1_out=self.l1b_out, l1_init=self.l1b_init,
+                       l1_short=self.l1b_short, l2_fb=self.l2b_fb, l2_out=self.l2b_out,
+                       l2_init=self.l2b_init, l2_short=self.l2b_short, boc_en=self.boc2_en,
+                       sec_en=int(bool(self.sec2_en and sec_active)),
+                       sec_len=self.sec2_length(), sec_code=self.sec2_code, fingers=[])
+
+
+@dataclass
+class Code2State:
+    """Data-component fields of the dynamic context (acg_lane_state2_t)."""
+
+    sec2_idx: int = 0
+    sec2_valid: int = 0
+    chip_win2: int = 0
+    lfsr1b: int = 0
+    lfsr2b: int = 0
+    lfsr1b_cnt: int = 0
+    lfsr2b_cnt: int = 0
+
+
+def primary_code2(cfg, c2, mem=None):
+    """D primary code p2[0 .. CODE_LEN - 1] (0 = +1, 1 = -1)."""
+    return primary_code(c2.as_code_cfg(cfg, 0), mem)
+
+
+def code2_context(cfg, c2, cp_idx, code2, lfsr_st=None):
+    """D generator context for prompt chip index cp_idx: chip_win2, lfsr1b, lfsr2b and their
+    counters, defined as code_context() for the D code."""
+    f = code_context(c2.as_code_cfg(cfg, 0), cp_idx, code2, lfsr_st)
+    return dict(chip_win2=f["chip_win"], lfsr1b=f["lfsr1"], lfsr2b=f["lfsr2"],
+                lfsr1b_cnt=f["lfsr1_cnt"], lfsr2b_cnt=f["lfsr2_cnt"])
+
+
+@dataclass
+class WordOut2:
+    rep: np.ndarray  # [F][L] finger values, each finger from its component
+    pos: np.ndarray  # [16][L] P position chips r[k][n]
+    pos2: np.ndarray  # [16][L] D position chips r2[k][n]
+    mask: list
+    close: int
+    bpos: int
+    c: list
+    state: CodeState  # shared code state after the word (SEC_IDX is P's)
+    sec2_idx: int  # SEC2_IDX after the word
+    wrap: int
+
+
+def word2(cfg, c2, st, st2, lane_smp, code, code2, num_fingers):
+    """One lane word of a two-component channel: P positions from cfg and code, D positions
+    from c2 and code2 at the same code NCO phases, fingers combined from their component
+    (FCOMP), the shared code state and SEC2_IDX after the word."""
+    wp = word(cfg, st, lane_smp, code, num_fingers)
+    cfg_d = c2.as_code_cfg(cfg, st2.sec2_valid)
+    wd = word(cfg_d, replace(st, sec_idx=st2.sec2_idx), lane_smp, code2, 0)
+    assert wd.bpos == wp.bpos and wd.close == wp.close and wd.c == wp.c
+    rep = np.zeros((num_fingers, lane_smp), dtype=np.int64)
+    for f in range(num_fingers):
+        pos = wd.pos if (c2.fcomp >> f) & 1 else wp.pos
+        for p_k, w in cfg.finger_taps(f):
+            wv = WEIGHTS.get(w, 0)
+            if wv:
+                rep[f] += wv * (1 - 2 * pos[p_k].astype(np.int64))
+    return WordOut2(rep=rep, pos=wp.pos, pos2=wd.pos, mask=wp.mask, close=wp.close,
+                    bpos=wp.bpos, c=wp.c, state=wp.state, sec2_idx=wd.state.sec_idx,
+                    wrap=wp.wrap)
+
+
+def dual_fingers(num_fingers, d=1):
+    """Reset finger assignment of a two-component channel (lane chapter): (fingers, fcomp,
+    fsel) with fsel = dict(p, e, l, d, de, dl). Main (8 fingers): pilot P, E, L, VE, VL on
+    0 .. 4, data P, E, L on 5 .. 7; smallest (4): pilot P, E, L on 0 .. 2, data P on 3."""
+    if num_fingers >= 8:
+        fingers = [strobe_taps("prompt"), strobe_taps("early", d), strobe_taps("late", d),
+                   strobe_taps("early", 2 * d), strobe_taps("late", 2 * d),
+                   strobe_taps("prompt"), strobe_taps("early", d), strobe_taps("late", d)]
+        return fingers, 0xE0, dict(p=0, e=1, l=2, d=5, de=6, dl=7)
+    fingers = [strobe_taps("prompt"), strobe_taps("early", d), strobe_taps("late", d),
+               strobe_taps("prompt")]
+    return fingers, 0x08, dict(p=0, e=1, l=2, d=3, de=0, dl=0)
+
+
+# Settings per signal (code generator chapter, table "Settings per signal"): BOC of both,
+# DROT, the secondary codes by name (pilot, data) and the epoch length in primary periods.
+DUAL_SETTINGS = {
+    "E1": dict(boc=1, drot=2, sec_p="CS25", sec_d=None, code_len=4092),
+    "L5": dict(boc=0, drot=3, sec_p="NH20", sec_d="NH10", code_len=10230),
+    "E5A": dict(boc=0, drot=3, sec_p="E5AQ", sec_d="CS20", code_len=10230),
+}
+
+
+def dual_settings(signal):
+    return dict(DUAL_SETTINGS[signal])

@@ -183,3 +183,105 @@ def self_check():
     l5 = gps_l5_primary([1] * 13)
     assert len(l5) == L5_LEN
     assert bits_from_hex(*E1C_SEC_HEX).size == 25
+
+
+# ------------------------------------------------------------------------------------------
+# Secondary codes of the two-component channels (code generator chapter, section
+# Two-component channels). Typed in from the interface specifications: NH10 and NH20 in
+# binary (IS-GPS-705), CS20 of E5a-I and CS25 of E1-C in hexadecimal (Galileo OS SIS ICD,
+# secondary codes table; the hexadecimal form is padded with zeros after the last chip). The
+# E5a-Q 100-chip codes are per satellite and are not typed in: sec_code("E5AQ", seed) gives
+# a 100-chip memory code in their place.
+# ------------------------------------------------------------------------------------------
+SEC_CODE_DEFS = {
+    "NH10": ("bin", NH10, 10),
+    "NH20": ("bin", NH20, 20),
+    "CS20": ("hex",) + E5A_I_SEC_HEX,
+    "CS25": ("hex",) + E1C_SEC_HEX,
+}
+
+# Properties of the typed-in codes that the specification states (code generator chapter):
+# peak aperiodic autocorrelation sidelobe, smallest Hamming distance between the code and a
+# non-zero cyclic shift of it, and between the code and the complement of any cyclic shift.
+SEC_CODE_PROPS = {
+    "NH10": dict(psl=2, dmin=4, dneg=4, sc_err_max=1),
+    "NH20": dict(psl=2, dmin=8, dneg=8, sc_err_max=3),
+    "CS20": dict(psl=4, dmin=8, dneg=8, sc_err_max=3),
+    "CS25": dict(psl=2, dmin=12, dneg=11, sc_err_max=5),
+}
+
+
+def sec_code(name, seed=None):
+    """Logic chips (0/1) of a named secondary code; "E5AQ" is a 100-chip memory code from
+    'seed' (the real codes are not typed in)."""
+    if name == "E5AQ":
+        return memory_code(100, 11 if seed is None else seed)
+    kind, text, length = SEC_CODE_DEFS[name]
+    if kind == "bin":
+        bits = bits_from_string(text)
+        assert bits.size == length
+        return bits
+    return bits_from_hex(text, length)
+
+
+def sec_code_word(chips):
+    """Chips to a register word: chip k at bit k (SEC_CODE, SEC2_CODE)."""
+    w = 0
+    for k, c in enumerate(chips):
+        w |= (int(c) & 1) << k
+    return w
+
+
+def aperiodic_psl(chips):
+    """Peak sidelobe of the aperiodic autocorrelation of the levels (+1 for 0, -1 for 1)."""
+    lv = chip_to_level(chips).astype(np.int64)
+    n = lv.size
+    return max(abs(int(np.dot(lv[:n - k], lv[k:]))) for k in range(1, n))
+
+
+def shift_distances(chips):
+    """(dmin, dneg): the smallest Hamming distance between the code and a non-zero cyclic
+    shift of it, and between the code and the complement of any cyclic shift."""
+    b = np.asarray(chips, dtype=np.int8)
+    n = b.size
+    dmin = min(int(np.sum(b != np.roll(b, k))) for k in range(1, n))
+    dneg = min(int(np.sum(b != (1 - np.roll(b, k)))) for k in range(n))
+    return dmin, dneg
+
+
+def sec_code_properties(name):
+    """The specification's properties of a typed-in secondary code, computed: psl, dmin,
+    dneg and the largest SC_ERR for which the synchronization's match is unique (every
+    other shift and every complemented shift lies more than 2 SC_ERR chips away)."""
+    chips = sec_code(name)
+    dmin, dneg = shift_distances(chips)
+    return dict(psl=aperiodic_psl(chips), dmin=dmin, dneg=dneg,
+                sc_err_max=(min(dmin, dneg) - 1) // 2)
+
+
+def sec_self_check():
+    """Slow checks of the secondary codes against their defining properties: lengths, the
+    hexadecimal padding of the ICD's notation, the Neuman-Hofman codes' aperiodic sidelobe of
+    2, the distances that bound SC_ERR, and the tiered periods of the two-component signals
+    (the pilot's secondary period a whole number of data periods)."""
+    for name, props in SEC_CODE_PROPS.items():
+        got = sec_code_properties(name)
+        assert got == props, f"{name}: {got} != {props}"
+    for name in ("CS20", "CS25"):
+        _, text, length = SEC_CODE_DEFS[name]
+        total = 4 * len(text)
+        value = int(text, 16)
+        assert total - length < 4 and value & ((1 << (total - length)) - 1) == 0, \
+            f"{name}: hexadecimal form not zero-padded after chip {length}"
+        assert sec_code(name).size == length
+    # NH10 and NH20: the binary strings of IS-GPS-705 as numbers
+    assert int(NH10, 2) == 0x35 and int(NH20, 2) == 0x04D4E
+    # The data period divides the pilot period: L5 (NH20 over NH10), E5a (100 over CS20);
+    # E1-B has no secondary code (a symbol is a 4 ms primary period, CS25 of E1-C 25 of them).
+    assert 20 % sec_code("NH10").size == 0 and 100 % sec_code("CS20").size == 0
+    assert sec_code("E5AQ").size == 100
+    # chip k at bit k round trip
+    for name in SEC_CODE_DEFS:
+        c = sec_code(name)
+        w = sec_code_word(c)
+        assert [(w >> k) & 1 for k in range(c.size)] == [int(x) for x in c]

@@ -107,13 +107,15 @@ class WordAcc:
     cw: cg.WordOut
 
 
-def lane_word(st, cfg, code, smp_i, smp_q, hw):
+def lane_word(st, cfg, code, smp_i, smp_q, hw, cw=None):
     """One lane word of L samples (component codes smp_i[n], smp_q[n]) applied to the state
     st in place: accumulators, SAT flags, carrier phase and code state. Returns a WordAcc with
-    the intermediate values. hw = dict(lane_smp, num_fingers, smp_bits)."""
+    the intermediate values. hw = dict(lane_smp, num_fingers, smp_bits). cw: the code
+    generator's word when already formed (two-component channels, lane_word2)."""
     L = hw["lane_smp"]
     F = hw["num_fingers"]
-    cw = cg.word(cfg.code, st.code, L, code, F)
+    if cw is None:
+        cw = cg.word(cfg.code, st.code, L, code, F)
     xi = levels(smp_i, hw["smp_bits"])
     xq = levels(smp_q, hw["smp_bits"])
     fw = s32(st.car_fw)
@@ -160,10 +162,11 @@ def context_fields(cfg, st, code, lfsr_st=None):
     st.lfsr1_cnt, st.lfsr2_cnt = f["lfsr1_cnt"], f["lfsr2_cnt"]
 
 
-def run_slot(st0, cfg, code, words, start, chan, hw, lfsr_st=None):
+def run_slot(st0, cfg, code, words, start, chan, hw, lfsr_st=None, word_fn=None):
     """One NORMAL slot: 'words' is the list of buffer words (each a list of 8 (i_code,
     q_code) pairs, or None for an overrun word) from sample 'start'. Returns a SlotResult
-    with the close message (if an epoch closed) and the write-back state."""
+    with the close message (if an epoch closed) and the write-back state. word_fn(st, smp_i,
+    smp_q) replaces lane_word for a two-component slot (run_slot2)."""
     L = hw["lane_smp"]
     st = st0.copy()
     st.init_pending = 0
@@ -180,7 +183,11 @@ def run_slot(st0, cfg, code, words, start, chan, hw, lfsr_st=None):
             break
         for half in range(8 // L):
             smp = wd[half * L:(half + 1) * L]
-            wa = lane_word(st, cfg, code, [s[0] for s in smp], [s[1] for s in smp], hw)
+            si_, sq_ = [s[0] for s in smp], [s[1] for s in smp]
+            if word_fn is None:
+                wa = lane_word(st, cfg, code, si_, sq_, hw)
+            else:
+                wa = word_fn(st, si_, sq_)
             lane_words += 1
             processed += wa.cw.bpos
             if wa.cw.close:
@@ -364,3 +371,118 @@ def compare(exp, got, fields, num_fingers):
         elif int(e) != int(g):
             out.append(f"{name} exp 0x{int(e):x} got 0x{int(g):x}")
     return out
+
+
+# ------------------------------------------------------------------------------------------
+# Two-component channels (lane chapter, section Two-component channels): both replica
+# streams formed per word (codegen.word2), each finger on its component (FCOMP), the second
+# code's state (acg_lane_state2_t) beside the state, TAG_SEC2_IDX and TAG_SEC2_VALID in the
+# epoch-close message, 8 write-back beats.
+# ------------------------------------------------------------------------------------------
+STATE_BEATS_DUAL = 8
+
+
+def lane_word2(st, st2, cfg, c2, code, code2, smp_i, smp_q, hw):
+    """One lane word of a two-component channel: st (LaneState) and st2 (codegen.Code2State)
+    updated in place."""
+    cw = cg.word2(cfg.code, c2, st.code, st2, hw["lane_smp"], code, code2, hw["num_fingers"])
+    wa = lane_word(st, cfg, code, smp_i, smp_q, hw, cw=cw)
+    st2.sec2_idx = cw.sec2_idx
+    return wa
+
+
+def context2_fields(cfg, c2, st, st2, code2, lfsr_st2=None):
+    """Fill the D window and LFSR fields of st2 from the shared CP_IDX."""
+    f = cg.code2_context(cfg.code, c2, st.code.cp_idx, code2, lfsr_st2)
+    for k, v in f.items():
+        setattr(st2, k, v)
+
+
+def run_slot2(st0, st20, cfg, c2, code, code2, words, start, chan, hw):
+    """One NORMAL slot of a two-component channel. Returns (SlotResult, state2 written back);
+    the close message has tag_sec2_idx and tag_sec2_valid besides the fields of run_slot."""
+    st2 = replace(st20)
+
+    def fn(st, si_, sq_):
+        return lane_word2(st, st2, cfg, c2, code, code2, si_, sq_, hw)
+
+    res = run_slot(st0, cfg, code, words, start, chan, hw, word_fn=fn)
+    if res.close_msg is not None:
+        res.close_msg["tag_sec2_idx"] = st2.sec2_idx
+        res.close_msg["tag_sec2_valid"] = st2.sec2_valid
+    wb2 = replace(st2)
+    context2_fields(cfg, c2, res.wb, wb2, code2)
+    return res, wb2
+
+
+def apply_sec_reset2(st2, c2):
+    """The write-back's sec_reset on a two-component channel: SEC2_IDX = SEC2_OFS and
+    SEC2_VALID = 1 at the epoch start (code generator chapter, Secondary phase of D)."""
+    st2.sec2_idx = c2.sec2_ofs
+    st2.sec2_valid = 1
+
+
+# Word layouts of the register chapter, section Two-component channels (least significant
+# field first).
+CFG0_DUAL_LAYOUT = [("sec2_code", 32), ("sec2_len", 5), ("sec2_ofs", 5), ("sec2_en", 1),
+                    ("boc2_en", 1), ("code2_src", 1), ("comp_mode", 2), ("drot", 2),
+                    ("rsvd", 2)]  # lane beat 0 [127:77]
+CFG0_DUAL_LSB = 77
+CFG4_FCOMP_LSB = 96  # lane beat 4 [103:96]
+CFG2_LAYOUT = [("l1b_fb", 14), ("l1b_out", 14), ("l1b_init", 14), ("l1b_short", 14),
+               ("l2b_fb", 14), ("l2b_out", 14), ("l2b_init", 14), ("l2b_short", 14),
+               ("mem_slot2", 6), ("fsel_d", 3), ("fsel_de", 3), ("fsel_dl", 3), ("rsvd", 1)]
+STATE2_LAYOUT = [("chip_win2", 32), ("lfsr1b", 14), ("lfsr2b", 14), ("lfsr1b_cnt", 14),
+                 ("lfsr2b_cnt", 14), ("sec2_idx", 5), ("sec2_valid", 1), ("rsvd", 34)]
+
+
+def pack_cfg_dual(cfg, c2):
+    """acg_lane_cfg_t of a two-component channel: pack_cfg with the D fields in the reserved
+    top of beat 0 and FCOMP in beat 4."""
+    v = pack_cfg(cfg)
+    fields = {k: getattr(c2, k) for k, _ in CFG0_DUAL_LAYOUT if k != "rsvd"}
+    v |= _pack(CFG0_DUAL_LAYOUT, fields) << CFG0_DUAL_LSB
+    v |= (c2.fcomp & 0xFF) << (4 * BEAT_W + CFG4_FCOMP_LSB)
+    return v
+
+
+def pack_comp2_cfg(c2, fsel):
+    """acg_comp2_cfg_t (configuration word 7): the L1B, L2B fields, MEM_SLOT2 and the data
+    finger selects fsel = dict(d, de, dl)."""
+    vals = {k: getattr(c2, k) for k, _ in CFG2_LAYOUT[:9]}
+    vals.update(fsel_d=fsel["d"], fsel_de=fsel["de"], fsel_dl=fsel["dl"])
+    return _pack(CFG2_LAYOUT, vals)
+
+
+def pack_state2(st2):
+    """acg_lane_state2_t (state word 7)."""
+    return _pack(STATE2_LAYOUT, {k: getattr(st2, k) for k, _ in STATE2_LAYOUT if k != "rsvd"})
+
+
+def unpack_state2(v):
+    f = _unpack(STATE2_LAYOUT, v)
+    f.pop("rsvd")
+    return cg.Code2State(**f)
+
+
+# Channel-window registers of the two-component fields (register chapter, section
+# Two-component channels): (field, lsb, width).
+COMP_CFG_REG = [("comp_mode", 0, 2), ("code2_src", 2, 1), ("boc2_en", 3, 1), ("sec2_en", 4, 1),
+                ("sec2_len", 5, 5), ("sec2_ofs", 10, 5), ("drot", 15, 2), ("mem_slot2", 17, 6),
+                ("fcomp", 23, 8)]
+DATA_FSEL_REG = [("d", 0, 3), ("de", 3, 3), ("dl", 6, 3)]
+
+
+def comp_cfg_word(c2):
+    """COMP_CFG (channel window 0x0B0) of a Code2Cfg."""
+    v = 0
+    for name, lsb, w in COMP_CFG_REG:
+        x = getattr(c2, name)
+        assert 0 <= x < (1 << w), f"{name} = {x}"
+        v |= x << lsb
+    return v
+
+
+def data_fsel_word(fsel):
+    """DATA_FSEL (channel window 0x0B8) of fsel = dict(d, de, dl)."""
+    return sum(fsel[k] << lsb for k, lsb, _ in DATA_FSEL_REG)

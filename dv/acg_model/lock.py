@@ -173,6 +173,10 @@ class ChanState:
     sym_sum: int = 0
     sym_cnt: int = 0
     sym_wait: str = None  # "bit" or "sec": waiting for the first symbol boundary
+    # data symbols of a two-component channel (lock chapter, Two-component channels)
+    d_full: int = 0  # a symbol boundary has passed since the alignment
+    d_sync: int = 0  # reported as BIT_SYNC: aligned and d_full
+    d_pos: int = 0  # reported as BIT_POS: the epoch's position in its symbol
 
     def flags(self):
         return (self.opt, self.pess, self.bit_sync, self.bs_fail, self.sec_sync)
@@ -249,9 +253,10 @@ class LockModel:
             self.release(ch, "first")
             self.ch[ch] = st = ChanState()
             self.events.append((ch, "first"))
+        comp2 = int(req.get("comp2", 0))
         if req["overrun"]:
             self.events.append((ch, "overrun_first" if req["first"] else "overrun"))
-            return self._rsp(st, ev, changed=0)
+            return self._dual_rsp(st, self._rsp(st, ev, changed=0), comp2)
         before = st.flags()
         i_p, q_p = sgn(req["i_p"], 32), sgn(req["q_p"], 32)
         li0, lq0 = st.li, st.lq
@@ -265,16 +270,53 @@ class LockModel:
             self._cn0(ch, st, p, i_p, q_p, li0, lq0)
         self._false_lock(ch, st, p, int(req["fl_en"]), sgn(req["code_corr"], 32), ev)
         sym_open = st.sym_wait is None and st.sym_cnt + 1 >= (p["sym_epochs"] or 32)
-        self._bit_sync(ch, st, p, int(req["bs_en"]), i_p, q_p, synced_now)
+        # a two-component channel takes no energy search (BS_EN acts as 0)
+        self._bit_sync(ch, st, p, 0 if comp2 else int(req["bs_en"]), i_p, q_p, synced_now)
         if req["sc_en"]:
             self._sec_sync(ch, st, p, i_p, req, ev, synced_now)
         self._note_open_corners(ch, st, req, synced_now, sym_open)
         if req["sym_en"]:
-            self._symbol(ch, st, p, i_p, int(req["sec_idx"]), ev, synced_now)
+            if comp2:
+                self._data_symbol(ch, st, p, req, ev)
+            else:
+                self._symbol(ch, st, p, i_p, int(req["sec_idx"]), ev, synced_now)
         changed = int(st.flags() != before or ev["false_lock"])
         if changed:
             self.chg_mask |= 1 << ch
-        return self._rsp(st, ev, changed)
+        return self._dual_rsp(st, self._rsp(st, ev, changed), comp2)
+
+    def _dual_rsp(self, st, r, comp2):
+        """A two-component channel reports its data alignment as BIT_SYNC and BIT_POS."""
+        if comp2:
+            r["bit_sync"], r["bit_pos"] = st.d_sync, st.d_pos
+        return r
+
+    def _data_symbol(self, ch, st, p, req, ev):
+        """Data symbols of a two-component channel: the rotated data prompt i_d summed from
+        the alignment (the pilot's SEC_SYNC and the lane's SEC2_VALID) to the end of each data
+        secondary period (TAG_CP_IDX 0 and TAG_SEC2_IDX 0; without a data secondary code each
+        primary period); the first symbol after the alignment is dropped."""
+        aligned = st.sec_sync and int(req.get("sec2_valid", 0))
+        if not aligned:
+            st.sym_sum = st.sym_cnt = st.d_full = st.d_sync = st.d_pos = 0
+            return
+        st.d_pos = st.sym_cnt & 31
+        st.sym_sum += sgn(req["i_d"], 32)
+        st.sym_cnt = min(st.sym_cnt + 1, 63)
+        end = int(req["tag_cp0"]) and (not int(req["sec2_en"])
+                                       or int(req["tag_sec2_idx"]) == 0)
+        if end:
+            if st.d_full:
+                ev["sym_valid"] = 1
+                ev["sym_bit"] = int(st.sym_sum < 0)
+                ev["sym_soft"] = ssat(st.sym_sum >> p["sym_shift"], 16)
+                self.events.append((ch, "dsym_valid"))
+            else:
+                self.events.append((ch, "dsym_first_dropped"))
+            st.sym_sum = 0
+            st.sym_cnt = 0
+            st.d_full = 1
+        st.d_sync = st.d_full
 
     def _note_open_corners(self, ch, st, req, synced_now, sym_open):
         """Cover events of the decision-epoch corners (lock chapter, Details fixed by the
@@ -551,15 +593,21 @@ class LockModel:
 # Helpers for tests and the engine model
 # ------------------------------------------------------------------------------------------
 def make_req(chan, i_p, q_p, prof, gen=0, first=0, overrun=0, bs_en=0, sc_en=0, fl_en=0,
-             cn0_en=0, sym_en=0, code_corr=0, sec_len=0, sec_code=0, sec_idx=0):
+             cn0_en=0, sym_en=0, code_corr=0, sec_len=0, sec_code=0, sec_idx=0, comp2=0,
+             i_d=0, sec2_en=0, sec2_valid=0, tag_sec2_idx=0, tag_cp0=0):
     """An acg_lock_req_t as a dict of unsigned field values; prof: packed acg_prof_lock_t or a
-    dict of its fields."""
+    dict of its fields. With comp2 = 1 the two-component fields are added (lock chapter,
+    Two-component channels); without it the dict is the one-component request."""
     from .trk import pack_fields
     pk = prof if isinstance(prof, int) else pack_fields(PROF_LOCK_LAYOUT, prof)
-    return dict(chan=chan, gen=gen, first=first, overrun=overrun, bs_en=bs_en, sc_en=sc_en,
-                fl_en=fl_en, cn0_en=cn0_en, sym_en=sym_en, i_p=i_p & MASK32, q_p=q_p & MASK32,
-                code_corr=code_corr & MASK32, sec_len=sec_len & 0x7F, sec_code=sec_code & MASK128,
-                sec_idx=sec_idx & 0x7F, prof=pk)
+    req = dict(chan=chan, gen=gen, first=first, overrun=overrun, bs_en=bs_en, sc_en=sc_en,
+               fl_en=fl_en, cn0_en=cn0_en, sym_en=sym_en, i_p=i_p & MASK32, q_p=q_p & MASK32,
+               code_corr=code_corr & MASK32, sec_len=sec_len & 0x7F, sec_code=sec_code & MASK128,
+               sec_idx=sec_idx & 0x7F, prof=pk)
+    if comp2:
+        req.update(comp2=1, i_d=i_d & MASK32, sec2_en=sec2_en, sec2_valid=sec2_valid,
+                   tag_sec2_idx=tag_sec2_idx & 31, tag_cp0=tag_cp0)
+    return req
 
 
 def rsp_only(r):

@@ -323,6 +323,8 @@ class LoopState:
     prev_i: int = 0
     prev_q: int = 0
     prev_valid: int = 0
+    prev_di: int = 0  # previous data prompt of a two-component channel (valid with prev_valid)
+    prev_dq: int = 0
 
     def copy(self):
         return replace(self)
@@ -418,9 +420,11 @@ class Pre:
     detail: dict
 
 
-def pre_lock(msg, c, state, prof, pess_lock, num_fingers):
+def pre_lock(msg, c, state, prof, pess_lock, num_fingers, disc=None):
     """Discriminators, carrier filter to FW_loop, code filter and the expected lock request.
-    msg: epoch-close fields (acc[f] = [I, Q] signed). state: stored loop state."""
+    msg: epoch-close fields (acc[f] = [I, Q] signed). state: stored loop state. disc(st,
+    fll_valid) -> (e_p, (e_f, fll detail), (d, m_e, m_l)) replaces the one-component
+    discriminators (two-component channels: disc2)."""
     acc = msg["acc"]
     i_p, q_p = acc[c.fsel_p]
     i_e, q_e = acc[c.fsel_e]
@@ -433,12 +437,16 @@ def pre_lock(msg, c, state, prof, pess_lock, num_fingers):
     coefs = prof.bank[bank]
     order3 = prof.order3
 
-    e_p = costas(i_p, q_p)
     # RESUME: the previous prompt is from before the idle period and is not used (formats
     # chapter: no valid previous prompt "after an idle period").
     fll_valid = int(bool(c.fll_en and st.prev_valid and not resume and not overrun))
-    e_f, fdet = cross_dot(st.prev_i, st.prev_q, i_p, q_p, c.fll_fold) if fll_valid else (0, {})
-    d, m_e, m_l = dll(i_e, q_e, i_l, q_l)
+    if disc is None:
+        e_p = costas(i_p, q_p)
+        e_f, fdet = (cross_dot(st.prev_i, st.prev_q, i_p, q_p, c.fll_fold) if fll_valid
+                     else (0, {}))
+        d, m_e, m_l = dll(i_e, q_e, i_l, q_l)
+    else:
+        e_p, (e_f, fdet), (d, m_e, m_l) = disc(st, fll_valid)
 
     aid = s32(c.aid_fw) if c.aid_en else 0
     ep = e_p if c.pll_en else 0
@@ -841,3 +849,205 @@ def self_check():
         _, ph = cordic_vec(x, y)
         ref = math.atan2(y, x) / (2 * math.pi) * 65536
         assert abs(((ph - ref + 32768) % 65536) - 32768) < 4, (x, y, ph, ref)
+
+
+# ------------------------------------------------------------------------------------------
+# Two-component channels (loop-engine chapter, section Two-component channels): PLL
+# discriminator select (Costas, four-quadrant, automatic), the data prompt in the pilot's
+# carrier frame (DROT), the non-coherent FLL and DLL combinations, the record TYPE 0x08.
+# ------------------------------------------------------------------------------------------
+PLL_COSTAS = 0
+PLL_4Q = 1
+PLL_AUTO = 2
+REC_TYPE_EPOCH2 = 0x08
+REC_BEATS2 = 9
+ISSUE_TO_WB2 = 151  # the build's figure with two-component channels (not the RTL's today)
+TRK_II2 = 9  # interval after a two-component issue
+
+
+@dataclass
+class Trk2Cfg:
+    """Loop-engine fields of a two-component channel: LOOP_CTRL [30:27], DATA_FSEL, DROT,
+    and the pilot's SEC_EN of lane beat 0 (for PLL_DISC = 2)."""
+
+    pll_disc: int = PLL_COSTAS
+    fll_src: int = 0
+    dll_src: int = 0
+    fsel_d: int = 5
+    fsel_de: int = 6
+    fsel_dl: int = 7
+    drot: int = 0
+    sec_en: int = 0
+    comp2: int = 1  # COMP_MODE = 2; 0: only PLL_DISC acts (one-component channel)
+
+
+def pll_4q(i_p, q_p):
+    """Four-quadrant arctangent of the prompt: -32768 .. 32767, 2^-16 turn."""
+    (xn, yn), _ = norm([i_p, q_p], 24)
+    if xn == 0 and yn == 0:
+        return 0
+    return cordic_vec(xn, yn)[1]
+
+
+def four_quadrant_used(c2):
+    """PLL_DISC 1, or 2 with the pilot's secondary code wiped off (SEC_EN); 3 acts as 0."""
+    return int(c2.pll_disc == PLL_4Q or (c2.pll_disc == PLL_AUTO and c2.sec_en))
+
+
+def costas_or_4q(i_p, q_p, c2):
+    return pll_4q(i_p, q_p) if four_quadrant_used(c2) else costas(i_p, q_p)
+
+
+def rotate_data(i_d, q_d, drot):
+    """The data prompt in the pilot's carrier frame: (I_D + j Q_D) turned back by DROT
+    quarter turns. Exact: the sums are symmetric-saturated, so no negation overflows."""
+    return [(i_d, q_d), (q_d, -i_d), (-i_d, -q_d), (-q_d, i_d)][drot & 3]
+
+
+def cross_dot2(p_prev, p_cur, d_prev, d_cur, fold):
+    """Non-coherent FLL combination: one norm_11 over both components' previous and current
+    prompts, the pilot pair folded with FLL_FOLD, the data pair always, summed before the
+    arctangent."""
+    (a, b, c, d, e, f, g, h), _ = norm(list(p_prev) + list(p_cur) + list(d_prev)
+                                       + list(d_cur), 11)
+    cross_p, dot_p = a * d - c * b, a * c + b * d
+    if fold and dot_p < 0:
+        cross_p, dot_p = -cross_p, -dot_p
+    cross_d, dot_d = e * h - g * f, e * g + f * h
+    if dot_d < 0:
+        cross_d, dot_d = -cross_d, -dot_d
+    cross, dot = cross_p + cross_d, dot_p + dot_d
+    assert abs(cross) <= 1 << 22 and abs(dot) <= 1 << 22
+    (dn, cn), _ = norm([dot, cross], 24)
+    e_f = 0 if (dn == 0 and cn == 0) else cordic_vec(dn, cn)[1]
+    return e_f, dict(cross=cross, dot=dot, cross_p=cross_p, dot_p=dot_p, cross_d=cross_d,
+                     dot_d=dot_d)
+
+
+def dll2(e_p, l_p, e_d, l_d):
+    """Non-coherent DLL combination: one norm_24 over the eight sums, envelopes of both
+    components added, the DLL divider of the formats chapter."""
+    (ie, qe, il, ql, je, re_, jl, rl), _ = norm(list(e_p) + list(l_p) + list(e_d)
+                                                + list(l_d), 24)
+    m_e = cordic_vec(ie, qe)[0] + cordic_vec(je, re_)[0]
+    m_l = cordic_vec(il, ql)[0] + cordic_vec(jl, rl)[0]
+    assert m_e < 1 << 26 and m_l < 1 << 26
+    den = m_e + m_l
+    d = 0 if den == 0 else div(m_e - m_l, den, 27, 27, 17, 15)
+    return d, m_e, m_l
+
+
+def disc2(msg, c, c2):
+    """The disc argument of pre_lock for a two-component channel."""
+    acc = msg["acc"]
+    i_p, q_p = acc[c.fsel_p]
+
+    def fn(st, fll_valid):
+        e_p = costas_or_4q(i_p, q_p, c2)
+        if c2.comp2 and c2.fll_src:
+            fll = (cross_dot2((st.prev_i, st.prev_q), (i_p, q_p), (st.prev_di, st.prev_dq),
+                              acc[c2.fsel_d], c.fll_fold) if fll_valid else (0, {}))
+        else:
+            fll = (cross_dot(st.prev_i, st.prev_q, i_p, q_p, c.fll_fold) if fll_valid
+                   else (0, {}))
+        if c2.comp2 and c2.dll_src:
+            dl = dll2(acc[c.fsel_e], acc[c.fsel_l], acc[c2.fsel_de], acc[c2.fsel_dl])
+        else:
+            dl = dll(*acc[c.fsel_e], *acc[c.fsel_l])
+        return e_p, fll, dl
+
+    return fn
+
+
+def pre_lock2(msg, c, c2, state, prof, pess_lock, num_fingers, sec2_en=0):
+    """pre_lock of a two-component channel: the selected discriminators, the rotated data
+    prompt, and the lock request with the data-component fields (lock chapter)."""
+    pre = pre_lock(msg, c, state, prof, pess_lock, num_fingers, disc=disc2(msg, c, c2))
+    i_d, q_d = msg["acc"][c2.fsel_d]
+    dp_i, dp_q = rotate_data(i_d, q_d, c2.drot)
+    pre.detail.update(dp_i=dp_i, dp_q=dp_q, pll_4q=four_quadrant_used(c2))
+    if c2.comp2:
+        pre.lock_req.update(comp2=1, i_d=dp_i & MASK32, sec2_en=int(sec2_en),
+                            sec2_valid=int(msg.get("tag_sec2_valid", 0)),
+                            tag_sec2_idx=int(msg.get("tag_sec2_idx", 0)) & 31,
+                            tag_cp0=int(msg["tag_cp_idx"] == 0))
+    return pre
+
+
+REC_LAYOUT2_BEAT8 = [("dp_i", 0, 32), ("dp_q", 32, 32), ("tag_sec2_idx", 64, 5),
+                     ("tag_sec2_valid", 69, 1), ("pll_4q", 70, 1), ("fll_src", 71, 1),
+                     ("dll_src", 72, 1), ("drot", 73, 2), ("fsel_d", 75, 3)]
+
+
+def post_lock2(pre, rsp, c2, num_fingers):
+    """post_lock of a two-component channel: the previous data prompt in the new loop state
+    and the 9-beat record of TYPE 0x08."""
+    res = post_lock(pre, rsp, num_fingers)
+    i_d, q_d = pre.msg["acc"][c2.fsel_d]
+    if res.state is not None:
+        res.state.prev_di, res.state.prev_dq = i_d, q_d
+    rec = dict(res.rec, dp_i=pre.detail["dp_i"] & MASK32, dp_q=pre.detail["dp_q"] & MASK32,
+               tag_sec2_idx=int(pre.msg.get("tag_sec2_idx", 0)) & 31,
+               tag_sec2_valid=int(pre.msg.get("tag_sec2_valid", 0)),
+               pll_4q=pre.detail["pll_4q"], fll_src=c2.fll_src, dll_src=c2.dll_src,
+               drot=c2.drot, fsel_d=c2.fsel_d)
+    res.rec = rec
+    res.beats = record_beats2(rec)
+    return res
+
+
+def record_beats2(rec):
+    """TYPE 0x08: beats 0 .. 7 as TYPE 0x01 (TYPE and LEN_M1 changed), beat 8 the data
+    component (formats chapter, Two-component epoch record)."""
+    beats = record_beats(rec)
+    beats[0] = (beats[0] & ~0xFFF) | REC_TYPE_EPOCH2 | (REC_BEATS2 - 1) << 8
+    v = 0
+    for name, off, w in REC_LAYOUT2_BEAT8:
+        x = int(rec[name])
+        assert 0 <= x < (1 << w), f"record field {name} = {x}"
+        v |= x << off
+    return beats + [v]
+
+
+def unpack_record2(beats):
+    out = unpack_record(beats[:8])
+    for name, off, w in REC_LAYOUT2_BEAT8:
+        out[name] = (beats[8] >> off) & ((1 << w) - 1)
+    out["dp_i"], out["dp_q"] = s32(out["dp_i"]), s32(out["dp_q"])
+    return out
+
+
+DISC_4Q_ERR_MAX = 4  # 2^-16 turn, sums of at least 2^12 (the self-check's bound)
+
+
+def disc_4q_self_check(n=20000, seed=21):
+    """Slow check of the four-quadrant discriminator against numpy's arctan2 over random
+    32-bit prompt sums of every magnitude: the largest error, in 2^-16 turn, for sums of at
+    least 2^12 and for all sums; and the Costas discriminator's half-plane fold against it.
+    Returns (max error for |sums| >= 2^12, max error overall)."""
+    rng = np.random.default_rng(seed)
+    lim = (1 << 31) - 1
+    mags = 2.0 ** rng.uniform(0, 31, size=n)
+    ang = rng.uniform(-np.pi, np.pi, size=n)
+    iq = np.stack([np.clip(np.round(mags * np.cos(ang)), -lim, lim),
+                   np.clip(np.round(mags * np.sin(ang)), -lim, lim)], axis=1).astype(np.int64)
+    ref = np.arctan2(iq[:, 1].astype(float), iq[:, 0].astype(float)) / (2 * np.pi) * 65536.0
+    err_big, err_all = 0.0, 0.0
+    for k in range(n):
+        i, q = int(iq[k, 0]), int(iq[k, 1])
+        got = pll_4q(i, q)
+        assert -32768 <= got <= 32767
+        if i == 0 and q == 0:
+            assert got == 0
+            continue
+        e = abs(((got - ref[k] + 32768.0) % 65536.0) - 32768.0)
+        err_all = max(err_all, e)
+        if max(abs(i), abs(q)) >= 1 << 12:
+            err_big = max(err_big, e)
+            # Costas: the same angle folded into the right half-plane (a half turn off for
+            # I < 0), within the CORDIC's error of each
+            cst = costas(i, q)
+            ref_c = ref[k] if i >= 0 else ((ref[k] + 65536.0) % 65536.0) - 32768.0
+            e_c = abs(((cst - ref_c + 32768.0) % 65536.0) - 32768.0)
+            assert e_c <= DISC_4Q_ERR_MAX, (i, q, cst, ref_c)
+    return err_big, err_all
