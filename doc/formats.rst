@@ -819,6 +819,9 @@ and DLL, data symbols) is specified in the sections *Two-component channels* of 
 generator, lane, loop-engine and lock chapters; it belongs to this chapter's definition and
 moves here when it is built.
 
+The layout is checked on the reference model by ``test_dual_engine_defaults`` and
+``test_dual_layouts`` (``dv/tests/test_dual_model.py``); no RTL writes the record.
+
 Software. The register header and the driver (``sw/``) are to carry, when the feature is
 built: the record TYPE 0x08 with its beat-8 field macros and a decoder of DP_I, DP_Q and
 the flags; the channel configuration's new words (register chapter, section

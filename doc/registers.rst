@@ -552,5 +552,8 @@ Acquisition engine and job queue: the descriptor flag HO_DATA (CTRL [24]) and th
 per-group companion codes ACQ_COMP g are specified in the job queue chapter, section
 *Two-component handover*.
 
+``test_dual_layouts`` (``dv/tests/test_dual_model.py``, both configurations) checks the
+model's packers against the bit positions and the reset values above.
+
 The software header (``sw/acg_regs.h``) does not list these registers yet
 (doc/known_issues.rst).

@@ -637,6 +637,13 @@ waits for at most three other lane readers; its FIFO holds 64 chips of margin, 8
 the maximum of 8 chips a cycle, so no reader underflows. At the target sample rate of E1,
 4.092 Msps (2 chips a word), each reader needs one word per 32 cycles.
 
+Checked on the reference model (``dv/tests/test_dual_model.py``, one run, all passing):
+``test_dual_sec_codes`` (the properties above, from the typed-in codes), ``test_dual_second_code``
+(the D LFSR pair programmed with the GPS L5 XA and XB registers and with the Galileo E5a
+registers gives the codes of the independent generator of ``acg_model.codes``; the second
+memory slot; the D window of the context) and the correlation checks of the lane chapter's
+section *Two-component channels*.
+
 Assertions to add when built: a finger with FCOMP set only with COMP_MODE = 2; SEC2_IDX below
 SEC2_LEN'; the D window index within 1 .. 24 (as P); both start runs done before
 ``nxt_ready_o``. Cover points: cp_dual_sec2_wrap (SEC2_IDX wraps), cp_dual_sec2_align (a

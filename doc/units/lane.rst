@@ -588,15 +588,27 @@ component-2 RAM (main) or word 8 c + 7 (smallest). At a boundary close the write
 the second-code state like the code state (SEC2_IDX after the boundary, SEC2_VALID
 unchanged).
 
-Busy budget. The word count per epoch is that of a single-component channel: both
-components are correlated in the same pass, so the busy figures of section *Throughput and
-busy budget* hold for 64 two-component channels of L5 or E5a at 20.46 Msps and 64 of E1 B/C
-(or L1 C/A) at 4.092 Msps with 1 ms epochs (E1 B/C with EPOCH_CHIPS = 1023 of its 4,092-chip
-code; with 4 ms epochs a quarter of the slot ends). The only added costs are the smallest configuration's two load cycles (hidden) and a
-memory-code load of up to 0.75 of the code RAM's cycles with two E1 channels on both lanes
-(code generator chapter), which a lane reader absorbs in its FIFO. The estimate stays 25.5%
-per lane against the target of at most 50%; like the figures above it is computed, not
-measured, and no two-component test exists yet.
+Busy budget. The word count per epoch is that of a single-component channel: both components
+are correlated in the same pass, so the busy figures of section *Throughput and busy budget*
+hold for 64 two-component channels of L5 or E5a at 20.46 Msps and 64 of E1 B/C (or L1 C/A) at
+4.092 Msps with 1 ms epochs (E1 B/C with EPOCH_CHIPS = 1023 of its 4,092-chip code; with 4 ms
+epochs a quarter of the slot ends). The only added costs are the smallest configuration's two
+load cycles (hidden) and a memory-code load of up to 0.75 of the code RAM's cycles with two E1
+channels on both lanes (code generator chapter), which a lane reader absorbs in its FIFO. The
+estimate stays 25.5% per lane against the target of at most 50%; like the figures above it is
+computed, not measured: no RTL of it exists, and the model checks below do not measure
+busy cycles.
+
+Checked on the reference model (no RTL exists; ``dv/tests/test_dual_model.py``, one run,
+all passing): ``test_dual_correlation_e1`` (main and smallest lane shapes: a Galileo E1 B/C
+signal of the signal generator, memory codes, BOC(1,1) on both components, the reset finger
+assignment, six 4 ms epochs: after one four-quadrant correction the pilot prompt is positive
+and the data prompt in the pilot's frame has each transmitted symbol's sign, the four
+symbols after the first also through the lock model; the Costas correction of the same
+start leaves them inverted) and ``test_dual_correlation_l5_main`` (GPS L5, two LFSR pairs,
+NH20 and NH10 wiped off, DROT = 3, four 1 ms epochs across a symbol boundary and an NH10 sign
+change). Each was also run once with a fault put into the model or the test's channel (DROT 0,
+FCOMP 0, no BOC, no NH10 wipe-off) and failed, as it should.
 
 Assertions to add: the second beat port's beats only during a load, index 7 and 15 once
 each; no data position formed with COMP_MODE = 0; 8 write-back beats exactly for a

@@ -364,6 +364,13 @@ count (a pilot has no symbols of its own), so the 467-bit main word grows to 468
 Pipeline: the symbol step (c18 .. c20) takes ``i_d`` in place of ``I_P`` and the alignment
 terms of the request; no new cycle, LOCK_LAT stays 96.
 
+Checked on the reference model (``dv/tests/test_dual_model.py``, one run, all passing):
+``test_dual_sec_sync_data_symbols`` (GPS L5, Galileo E5a, Galileo E1 at epoch level, four
+start phases and both carrier polarities each: the pilot's synchronization falls on the
+last chip of its secondary code with the right polarity, SEC2_OFS = 0 is the data code's
+index of the next epoch, and every data symbol after the dropped first one has its
+transmitted sign) and the lock-model part of ``test_dual_correlation_e1`` (lane chapter).
+
 Assertions to add: BS_EN never takes a search context on a two-component channel. Cover
 points to add: cp_dsym_first_dropped (the partial first symbol after the alignment),
 cp_dsym_l5, cp_dsym_e5a, cp_dsym_e1 (a symbol of each kind), cp_dsym_neg (a -1 symbol with

@@ -635,6 +635,16 @@ Records per epoch: a two-component channel's record is TYPE 0x08 (9 beats); a on
 channel's stays TYPE 0x01 (8 beats). E_P is the discriminator selected for that epoch, E_F
 and D_DLL are the combined values when FLL_SRC or DLL_SRC is set.
 
+Checked on the reference model (``dv/tests/test_dual_model.py``, one run, all passing):
+``test_dual_disc_4q`` (above), ``test_dual_fll_dll_combined`` (the combined E_F within 40 x
+2^-16 turn of the phase change for random prompts with a data-symbol change between the
+epochs, largest error 32 against 29 for the one-component FLL on the same inputs; the
+combined D equal to the one-component D when both components have the same envelopes, 0 for
+a centred correlation) and ``test_dual_engine_defaults`` (50 random messages: with the
+default selects the two-component engine model gives the one-component engine model's
+discriminators, filter states, write-back and record beats 1 .. 7 bit for bit; the combined
+selects route the combined values; the record is TYPE 0x08 of 9 beats).
+
 Assertions to add: FSEL_D, FSEL_DE and FSEL_DL below ``num_fingers`` for a committed
 two-component configuration; at least 9 cycles after a two-component issue; 9 record beats
 with ``last`` on beat 8 for a two-component message. Cover points to add: cp_pll_4q (an
