@@ -663,6 +663,18 @@ class TrkModel:
             self.state[pre.msg["chan"]] = res.state
         return res
 
+    def pre2(self, msg, c, c2, pess_lock, prof=None, sec2_en=0):
+        """pre() of a two-component channel (Trk2Cfg c2; sec2_en: SEC2_EN of the epoch)."""
+        p = prof if prof is not None else self.prof[self.prof_index(c)]
+        return pre_lock2(msg, c, c2, self.state[msg["chan"]], p, pess_lock, self.num_fingers,
+                         sec2_en=sec2_en)
+
+    def post2(self, pre, rsp, c2):
+        res = post_lock2(pre, rsp, c2, self.num_fingers)
+        if res.state is not None:
+            self.state[pre.msg["chan"]] = res.state
+        return res
+
 
 def quiet_rsp():
     """A lock response with nothing to report."""

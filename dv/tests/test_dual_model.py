@@ -155,6 +155,11 @@ def test_dual_engine_defaults():
         assert p3.e_f == trk.cross_dot2((st.prev_i, st.prev_q), acc[0],
                                         (st.prev_di, st.prev_dq), acc[5], 0)[0]
         assert p3.d == trk.dll2(acc[1], acc[2], acc[6], acc[7])[0]
+        # the transaction-level engine model keeps the data prompt in its loop state
+        tm = trk.TrkModel(8, 8)
+        tm.state[2] = st.copy()
+        r4 = tm.post2(tm.pre2(msg, c, c2, 0, prof=prof, sec2_en=1), rsp, c2)
+        assert r4.beats == r2.beats and tm.state[2] == r2.state
         st = r2.state
 
 
