@@ -511,8 +511,9 @@ Reset values: COMP_CFG 0x7000_0000 in the main configuration (FCOMP = 0xE0, COMP
 = 0x7000_0000; (0x08 << 23) = 0x0400_0000; 5 + (6 << 3) + (7 << 6) = 501 = 0x1F5. The commit
 check adds: COMP_MODE 1 or 3; with COMP_MODE = 2, FSEL_D (and with DLL_SRC = 1 FSEL_DE,
 FSEL_DL) at or above ``num_fingers``; SEC2_EN with SEC2_OFS at or above SEC2_LEN (0 read as
-32); MEM_SLOT2 at or above ``code_slots`` with CODE2_SRC = 1. Each refuses the commit like
-the channel chapter's other configuration errors. 0x0BC answers err = 1. Templates (global
+32); MEM_SLOT2 at or above ``code_slots`` with CODE2_SRC = 1. Each makes the configuration
+invalid for the channel chapter's check at START and at a commit (refused START, or a commit
+not applied, with STATUS.CFG_ERR). 0x0BC answers err = 1. Templates (global
 block, TEMPLATE t at 0x48100 + 0x100 t) cover the same new offsets (0x0B0 .. 0x0B8 and
 0x0E0 .. 0x0EC of the template's window), so a handover can start a two-component channel
 (job queue chapter).

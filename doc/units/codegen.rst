@@ -472,8 +472,9 @@ correlates both in the same lane pass:
   SPACING and so the delay-line offsets ``o`` and half-chip bits ``h`` of every position.
 
 COMP_MODE (2 bits): 0 one component (the behaviour of the sections above, unchanged);
-2 pilot and data; 1 and 3 reserved (the channel unit refuses the commit with SHADOW_ERR, as
-for its other configuration checks). GPS L1 C/A channels keep COMP_MODE = 0.
+2 pilot and data; 1 and 3 reserved: an invalid configuration for the channel unit's check at
+START and at a commit (STATUS.CFG_ERR, channel chapter; the register chapter's section
+*Two-component channels* lists the added checks). GPS L1 C/A channels keep COMP_MODE = 0.
 
 Second-code fields (configuration, active and shadow bank):
 

@@ -391,8 +391,8 @@ Channel initialization with a COMP_MODE = 2 template (the channel chapter's INIT
 
 Budget. INIT writes the configuration word 7 of both banks and the state word 7 beside the
 present 14 and 7 writes; in the main configuration these go to the component-2 RAM on its own
-write port, so INIT stays within 24 cycles and the handover budget of 3,423 cycles (channel
-chapter) and 3,422 + 4 (this chapter) is unchanged; in the smallest configuration the three
+write port, so INIT stays within 24 cycles and the handover budget (the channel chapter's
+3,423 cycles, this chapter's total of 3,422) is unchanged; in the smallest configuration the three
 writes share the one RAM, 27 cycles (+3). The channel-start run of the longer pair sets the
 code fast-forward term (1,288 cycles for a 10,230-chip code), as before. Against the target
 of one epoch plus 200 cycles nothing changes.
