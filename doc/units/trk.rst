@@ -643,7 +643,11 @@ combined D equal to the one-component D when both components have the same envel
 a centred correlation) and ``test_dual_engine_defaults`` (50 random messages: with the
 default selects the two-component engine model gives the one-component engine model's
 discriminators, filter states, write-back and record beats 1 .. 7 bit for bit; the combined
-selects route the combined values; the record is TYPE 0x08 of 9 beats).
+selects route the combined values; the record is TYPE 0x08 of 9 beats) and
+``test_dual_pll_pullin`` (the engine model's closed carrier loop on a dataless pilot,
+``ChannelSim`` at GPS L5 rates, 45 dB-Hz, second-order PLL of 15 Hz without FLL, started 0.3,
+0.4 and -0.35 turn off: with PLL_DISC = 1 the last 50 of 300 epochs sit within 0.007 turn of
+the true phase, with Costas within 0.004 turn of half a turn away).
 
 Assertions to add: FSEL_D, FSEL_DE and FSEL_DL below ``num_fingers`` for a committed
 two-component configuration; at least 9 cycles after a two-component issue; 9 record beats

@@ -458,3 +458,44 @@ def test_dual_correlation_l5_main():
     assert all(a == b for a, b in signs), signs
     assert len({b for _, b in signs}) == 2, "the epochs span two different symbols"
     print(f"DUAL_L5 main: {len(signs)} epochs, data prompt sign = transmitted symbol")
+
+
+def _wrap(x):
+    return (x + 0.5) % 1.0 - 0.5
+
+
+@pytest.mark.parametrize("phase0", [0.3, 0.4, -0.35])
+def test_dual_pll_pullin(phase0):
+    """Closed carrier loop of the engine model on a dataless pilot (ChannelSim, GPS L5 rates,
+    45 dB-Hz, second-order PLL of 15 Hz, FLL off), started more than a quarter turn off:
+    with the four-quadrant discriminator (PLL_DISC = 1) the loop turns to the true phase;
+    with Costas (PLL_DISC = 0) it locks half a turn away, the ambiguity that the pilot's
+    four-quadrant tracking removes."""
+    fs, t_ep = 20.46e6, 1e-3
+    ends = {}
+    for mode in (trk.PLL_4Q, trk.PLL_COSTAS):
+        prof = trk.Profile()
+        prof.bank = [trk.design_bank(15.0, 0.0, 1.0, t_ep, fs, 0)] * 2
+        prof.order3 = 0
+        c = trk.TrkCfg(fsel_p=0, fsel_e=1, fsel_l=2, fll_en=0, bank_mode=2,
+                       code_step_nom=0x8000_0000, car_aid=2334221)
+        c2 = trk.Trk2Cfg(pll_disc=mode, comp2=0, fsel_d=0)
+        sig = trk.SimSignal(fs=fs, f_carrier=sg.F_L5, chip_rate=10.23e6, epoch_chips=10230,
+                            phase0=phase0, cn0_dbhz=45.0)
+        sim = trk.ChannelSim(sig, chan=1, gen=1, car_fw=0, code_step=0x8000_0000,
+                             rng=np.random.default_rng(61), num_fingers=8)
+        tm = trk.TrkModel(8, 8)
+        tm.prof[0] = prof
+        for _ in range(300):
+            msg = sim.next_close()
+            res = tm.post2(tm.pre2(msg, c, c2, 0), trk.quiet_rsp(), c2)
+            sim.apply_wb(res.wb, c)
+        errs = [h["phase_err"] for h in sim.hist[-50:]]
+        # circular mean of the last 50 epochs' phase errors, and their spread around it
+        end = float(np.angle(np.mean(np.exp(2j * np.pi * np.array(errs)))) / (2 * np.pi))
+        ends[mode] = end
+        assert max(abs(_wrap(e - end)) for e in errs) < 0.05, (mode, errs[-5:])
+    print(f"DUAL_PLL_PULLIN start {phase0:+.2f} turn: four-quadrant ends at "
+          f"{ends[trk.PLL_4Q]:+.3f}, Costas at {ends[trk.PLL_COSTAS]:+.3f} turn")
+    assert abs(ends[trk.PLL_4Q]) < 0.03
+    assert abs(_wrap(ends[trk.PLL_COSTAS] - 0.5)) < 0.03
