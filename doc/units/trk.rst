@@ -536,9 +536,10 @@ commit that sets SEC_EN. The discriminator used is reported in the record (PLL_4
 chapter) and E_P keeps its field (16-bit signed, now -32768 .. 32767). Accuracy, measured by
 the model's self-check (``test_dual_model``, ``test_dual_disc_4q``: 20,000 random prompt
 sums of every magnitude up to 2^31 against numpy's arctan2): at most 3.5 x 2^-16 turn when a
-sum has a magnitude of at least 2^12 (bound 4); for smaller sums the CORDIC's truncation
-dominates (up to 1,798 x 2^-16 turn for a sum of 1), as for the Costas discriminator, which
-is the same angle folded into the right half-plane within the same bound.
+sum has a magnitude of at least 2^12 (bound 4), where the Costas discriminator also stays
+within 4 x 2^-16 turn of the same angle folded into the right half-plane; for smaller sums the
+CORDIC's truncation dominates (up to 1,798 x 2^-16 turn for the prompt (-1, 0)), for both
+discriminators alike.
 
 Data prompt and absolute polarity. The data prompt is turned into the pilot's carrier frame
 by DROT quarter turns (exact: the sums are symmetric-saturated, so a negation never
