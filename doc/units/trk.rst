@@ -538,8 +538,8 @@ the model's self-check (``test_dual_model``, ``test_dual_disc_4q``: 20,000 rando
 sums of every magnitude up to 2^31 against numpy's arctan2): at most 3.5 x 2^-16 turn when a
 sum has a magnitude of at least 2^12 (bound 4), where the Costas discriminator also stays
 within 4 x 2^-16 turn of the same angle folded into the right half-plane; for smaller sums the
-CORDIC's truncation dominates (up to 1,798 x 2^-16 turn for the prompt (-1, 0)), for both
-discriminators alike.
+CORDIC's truncation dominates (up to 1,798 x 2^-16 turn for the prompt (-1, 0); the Costas
+discriminator's error there was not measured, it uses the same CORDIC).
 
 Data prompt and absolute polarity. The data prompt is turned into the pilot's carrier frame
 by DROT quarter turns (exact: the sums are symmetric-saturated, so a negation never
