@@ -68,8 +68,9 @@ if {$design eq "acg_top"} {
   acg_in $unit_clk [all_inputs -no_clocks]
   acg_out $unit_clk [all_outputs]
   if {$design eq "acg_fe"} {
-    acg_in clk_core {core_rst_ni word_ready_i}
-    acg_out clk_core {word_valid_o word_o*}
+    # Core side: the sample-buffer word port and the spectrum-dump beat port
+    acg_in clk_core {core_rst_ni word_ready_i spec_ready_i}
+    acg_out clk_core {word_valid_o word_o* spec_valid_o spec_o*}
   } elseif {$design in {acg_dma acg_syn_dma}} {
     acg_in clk_core {rst_core_ni rec_i* cg_core_en_i}
     acg_out clk_core {rec_drop_evt_o stage_drop_o*}

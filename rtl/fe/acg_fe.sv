@@ -6,11 +6,12 @@
 //   with time tag (acg_fe_pack) and the sample-to-core asynchronous FIFO; registers in
 //   acg_fe_regs and acg_fe_iregs.
 // Latency: from the edge that accepts the sample completing a word to the FIFO write edge,
-//   10 sample cycles (the notch cascade shares the MIX cycle); then 2 to 3 core cycles to
-//   word_valid_o.
+//   10 sample cycles (the notch cascade shares the MIX cycle); then 3 to 4 core cycles to
+//   word_valid_o (the core-side outputs are registered).
 // Handshakes: the RF port has valid only (never back-pressured). The core side is
 //   valid/ready, and the sample buffer keeps word_ready_i high (asserted); a word that finds
-//   the FIFO full is dropped, counted and signalled on drop_evt_o (one sample cycle).
+//   the FIFO full is dropped, counted and signalled on drop_evt_o (one sample
+//   cycle, registered: the cycle after the drop).
 // Reset: rst_ni (sample) and core_rst_ni (core) must overlap (the FIFO is reset from both).
 module acg_fe #(
     parameter acg_pkg::acg_cfg_t                           CFG   = acg_pkg::ACG_CFG_MAIN,
@@ -191,6 +192,19 @@ module acg_fe #(
   logic                                                          wr_ready;
   acg_pkg::acg_sword_t                                           wr_data;
   logic                                                          word_evt;
+  logic                                                          drop_evt;
+  logic                                                          drop_evt_q;
+  // FIFO read sides and the core-side output registers
+  logic                                                          word_fifo_valid;
+  logic                                                          word_fifo_ready;
+  acg_pkg::acg_sword_t                                           word_fifo_data;
+  logic                                                          word_out_valid_q;
+  acg_pkg::acg_sword_t                                           word_out_q;
+  logic                                                          spec_fifo_valid;
+  logic                                                          spec_fifo_ready;
+  acg_pkg::acg_rec_beat_t                                        spec_fifo_beat;
+  logic                                                          spec_out_valid_q;
+  acg_pkg::acg_rec_beat_t                                        spec_out_q;
 
   // ------------------------------------------------------------------------------------------
   // Registers
@@ -215,7 +229,7 @@ module acg_fe #(
       .blank_evt_i  (blank_evt),
       .sat_i_evt_i  (sat_i_evt),
       .sat_q_evt_i  (sat_q_evt),
-      .drop_evt_i   (drop_evt_o),
+      .drop_evt_i   (drop_evt),
       .word_evt_i   (word_evt),
       .fifo_full_i  (~wr_ready),
       .hist_in_i    (hist_in),
@@ -531,7 +545,7 @@ module acg_fe #(
       .wr_valid_o (wr_valid),
       .wr_ready_i (wr_ready),
       .wr_data_o  (wr_data),
-      .drop_evt_o (drop_evt_o),
+      .drop_evt_o (drop_evt),
       .word_evt_o (word_evt)
   );
 
@@ -691,9 +705,9 @@ module acg_fe #(
       .wr_data_i (dwr_beat),
       .rd_clk_i  (core_clk_i),
       .rd_rst_ni (core_rst_ni),
-      .rd_valid_o(spec_valid_o),
-      .rd_ready_i(spec_ready_i),
-      .rd_data_o (spec_o)
+      .rd_valid_o(spec_fifo_valid),
+      .rd_ready_i(spec_fifo_ready),
+      .rd_data_o (spec_fifo_beat)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -710,10 +724,53 @@ module acg_fe #(
       .wr_data_i (wr_data),
       .rd_clk_i  (core_clk_i),
       .rd_rst_ni (core_rst_ni),
-      .rd_valid_o(word_valid_o),
-      .rd_ready_i(word_ready_i),
-      .rd_data_o (word_o)
+      .rd_valid_o(word_fifo_valid),
+      .rd_ready_i(word_fifo_ready),
+      .rd_data_o (word_fifo_data)
   );
+
+  // ------------------------------------------------------------------------------------------
+  // Core-side output registers: word_o, spec_o and their valids come from flops, not from the
+  // FIFOs' read multiplexers (whose select is the read pointer), so that the consumer's logic
+  // starts a new core cycle. Each register takes the FIFO's oldest entry when it is empty or
+  // its entry is taken in this cycle (one entry a cycle, no bubble); ready passes through to
+  // the FIFO's read side. A word or beat reaches the output one core cycle after the FIFO
+  // presents it.
+  // ------------------------------------------------------------------------------------------
+  assign word_fifo_ready = ~word_out_valid_q | word_ready_i;
+  assign spec_fifo_ready = ~spec_out_valid_q | spec_ready_i;
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      word_out_valid_q <= 1'b0;
+      spec_out_valid_q <= 1'b0;
+    end else begin
+      if (word_fifo_ready) word_out_valid_q <= word_fifo_valid;
+      if (spec_fifo_ready) spec_out_valid_q <= spec_fifo_valid;
+    end
+  end
+
+  always_ff @(posedge core_clk_i) begin
+    if (word_fifo_ready && word_fifo_valid) word_out_q <= word_fifo_data;
+    if (spec_fifo_ready && spec_fifo_valid) spec_out_q <= spec_fifo_beat;
+  end
+
+  assign word_valid_o = word_out_valid_q;
+  assign word_o       = word_out_q;
+  assign spec_valid_o = spec_out_valid_q;
+  assign spec_o       = spec_out_q;
+
+  // The drop event leaves from a flop one sample cycle after the drop (CNT_DROP counts the
+  // unregistered event in the cycle of the drop).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_evt_q <= 1'b0;
+    end else begin
+      drop_evt_q <= drop_evt;
+    end
+  end
+
+  assign drop_evt_o = drop_evt_q;
 
   // The time tag capture and use flags serve the assertions only.
   logic unused_ttag_flags;
@@ -725,6 +782,21 @@ module acg_fe #(
   a_word_ready :
   assert property (@(posedge core_clk_i) disable iff (!core_rst_ni) word_valid_o |-> word_ready_i)
   else $error("acg_fe: word_ready_i low while a word is presented");
+
+  // An output register holds its entry until it is taken.
+  a_spec_out_held :
+  assert property (@(posedge core_clk_i) disable iff (!core_rst_ni)
+      (spec_valid_o && !spec_ready_i) |=> (spec_valid_o && $stable(
+      spec_o
+  )))
+  else $error("acg_fe: spectrum beat changed before the merger took it");
+
+  a_word_out_held :
+  assert property (@(posedge core_clk_i) disable iff (!core_rst_ni)
+      (word_valid_o && !word_ready_i) |=> (word_valid_o && $stable(
+      word_o
+  )))
+  else $error("acg_fe: word changed before the sample buffer took it");
 
   // The time tag register holds one word's tag from its capture at IN until pack takes it.
   logic ttag_pend_q;
