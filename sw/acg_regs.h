@@ -365,6 +365,8 @@
 #define ACG_FE_CMD_APPLY_MASK    0x00000001u
 #define ACG_FE_CMD_CLR_CNT_SHIFT 1u
 #define ACG_FE_CMD_CLR_CNT_MASK  0x00000002u
+#define ACG_FE_CMD_DUMP_SHIFT    2u
+#define ACG_FE_CMD_DUMP_MASK     0x00000004u
 
 #define ACG_FE_STATUS                  0x008u /* RO */
 #define ACG_FE_STATUS_RESET_MAIN       0x00201008u
@@ -443,6 +445,196 @@
 #define ACG_FE_CNT_DROP_RESET    0x00000000u
 #define ACG_FE_CNT_WORD          0x050u /* RO */
 #define ACG_FE_CNT_WORD_RESET    0x00000000u
+
+/* Interference mitigation (front-end chapter, sections 16 .. 20). A write of a value outside
+ * a field's range (the _MIN and _MAX macros below) answers SLVERR and changes nothing; the
+ * static registers (MON_CTRL, MON_INT, DET_RATIO, JAM_CTRL) are written only while
+ * CTRL.EN = 0 (SLVERR otherwise). Ratios are unsigned with 4 fractional bits (16 = 1.0). */
+#define ACG_FE_NOTCH_CFG            0x054u /* RW (dynamic) */
+#define ACG_FE_NOTCH_CFG_RESET      0x00000C08u
+#define ACG_FE_NOTCH_CFG_K_SHIFT    0u
+#define ACG_FE_NOTCH_CFG_K_MASK     0x0000000Fu
+#define ACG_FE_NOTCH_CFG_K_MIN      2u
+#define ACG_FE_NOTCH_CFG_K_MAX      12u
+#define ACG_FE_NOTCH_CFG_STEP_SHIFT 8u
+#define ACG_FE_NOTCH_CFG_STEP_MASK  0x00001F00u
+#define ACG_FE_NOTCH_CFG_STEP_MAX   24u
+
+#define ACG_FE_ENG_RATIO           0x058u /* RW (dynamic) */
+#define ACG_FE_ENG_RATIO_RESET     0x00000200u
+#define ACG_FE_ENG_RATIO_THR_SHIFT 0u
+#define ACG_FE_ENG_RATIO_THR_MASK  0x0000FFFFu
+
+#define ACG_FE_REL_RATIO           0x05Cu /* RW (dynamic) */
+#define ACG_FE_REL_RATIO_RESET     0x00000100u
+#define ACG_FE_REL_RATIO_THR_SHIFT 0u
+#define ACG_FE_REL_RATIO_THR_MASK  0x0000FFFFu
+
+#define ACG_FE_HYST_CNT               0x060u /* RW (dynamic) */
+#define ACG_FE_HYST_CNT_RESET         0x00000302u
+#define ACG_FE_HYST_CNT_ENG_CNT_SHIFT 0u
+#define ACG_FE_HYST_CNT_ENG_CNT_MASK  0x0000000Fu
+#define ACG_FE_HYST_CNT_REL_CNT_SHIFT 8u
+#define ACG_FE_HYST_CNT_REL_CNT_MASK  0x00000F00u
+#define ACG_FE_HYST_CNT_CNT_MIN       1u
+
+#define ACG_FE_MON_CTRL           0x064u /* RW (static) */
+#define ACG_FE_MON_CTRL_RESET     0x00000020u
+#define ACG_FE_MON_CTRL_EN_SHIFT  0u
+#define ACG_FE_MON_CTRL_EN_MASK   0x00000001u
+#define ACG_FE_MON_CTRL_AVG_SHIFT 4u
+#define ACG_FE_MON_CTRL_AVG_MASK  0x00000070u
+#define ACG_FE_MON_CTRL_AVG_MAX   4u
+
+/* Monitor repetition interval R in sample cycles: a multiple of ACG_FE_MON_INT_R_STEP from
+ * the configuration's minimum (the monitor's transform time, front-end chapter, section
+ * 17.1) to ACG_FE_MON_INT_R_MAX */
+#define ACG_FE_MON_INT             0x068u /* RW (static) */
+#define ACG_FE_MON_INT_RESET       0x00010000u
+#define ACG_FE_MON_INT_R_SHIFT     0u
+#define ACG_FE_MON_INT_R_MASK      0x00FFFFFFu
+#define ACG_FE_MON_INT_R_STEP      32u
+#define ACG_FE_MON_INT_R_MIN_MAIN  5632u
+#define ACG_FE_MON_INT_R_MIN_SMALL 1536u
+#define ACG_FE_MON_INT_R_MAX       0x00FFFFE0u
+
+#define ACG_FE_DET_RATIO           0x06Cu /* RW (static) */
+#define ACG_FE_DET_RATIO_RESET     0x00000100u
+#define ACG_FE_DET_RATIO_THR_SHIFT 0u
+#define ACG_FE_DET_RATIO_THR_MASK  0x0000FFFFu
+
+#define ACG_FE_MON_CNT           0x070u /* RO */
+#define ACG_FE_MON_CNT_RESET     0x00000000u
+#define ACG_FE_MON_RES_CNT       0x074u /* RO */
+#define ACG_FE_MON_RES_CNT_RESET 0x00000000u
+
+/* Bin read by MON_BIN: 0 .. N-1 (N = 256 main, 64 small: INTF_STAT.L) */
+#define ACG_FE_MON_IDX         0x078u /* RW */
+#define ACG_FE_MON_IDX_RESET   0x00000000u
+#define ACG_FE_MON_IDX_K_SHIFT 0u
+#define ACG_FE_MON_IDX_K_MASK  0x000003FFu
+
+/* P[MON_IDX] of the result RAM, answered in the third cycle; the RAM is not reset, so the
+ * value is undefined until the first group completes (MON_RES_CNT > 0) */
+#define ACG_FE_MON_BIN         0x07Cu /* RO */
+#define ACG_FE_MON_BIN_P_SHIFT 0u
+#define ACG_FE_MON_BIN_P_MASK  0x1FFFFFFFu
+
+#define ACG_FE_DET_FLOOR             0x080u /* RO */
+#define ACG_FE_DET_FLOOR_RESET       0x00000000u
+#define ACG_FE_DET_FLOOR_FLOOR_SHIFT 0u
+#define ACG_FE_DET_FLOOR_FLOOR_MASK  0x1FFFFFFFu
+
+#define ACG_FE_DET_STAT            0x084u /* RO */
+#define ACG_FE_DET_STAT_RESET      0x00000000u
+#define ACG_FE_DET_STAT_NUM_SHIFT  0u
+#define ACG_FE_DET_STAT_NUM_MASK   0x00000007u
+#define ACG_FE_DET_STAT_NDET_SHIFT 4u
+#define ACG_FE_DET_STAT_NDET_MASK  0x00000070u
+
+/* Detector entry i (DET0 .. DET3, i < ACG_FE_DET_ENTRIES), in decreasing power */
+#define ACG_FE_DET_ENTRIES              4u
+#define ACG_FE_DET_ENTRY(i)             (0x088u + 4u * (uint32_t)(i)) /* RO */
+#define ACG_FE_DET_ENTRY_RESET          0x00000000u
+#define ACG_FE_DET_ENTRY_BIN_SHIFT      0u
+#define ACG_FE_DET_ENTRY_BIN_MASK       0x000003FFu
+#define ACG_FE_DET_ENTRY_VALID_SHIFT    14u
+#define ACG_FE_DET_ENTRY_VALID_MASK     0x00004000u
+#define ACG_FE_DET_ENTRY_DETECTED_SHIFT 15u
+#define ACG_FE_DET_ENTRY_DETECTED_MASK  0x00008000u
+#define ACG_FE_DET_ENTRY_RATIO_SHIFT    16u
+#define ACG_FE_DET_ENTRY_RATIO_MASK     0xFFFF0000u
+
+#define ACG_FE_JAM_CTRL             0x098u /* RW (static) */
+#define ACG_FE_JAM_CTRL_RESET       0x00040200u
+#define ACG_FE_JAM_CTRL_EN_SHIFT    0u
+#define ACG_FE_JAM_CTRL_EN_MASK     0x00000001u
+#define ACG_FE_JAM_CTRL_RATIO_SHIFT 4u
+#define ACG_FE_JAM_CTRL_RATIO_MASK  0x00000FF0u
+#define ACG_FE_JAM_CTRL_TC_SHIFT    16u
+#define ACG_FE_JAM_CTRL_TC_MASK     0x000F0000u
+
+#define ACG_FE_JAM_E             0x09Cu /* RO */
+#define ACG_FE_JAM_E_RESET       0x00000000u
+#define ACG_FE_JAM_E_E_SHIFT     0u
+#define ACG_FE_JAM_E_E_MASK      0x01FFFFFFu
+#define ACG_FE_JAM_REF           0x0A0u /* RO */
+#define ACG_FE_JAM_REF_RESET     0x00000000u
+#define ACG_FE_JAM_REF_REF_SHIFT 0u
+#define ACG_FE_JAM_REF_REF_MASK  0x01FFFFFFu
+
+/* Interference causes: sticky, write 1 to clear; INTF_MASK selects those that pulse the
+ * port's IRQ_STATUS.FE_INTF bit */
+#define ACG_FE_INTF_CAUSE               0x0A4u /* W1C */
+#define ACG_FE_INTF_CAUSE_RESET         0x00000000u
+#define ACG_FE_INTF_CAUSE_ENGAGE_SHIFT  0u
+#define ACG_FE_INTF_CAUSE_ENGAGE_MASK   0x00000001u
+#define ACG_FE_INTF_CAUSE_RELEASE_SHIFT 1u
+#define ACG_FE_INTF_CAUSE_RELEASE_MASK  0x00000002u
+#define ACG_FE_INTF_CAUSE_DETECT_SHIFT  2u
+#define ACG_FE_INTF_CAUSE_DETECT_MASK   0x00000004u
+#define ACG_FE_INTF_CAUSE_JAM_SHIFT     3u
+#define ACG_FE_INTF_CAUSE_JAM_MASK      0x00000008u
+#define ACG_FE_INTF_CAUSE_NSAT_SHIFT    4u
+#define ACG_FE_INTF_CAUSE_NSAT_MASK     0x00000010u
+
+#define ACG_FE_INTF_MASK              0x0A8u /* RW */
+#define ACG_FE_INTF_MASK_RESET        0x0000001Fu
+#define ACG_FE_INTF_MASK_CAUSES_SHIFT 0u
+#define ACG_FE_INTF_MASK_CAUSES_MASK  0x0000001Fu
+
+#define ACG_FE_INTF_STAT                 0x0ACu /* RO */
+#define ACG_FE_INTF_STAT_RESET_MAIN      0x00820000u
+#define ACG_FE_INTF_STAT_RESET_SMALL     0x00610000u
+#define ACG_FE_INTF_STAT_ENGAGED_SHIFT   0u
+#define ACG_FE_INTF_STAT_ENGAGED_MASK    0x0000000Fu
+#define ACG_FE_INTF_STAT_JAM_NOW_SHIFT   8u
+#define ACG_FE_INTF_STAT_JAM_NOW_MASK    0x00000100u
+#define ACG_FE_INTF_STAT_DUMP_BUSY_SHIFT 9u
+#define ACG_FE_INTF_STAT_DUMP_BUSY_MASK  0x00000200u
+#define ACG_FE_INTF_STAT_NOTCHES_SHIFT   16u
+#define ACG_FE_INTF_STAT_NOTCHES_MASK    0x00070000u
+#define ACG_FE_INTF_STAT_L_SHIFT         20u
+#define ACG_FE_INTF_STAT_L_MASK          0x00F00000u
+
+#define ACG_FE_CNT_NSAT       0x0B0u /* RO */
+#define ACG_FE_CNT_NSAT_RESET 0x00000000u
+#define ACG_FE_DUMP_CNT       0x0B4u /* RO */
+#define ACG_FE_DUMP_CNT_RESET 0x00000000u
+
+/* Notch j, j < INTF_STAT.NOTCHES (2 main, 1 small; offsets 0x180 .. 0x1BF, at most
+ * ACG_FE_NOTCH_MAX notches; a notch that does not exist answers SLVERR) */
+#define ACG_FE_NOTCH_MAX              4u
+#define ACG_FE_NOTCH_CTRL(j)          (0x180u + 0x10u * (uint32_t)(j)) /* RW (dynamic) */
+#define ACG_FE_NOTCH_CTRL_RESET       0x00000004u
+#define ACG_FE_NOTCH_CTRL_MODE_SHIFT  0u
+#define ACG_FE_NOTCH_CTRL_MODE_MASK   0x00000003u
+#define ACG_FE_NOTCH_CTRL_MODE_OFF    0u
+#define ACG_FE_NOTCH_CTRL_MODE_FORCE  1u
+#define ACG_FE_NOTCH_CTRL_MODE_AUTO   2u
+#define ACG_FE_NOTCH_CTRL_TRACK_SHIFT 2u
+#define ACG_FE_NOTCH_CTRL_TRACK_MASK  0x00000004u
+
+#define ACG_FE_NOTCH_FREQ(j)      (0x184u + 0x10u * (uint32_t)(j)) /* RW (dynamic) */
+#define ACG_FE_NOTCH_FREQ_RESET   0x00000000u
+#define ACG_FE_NOTCH_FREQ_F_SHIFT 0u
+#define ACG_FE_NOTCH_FREQ_F_MASK  0xFFFFFFFFu
+
+#define ACG_FE_NOTCH_STAT(j)            (0x188u + 0x10u * (uint32_t)(j)) /* RO */
+#define ACG_FE_NOTCH_STAT_RESET         0x00000000u
+#define ACG_FE_NOTCH_STAT_ENGAGED_SHIFT 0u
+#define ACG_FE_NOTCH_STAT_ENGAGED_MASK  0x00000001u
+#define ACG_FE_NOTCH_STAT_MODE_SHIFT    2u
+#define ACG_FE_NOTCH_STAT_MODE_MASK     0x0000000Cu
+#define ACG_FE_NOTCH_STAT_ENGC_SHIFT    4u
+#define ACG_FE_NOTCH_STAT_ENGC_MASK     0x000000F0u
+#define ACG_FE_NOTCH_STAT_RELC_SHIFT    8u
+#define ACG_FE_NOTCH_STAT_RELC_MASK     0x00000F00u
+#define ACG_FE_NOTCH_STAT_BIN_SHIFT     16u
+#define ACG_FE_NOTCH_STAT_BIN_MASK      0x03FF0000u
+
+#define ACG_FE_NOTCH_THETA(j)    (0x18Cu + 0x10u * (uint32_t)(j)) /* RO */
+#define ACG_FE_NOTCH_THETA_RESET 0x00000000u
 
 /* AGC histogram bins: component c (0 I, 1 Q), magnitude code m (0 .. 7), count in [15:0] */
 #define ACG_FE_HIST_IN(c, m)       (0x100u + 0x20u * (uint32_t)(c) + 4u * (uint32_t)(m)) /* RO */

@@ -15,7 +15,9 @@ reason.
 
 Instances visited: every port, ring, band, profile 0 and the last, descriptors 0 and the
 last, channels 0, 1 and the last, and the first and last index of each indexed register; a
-register of the header without an index range here fails the test.
+register of the header without an index range here fails the test. The front end's notch
+registers are visited for the configuration's notches (INTF_STAT.NOTCHES), and the notch
+offsets of the notches it does not have (up to ACG_FE_NOTCH_MAX) must answer SLVERR.
 """
 
 import os
@@ -34,10 +36,10 @@ HEADER = ROOT / "sw" / "acg_regs.h"
 CFG_COUNTS = {
     "main": dict(ports=4, chans=128, fingers=8, lanes=2, sections=16, rd_ports=4, tpl=4,
                  nprof=8, jq_depth=16, code_words=64 * 128, fe_taps=16, fe_max_decim=32,
-                 small=False),
+                 fe_notches=2, fe_mon_points=256, small=False),
     "small": dict(ports=1, chans=8, fingers=4, lanes=1, sections=2, rd_ports=3, tpl=2,
                   nprof=4, jq_depth=4, code_words=4 * 128, fe_taps=8, fe_max_decim=32,
-                  small=True),
+                  fe_notches=1, fe_mon_points=64, small=True),
 }
 
 # Registers the test reads but does not write, and why
@@ -203,6 +205,11 @@ class RegsHeader(RegsTestBase):
             "ACG_FE_HIST_IN": [(c, m) for c in (0, 1) for m in ends(8)],
             "ACG_FE_HIST_OUT": [(c, m) for c in (0, 1) for m in ends(8)],
             "ACG_FE_COEF": [(r, p) for r in ends(n["fe_max_decim"]) for p in ends(n["fe_taps"])],
+            "ACG_FE_DET_ENTRY": [(i,) for i in ends(self.h.vals["ACG_FE_DET_ENTRIES"])],
+            "ACG_FE_NOTCH_CTRL": [(j,) for j in ends(n["fe_notches"])],
+            "ACG_FE_NOTCH_FREQ": [(j,) for j in ends(n["fe_notches"])],
+            "ACG_FE_NOTCH_STAT": [(j,) for j in ends(n["fe_notches"])],
+            "ACG_FE_NOTCH_THETA": [(j,) for j in ends(n["fe_notches"])],
             "ACG_SBUF_RD_OVR_COUNT": [(r,) for r in range(n["rd_ports"])],
             "ACG_CHAN_SEC_CODE": [(k,) for k in range(4)],
             "ACG_CHAN_FINGER": [(f,) for f in range(n["fingers"])],
@@ -319,6 +326,41 @@ class RegsHeader(RegsTestBase):
             return {0xFFFF_FFFF: 4, 0xA5A5_A5A5: 1, 0x5A5A_5A5A: 2}[p]
         if name in ("ACG_FE_AGC_IN_WIN", "ACG_FE_AGC_OUT_WIN"):
             return p & 0xFFFF
+        v = self.h.vals
+        if name == "ACG_FE_NOTCH_CFG":
+            # K within its range, STEP at most its maximum (front end, section 12.2)
+            k = min(max(p & v["ACG_FE_NOTCH_CFG_K_MASK"], v["ACG_FE_NOTCH_CFG_K_MIN"]),
+                    v["ACG_FE_NOTCH_CFG_K_MAX"])
+            step = min((p & v["ACG_FE_NOTCH_CFG_STEP_MASK"]) >> v["ACG_FE_NOTCH_CFG_STEP_SHIFT"],
+                       v["ACG_FE_NOTCH_CFG_STEP_MAX"])
+            keep = ~(v["ACG_FE_NOTCH_CFG_K_MASK"] | v["ACG_FE_NOTCH_CFG_STEP_MASK"])
+            return (p & keep & 0xFFFF_FFFF) | k | (step << v["ACG_FE_NOTCH_CFG_STEP_SHIFT"])
+        if name == "ACG_FE_HYST_CNT":
+            x = p
+            for f in ("ENG_CNT", "REL_CNT"):
+                m = v[f"ACG_FE_HYST_CNT_{f}_MASK"]
+                if not x & m:
+                    x |= v["ACG_FE_HYST_CNT_CNT_MIN"] << v[f"ACG_FE_HYST_CNT_{f}_SHIFT"]
+            return x
+        if name == "ACG_FE_MON_CTRL":
+            m, sh = v["ACG_FE_MON_CTRL_AVG_MASK"], v["ACG_FE_MON_CTRL_AVG_SHIFT"]
+            avg = min((p & m) >> sh, v["ACG_FE_MON_CTRL_AVG_MAX"])
+            return (p & ~m & 0xFFFF_FFFF) | (avg << sh)
+        if name == "ACG_FE_MON_INT":
+            # a multiple of R_STEP within [R_MIN, R_MAX] of this configuration
+            m = v["ACG_FE_MON_INT_R_MASK"]
+            r = (p & m) & ~(v["ACG_FE_MON_INT_R_STEP"] - 1)
+            r_min = v["ACG_FE_MON_INT_R_MIN_SMALL" if self.n["small"] else
+                      "ACG_FE_MON_INT_R_MIN_MAIN"]
+            r = min(max(r, r_min), v["ACG_FE_MON_INT_R_MAX"])
+            return (p & ~m & 0xFFFF_FFFF) | r
+        if name == "ACG_FE_MON_IDX":
+            m = v["ACG_FE_MON_IDX_K_MASK"]
+            return (p & ~m & 0xFFFF_FFFF) | (p & (self.n["fe_mon_points"] - 1))
+        if name == "ACG_FE_NOTCH_CTRL":
+            m = v["ACG_FE_NOTCH_CTRL_MODE_MASK"]
+            mode = min(p & m, v["ACG_FE_NOTCH_CTRL_MODE_AUTO"])  # MODE 3 is reserved
+            return (p & ~m & 0xFFFF_FFFF) | mode
         if name == "ACG_JQ_DESC_CTRL":
             return p & ~self.h.vals["ACG_JQ_DESC_CTRL_VALID_MASK"]
         if name == "ACG_PWR_CTRL":
@@ -405,6 +447,22 @@ class RegsHeader(RegsTestBase):
         await self.check_rw_one("ACG_GLB_CG_EN", h.base("ACG_GLB_", None)
                                 + h.offset("ACG_GLB_CG_EN", ()), "ACG_GLB_CG_EN")
 
+    async def check_absent_notches(self):
+        """Notch offsets of notches the configuration does not have answer SLVERR (front end,
+        section 12.2), on every port."""
+        h = self.h
+        for port in self.instances("ACG_FE_"):
+            for j in range(self.n["fe_notches"], h.vals["ACG_FE_NOTCH_MAX"]):
+                for name in ("ACG_FE_NOTCH_CTRL", "ACG_FE_NOTCH_FREQ", "ACG_FE_NOTCH_STAT",
+                             "ACG_FE_NOTCH_THETA"):
+                    addr = h.base("ACG_FE_", port) + h.offset(name, (j,))
+                    self.visits += 1
+                    _, r = await self.axil.read32(addr)
+                    if r != SLVERR:
+                        self.error(f"{name}[{port}]({j}) (0x{addr:05x}), a notch beyond "
+                                   f"the configuration's {self.n['fe_notches']}, read "
+                                   f"answered {r}, expected SLVERR")
+
     async def body(self):
         h = self.h
         if len(h.regs) < 150 or not h.bases:
@@ -415,6 +473,7 @@ class RegsHeader(RegsTestBase):
         await self.check_resets()
         n_reset = self.visits
         await self.check_rw()
+        await self.check_absent_notches()
         await self.check_axil_counts()
         for e in self.errors[20:]:
             self.logger.error(e)  # the base class logs the first 20
