@@ -71,10 +71,15 @@ Elaboration checks (``acg_fe``): ``acg_pkg::cfg_ok(CFG)``, 1 <= P <= 16,
 4 <= ``CFG.fe_max_decim`` <= 32, NN <= 4, N a power of two in 16 .. 1024. The coefficient
 window below relies on the second and third, the notch window (0x180 + 0x10 j) on the fourth.
 
-RAMs added per port: the monitor's transform RAM (N x 32 bits), its accumulation RAM
-(N x 34 bits) and result RAM (N x 29 bits), all ``acg_ram_1r1w``. Logic added per notch: four
-18 x 14 multipliers (coefficient products), two 14 x 15 (gradient), a serial CORDIC. The
-cells each adds are measured by synthesis (section 21).
+RAMs added per port: the monitor's transform RAM (N words of 2 * XW bits), its accumulation
+RAM (N words of PW + 4 bits) and result RAM (N words of PW bits), all ``acg_ram_1r1w``, with
+XW = L + 6 and PW = 2 L + 9 when ``CFG.smp_bits`` = 4, XW = L + 4 and PW = 2 L + 5 when it is 2
+(section 17.2): main 256 x 28, 256 x 29 and 256 x 25 bits, small 64 x 20, 64 x 21 and
+64 x 17 bits. An array that the RAM wrapper would keep in flops (4,096 bits or fewer) is padded
+in depth to the smallest power of two that maps onto a RAM macro (small: 256 words each; the
+words past N are never addressed). Logic added per notch: four 18 x 14 multipliers
+(coefficient products), two 14 x 15 (gradient), a serial CORDIC. The cells each adds are
+measured by synthesis (section 17.8).
 
 3. Ports
 --------
@@ -105,15 +110,21 @@ core_rst_ni          in     logic                      core-domain reset, active
 word_valid_o         out    logic                      FIFO read side: a word is available
 word_o               out    ``acg_pkg::acg_sword_t``   the word (first-word fall-through)
 word_ready_i         in     logic                      the sample buffer takes the word
-spec_valid_o         out    logic                      spectrum-dump FIFO read side: a beat
+spec_valid_o         out    logic                      spectrum-dump beat port (core domain,
+                                                           registered): a beat
 spec_o               out    ``acg_rec_beat_t``         the beat (``acg_pkg``; valid =
                                                            spec_valid_o, last marks a record's
-                                                           final beat; data)
+                                                           final beat; data), from a register
 spec_ready_i         in     logic                      the merger takes the beat
 ==================== ====== ========================== ==========================================
 
 ``word_ready_i`` must be high whenever ``word_valid_o`` is high (the sample buffer never
-back-pressures); an assertion checks it. The two resets must overlap (the asynchronous FIFO
+back-pressures); an assertion checks it. Every output leaves a flop: ``word_valid_o``,
+``word_o``, ``spec_valid_o`` and ``spec_o`` come from a core-domain output register behind
+each FIFO's read side (it takes the FIFO's oldest entry when it is empty or its entry is taken
+in the same cycle, so one entry a cycle passes; ``word_ready_i`` and ``spec_ready_i`` reach
+the FIFO's read pointer through one gate), ``drop_evt_o`` and ``intf_evt_o`` from sample-domain
+flops (``drop_evt_o`` one cycle after the drop), ``reg_rsp_o`` from the response register. The two resets must overlap (the asynchronous FIFO
 is reset from both sides). ``drop_evt_o`` pulses are at least 8 * D >= 32 sample cycles
 apart.
 
@@ -324,7 +335,8 @@ FIFO write and drop: a completed word is offered to the FIFO in one cycle. If th
 (write side not ready) in that cycle, the word is dropped: ``CNT_DROP`` increments,
 ``drop_evt_o`` is high for that one cycle, and the next word that is written has disc = 1.
 Otherwise it is written and ``CNT_WORD`` increments. Nothing in the conditioner waits. The
-FIFO holds 4 words; the core side sees a written word 2 to 3 core cycles later.
+FIFO holds 4 words; the core side sees a written word 3 to 4 core cycles later (2 to 3 to the
+FIFO's read side, one more through the output register of section 3).
 
 11. AGC histograms
 ------------------
@@ -599,12 +611,14 @@ serial CORDIC (two iterations a cycle, plus a cycle for b) during the block befo
 that uses the coefficient (a block lasts at least 32 cycles); the monitor's capture write
 from BLK into its transform RAM; the transform, power, averaging and detector passes between
 captures (at most N (L + 1) + 8 L + 200 cycles: N/2 * L butterflies of two cycles each on
-the RAM's one read and one write port, a drain of 8 cycles between stages, one power pass of
-N + 8 cycles, four divisions); the jamming energy two cycles after an output window completes.
+the RAM's one read and one write port, their four twiddle products on two multipliers in
+those two cycles, a drain of 8 cycles between stages, one power pass of N + 8 cycles whose
+squares use the same two multipliers, four divisions); the jamming energy two cycles after an output window completes.
 
 The input histogram is fed from IN, the blanking counter from BLK. Latency from the accepting
 edge of the sample that completes a word to the FIFO write edge: 10 sample cycles, with or
-without notches; then 2 to 3 core cycles to ``word_valid_o``. RAMs: two ``acg_ram_1r1w`` of
+without notches; then 3 to 4 core cycles to ``word_valid_o`` (the last through the output
+register). RAMs: two ``acg_ram_1r1w`` of
 ``CFG.fe_max_decim`` words (coefficients P * 12 bits, history P * 20 bits), and the three
 monitor RAMs of section 2. The history RAM is written (row of sample n
 at e4) in the cycle in which the next sample's row is read; the rows differ because D >= 4
@@ -832,8 +846,8 @@ before the next one starts).
 17.2 Transform
 ~~~~~~~~~~~~~~
 
-Radix-2 decimation in time, computed in place in a RAM of N complex words (16-bit signed I
-and Q), with this exact integer arithmetic. Input: ``X^0[bitrev_L(i)] = x_c[i]`` (the sample
+Radix-2 decimation in time, computed in place in a RAM of N complex words (XW-bit signed I
+and Q, below), with this exact integer arithmetic. Input: ``X^0[bitrev_L(i)] = x_c[i]`` (the sample
 written at the bit-reversed address). Stage s = 1 .. L, with h = 2**(s-1): for every group
 base g = 0, 2h, 4h, ... and every j = 0 .. h-1, with ``m = j * N / (2h)``, the butterfly on
 A = X^{s-1}[g + j], B = X^{s-1}[g + j + h]::
@@ -850,6 +864,17 @@ rounding, in natural order. There is no other scaling: each stage at most double
 magnitude (bound ``M_s <= 1.99 M_{s-1} + 0.71`` from ``M_0 = 15 sqrt 2``), so every component
 stays within +-21,400 (16-bit signed) for N <= 1024.
 
+Widths. With input levels of at most 15 (``CFG.smp_bits`` = 4) the bound gives ``M_L <
+2**(L+5)`` for every L from 4 to 10 (L = 8: 5,393; L = 10: 21,359); with levels of at most 3
+(``CFG.smp_bits`` = 2, the 2-bit format only: ``M_0 = 3 sqrt 2``) ``M_L < 2**(L+3)`` (L = 6:
+307). Every component of every stage is at most M_L in magnitude (M_s grows with s), so the
+transform RAM holds components of XW = L + 6 bits (L + 4 when ``CFG.smp_bits`` = 2), signed:
+main 14, small 10 bits. A constant input at the largest level reaches
+``N * 15 sqrt 2 * (127/128)**L``, close to M_L (L = 8: 5,100 of 5,393), so one bit fewer
+would not hold it (the model's self-check runs these bounds for N = 16 .. 1024 and both level
+sets). The butterfly's twiddle products are exact in XW + 9 bits; the RTL forms the four of a
+butterfly on two multipliers of XW x XW bits in two cycles (C BI and S BQ, then C BQ and S BI).
+
 Twiddle table: ``COSN[m] = floor(127 * cos(2 pi m / N) + 0.5)``,
 ``SINN[m] = floor(127 * sin(2 pi m / N) + 0.5)``, m = 0 .. N/2 - 1. No argument gives an exact
 tie (the closest is 0.001 away for N = 1024). For N <= 256 the table is the mixer's:
@@ -864,11 +889,16 @@ k >= N/2 are negative frequencies ``(k - N) * 81.84 MHz / N``. There is no windo
 17.3 Power and averaging
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``|X[k]|^2 = XI[k]^2 + XQ[k]^2`` (exact, < 2**29). M = 2**AVG captures (``MON_CTRL.AVG``,
-0 .. 4, static) form group g (captures gM .. gM + M - 1)::
+``|X[k]|^2 = XI[k]^2 + XQ[k]^2`` (exact, < 2**29; at most ``M_L**2``, below 2**PW with
+PW = 2 L + 9, or 2 L + 5 when ``CFG.smp_bits`` = 2: main 25, small 17 bits). M = 2**AVG
+captures (``MON_CTRL.AVG``, 0 .. 4, static) form group g (captures gM .. gM + M - 1)::
 
-    ACC[k] = sum over the group's captures of |X_c[k]|^2          # < 2**33
-    P[k]   = ACC[k] >> AVG                                        # < 2**29
+    ACC[k] = sum over the group's captures of |X_c[k]|^2          # < 2**33, < 2**(PW+4)
+    P[k]   = ACC[k] >> AVG                                        # < 2**29, < 2**PW
+
+The RTL squares XI and XQ on the transform's two multipliers and holds ACC in PW + 4 bits and
+P in PW bits (the result RAM, the detector's entries and sums); registers and records carry P
+and FLOOR zero-extended in their 29-bit fields.
 
 The group completes with its last capture c = gM + M - 1. ``MON_CNT`` counts completed groups
 since stream start (32 bits, wraps). The group's P is written to the result RAM, which
@@ -968,7 +998,9 @@ TC = 0 .. 15 (REF follows the clean windows with time constant 2**TC windows). `
 E of the last window, ``JAM_REF`` the REF after it, ``INTF_STAT.JAM_NOW`` the last window's
 over; the sticky flag is ``INTF_CAUSE.JAM``. At stream start REF, JAM_E and JAM_NOW are 0 and
 the next window is a first window. The power is measured after requantization: a host gain
-change moves E and should be followed by a stream restart or tolerated as a jump.
+change moves E and should be followed by a stream restart or tolerated as a jump. With 2-bit
+stored codes only the magnitude codes 0 and 4 occur (section 9), so the RTL sums the four bins
+m = 0 and 4 of I and Q; the other twelve are 0 (asserted).
 
 19. Interference status and interrupt
 -------------------------------------
@@ -1013,7 +1045,12 @@ A dump is ``max(1, N / 32)`` spectrum records (format chapter, section *Spectrum
 record r holding bins 32r .. 32r + 31 (N = 16: one record of bins 0 .. 15), 4 bins per beat.
 The sequencer writes the beats in order into a 4-deep ``acg_fifo_async`` (130-bit entries:
 data and last) into the core domain, one per sample cycle while the FIFO has room (it waits
-when full; the core side drains faster than it fills). In the core domain a spectrum-record
+when full; the core side drains faster than it fills). The FIFO's read side feeds the port's
+output register (section 3): a beat is on ``spec_o`` one core cycle after the FIFO presents
+it, and ``spec_ready_i`` advances the FIFO's read pointer in the cycle the merger takes the
+register's beat, so a waiting record passes at one beat a core cycle. The merger's ready is a
+decode of its state and port-select registers (one port at a time, asserted), so the port's
+core-domain logic starts and ends at flops. In the core domain a spectrum-record
 merger (``acg_sbuf_spec`` in rtl/sbuf, specified here) takes whole records from the ports in
 round-robin order, holds one record, and forwards it on ring 3 (RING_SNAP) on consecutive
 core cycles, starting only while snapshot capture has no record coming (state idle, done, or

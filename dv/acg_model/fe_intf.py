@@ -223,10 +223,11 @@ def transform(xi, xq):
     return ai, aq
 
 
-def stage_bound(lg):
-    """The chapter's magnitude bound M_L (M_s <= 1.99 M_{s-1} + 0.71, M_0 = 15 sqrt 2) and
-    the rounding-error bound e_L of the same recursion from e_0 = 0."""
-    m, e = 15 * np.sqrt(2), 0.0
+def stage_bound(lg, level_max=15):
+    """The chapter's magnitude bound M_L (M_s <= 1.99 M_{s-1} + 0.71, M_0 = level_max sqrt 2:
+    15 for 4-bit input levels, 3 for 2-bit levels) and the rounding-error bound e_L of the
+    same recursion from e_0 = 0."""
+    m, e = level_max * np.sqrt(2), 0.0
     for _ in range(lg):
         m = 1.99 * m + 0.71
         e = 1.99 * e + 0.71
@@ -579,6 +580,26 @@ def self_check(seed=5):
             fft = np.fft.fft(xi + 1j * xq) * (127 / 128) ** lg
             rel = np.linalg.norm((ti + 1j * tq) - fft) / np.linalg.norm(fft)
             assert rel < 0.01 * lg, (n, rel)
+    # the monitor's widths (section 17.2, 17.3): with 4-bit levels every component of every
+    # stage is below 2**(L+5) and |X|**2 below 2**(2L+9); with 2-bit levels (+-1, +-3) below
+    # 2**(L+3) and 2**(2L+5). The bound M_L itself is below those limits, and a constant
+    # input at the largest level (the transform's largest output) stays within M_L.
+    for n in (16, 32, 64, 128, 256, 512, 1024):
+        lg = n.bit_length() - 1
+        for level_max, head in ((15, 5), (3, 3)):
+            mbound, _ = stage_bound(lg, level_max)
+            assert mbound < 2 ** (lg + head) and mbound ** 2 < 2 ** (2 * (lg + head) - 1)
+            levels = np.arange(-level_max, level_max + 1, 2)
+            for trial in range(3):
+                if trial == 0:
+                    xi = np.full(n, level_max)
+                    xq = np.full(n, -level_max)
+                else:
+                    xi = rng.choice(levels, size=n)
+                    xq = rng.choice(levels, size=n)
+                ti, tq = transform(xi, xq)
+                assert max(np.max(np.abs(ti)), np.max(np.abs(tq))) <= mbound
+                assert np.max(ti * ti + tq * tq) <= mbound ** 2
     # a tone at bin 5 is the strongest local maximum
     n = 64
     t = np.arange(n)

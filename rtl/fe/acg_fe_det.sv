@@ -48,10 +48,17 @@ module acg_fe_det #(
   import acg_fe_pkg::*;
 
   localparam int unsigned NENT = 4;
-  localparam int unsigned SUM_W = 40;  // sum of N bins < 2**39
+  // P of a bin is below 2**PW (chapter bound of the monitor: 2**(2L+9) for 4-bit input
+  // levels, 2**(2L+5) for 2-bit levels); the stream carries it in 29 bits.
+  localparam int unsigned PW = 2 * (L + ((CFG.smp_bits == 4) ? 5 : 3)) - 1;
+  localparam int unsigned SUM_W = PW + L;  // sum of N bins
   localparam int unsigned QB = 17;  // quotient bits before saturation
-  localparam int unsigned NUM_W = 33;  // 16 * P
+  localparam int unsigned NUM_W = PW + 4;  // 16 * P
   localparam int unsigned DIV_W = NUM_W + QB;
+
+  if (PW > 29) begin : g_width_check
+    $error("acg_fe_det: bin power beyond 29 bits");
+  end
 
   typedef enum logic [2:0] {
     DS_STREAM,  // taking bins (or idle)
@@ -63,25 +70,26 @@ module acg_fe_det #(
   } ds_state_e;
 
   typedef struct packed {
-    logic [9:0]  bin;
-    logic [28:0] p;
+    logic [9:0]    bin;
+    logic [PW-1:0] p;
   } ent_t;
 
   ds_state_e                          state_q;
   logic                               start;
+  logic      [   PW-1:0]              pw_p;
   logic                               run_q;
-  logic      [     28:0]              pm1_q;
-  logic      [     28:0]              pm2_q;
-  logic      [     28:0]              p0_q;
-  logic      [     28:0]              p1_q;
+  logic      [   PW-1:0]              pm1_q;
+  logic      [   PW-1:0]              pm2_q;
+  logic      [   PW-1:0]              p0_q;
+  logic      [   PW-1:0]              p1_q;
   logic      [SUM_W-1:0]              sum_q;
   ent_t      [ NENT-1:0]              ent_q;
   logic      [      2:0]              num_q;
   logic                               ins_en;
   ent_t                               ins;
-  logic      [     28:0]              ins_l;
-  logic      [     28:0]              ins_r;
-  logic      [     28:0]              floor_q;
+  logic      [   PW-1:0]              ins_l;
+  logic      [   PW-1:0]              ins_r;
+  logic      [   PW-1:0]              floor_q;
   logic      [      1:0]              di_q;
   logic      [      4:0]              db_q;
   logic      [DIV_W-1:0]              rem_q;
@@ -96,12 +104,19 @@ module acg_fe_det #(
   logic      [ NENT-1:0]              pub_det_q;
   logic      [CNT_W-1:0]              mon_cnt_q;
   logic      [CNT_W-1:0]              mon_res_cnt_q;
-  logic      [     28:0]              pub_floor_q;
+  logic      [   PW-1:0]              pub_floor_q;
   logic                               detect_evt_q;
   logic                               pub_q;
   logic                               pub_stored_q;
 
   assign start = run_i & ~run_q;
+  assign pw_p  = pw_p_i[PW-1:0];
+
+  // The stream's upper power bits are 0 (the monitor's bound, asserted there and below).
+  if (PW < 29) begin : g_p_msb
+    logic unused_p_msb;
+    assign unused_p_msb = ^pw_p_i[28:PW];
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -126,7 +141,7 @@ module acg_fe_det #(
         ins.bin = 10'(pw_k_i - L'(1));
         ins.p   = pm1_q;
         ins_l   = pm2_q;
-        ins_r   = pw_p_i;
+        ins_r   = pw_p;
       end
       DS_WRAP1: begin
         ins_en  = 1'b1;
@@ -215,11 +230,11 @@ module acg_fe_det #(
 
   always_ff @(posedge clk_i) begin
     if ((state_q == DS_STREAM) && pw_valid_i) begin
-      pm1_q <= pw_p_i;
+      pm1_q <= pw_p;
       pm2_q <= pm1_q;
-      sum_q <= ((pw_k_i == '0) ? '0 : sum_q) + SUM_W'(pw_p_i);
-      if (pw_k_i == '0) p0_q <= pw_p_i;
-      if (pw_k_i == L'(1)) p1_q <= pw_p_i;
+      sum_q <= ((pw_k_i == '0) ? '0 : sum_q) + SUM_W'(pw_p);
+      if (pw_k_i == '0) p0_q <= pw_p;
+      if (pw_k_i == L'(1)) p1_q <= pw_p;
     end
     if (state_q == DS_FLOOR) begin
       logic [SUM_W-1:0] top;
@@ -227,7 +242,7 @@ module acg_fe_det #(
       for (int unsigned e = 0; e < NENT; e++) begin
         if (3'(e) < num_q) top = top + SUM_W'(ent_q[e].p);
       end
-      floor_q <= 29'((sum_q - top) >> L);
+      floor_q <= PW'((sum_q - top) >> L);
     end
   end
 
@@ -325,7 +340,7 @@ module acg_fe_det #(
   assign dec_ratio_o   = pub_ratio_q;
   assign mon_cnt_o     = mon_cnt_q;
   assign mon_res_cnt_o = mon_res_cnt_q;
-  assign floor_o       = pub_floor_q;
+  assign floor_o       = 29'(pub_floor_q);
   assign detect_evt_o  = detect_evt_q;
   assign pub_o         = pub_q;
   assign pub_stored_o  = pub_stored_q;
@@ -354,6 +369,10 @@ module acg_fe_det #(
   a_state_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(state_q))
   else $error("acg_fe_det: unknown state");
+
+  a_power_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pw_valid_i |-> ((32'(pw_p_i) >> PW) == 0))
+  else $error("acg_fe_det: bin power beyond its bound");
 `endif
 
 endmodule

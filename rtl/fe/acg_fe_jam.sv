@@ -1,7 +1,8 @@
 // acg_fe_jam: wideband jamming indicator of one front-end port (front-end chapter, section
 //   Wideband jamming indicator).
 // Function: at each completed output-histogram window, E = sum of count * level**2 over the
-//   16 bins of the read bank (stored levels 2m'+1); the first window of a stream sets the
+//   16 bins of the read bank (stored levels 2m'+1; with 2-bit stored codes the four bins of
+//   magnitude codes 0 and 4, the others being 0); the first window of a stream sets the
 //   reference REF = E; each later window is over when 16 * E > REF * RATIO (jamming event,
 //   REF kept), else REF += (E - REF) >>> TC.
 // Latency: E two cycles after the window's count changes, the decision in the third.
@@ -61,11 +62,16 @@ module acg_fe_jam #(
     return 8'((2 * mm + 1) * (2 * mm + 1));
   endfunction
 
+  // With the 2-bit stored code only magnitude codes 0 and 4 occur (the requantizer's codes
+  // have mag[1:0] = 0, asserted there), so the other bins of the histogram are 0 and are
+  // left out of the sum.
   function automatic logic [PE_W-1:0] comp_energy(fe_bins_t b, int unsigned c);
     logic [PE_W-1:0] acc;
     acc = '0;
     for (int unsigned m = 0; m < HALF; m++) begin
-      acc = acc + PE_W'(b[HALF*c+m]) * PE_W'(lvl_sq(m));
+      if (!STORED2 || ((m % 4) == 0)) begin
+        acc = acc + PE_W'(b[HALF*c+m]) * PE_W'(lvl_sq(m));
+      end
     end
     return acc;
   endfunction
@@ -148,6 +154,15 @@ module acg_fe_jam #(
   a_window_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) win_done |-> !(s1_q || s2_q))
   else $error("acg_fe_jam: output windows closer than the energy computation");
+
+  // The bins left out of the 2-bit sum are 0.
+  a_stored2_bins :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (STORED2 && win_done) |-> (bins_i[1] == '0) && (bins_i[2] == '0) && (bins_i[3] == '0) &&
+      (bins_i[5] == '0) && (bins_i[6] == '0) && (bins_i[7] == '0) && (bins_i[9] == '0) &&
+      (bins_i[10] == '0) && (bins_i[11] == '0) && (bins_i[13] == '0) && (bins_i[14] == '0) &&
+      (bins_i[15] == '0))
+  else $error("acg_fe_jam: 2-bit stored code with a magnitude bin other than 0 and 4");
 
   a_energy_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

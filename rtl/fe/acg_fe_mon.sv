@@ -2,11 +2,12 @@
 //   averaging (front-end chapter, section Spectrum monitor).
 // Function: capture c writes the N blanked samples c * R .. c * R + N - 1 at bit-reversed
 //   addresses of the transform RAM; an in-place radix-2 decimation-in-time transform follows
-//   (one butterfly every two cycles on the RAM's read and write ports, both outputs scaled by
-//   127/128 with one rounding, an 8-cycle drain between stages); the power pass then reads
-//   the N bins in order, adds |X|**2 to the accumulation RAM and, for the group's last
-//   capture, streams P[k] = ACC[k] >> AVG to the detector and writes it to the result RAM
-//   (host reads through MON_BIN).
+//   (one butterfly every two cycles on the RAM's read and write ports, its four twiddle
+//   products on two multipliers in two cycles, both outputs scaled by 127/128 with one
+//   rounding, an 8-cycle drain between stages); the power pass then reads the N bins in
+//   order, adds |X|**2 (the same two multipliers) to the accumulation RAM and, for the
+//   group's last capture, streams P[k] = ACC[k] >> AVG to the detector and writes it to the
+//   result RAM (host reads through MON_BIN). Widths from the bounds of the chapter.
 // Latency: capture end to the last P at most N (L + 1) + 8 L + 16 cycles, always less than
 //   R - N (the bound on MON_INT), so a transform never overlaps the next capture (asserted).
 // Handshakes: valid only (the sample stream is never stalled).
@@ -44,16 +45,44 @@ module acg_fe_mon #(
 
   import acg_fe_pkg::*;
 
-  localparam int unsigned XW = 16;  // transform component
+  // Bounds of the chapter (Spectrum monitor, transform and power): every component of a
+  // stage of an L-stage transform is below 2**(L+5) in magnitude for 4-bit input levels
+  // (+-15), below 2**(L+3) for 2-bit levels (+-3), and |X|**2 below 2**(2L+9) and 2**(2L+5).
+  localparam int unsigned LVL_HEAD = (CFG.smp_bits == 4) ? 5 : 3;
+  localparam int unsigned XW = L + LVL_HEAD + 1;  // transform component, signed
+  localparam int unsigned MW = 2 * XW;  // product of two components
   localparam int unsigned TW = XW + TRIG_W + 1;  // twiddle product sum
   localparam int unsigned BW = TW + 2;  // butterfly sum before the shift
-  localparam int unsigned PW = 2 * XW - 1;  // |X|**2 < 2**29, held in 31 bits
-  localparam int unsigned AW = 34;  // accumulation, < 2**33
+  localparam int unsigned PW = 2 * (L + LVL_HEAD) - 1;  // |X|**2 and P
+  localparam int unsigned AW = PW + MON_AVG_MAX;  // accumulation of up to 16 captures
   localparam int unsigned DRAIN = 8;
   localparam int unsigned AVG_CW = 5;  // captures within a group, 0 .. 15
+  // RAM depths: N words are used; an array that the RAM wrapper would keep in flops is padded
+  // in depth to the smallest power of two that maps onto a RAM macro (the extra words are
+  // never addressed).
+  localparam int unsigned RAM_FLOP_MAX_BITS = 4096;
+
+  function automatic int unsigned ram_words(int unsigned width);
+    int unsigned n;
+    n = N;
+    while ((n * width) <= RAM_FLOP_MAX_BITS) begin
+      n = 2 * n;
+    end
+    return n;
+  endfunction
+
+  localparam int unsigned X_WORDS = ram_words(2 * XW);
+  localparam int unsigned A_WORDS = ram_words(AW);
+  localparam int unsigned R_WORDS = ram_words(PW);
+  localparam int unsigned X_AW = $clog2(X_WORDS);
+  localparam int unsigned A_AW = $clog2(A_WORDS);
+  localparam int unsigned R_AW = $clog2(R_WORDS);
 
   if ((L < 4) || (L > 10)) begin : g_cfg_check
     $error("acg_fe_mon: 16 .. 1024 points");
+  end
+  if ((XW < TRIG_W) || (PW > 29) || (XW > 16)) begin : g_width_check
+    $error("acg_fe_mon: component width below the twiddle width or power beyond 29 bits");
   end
 
   typedef enum logic [2:0] {
@@ -130,8 +159,19 @@ module acg_fe_mon #(
   logic signed [   TRIG_W-1:0] ts;
   logic signed [       XW-1:0] b_i;
   logic signed [       XW-1:0] b_q;
+  logic signed [       XW-1:0] bi_q;
+  logic signed [       XW-1:0] bq_q;
+  logic                        cmp2_q;
   logic signed [       TW-1:0] t_i;
+  logic signed [       TW-1:0] t_i_q;
   logic signed [       TW-1:0] t_q;
+  // Shared multipliers: m0 = mul0_a * mul0_b, m1 = mul1_a * mul1_b
+  logic signed [       XW-1:0] mul0_a;
+  logic signed [       XW-1:0] mul0_b;
+  logic signed [       XW-1:0] mul1_a;
+  logic signed [       XW-1:0] mul1_b;
+  logic signed [       MW-1:0] m0;
+  logic signed [       MW-1:0] m1;
   logic signed [       BW-1:0] sx_i;
   logic signed [       BW-1:0] sx_q;
   logic signed [       BW-1:0] sy_i;
@@ -143,12 +183,13 @@ module acg_fe_mon #(
   idx_t                        pw_k2_q;
   logic        [       AW-1:0] acc_sum_q;
   logic        [       AW-1:0] acc_rd_data;
+  logic        [       MW-1:0] pwr_full;
   logic        [       PW-1:0] pwr;
   logic        [       AW-1:0] acc_new;
-  logic        [         28:0] p_new;
+  logic        [       PW-1:0] p_new;
   logic                        res_wr;
-  logic        [         28:0] res_rd_data;
-  logic        [         28:0] fwd_q;
+  logic        [       PW-1:0] res_rd_data;
+  logic        [       PW-1:0] fwd_q;
   logic                        fwd_use_q;
 
   assign step        = run_i & en_i & blk_valid_i;
@@ -280,15 +321,15 @@ module acg_fe_mon #(
   end
 
   acg_ram_1r1w #(
-      .WORDS(N),
+      .WORDS(X_WORDS),
       .WIDTH(2 * XW)
   ) u_x_ram (
       .clk_i    (clk_i),
       .wr_en_i  (x_wr_en),
-      .wr_addr_i(x_wr_addr),
+      .wr_addr_i(X_AW'(x_wr_addr)),
       .wr_data_i(x_wr_data),
       .rd_en_i  (x_rd_en),
-      .rd_addr_i(x_rd_addr),
+      .rd_addr_i(X_AW'(x_rd_addr)),
       .rd_data_o(x_rd_data)
   );
 
@@ -307,32 +348,56 @@ module acg_fe_mon #(
     end
   end
 
-  // Butterfly: A registered at 2b+1, B from the RAM at 2b+2.
-  assign b_i  = x_rd_data[2*XW-1:XW];
-  assign b_q  = x_rd_data[XW-1:0];
-  assign t_i  = TW'(tc) * TW'(b_i) + TW'(ts) * TW'(b_q);
-  assign t_q  = TW'(tc) * TW'(b_q) - TW'(ts) * TW'(b_i);
-  assign sx_i = (BW'(a_i_q) <<< 7) - BW'(a_i_q) + BW'(t_i) + BW'(64);
+  // Butterfly: A registered at 2b+1, B from the RAM at 2b+2 (and registered for 2b+3).
+  // The two multipliers form C * BI and S * BQ at 2b+2 (TI) and C * BQ and S * BI at 2b+3
+  // (TQ); in the power pass they form BI**2 and BQ**2 of the bin on the RAM output. The
+  // twiddle (|C|, |S| <= 127) fits a component's width, so both operands are XW bits.
+  assign b_i = x_rd_data[2*XW-1:XW];
+  assign b_q = x_rd_data[XW-1:0];
+
+  always_comb begin
+    mul0_a = XW'(tc);
+    mul0_b = b_i;
+    mul1_a = XW'(ts);
+    mul1_b = b_q;
+    if (cmp2_q) begin
+      mul0_b = bq_q;
+      mul1_b = bi_q;
+    end else if (pw_rd_q) begin
+      mul0_a = b_i;
+      mul1_a = b_q;
+    end
+  end
+
+  assign m0   = MW'(mul0_a) * MW'(mul0_b);
+  assign m1   = MW'(mul1_a) * MW'(mul1_b);
+  assign t_i  = TW'(m0) + TW'(m1);
+  assign t_q  = TW'(m0) - TW'(m1);
+  assign sx_i = (BW'(a_i_q) <<< 7) - BW'(a_i_q) + BW'(t_i_q) + BW'(64);
   assign sx_q = (BW'(a_q_q) <<< 7) - BW'(a_q_q) + BW'(t_q) + BW'(64);
-  assign sy_i = (BW'(a_i_q) <<< 7) - BW'(a_i_q) - BW'(t_i) + BW'(64);
+  assign sy_i = (BW'(a_i_q) <<< 7) - BW'(a_i_q) - BW'(t_i_q) + BW'(64);
   assign sy_q = (BW'(a_q_q) <<< 7) - BW'(a_q_q) - BW'(t_q) + BW'(64);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_b_q <= 1'b0;
       cmp_q  <= 1'b0;
+      cmp2_q <= 1'b0;
       wx_q   <= 1'b0;
       wy_q   <= 1'b0;
     end else if (!run_i || !en_i) begin
       rd_b_q <= 1'b0;
       cmp_q  <= 1'b0;
+      cmp2_q <= 1'b0;
       wx_q   <= 1'b0;
       wy_q   <= 1'b0;
     end else begin
-      // rd_b_q: B was read in the previous cycle (its data is on the RAM output now).
+      // rd_b_q: B was read in the previous cycle (its data is on the RAM output now); cmp2_q:
+      // the second product cycle; X is written in the cycle after it, Y in the next.
       rd_b_q <= (state_q == MS_BFLY) && ph_q;
-      cmp_q  <= rd_b_q;
-      wx_q   <= rd_b_q;
+      cmp2_q <= rd_b_q;
+      cmp_q  <= cmp2_q;
+      wx_q   <= cmp2_q;
       wy_q   <= wx_q;
     end
   end
@@ -352,6 +417,11 @@ module acg_fe_mon #(
       wb_q  <= ib_q;
     end
     if (rd_b_q) begin
+      bi_q  <= b_i;
+      bq_q  <= b_q;
+      t_i_q <= t_i;
+    end
+    if (cmp2_q) begin
       wa2_q <= wa_q;
       wb2_q <= wb_q;
       x_i_q <= XW'(sx_i >>> 7);
@@ -385,40 +455,42 @@ module acg_fe_mon #(
     end
   end
 
-  assign pwr     = PW'($signed(b_i) * $signed(b_i)) + PW'($signed(b_q) * $signed(b_q));
-  assign acc_new = (grp_first_q ? '0 : acc_rd_data) + AW'(pwr);
-  assign p_new   = 29'(acc_sum_q >> avg_i);
+  // |X|**2 is below 2**PW (chapter bound, asserted), so its upper bits are 0.
+  assign pwr_full = MW'(m0) + MW'(m1);
+  assign pwr      = pwr_full[PW-1:0];
+  assign acc_new  = (grp_first_q ? '0 : acc_rd_data) + AW'(pwr);
+  assign p_new    = PW'(acc_sum_q >> avg_i);
 
   acg_ram_1r1w #(
-      .WORDS(N),
+      .WORDS(A_WORDS),
       .WIDTH(AW)
   ) u_acc_ram (
       .clk_i    (clk_i),
       .wr_en_i  (pw_v_q && !grp_last_q),
-      .wr_addr_i(pw_k2_q),
+      .wr_addr_i(A_AW'(pw_k2_q)),
       .wr_data_i(acc_sum_q),
       .rd_en_i  (state_q == MS_POWER),
-      .rd_addr_i(pk_q),
+      .rd_addr_i(A_AW'(pk_q)),
       .rd_data_o(acc_rd_data)
   );
 
   assign pw_valid_o = pw_v_q & grp_last_q;
   assign pw_k_o     = pw_k2_q;
-  assign pw_p_o     = p_new;
+  assign pw_p_o     = 29'(p_new);
   assign res_wr     = pw_v_q & grp_last_q & ~res_lock_i;
   assign res_wr_o   = res_wr;
 
   // Result RAM: a host read of the bin being written in the same cycle takes the write data.
   acg_ram_1r1w #(
-      .WORDS(N),
-      .WIDTH(29)
+      .WORDS(R_WORDS),
+      .WIDTH(PW)
   ) u_res_ram (
       .clk_i    (clk_i),
       .wr_en_i  (res_wr),
-      .wr_addr_i(pw_k2_q),
+      .wr_addr_i(R_AW'(pw_k2_q)),
       .wr_data_i(p_new),
       .rd_en_i  (rd_en_i && !(res_wr && (rd_idx_i == pw_k2_q))),
-      .rd_addr_i(rd_idx_i),
+      .rd_addr_i(R_AW'(rd_idx_i)),
       .rd_data_o(res_rd_data)
   );
 
@@ -434,11 +506,11 @@ module acg_fe_mon #(
     if (rd_en_i && res_wr && (rd_idx_i == pw_k2_q)) fwd_q <= p_new;
   end
 
-  assign rd_data_o = fwd_use_q ? fwd_q : res_rd_data;
+  assign rd_data_o = 29'(fwd_use_q ? fwd_q : res_rd_data);
 
-  // The accumulation's upper bits are range-checked only.
-  logic unused_acc_msb;
-  assign unused_acc_msb = ^{acc_sum_q[AW-1:33], cmp_q};
+  // The upper product bits of the power are range-checked only; cmp_q serves the assertions.
+  logic unused_pwr_msb;
+  assign unused_pwr_msb = ^{pwr_full[MW-1:PW], cmp_q};
 
   // Assertions
 `ifndef SYNTHESIS
@@ -446,17 +518,24 @@ module acg_fe_mon #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) cap_wr |-> (state_q == MS_IDLE))
   else $error("acg_fe_mon: capture started while the previous transform runs");
 
+  localparam longint XLIM = longint'(1) <<< (XW - 1);
+
   a_butterfly_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_b_q |-> ((sx_i >>> 7) < 32768) && ((sx_i >>> 7) >= -32768) &&
-                 ((sx_q >>> 7) < 32768) && ((sx_q >>> 7) >= -32768) &&
-                 ((sy_i >>> 7) < 32768) && ((sy_i >>> 7) >= -32768) &&
-                 ((sy_q >>> 7) < 32768) && ((sy_q >>> 7) >= -32768))
-  else $error("acg_fe_mon: butterfly output beyond 16 bits");
+      cmp2_q |-> (((longint'(sx_i) >>> 7) < XLIM) && ((longint'(sx_i) >>> 7) >= -XLIM) &&
+                  ((longint'(sx_q) >>> 7) < XLIM) && ((longint'(sx_q) >>> 7) >= -XLIM) &&
+                  ((longint'(sy_i) >>> 7) < XLIM) && ((longint'(sy_i) >>> 7) >= -XLIM) &&
+                  ((longint'(sy_q) >>> 7) < XLIM) && ((longint'(sy_q) >>> 7) >= -XLIM)))
+  else $error("acg_fe_mon: butterfly output beyond the component width");
+
+  a_power_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pw_rd_q |-> (pwr_full[MW-1:PW] == '0))
+  else $error("acg_fe_mon: |X|**2 beyond its bound");
 
   a_acc_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pw_v_q |-> (acc_sum_q < (1 <<< 33)))
-  else $error("acg_fe_mon: accumulated power beyond 2**33");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pw_rd_q |-> (((AW + 1)'(grp_first_q ? '0 : acc_rd_data) + (AW + 1)'(pwr)) >> AW) == '0)
+  else $error("acg_fe_mon: accumulated power beyond its width");
 
   a_state_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(state_q))

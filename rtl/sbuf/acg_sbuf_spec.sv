@@ -8,7 +8,10 @@
 //   to snapshot capture (it is counted by the DMA's REC_DROP only).
 // Latency: a record is forwarded from the cycle after its last beat is buffered (if quiet),
 //   one beat a cycle.
-// Handshakes: port side valid/ready; ring-3 record port valid only (never back-pressured).
+// Handshakes: port side valid/ready: the ports' beats and valids come from their output
+//   registers (acg_fe), spec_ready_o is decoded from this unit's state and port-select
+//   registers only (at most one port, asserted), one beat a cycle; ring-3 record port valid
+//   only (never back-pressured).
 module acg_sbuf_spec #(
     parameter  acg_pkg::acg_cfg_t CFG   = acg_pkg::ACG_CFG_MAIN,
     parameter  type               rec_t = acg_pkg::acg_rec_beat_t,
@@ -145,6 +148,10 @@ module acg_sbuf_spec #(
   a_state_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(state_q))
   else $error("acg_sbuf_spec: unknown state");
+
+  a_ready_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(spec_ready_o))
+  else $error("acg_sbuf_spec: ready to more than one port");
 `endif
 
 endmodule
