@@ -156,13 +156,15 @@ module acg_fe_jam #(
   else $error("acg_fe_jam: output windows closer than the energy computation");
 
   // The bins left out of the 2-bit sum are 0.
-  a_stored2_bins :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (STORED2 && win_done) |-> (bins_i[1] == '0) && (bins_i[2] == '0) && (bins_i[3] == '0) &&
-      (bins_i[5] == '0) && (bins_i[6] == '0) && (bins_i[7] == '0) && (bins_i[9] == '0) &&
-      (bins_i[10] == '0) && (bins_i[11] == '0) && (bins_i[13] == '0) && (bins_i[14] == '0) &&
-      (bins_i[15] == '0))
-  else $error("acg_fe_jam: 2-bit stored code with a magnitude bin other than 0 and 4");
+  if (STORED2) begin : g_stored2_chk
+    a_stored2_bins :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        win_done |-> (bins_i[1] == '0) && (bins_i[2] == '0) && (bins_i[3] == '0) &&
+        (bins_i[5] == '0) && (bins_i[6] == '0) && (bins_i[7] == '0) && (bins_i[9] == '0) &&
+        (bins_i[10] == '0) && (bins_i[11] == '0) && (bins_i[13] == '0) && (bins_i[14] == '0) &&
+        (bins_i[15] == '0))
+    else $error("acg_fe_jam: 2-bit stored code with a magnitude bin other than 0 and 4");
+  end
 
   a_energy_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
