@@ -57,23 +57,35 @@ module acg_fe_mon #(
   localparam int unsigned AW = PW + MON_AVG_MAX;  // accumulation of up to 16 captures
   localparam int unsigned DRAIN = 8;
   localparam int unsigned AVG_CW = 5;  // captures within a group, 0 .. 15
-  // RAM depths: N words are used; an array that the RAM wrapper would keep in flops is padded
-  // in depth to the smallest power of two that maps onto a RAM macro (the extra words are
-  // never addressed).
+  // RAM shapes: N words of the stated width are used. The RAM wrapper keeps an array of at
+  // most RAM_FLOP_MAX_BITS bits in flops; such an array is padded in depth up to the depth of
+  // the largest one-read one-write macro (128 words) and then in width to just over the flop
+  // limit, so that it maps onto one macro. The extra words are never addressed, the extra
+  // bits are written 0 and never read.
   localparam int unsigned RAM_FLOP_MAX_BITS = 4096;
+  localparam int unsigned RAM_MACRO_WORDS = 128;
 
   function automatic int unsigned ram_words(int unsigned width);
     int unsigned n;
     n = N;
-    while ((n * width) <= RAM_FLOP_MAX_BITS) begin
+    while ((n < RAM_MACRO_WORDS) && ((n * width) <= RAM_FLOP_MAX_BITS)) begin
       n = 2 * n;
     end
     return n;
   endfunction
 
+  function automatic int unsigned ram_width(int unsigned width);
+    int unsigned n;
+    n = ram_words(width);
+    return ((n * width) <= RAM_FLOP_MAX_BITS) ? (RAM_FLOP_MAX_BITS / n + 1) : width;
+  endfunction
+
   localparam int unsigned X_WORDS = ram_words(2 * XW);
   localparam int unsigned A_WORDS = ram_words(AW);
   localparam int unsigned R_WORDS = ram_words(PW);
+  localparam int unsigned X_BITS = ram_width(2 * XW);
+  localparam int unsigned A_BITS = ram_width(AW);
+  localparam int unsigned R_BITS = ram_width(PW);
   localparam int unsigned X_AW = $clog2(X_WORDS);
   localparam int unsigned A_AW = $clog2(A_WORDS);
   localparam int unsigned R_AW = $clog2(R_WORDS);
@@ -133,6 +145,9 @@ module acg_fe_mon #(
   logic                        x_rd_en;
   idx_t                        x_rd_addr;
   logic        [     2*XW-1:0] x_rd_data;
+  logic        [   X_BITS-1:0] x_ram_rd_data;
+  logic        [   A_BITS-1:0] acc_ram_rd_data;
+  logic        [   R_BITS-1:0] res_ram_rd_data;
   // Butterfly pipeline
   idx_t                        ia;
   idx_t                        ib;
@@ -322,16 +337,18 @@ module acg_fe_mon #(
 
   acg_ram_1r1w #(
       .WORDS(X_WORDS),
-      .WIDTH(2 * XW)
+      .WIDTH(X_BITS)
   ) u_x_ram (
       .clk_i    (clk_i),
       .wr_en_i  (x_wr_en),
       .wr_addr_i(X_AW'(x_wr_addr)),
-      .wr_data_i(x_wr_data),
+      .wr_data_i(X_BITS'(x_wr_data)),
       .rd_en_i  (x_rd_en),
       .rd_addr_i(X_AW'(x_rd_addr)),
-      .rd_data_o(x_rd_data)
+      .rd_data_o(x_ram_rd_data)
   );
+
+  assign x_rd_data = x_ram_rd_data[2*XW-1:0];
 
   // Twiddle W = (C - jS) / 127 for m = 0 .. N/2 - 1 (quadrants 0 and 1 of the N-point circle).
   always_comb begin
@@ -463,36 +480,40 @@ module acg_fe_mon #(
 
   acg_ram_1r1w #(
       .WORDS(A_WORDS),
-      .WIDTH(AW)
+      .WIDTH(A_BITS)
   ) u_acc_ram (
       .clk_i    (clk_i),
       .wr_en_i  (pw_v_q && !grp_last_q),
       .wr_addr_i(A_AW'(pw_k2_q)),
-      .wr_data_i(acc_sum_q),
+      .wr_data_i(A_BITS'(acc_sum_q)),
       .rd_en_i  (state_q == MS_POWER),
       .rd_addr_i(A_AW'(pk_q)),
-      .rd_data_o(acc_rd_data)
+      .rd_data_o(acc_ram_rd_data)
   );
 
-  assign pw_valid_o = pw_v_q & grp_last_q;
-  assign pw_k_o     = pw_k2_q;
-  assign pw_p_o     = 29'(p_new);
-  assign res_wr     = pw_v_q & grp_last_q & ~res_lock_i;
-  assign res_wr_o   = res_wr;
+  assign acc_rd_data = acc_ram_rd_data[AW-1:0];
+
+  assign pw_valid_o  = pw_v_q & grp_last_q;
+  assign pw_k_o      = pw_k2_q;
+  assign pw_p_o      = 29'(p_new);
+  assign res_wr      = pw_v_q & grp_last_q & ~res_lock_i;
+  assign res_wr_o    = res_wr;
 
   // Result RAM: a host read of the bin being written in the same cycle takes the write data.
   acg_ram_1r1w #(
       .WORDS(R_WORDS),
-      .WIDTH(PW)
+      .WIDTH(R_BITS)
   ) u_res_ram (
       .clk_i    (clk_i),
       .wr_en_i  (res_wr),
       .wr_addr_i(R_AW'(pw_k2_q)),
-      .wr_data_i(p_new),
+      .wr_data_i(R_BITS'(p_new)),
       .rd_en_i  (rd_en_i && !(res_wr && (rd_idx_i == pw_k2_q))),
       .rd_addr_i(R_AW'(rd_idx_i)),
-      .rd_data_o(res_rd_data)
+      .rd_data_o(res_ram_rd_data)
   );
+
+  assign res_rd_data = res_ram_rd_data[PW-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -511,6 +532,20 @@ module acg_fe_mon #(
   // The upper product bits of the power are range-checked only; cmp_q serves the assertions.
   logic unused_pwr_msb;
   assign unused_pwr_msb = ^{pwr_full[MW-1:PW], cmp_q};
+
+  // Width padding of the RAMs (written 0, never read).
+  if (X_BITS > 2 * XW) begin : g_x_pad
+    logic unused_x_pad;
+    assign unused_x_pad = ^x_ram_rd_data[X_BITS-1:2*XW];
+  end
+  if (A_BITS > AW) begin : g_acc_pad
+    logic unused_acc_pad;
+    assign unused_acc_pad = ^acc_ram_rd_data[A_BITS-1:AW];
+  end
+  if (R_BITS > PW) begin : g_res_pad
+    logic unused_res_pad;
+    assign unused_res_pad = ^res_ram_rd_data[R_BITS-1:PW];
+  end
 
   // Assertions
 `ifndef SYNTHESIS
