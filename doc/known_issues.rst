@@ -96,9 +96,12 @@ Features not yet built
   record on ring 3, beat by beat against the model) passes in the smallest configuration
   (``make test``). The attenuation and sweep targets are measured at the unit (below), the
   two-tone detection in fe_mon_spectrum (main configuration, passes).
-- Front-end interference: the software register header (sw/acg_regs.h) has the interference
-  interrupt bits but not the new front-end registers (0x054 .. 0x0B4, 0x180 .. 0x1BF); the
-  header test (regs_header) needs their index ranges and range rules first.
+- Front-end interference, software header: sw/acg_regs.h has the front end's interference
+  registers (0x054 .. 0x0B4, the notch registers at 0x180 + 0x10 j) with their range macros;
+  regs_header visits them (detector entries 0 and 3, notches 0 and NN - 1), writes the RW ones
+  within their ranges and checks that the notch offsets past NN answer SLVERR. Run on the
+  smallest configuration only: the main case needs the main whole-block model, which was not
+  built for this change.
 - Front-end interference: the smallest configuration's 64-point monitor has bins 1.279 MHz
   apart, so two tones 1 MHz apart are one local maximum there (the two-tone target is met only
   with the main configuration's 256 points, 319.7 kHz bins).

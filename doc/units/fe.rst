@@ -978,6 +978,52 @@ this decision:
 A notch that engages tracks from the bin frequency (TRACK = 1); the bin is at most half a bin
 (N = 256: 160 kHz) from the tone, which the tracking closes at up to 2**STEP per block.
 
+17.8 Size of the interference units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Measured by a generic Yosys synthesis of ``acg_fe`` alone in the smallest configuration, with
+the ASAP7 RAM mapping and the RAM macros as black boxes, hierarchy kept (cells of Yosys's
+internal gate library, per module; one run each, on the tree before and after the changes of
+sections 17.2, 17.3 and 18 and the RAM padding of section 2)::
+
+    yosys -p "read_slang --keep-hierarchy -DACG_ASAP7 -DACG_CFG=acg_pkg::ACG_CFG_SMALL
+      -Irtl/common -f rtl/common/common.f -f rtl/fe/fe.f -f rtl/common/tech/asap7/asap7.f
+      -f rtl/common/tech/asap7/models/models.f --blackboxed-module <m> (each macro m of
+      ACG_MACROS in syn/config.mk) --top acg_fe -G CFG=acg_pkg::ACG_CFG_SMALL;
+      synth -top acg_fe; stat"
+
+================================================ ======== ========
+Module (smallest configuration)                  before   after
+================================================ ======== ========
+``acg_fe_mon`` without its RAMs                  8,401    3,098
+its three ``acg_ram_1r1w`` (flops; after: the    18,135   201
+read-data logic of three fakeregfile_128x64)
+``acg_fe_det``                                   5,389    3,747
+``acg_fe_jam``                                   4,219    2,410
+``acg_fe_iregs``                                 1,706    1,723
+``acg_fe_dump``                                  651      649
+spectrum-dump ``acg_fifo_async``                 1,346    1,346
+``acg_fe`` own logic (after: the core-side       21       287
+output registers of section 3)
+``acg_fe_notch`` and ``acg_fe_nctl`` (unchanged) 23,295   23,295
+interference units together                      63,142   36,469
+``acg_fe`` whole                                 107,120  80,680
+flops of ``acg_fe``                              15,848   9,862
+RAM macros of ``acg_fe``                         4        7
+================================================ ======== ========
+
+The monitor's cut comes from its RAMs (padded onto one 128-word macro each instead of 6,080
+bits of flops), the narrower components and powers (sections 17.2 and 17.3) and the four
+twiddle multipliers and two squarers replaced by two shared multipliers; the detector's from
+the narrower powers; the jamming indicator's from the 2-bit bins (section 18). The transform
+still takes two cycles a butterfly, so the processing time of section 14 and the minimum
+repetition interval (``2 N (L + 2) + 512``: main 5,632, small 1,536 sample cycles, section
+17.1 and ``MON_INT``) are unchanged. The rest of ``acg_fe`` is unchanged; with the largest
+parts being the notch (21,261 cells), the filter (15,952) and its coefficient RAM in flops
+(9,709), the front end stays above the smallest configuration's guide of 25,000 cells
+(known-issues chapter). The layout flow's own count (``make synth SYN_CFG=small``) was not
+run for these changes.
+
 18. Wideband jamming indicator
 ------------------------------
 

@@ -410,6 +410,27 @@ multipliers shared with the K2 products; doc/units/lock.rst):
 The same changes in the main configuration are in the first table (`make synth SYN_CFG=main
 SYN_UNITS=lock`).
 
+The front end alone in the smallest configuration, before and after its interference units'
+storage and width changes (monitor RAMs padded onto one macro each, components and powers
+narrowed to the chapter's bounds, the twiddle and power products on two shared multipliers,
+the jamming sum over the 2-bit bins; doc/units/fe.rst, section 17.8), measured by the
+generic Yosys synthesis of `acg_fe` with the ASAP7 RAM mapping and the macros as black boxes
+(the command is in that section; Yosys gate cells, not ASAP7 cells; the flow's own count,
+`make synth SYN_CFG=small SYN_UNITS=fe`, was not run for it):
+
+| front end, smallest configuration (generic Yosys) | before | after |
+|---|---|---|
+| spectrum monitor with its RAMs (`acg_fe_mon`) | 26,536 | 3,299 |
+| detector (`acg_fe_det`) | 5,389 | 3,747 |
+| jamming indicator (`acg_fe_jam`) | 4,219 | 2,410 |
+| interference registers, dump sequencer and its FIFO (`acg_fe_iregs`, `acg_fe_dump`) | 3,703 | 3,718 |
+| notch and notch control (`acg_fe_notch`, `acg_fe_nctl`, unchanged) | 23,295 | 23,295 |
+| interference units together | 63,142 | 36,469 |
+| `acg_fe` whole (flops; RAM macros) | 107,120 (15,848; 4) | 80,680 (9,862; 7) |
+
+The front end's guide in the smallest configuration, 25,000 cells, is still missed
+(doc/known_issues.rst).
+
 The code generator alone in the smallest configuration (`make synth SYN_CFG=small
 SYN_UNITS=codegen SYN_STAGE=1_synth SYN_CORES=2`, `acg_codegen` with the parameters the lane
 gives it, after synthesis), before and after one code NCO and one LFSR advance shared by its
