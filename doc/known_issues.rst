@@ -112,14 +112,28 @@ Features not yet built
   the block's words match bit for bit in that stream. A tone swept at 100 kHz per ms
   (target at least 20 dB, met; fe_notch_sweep, FE_NOTCH_SWEEP): worst 1,024-sample window
   22.2 dB (smallest), 27.8 dB (main).
-- Front end with the interference units, ``make synth SYN_CFG=main SYN_UNITS=fe`` (one run,
-  stopped in the floorplan stage): after synthesis 127,381 cells, 7,833 flops, 18 RAM
-  macros (before these units: 53,410 cells, 4,167 flops, 11 macros). The floorplan timing did
-  not finish: while its timing repair ran, the worst path was in the core domain at the dump
-  FIFO's read data (spec_o, -347 ps against the port's output delay); the sample-clock slack
-  with the notches is not measured. The smallest configuration's front end, generic Yosys
-  synthesis of acg_fe alone (RAMs as flops): 46,556 cells before, 108,982 with the units,
-  against the smallest configuration's guide budget of 25,000 for the front end.
+- Front end with the interference units, timing (``make synth SYN_CFG=main SYN_UNITS=fe
+  SYN_CORES=2``, floorplan stage, slow corner, one run on the tree with the registered
+  core-side outputs and the monitor's width changes; 40 min 51 s on a loaded machine, 36 min
+  of it synthesis): met, sample +7,584.1 ps (the notch cascade and mixer into the MIX
+  register), core +1,723.2 ps (word_ready_i into the word output register), crossings
+  +2,164.8 ps, total negative slack 0; 123,416 cells after synthesis, 127,734 after the
+  floorplan stage, 8,021 flops, 18 RAM macros. The earlier run (127,381 cells after
+  synthesis) did not finish its floorplan timing: its worst path was at the dump FIFO's read
+  data, spec_o, which the SDC timed against the sample clock's output delay; spec_o and
+  spec_valid_o now leave a core-domain register and are constrained on the core clock with
+  spec_ready_i. The smallest configuration's front end, generic Yosys synthesis of acg_fe
+  alone (RAMs as flops): 46,556 cells before the interference units, 108,982 with them, on
+  the tree before the changes below.
+- Front end, smallest configuration, size: after the interference units' storage and width
+  changes (front-end chapter, section 17.8; generic Yosys synthesis with the ASAP7 RAM mapping,
+  macros as black boxes, one run each) acg_fe has 80,680 cells (107,120 before on the same
+  measure; interference units 36,469, before 63,142), still above the guide of 25,000 cells.
+  The largest remaining parts are not in the interference units' storage: the notch
+  (21,261 cells, unchanged here), the polyphase filter (15,952) and its coefficient RAM,
+  3,072 bits kept in flops by the RAM wrapper (9,709). The monitor's three RAMs now take three
+  fakeregfile_128x64 macros for 3,712 used bits (macro area for fewer cells). The flow's own
+  count (``make synth SYN_CFG=small SYN_UNITS=fe``) was not run.
 
 Failing tests
 -------------

@@ -335,7 +335,7 @@ capture; the clock-gate enable is a clock-gating setup check of the ICG cell.
 
 | unit (SYN_UNITS) | cells | flops | RAM macros | worst setup slack (ps) |
 |---|---|---|---|---|
-| front end, one of four (fe; before the interference units; with them 127,381 cells, 7,833 flops, 18 macros after synthesis, floorplan timing not finished: doc/known_issues.rst) | 53,410 | 4,167 | 11 | sample +8,642, core +1,626, crossings +1,748 |
+| front end, one of four, with the interference units and registered core-side outputs (fe; before the interference units: 53,410 cells, 4,167 flops, 11 macros, sample +8,642, core +1,626, crossings +1,748; with them before the output registers and the monitor's width changes 127,381 cells after synthesis, floorplan timing not finished) | 127,734 | 8,021 | 18 | sample +7,584, core +1,723, crossings +2,165 |
 | time base (timebase) | 1,134 | 197 | 0 | sample +9,387 |
 | sample buffer, snapshot capture, clock gate (sbuf) | 67,611 | 8,171 | 32 | sample +9,464, core +608, crossings +1,362; gate enable +1,900 |
 | lane, one of two (lane; before the code generator's shared logic: 70,519 cells, 6,138 flops, core +590) | 69,752 | 6,145 | 0 | core +729 |
