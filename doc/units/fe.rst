@@ -76,8 +76,9 @@ RAM (N words of PW + 4 bits) and result RAM (N words of PW bits), all ``acg_ram_
 XW = L + 6 and PW = 2 L + 9 when ``CFG.smp_bits`` = 4, XW = L + 4 and PW = 2 L + 5 when it is 2
 (section 17.2): main 256 x 28, 256 x 29 and 256 x 25 bits, small 64 x 20, 64 x 21 and
 64 x 17 bits. An array that the RAM wrapper would keep in flops (4,096 bits or fewer) is padded
-in depth to the smallest power of two that maps onto a RAM macro (small: 256 words each; the
-words past N are never addressed). Logic added per notch: four 18 x 14 multipliers
+in depth up to 128 words (the deepest one-read one-write macro) and then in width to just over
+4,096 bits, so that it maps onto one fakeregfile_128x64 (small: 128 x 33 bits each; the words
+past N are never addressed, the added bits are written 0 and never read). Logic added per notch: four 18 x 14 multipliers
 (coefficient products), two 14 x 15 (gradient), a serial CORDIC. The cells each adds are
 measured by synthesis (section 17.8).
 
