@@ -115,8 +115,8 @@ Features not yet built
 - Front end with the interference units, timing (``make synth SYN_CFG=main SYN_UNITS=fe
   SYN_CORES=2``, floorplan stage, slow corner, one run on the tree with the registered
   core-side outputs and the monitor's width changes; 40 min 51 s on a loaded machine, 36 min
-  of it synthesis): met, sample +7,584.1 ps (the notch cascade and mixer into the MIX
-  register), core +1,723.2 ps (word_ready_i into the word output register), crossings
+  of it synthesis): met, sample +7,584.1 ps (from the notch control's block position
+  through the notch cascade and the mixer into the MIX register), core +1,723.2 ps (word_ready_i into the word output register), crossings
   +2,164.8 ps, total negative slack 0; 123,416 cells after synthesis, 127,734 after the
   floorplan stage, 8,021 flops, 18 RAM macros. The earlier run (127,381 cells after
   synthesis) did not finish its floorplan timing: its worst path was at the dump FIFO's read
