@@ -415,8 +415,9 @@ storage and width changes (monitor RAMs padded onto one macro each, components a
 narrowed to the chapter's bounds, the twiddle and power products on two shared multipliers,
 the jamming sum over the 2-bit bins; doc/units/fe.rst, section 17.8), measured by the
 generic Yosys synthesis of `acg_fe` with the ASAP7 RAM mapping and the macros as black boxes
-(the command is in that section; Yosys gate cells, not ASAP7 cells; the flow's own count,
-`make synth SYN_CFG=small SYN_UNITS=fe`, was not run for it):
+(`yosys -p "read_slang --keep-hierarchy -DACG_ASAP7 -DACG_CFG=acg_pkg::ACG_CFG_SMALL ...
+--top acg_fe -G CFG=acg_pkg::ACG_CFG_SMALL; synth -top acg_fe; stat"`, the file lists and
+black-box options in full in that section; Yosys gate cells, not ASAP7 cells):
 
 | front end, smallest configuration (generic Yosys) | before | after |
 |---|---|---|
