@@ -132,8 +132,9 @@ Features not yet built
   The largest remaining parts are not in the interference units' storage: the notch
   (21,261 cells, unchanged here), the polyphase filter (15,952) and its coefficient RAM,
   3,072 bits kept in flops by the RAM wrapper (9,709). The monitor's three RAMs now take three
-  fakeregfile_128x64 macros for 3,712 used bits (macro area for fewer cells). The flow's own
-  count (``make synth SYN_CFG=small SYN_UNITS=fe``) was not run.
+  fakeregfile_128x64 macros for 3,712 used bits (macro area for fewer cells). The layout
+  flow's synthesis (``make synth SYN_CFG=small SYN_UNITS=fe SYN_CORES=2``, one run each): 86,745
+  ASAP7 cells, 12,420.9 um2 after, 127,111 cells, 16,998.8 um2 before.
 
 Failing tests
 -------------

@@ -1022,8 +1022,10 @@ repetition interval (``2 N (L + 2) + 512``: main 5,632, small 1,536 sample cycle
 17.1 and ``MON_INT``) are unchanged. The rest of ``acg_fe`` is unchanged; with the largest
 parts being the notch (21,261 cells), the filter (15,952) and its coefficient RAM in flops
 (9,709), the front end stays above the smallest configuration's guide of 25,000 cells
-(known-issues chapter). The layout flow's own count (``make synth SYN_CFG=small``) was not
-run for these changes.
+(known-issues chapter). The layout flow's synthesis of the same two trees (``make synth
+SYN_CFG=small SYN_UNITS=fe SYN_CORES=2``, ``acg_fe`` flattened, ASAP7 cells, one run each):
+127,111 cells, 14,767 flops, 4 RAM macros, 16,998.8 um2 before; 86,745 cells, 8,520 flops,
+7 RAM macros, 12,420.9 um2 after.
 
 18. Wideband jamming indicator
 ------------------------------

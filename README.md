@@ -429,8 +429,11 @@ black-box options in full in that section; Yosys gate cells, not ASAP7 cells):
 | interference units together | 63,142 | 36,469 |
 | `acg_fe` whole (flops; RAM macros) | 107,120 (15,848; 4) | 80,680 (9,862; 7) |
 
-The front end's guide in the smallest configuration, 25,000 cells, is still missed
-(doc/known_issues.rst).
+The same two trees through the layout flow's synthesis (`make synth SYN_CFG=small
+SYN_UNITS=fe SYN_CORES=2`, `acg_fe` alone and flattened, ASAP7 cells after synthesis, one run
+each): before 127,111 cells, 14,767 flops, 4 RAM macros, 16,998.8 um2; after 86,745 cells,
+8,520 flops, 7 RAM macros, 12,420.9 um2. The front end's guide in the smallest configuration,
+25,000 cells, is still missed (doc/known_issues.rst).
 
 The code generator alone in the smallest configuration (`make synth SYN_CFG=small
 SYN_UNITS=codegen SYN_STAGE=1_synth SYN_CORES=2`, `acg_codegen` with the parameters the lane
