@@ -335,7 +335,7 @@ capture; the clock-gate enable is a clock-gating setup check of the ICG cell.
 
 | unit (SYN_UNITS) | cells | flops | RAM macros | worst setup slack (ps) |
 |---|---|---|---|---|
-| front end, one of four (fe; before the interference units; with them 127,381 cells, 7,833 flops, 18 macros after synthesis, floorplan timing not finished: doc/known_issues.rst) | 53,410 | 4,167 | 11 | sample +8,642, core +1,626, crossings +1,748 |
+| front end, one of four, with the interference units and registered core-side outputs (fe; before the interference units: 53,410 cells, 4,167 flops, 11 macros, sample +8,642, core +1,626, crossings +1,748; with them before the output registers and the monitor's width changes 127,381 cells after synthesis, floorplan timing not finished) | 127,734 | 8,021 | 18 | sample +7,584, core +1,723, crossings +2,165 |
 | time base (timebase) | 1,134 | 197 | 0 | sample +9,387 |
 | sample buffer, snapshot capture, clock gate (sbuf) | 67,611 | 8,171 | 32 | sample +9,464, core +608, crossings +1,362; gate enable +1,900 |
 | lane, one of two (lane; before the code generator's shared logic: 70,519 cells, 6,138 flops, core +590) | 69,752 | 6,145 | 0 | core +729 |
@@ -409,6 +409,31 @@ multipliers shared with the K2 products; doc/units/lock.rst):
 
 The same changes in the main configuration are in the first table (`make synth SYN_CFG=main
 SYN_UNITS=lock`).
+
+The front end alone in the smallest configuration, before and after its interference units'
+storage and width changes (monitor RAMs padded onto one macro each, components and powers
+narrowed to the chapter's bounds, the twiddle and power products on two shared multipliers,
+the jamming sum over the 2-bit bins; doc/units/fe.rst, section 17.8), measured by the
+generic Yosys synthesis of `acg_fe` with the ASAP7 RAM mapping and the macros as black boxes
+(`yosys -p "read_slang --keep-hierarchy -DACG_ASAP7 -DACG_CFG=acg_pkg::ACG_CFG_SMALL ...
+--top acg_fe -G CFG=acg_pkg::ACG_CFG_SMALL; synth -top acg_fe; stat"`, the file lists and
+black-box options in full in that section; Yosys gate cells, not ASAP7 cells):
+
+| front end, smallest configuration (generic Yosys) | before | after |
+|---|---|---|
+| spectrum monitor with its RAMs (`acg_fe_mon`) | 26,536 | 3,299 |
+| detector (`acg_fe_det`) | 5,389 | 3,747 |
+| jamming indicator (`acg_fe_jam`) | 4,219 | 2,410 |
+| interference registers, dump sequencer and its FIFO (`acg_fe_iregs`, `acg_fe_dump`) | 3,703 | 3,718 |
+| notch and notch control (`acg_fe_notch`, `acg_fe_nctl`, unchanged) | 23,295 | 23,295 |
+| interference units together | 63,142 | 36,469 |
+| `acg_fe` whole (flops; RAM macros) | 107,120 (15,848; 4) | 80,680 (9,862; 7) |
+
+The same two trees through the layout flow's synthesis (`make synth SYN_CFG=small
+SYN_UNITS=fe SYN_CORES=2`, `acg_fe` alone and flattened, ASAP7 cells after synthesis, one run
+each): before 127,111 cells, 14,767 flops, 4 RAM macros, 16,998.8 um2; after 86,745 cells,
+8,520 flops, 7 RAM macros, 12,420.9 um2. The front end's guide in the smallest configuration,
+25,000 cells, is still missed (doc/known_issues.rst).
 
 The code generator alone in the smallest configuration (`make synth SYN_CFG=small
 SYN_UNITS=codegen SYN_STAGE=1_synth SYN_CORES=2`, `acg_codegen` with the parameters the lane
