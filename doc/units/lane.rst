@@ -112,18 +112,43 @@ Type parameters: ``grant_t`` (``acg_slot_grant_t``), ``done_t`` (``acg_slot_done
 modules take the ones they use. The fields the lane reads and writes are those of the
 ``acg_pkg`` types.
 
-Clocks. Stages 2 to 5 (``acg_lane_wipe``, the COS/SIN and stage-4 registers of
-``acg_lane_mix``, ``acg_lane_acc``) run on the lane's gated datapath clock (lane idle
-gating): its gate cell is enabled in cycle k exactly when a word entered stage 1 in one of the
-cycles k - 6 .. k - 3, so each word gets the four edges that register it in stages 2 to 5 and
-an idle lane has no datapath clock (timing in the power chapter, *Clock gates*). Stage 1, the
-context registers and the control run on ``clk_i``.
+Clocks. The lane gates ``clk_i`` twice (lane idle gating, power chapter *Clock gates*), with
+two ``acg_clock_gate`` cells fed from ``clk_i`` side by side; ``test_en_i`` forces both open:
+
+* Context clock (``clk_lane``, gate ``u_cg_ctx``): the context registers (``acg_lane_ctx``
+  and ``acg_lane_load``: next, active and write-back contexts), stage 1 (the code generator
+  with its memory-code readers, the boundary finder, the carrier NCO and table-index pipeline
+  of ``acg_lane_mix``, the sample registers), the slot control and the enable registers of
+  both gates. Its enable in cycle k is ``active_o or dp_en or grant_valid_i`` (``dp_en``: the
+  datapath gate's enable register), so the registers get the edge that ends cycle k in every
+  cycle in which the lane has work or is offered a grant, and no edge while it idles between
+  slots.
+* Datapath clock (``clk_dp``, gate ``u_cg_dp``): stages 2 to 5 (``acg_lane_wipe``, the COS/SIN
+  and stage-4 registers of ``acg_lane_mix``, ``acg_lane_acc``); its gate cell is enabled in
+  cycle k exactly when a word entered stage 1 in one of the cycles k - 6 .. k - 3, so each word
+  gets the four edges that register it in stages 2 to 5.
+
+No transfer is lost to the context gate: every input the lane's registers take (grant,
+context request acceptance and beats, stream command acceptance, sample words, write-back and
+close acceptance, code-RAM grant and returning word) arrives only in a cycle in which the
+enable is high, because it answers a request the lane holds in a register (counted in
+``active_o``) or is the grant itself (asserted: no transfer while the enable is low). A
+prefetched context and a grant are therefore taken in the same cycles as with a free-running
+clock: the slot sequence, the swap without a bubble and the context-load bound are unchanged.
+The code generator's memory-code requests (``mem_req_o``, also for the refill of an active
+bank after its slot has ended) and the returning word (``mem_rd``, the cycle after a grant)
+hold the gate open, and the end-of-slot code state and write-back are covered by the ended
+slot's terms. The enable is an OR of lane registers, of ``mem_req_o`` (a compare of
+code-generator registers) and of the scheduler's grant register; it must settle within one
+cycle before the gate cell's clock-gating setup, a check of ``make synth`` for the lane unit
+(README, Synthesis).
 
 ``active_o`` is high while the lane has a slot active, drained or granted (``busy_o``), an
 ended slot waiting for or in the write-back register (until its last beat and its close
 message are accepted, and in the cycle of ``done_o``), a word in C1 .. stage 5 or a slot end
-on its way to the write-back register, or a code-RAM read requested or returning. It is
-formed from the lane's registers only, so it is stable while the lane's clock is stopped.
+on its way to the write-back register, a stream command accepted for the next slot, or a
+code-RAM read requested or returning. It is formed from the lane's registers and
+``mem_req_o`` only, so it is stable while the lane's clocks are stopped.
 
 Slot sequence
 -------------
@@ -454,8 +479,8 @@ cp_two_lanes_same_band              both lanes stream the same band at the same 
 Status
 ------
 
-Built (``rtl/lane``), wired into ``acg_top`` and tested by ``test_lane`` (with the lane
-idle gating in module ``lane_idle_gate``) and ``test_lane_short_slots`` against the reference
+Built (``rtl/lane``), wired into ``acg_top`` and tested by ``test_lane`` (with both gates of
+the lane idle gating in module ``lane_idle_gate``) and ``test_lane_short_slots`` against the reference
 model (channel-unit answers at the fastest
 rate the chapter allows; see the known issues for the margin with the real channel unit).
 

@@ -108,10 +108,28 @@ register: high in cycle k exactly when a word entered stage 1 in one of the cycl
 k - 3. The stage-5 context transfers travel with the words (the accumulators load the
 active context's values at a slot's first word; the write-back register reads the stage-5
 register in the cycle after the slot's last edge, from the held value), so no further term
-is needed. The context registers of ``acg_lane_ctx``, stage 1 (code generator, carrier NCO,
-boundary finder) and the lane's control stay on the lane clock. Assertions in the lane check
-that the gated stages' valids follow the free-running tracking register (a missed edge
-fails them).
+is needed. Assertions in the lane check that the gated stages' valids follow the tracking
+register (a missed edge fails them).
+
+The rest of the lane, the context registers of ``acg_lane_ctx`` and ``acg_lane_load`` (next,
+active and write-back contexts), stage 1 (code generator, carrier NCO and table-index
+pipeline, boundary finder, sample registers), the slot control and the two gates' enable
+registers, is clocked through a second ``acg_clock_gate`` of the lane (``u_cg_ctx``, output
+``clk_lane``, fed from the lane's clock beside ``u_cg_dp``; ``test_en_i`` forces it open).
+Its enable is ``active_o or dp_en or grant_valid_i``: the lane's activity (``active_o``,
+Clock gates above), the datapath gate's enable register, and the scheduler's grant register
+for this lane. The gate passes the edge that ends cycle k when the enable is high in cycle
+k, so a grant offered in cycle k is taken at the end of k as with a free-running clock, and
+the lane is clocked from then until its last transfer (the write-back's last beat, the close
+message, ``done_o``, a code-RAM refill of the active bank and its returning word). Every
+input the lane takes answers a request the lane holds in a register or is the grant, so it
+arrives only while the enable is high (asserted in the lane): no context beat, sample word,
+handshake or code-RAM word is lost, a prefetched context swaps in without a bubble, and the
+context-load bound is that of the channel chapter. A lane idle between slots has no clock
+on any of its registers. Timing: the enable is an OR of lane registers, ``mem_req_o`` (a
+compare of code-generator registers) and the scheduler's grant register, launched at the
+edge that starts cycle k and checked at the gate cell as a clock-gating setup check against
+the edge that ends it (``make synth SYN_CFG=main SYN_UNITS=lane``; README, Synthesis).
 
 Parked gating: the lane and code-generator clocks also stop while the scheduler is parked
 for a duty-cycle idle or a quiesce. ``acg_pwr_core`` drives ``lane_clk_en_o``, a flop, as an
@@ -439,8 +457,10 @@ message; the lane idle gating, the parked gating of the lane and code-generator 
 gate held open while the lane has work. Not built: per-channel clock gates.
 
 Tested: the lane idle gating by ``lane_idle_gate`` (lane unit test, both configurations: the
-gated clock's edges counted against the enable timing above, cycle by cycle, none while idle,
-every edge in test mode, results bit-exact against the lane model); the parked gating by
+datapath clock's edges counted against the enable timing above, cycle by cycle, none while
+idle, every edge in test mode; the context clock's edges present after every cycle with a
+transfer into or out of the lane, none while idle, every edge in test mode; results
+bit-exact against the lane model); the parked gating by
 ``pwr_seq`` (unit test of ``acg_pwr_core``, both configurations: ``lane_clk_en_o`` low only
 while parked, falling within 3 cycles of ``parked_i``, rising with the fall of ``park_o``,
 not falling for a withdrawn quiesce); the lane skip by ``sched_lane_en`` (scheduler unit
