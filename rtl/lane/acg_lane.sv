@@ -11,8 +11,9 @@
 // Handshakes: valid/ready on grant, ctx_req, wb, sb_cmd, sb_data and close; ctx_beat_i
 //   valid only; done_o one-cycle pulse. In the smallest configuration (L = 4) a buffer word
 //   is two lane words and sb_data_ready_o is high in the second.
-// Clocks: stages 2 .. 5 run on a clock gated by the lane's own words (lane idle gating);
-//   test_en_i forces that gate open.
+// Clocks: two gates on clk_i (lane idle gating), both forced open by test_en_i: the context
+//   clock (context registers, stage 1, code generator, slot control) runs while the lane has
+//   work or a grant is offered; stages 2 .. 5 run on a clock gated by the lane's own words.
 module acg_lane #(
     parameter  acg_pkg::acg_cfg_t CFG        = acg_pkg::ACG_CFG_MAIN,
     parameter  int unsigned       LANE       = 0,
@@ -87,6 +88,9 @@ module acg_lane #(
   localparam int unsigned CREDITS = 2;  // loop engine close FIFO entries for this lane
   localparam int unsigned CRED_W = 2;
 
+  // Context clock: clk_i gated by the lane's activity (below, Context clock gate).
+  logic                                                          clk_lane;
+
   // ------------------------------------------------------------------------------------------
   // Context registers
   // ------------------------------------------------------------------------------------------
@@ -130,7 +134,7 @@ module acg_lane #(
       .done_t    (done_t),
       .close_t   (close_t)
   ) u_ctx (
-      .clk_i          (clk_i),
+      .clk_i          (clk_lane),
       .rst_ni         (rst_ni),
       .grant_valid_i  (grant_valid_i),
       .grant_ready_o  (grant_ready_o),
@@ -280,7 +284,7 @@ module acg_lane #(
   end
 
   // Stage-1 slot state.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_lane or negedge rst_ni) begin
     if (!rst_ni) begin
       act_q      <= 1'b0;
       drain_q    <= 1'b0;
@@ -316,7 +320,7 @@ module acg_lane #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_lane) begin
     if (adv) begin
       sidx_q <= sel_sidx + SIDX_W'(L);
     end
@@ -326,7 +330,7 @@ module acg_lane #(
   // the end and the final accumulators PIPE cycles after it.
   logic [PIPE-1:0] end_sr_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_lane or negedge rst_ni) begin
     if (!rst_ni) begin
       end_q    <= 1'b0;
       end_sr_q <= '0;
@@ -336,7 +340,7 @@ module acg_lane #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_lane) begin
     if (end_now) begin
       end_closed_q  <= end_closed;
       end_overrun_q <= end_overrun;
@@ -353,7 +357,7 @@ module acg_lane #(
   // Close credits: one per closing slot between its swap and its close message.
   assign close_take = close_valid_o && close_ready_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_lane or negedge rst_ni) begin
     if (!rst_ni) begin
       credit_q <= CRED_W'(CREDITS);
     end else begin
@@ -378,7 +382,7 @@ module acg_lane #(
   acg_lane_epoch #(
       .CFG(CFG)
   ) u_epoch (
-      .clk_i            (clk_i),
+      .clk_i            (clk_lane),
       .rst_ni           (rst_ni),
       .nxt_cp_frac_i    (nxt_state.cp_frac),
       .nxt_code_step_i  (nxt_state.code_step),
@@ -399,7 +403,7 @@ module acg_lane #(
   acg_codegen #(
       .CFG(CFG)
   ) u_codegen (
-      .clk_i       (clk_i),
+      .clk_i       (clk_lane),
       .rst_ni      (rst_ni),
       .nxt_valid_i (cg_nxt_valid),
       .nxt_ready_o (cg_nxt_ready),
@@ -442,7 +446,7 @@ module acg_lane #(
   // Samples wait for the replica: C0, C1, C2 registers.
   acg_smp_iq_t [CG_LAT-1:0][L-1:0] smp_q;
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_lane) begin
     if (adv) begin
       smp_q[0] <= lane_smp;
     end
@@ -454,7 +458,7 @@ module acg_lane #(
   end
 
   // Word tags through the pipeline: valid and slot-first.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_lane or negedge rst_ni) begin
     if (!rst_ni) begin
       pv_q     <= '0;
       pfirst_q <= '0;
@@ -482,7 +486,7 @@ module acg_lane #(
   logic               dp_en_q;
   logic               clk_dp;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_lane or negedge rst_ni) begin
     if (!rst_ni) begin
       dp_pipe_q <= '0;
       dp_en_q   <= 1'b0;
@@ -523,7 +527,7 @@ module acg_lane #(
   acg_lane_mix #(
       .CFG(CFG)
   ) u_mix (
-      .clk_i       (clk_i),
+      .clk_i       (clk_lane),
       .clk_dp_i    (clk_dp),
       .rst_ni      (rst_ni),
       .load_i      (mix_load),
@@ -560,7 +564,7 @@ module acg_lane #(
   // cycle: mem_rd_q keeps the lane clocked for it.
   logic mem_rd_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_lane or negedge rst_ni) begin
     if (!rst_ni) begin
       mem_rd_q <= 1'b0;
     end else begin
@@ -571,13 +575,39 @@ module acg_lane #(
   assign active_o = busy_o || ended || wbr_busy || cmd_sent_q || (|pv_q) || (|dp_pipe_q) ||
       (|end_sr_q) || end_q || mem_req_o || mem_rd_q;
 
+  // ------------------------------------------------------------------------------------------
+  // Context clock gate (lane idle gating, power chapter): context registers, stage 1, the code
+  // generator and the slot control
+  // ------------------------------------------------------------------------------------------
+  // The gate passes the edge that ends cycle k when the enable is high in cycle k. Every
+  // register on clk_lane changes only in a cycle with the lane's work (active_o: a held or
+  // loading next slot, an active or drained slot, an ended slot or its write-back and close
+  // message, a word in C1 .. stage 5, a code-RAM request or its returning word), with the
+  // datapath gate's enable register still set, or with a grant offered (the scheduler's grant
+  // register, taken at the edge that ends the cycle). Every input that a register of the lane
+  // takes arrives only in such a cycle (asserted below), so an idle lane between slots has no
+  // clock on these registers and no handshake, beat, word or code-RAM transfer is lost. The
+  // enable is an OR of registers of the lane and of the scheduler and of mem_req_o (a compare
+  // of code-generator registers); its setup to the gate cell is a clock-gating check of one
+  // cycle (make synth, unit lane).
+  logic ctx_clk_en;
+
+  assign ctx_clk_en = active_o || dp_en_q || grant_valid_i;
+
+  acg_clock_gate u_cg_ctx (
+      .clk_i    (clk_i),
+      .en_i     (ctx_clk_en),
+      .test_en_i(test_en_i),
+      .clk_o    (clk_lane)
+  );
+
   // Assertions
 `ifndef SYNTHESIS
   // Boundary expected from the lane's C0 finder, to compare with the code generator.
   logic [CG_LAT-1:0]         chk_bnd_q;
   logic [CG_LAT-1:0][MW-1:0] chk_bpos_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_lane or negedge rst_ni) begin
     if (!rst_ni) begin
       chk_bnd_q <= '0;
     end else begin
@@ -585,7 +615,7 @@ module acg_lane #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_lane) begin
     chk_bpos_q <= {chk_bpos_q[CG_LAT-2:0], bpos};
   end
 
@@ -652,6 +682,27 @@ module acg_lane #(
     assert property (@(posedge clk_i) disable iff (!rst_ni) (adv && !half_q) |-> !pop)
     else $error("acg_lane: buffer word taken after its first lane word");
   end
+
+  // Nothing reaches a register of the context clock while its gate is closed, and the lane
+  // offers nothing then.
+  a_ctx_gate_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ctx_clk_en |-> !ctx_beat_i.valid)
+  else $error("acg_lane: context beat with the context clock gated");
+
+  a_ctx_gate_mem :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !ctx_clk_en |-> !(mem_req_o || mem_gnt_i || mem_rvalid_i))
+  else $error("acg_lane: code-RAM transfer with the context clock gated");
+
+  a_ctx_gate_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !ctx_clk_en |-> !(sb_data_valid_i || sb_data_ready_o || sb_cmd_valid_o))
+  else $error("acg_lane: sample stream transfer with the context clock gated");
+
+  a_ctx_gate_out :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !ctx_clk_en |-> !(wb_valid_o || close_valid_o || ctx_req_valid_o || done_o.valid))
+  else $error("acg_lane: write-back, close, request or slot end with the context clock gated");
 
   a_cmd_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -13,13 +13,22 @@ entered stage 1 in one of the cycles k - 3 .. k - 6); in test mode the gate pass
 edge. The test compares the set of gated edges with that set, cycle by cycle, and checks
 that no gated edge occurs in the idle stretch; the lane's active_o (which holds its unit
 clock gate open) must be high with every word and low in the idle stretch. Line LANE_GATE:
-cycles observed, gated edges, their fraction, edges in the idle stretch and in test mode."""
+cycles observed, gated edges, their fraction, edges in the idle stretch and in test mode.
+
+The context clock (the lane's second gate, for the context registers, stage 1, the code
+generator and the slot control; net clk_lane of the lane) is checked the same way against
+the transfers the lane takes: every cycle with a grant offered, a context request or beat, a
+stream command or sample word, a write-back beat, a close message, a slot end or a code-RAM
+grant or returning word must be followed by a context-clock edge (the edge that ends it),
+none may occur in the idle stretch, and test mode passes every edge. Line LANE_CTX_GATE:
+cycles observed, context-clock edges, their fraction, the transfer cycles covered."""
 
 import cocotb
 import pyuvm
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
-from acg_env.lane_env import LaneTestBase, plan_round_robin, rand_code_state
+from acg_env.lane_env import (CTX_BEAT_LAYOUT, DONE_LAYOUT, LaneTestBase, plan_round_robin,
+                              rand_code_state, unpack)
 from lane.lane_common import ca_cfg, tracking_fingers, word_updater
 
 FIRST_EDGE = 4  # first gated edge after a word enters stage 1 in cycle t: start of t + 4
@@ -48,6 +57,28 @@ class LaneIdleGate(LaneTestBase):
             self.mon.append((cycle, int(d.word_o.value), int(d.dp_edges_o.value),
                              int(d.test_mode_i.value)))
             self.active.append(int(d.active_o.value))
+            u = d.u_lane
+            xfer = (int(d.grant_valid_i.value)
+                    or (int(d.ctx_req_valid_o.value) and int(d.ctx_req_ready_i.value))
+                    or unpack(CTX_BEAT_LAYOUT, int(d.ctx_beat_i.value))["valid"]
+                    or (int(d.sb_cmd_valid_o.value) and int(d.sb_cmd_ready_i.value))
+                    or (int(d.sb_data_valid_i.value) and int(d.sb_data_ready_o.value))
+                    or (int(d.wb_valid_o.value) and int(d.wb_ready_i.value))
+                    or (int(d.close_valid_o.value) and int(d.close_ready_i.value))
+                    or unpack(DONE_LAYOUT, int(d.done_o.value))["valid"]
+                    or int(u.mem_gnt_i.value) or int(u.mem_rvalid_i.value)
+                    or int(d.word_o.value))
+            self.ctx_mon.append((cycle, int(u.clk_lane.value), int(bool(xfer))))
+
+    async def quiet(self):
+        """The slot loop leaves its last cycle's drive on the ports (a stream's last drained
+        word can be the last thing it drives): a sample buffer offers no word without an open
+        stream, so the ports go quiet before the idle stretch."""
+        d = self.dut
+        await Timer(1, unit="ps")  # leave the read-only phase the loop ends in
+        for s in ("grant_valid_i", "sb_data_valid_i"):
+            getattr(d, s).value = 0
+        d.ctx_beat_i.value = 0
 
     async def idle(self, n):
         for _ in range(n):
@@ -69,10 +100,12 @@ class LaneIdleGate(LaneTestBase):
                                       new_words=word_updater(rng)))
         self.mon = []
         self.active = []
+        self.ctx_mon = []
         self.mon_on = True
         await RisingEdge(d.clk_i)
         mon_task = cocotb.start_soon(self.monitor())
         await self.run_slots(plan_round_robin(chans, 4, rng, 20, 90))
+        await self.quiet()
         closes_a = self.closes
         await self.idle(IDLE_CYCLES)
         idle_from = self.mon[-1][0] - IDLE_CYCLES + LAST_EDGE + 1
@@ -82,6 +115,7 @@ class LaneIdleGate(LaneTestBase):
         d.test_mode_i.value = 0
         await self.idle(4)
         await self.run_slots(plan_round_robin(chans, 3, rng, 20, 90))
+        await self.quiet()
         await self.idle(20)
         self.mon_on = False
         await RisingEdge(d.clk_i)
@@ -90,6 +124,39 @@ class LaneIdleGate(LaneTestBase):
         if closes_a == 0 or self.closes == closes_a:
             self.error(f"epoch closes: {closes_a} in the first batch, {self.closes} in all")
         self.check_edges(idle_from, idle_to)
+        self.check_ctx_edges(idle_from, idle_to)
+
+    def check_ctx_edges(self, idle_from, idle_to):
+        """Context clock: clk_lane read in the high phase of a cycle is 1 when the gate passed
+        the edge that started it, that is when the enable was high in the cycle before."""
+        mon = self.ctx_mon
+        tmode = {c for c, _, _, t in self.mon if t}
+        got = {c for c, e, _ in mon if e}
+        need = {c + 1 for c, _, x in mon if x} | {c + 1 for c in tmode}
+        lo = mon[0][0] + 1
+        hi = mon[-1][0]
+        need_w = {c for c in need if lo <= c <= hi}
+        missing = sorted(need_w - got)
+        if missing:
+            self.error(f"context clock missed {len(missing)} edges after a transfer, first "
+                       f"{missing[:8]}")
+        idle_edges = len([c for c in got if idle_from <= c <= idle_to])
+        if idle_edges:
+            self.error(f"{idle_edges} context-clock edges in the idle stretch "
+                       f"{idle_from} .. {idle_to}")
+        tm_edges = len([c for c in got if c - 1 in tmode])
+        if tm_edges != len(tmode):
+            self.error(f"test mode: {tm_edges} context-clock edges in {len(tmode)} cycles")
+        if not need_w or not got:
+            self.error("no transfer or no context-clock edge observed")
+        span = hi - lo + 1
+        msg = (f"LANE_CTX_GATE cfg={self.cfg_name}: {span} cycles observed, {len(got)} "
+               f"context-clock edges ({100.0 * len(got) / span:.1f}% of cycles), "
+               f"{len(need_w)} cycles after a transfer all clocked, {idle_edges} edges in "
+               f"{idle_to - idle_from + 1} idle cycles, {tm_edges} in {len(tmode)} test-mode "
+               f"cycles")
+        self.logger.info(msg)
+        print(msg)
 
     def check_edges(self, idle_from, idle_to):
         mon = self.mon
