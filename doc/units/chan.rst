@@ -151,19 +151,23 @@ two or more lanes, 3 with one; cycles of INIT and of the reset fill are not coun
 ================== ==========================================================================
 Port               Order
 ================== ==========================================================================
-state read         initialization, forced host, loads (oldest first), propagate, host
+state read         forced host, loads (oldest first), initialization, propagate, host
 state write        initialization, forced host, write-backs, propagate, host
-config read        initialization, forced host, loads with their commit reads (oldest
-                   first), engine configuration reads, propagate, host
+config read        forced host, loads with their commit reads (oldest first),
+                   initialization, engine configuration reads, propagate, host
 config write       commit copies (never wait), initialization, host shadow writes
 ================== ==========================================================================
 
 A host read also waits in a cycle in which a writer asks for the same word. The engine
 configuration reads take the configuration read port only in a cycle in which no load (and
 no initialization or forced host access) asks for it, so they never delay a load, with or
-without a commit; they are not in a round robin with the loads. A load's bound therefore
-counts only the other lane's load and the host (below, Throughput and latency). A
-host access is answered within 8 cycles plus INIT and its own access time (Clarifications).
+without a commit; they are not in a round robin with the loads. The initialization sequencer's reads (START
+and UPDATE outside RUN read the shadow bank, START state word 0) likewise take a read port
+only in a cycle in which no load asks for it, and its configuration writes wait for the
+commit copies, so an INIT never delays a load; the INIT takes longer instead (Throughput and
+latency). A load's bound therefore counts only the other lane's load and the host (below,
+Throughput and latency). A host access is answered within 8 cycles plus INIT and its own
+access time (Clarifications).
 
 Channel states
 --------------
@@ -173,8 +177,9 @@ State      Meaning
 ========== =====================================================================================
 FREE       no owner; in the free pool; never scheduled
 IDLE       owned, stopped: state and shadow registers writable, not scheduled
-INIT       a start or handover is writing the channel's state and configuration (at most 24
-           cycles); every other operation on the channel waits
+INIT       a start or handover is writing the channel's state and configuration (24 cycles
+           of its own plus the cycles loads take from it, Throughput and latency); every
+           other operation on the channel waits
 RUN        scheduled by the scheduler
 STOPPING   a stop or release was accepted in RUN; the scheduler finishes the open or reserved
            slot and the outstanding write-back, then the channel becomes IDLE (stop) or FREE
@@ -303,7 +308,8 @@ hardware-owned and enters INIT:
 * GEN + 1, RUN, start event to the scheduler, ``ho_rsp_o`` = {ok, c, GEN, job id}.
 
 INIT takes 14 configuration RAM writes and 7 state RAM writes in parallel with the host slot
-reserved: at most 24 cycles.
+reserved: 14 cycles, plus one for each cycle in which a load's commit copy holds the
+configuration write port (Throughput and latency).
 
 Handover latency budget (from the request's acceptance to the first prompt accumulation),
 main configuration, worst case:
@@ -312,7 +318,8 @@ main configuration, worst case:
 Step                                                 Cycles
 ==================================================== ===============
 arbiter (host operation in the same cycle)           2
-INIT                                                 24
+INIT: 14 steps, plus 7 for each commit load that     14 + 4 x 7 = 42
+meets it (Throughput and latency; two per lane)
 scheduler: eligibility refresh and EDF tree          16 + 9
 both lanes' active and next slots finish (the new    2 x (1024 + 10)
 channel is the earliest deadline and is granted as
@@ -320,7 +327,7 @@ a next slot; SLOT_MAX = 1024 words)
 context load (hidden) and code fast-forward          1,288 (10230-chip code,
                                                      up to 8 chips a cycle)
 first word to accumulation                           7 + 9 (stream start)
-total                                                3,423
+total                                                3,441
 ==================================================== ===============
 
 The target is one epoch (409,200 cycles at 1 ms) plus 200 cycles; the job queue chapter adds
@@ -512,9 +519,8 @@ cycles after their reads (the commit copy, which never waits). Load time, from t
 which the request is accepted to the cycle of its last beat, both counted: 15 cycles without
 contention (17 at an epoch start or with a commit), at most 19 alone, and at most 26 with the
 other lane's load (with or without a commit) and the host interleaved, whatever the engine
-configuration reads do (they never take a port from a load, above). Cycles of INIT (a START,
-an UPDATE outside RUN, a handover) are not counted: the initialization sequencer takes the
-ports first and a load waits for it. Write-back: 7 beats, one per cycle; an accepted beat
+configuration reads and an INIT (a START, an UPDATE outside RUN, a handover) do: neither takes
+a port from a load (above). Write-back: 7 beats, one per cycle; an accepted beat
 is held in a write register and requests the state write port from the cycle after its
 acceptance (so the write-back inputs never reach the RAM port arbitration in the cycle they
 arrive), and the register takes the next beat in the cycle its beat is written. The boundary
@@ -526,6 +532,19 @@ then (one cycle more than with the write at acceptance). A host state read waits
 in which the held beat, the tag, the initialization or a propagation write (taken before its
 channel check) holds the same word; every one of these is a register, so the state RAM's
 read address depends on no input port in the same cycle.
+
+INIT: its 8 (START, UPDATE outside RUN) or 14 (handover) steps each take one cycle in which
+every port the step needs is granted: the state write port always (the initialization is
+first there), a read port when no load reads it, the configuration write port when no commit
+copy writes it. INIT therefore takes at most 24 cycles of its own plus one cycle for each
+cycle in which a load's read or commit copy, or a host access forced before the INIT began,
+holds a port the current step needs. One load holds ports in at most 21 cycles (14 reads and
+7 copies), a forced host access in at most 2, so an INIT met by n loads (accepted before its
+end and not finished before its start) ends within 24 + 21 n + 2 cycles (asserted in
+``acg_chan``). A handover's INIT writes only, so only commit copies delay it, at most 7
+cycles per load. A lane starts one load per slot, so n is small in operation (one or two per
+lane); with loads back to back on every lane, each with a commit (a test pattern), an INIT has
+no closed-form bound beyond this count. The host waits during INIT (host bound above).
 
 Engine configuration read: 4 reads and 4 beats. From the request's acceptance to the last
 beat it takes 7 cycles when no load reads configuration words, plus one cycle for each
@@ -554,7 +573,10 @@ STOPPING or OVERRUN of the same generation (else dropped, asserted not written);
 write-back beat written within 40 cycles and never read before it is written; no load of a
 channel whose write-back is not complete (the scheduler guarantees it); the shadow bank never
 written while UPD_PENDING; APPLY set only at a boundary capture; one ownership operation per
-cycle; the free pool's one-hot lowest-free select; INIT never longer than 24 cycles; the
+cycle; the free pool's one-hot lowest-free select; INIT's length at most 24 cycles plus
+those the loads took from it, and those at most 21 per load that met it plus 2; the
+initialization's reads and configuration writes waiting only for the loads, their commit
+copies or a forced host access, and a load's read never waiting for the initialization; the
 lowest-free encoder's result is FREE.
 
 Cover points
@@ -650,5 +672,7 @@ Readings chosen where the text above leaves a choice:
   most 4,096 bits (the smallest configuration's 8 x 66) in flops.
 * Load order: state beats 0 .. 6, then configuration beats 8 .. 12. At an epoch start the loader
   first reads loop words 5 and 6 and the NCO shadow (14 reads in all).
-* INIT takes 8 steps (START, UPDATE outside RUN) or 14 (handover). The 24-cycle limit is
-  asserted.
+* INIT takes 8 steps (START, UPDATE outside RUN) or 14 (handover), one per cycle in which
+  its ports are free of the loads (Throughput and latency); the length is asserted in
+  ``acg_chan`` against the loads that met it. A commit read does not wait for an INIT: the
+  INIT's configuration writes wait for the commit copies instead.
