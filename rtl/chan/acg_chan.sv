@@ -136,11 +136,13 @@ module acg_chan #(
   // Initialization
   logic                                   in_st_rd_req;
   logic           [  SAW-1:0]             in_st_rd_addr;
+  logic                                   in_st_rd_gnt;
   logic                                   in_st_wr_req;
   logic           [  SAW-1:0]             in_st_wr_addr;
   logic           [   BW-1:0]             in_st_wr_data;
   logic                                   in_cf_rd_req;
   logic           [  CAW-1:0]             in_cf_rd_addr;
+  logic                                   in_cf_rd_gnt;
   logic                                   in_cf_wr_req;
   logic           [  CAW-1:0]             in_cf_wr_addr;
   logic           [   BW-1:0]             in_cf_wr_data;
@@ -299,11 +301,13 @@ module acg_chan #(
       .rst_ni         (rst_ni),
       .in_st_rd_req_i (in_st_rd_req),
       .in_st_rd_addr_i(in_st_rd_addr),
+      .in_st_rd_gnt_o (in_st_rd_gnt),
       .in_st_wr_req_i (in_st_wr_req),
       .in_st_wr_addr_i(in_st_wr_addr),
       .in_st_wr_data_i(in_st_wr_data),
       .in_cf_rd_req_i (in_cf_rd_req),
       .in_cf_rd_addr_i(in_cf_rd_addr),
+      .in_cf_rd_gnt_o (in_cf_rd_gnt),
       .in_cf_wr_req_i (in_cf_wr_req),
       .in_cf_wr_addr_i(in_cf_wr_addr),
       .in_cf_wr_data_i(in_cf_wr_data),
@@ -506,7 +510,6 @@ module acg_chan #(
         .apply_i        (apply),
         .shadow_ok_i    (shadow_ok),
         .nco_valid_i    (nco_vld_q),
-        .init_busy_i    (init_busy),
         .acc_o          (ld_acc[l]),
         .acc_chan_o     (ld_acc_chan[l]),
         .apply_clr_o    (ld_apply_clr[l]),
@@ -608,7 +611,7 @@ module acg_chan #(
       .chk_o       (in_chk),
       .st_rd_req_o (in_st_rd_req),
       .st_rd_addr_o(in_st_rd_addr),
-      .st_rd_gnt_i (in_st_rd_req),
+      .st_rd_gnt_i (in_st_rd_gnt),
       .st_wr_req_o (in_st_wr_req),
       .st_wr_addr_o(in_st_wr_addr),
       .st_wr_data_o(in_st_wr_data),
@@ -616,7 +619,7 @@ module acg_chan #(
       .st_rd_data_i(st_rd_data),
       .cf_rd_req_o (in_cf_rd_req),
       .cf_rd_addr_o(in_cf_rd_addr),
-      .cf_rd_gnt_i (in_cf_rd_req),
+      .cf_rd_gnt_i (in_cf_rd_gnt),
       .cf_wr_req_o (in_cf_wr_req),
       .cf_wr_addr_o(in_cf_wr_addr),
       .cf_wr_data_o(in_cf_wr_data),
@@ -750,6 +753,51 @@ module acg_chan #(
         (wb_i[l].gen == ctx_req_i[l].gen)))
     else $error("acg_chan: load of a channel whose write-back is not complete");
   end
+
+  // INIT length (channel chapter, Throughput and latency): its steps (8 or 14) take at most
+  // 24 cycles of their own; every further cycle is one in which a load's read, a commit copy
+  // or a host access forced before the INIT held a port the step needs. Each load takes at
+  // most 21 such cycles (14 reads, 7 copies), each forced host access at most 2.
+  localparam int unsigned INIT_OWN_MAX = 24;
+  localparam int unsigned INIT_LD_MAX = 21;
+
+  logic       init_job;
+  logic       init_lost;
+  logic [9:0] init_cyc_q;
+  logic [9:0] init_lost_q;
+  logic [5:0] init_loads_q;
+
+  assign init_job = init_busy && !init_rst_busy && !init_done;
+  assign init_lost = init_job && (
+      (in_st_rd_req && !in_st_rd_gnt) || (in_cf_rd_req && !in_cf_rd_gnt) ||
+      (in_cf_wr_req && !in_cf_wr_gnt));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_cyc_q   <= '0;
+      init_lost_q  <= '0;
+      init_loads_q <= '0;
+    end else if (!init_job) begin
+      init_cyc_q   <= '0;
+      init_lost_q  <= '0;
+      // Loads in progress when an INIT starts count as meeting it.
+      init_loads_q <= 6'(NL);
+    end else begin
+      init_cyc_q   <= init_cyc_q + 10'd1;
+      init_lost_q  <= init_lost_q + 10'(init_lost);
+      init_loads_q <= init_loads_q + 6'($countones(ld_acc));
+    end
+  end
+
+  a_init_own_len :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      init_cyc_q <= 10'(INIT_OWN_MAX) + init_lost_q)
+  else $error("acg_chan: INIT took more than 24 cycles besides those the loads took");
+
+  a_init_lost :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(init_lost_q) <= INIT_LD_MAX * 32'(init_loads_q) + 2)
+  else $error("acg_chan: INIT waited more than its loads and a forced host access explain");
 
   // A held write-back beat of an old generation is granted the port but never written.
   a_no_stale_wb_write :

@@ -1,17 +1,20 @@
 // acg_chan_arb: RAM port arbitration of the channel unit (core clock).
 // Function: grants the state RAM's and the configuration RAM's read and write ports (and the
 //   NCO shadow read, with a loader's word-5 read) each cycle to the first requester in order:
-//     state read:   init, host (forced), loaders (oldest load first), propagate, host
+//     state read:   host (forced), loaders (oldest load first), init, propagate, host
 //     state write:  init, host (forced), write-back, propagate, host
-//     config read:  init, host (forced), loaders (oldest first), engine, propagate, host
+//     config read:  host (forced), loaders (oldest first), init, engine, propagate, host
 //     config write: commit copy, init, host
 //   The host is forced once its register access has waited HOST_WAIT_MAX cycles in all (6
 //   with two or more lanes, 3 with one; INIT cycles not counted). A host read of a word that
 //   a writer requests in the same cycle waits one cycle. The engine's reads take the
 //   configuration read port only when no loader asks for it, so they never delay a load.
+//   The initialization sequencer's reads (START, UPDATE outside RUN) take the read ports
+//   that the loads leave, and its configuration writes those the commit copies leave, so an
+//   INIT never delays a load; INIT is longer by the cycles the loads take from it.
 // Latency: combinational grants; the host wait count and the load age are registered.
 // Handshakes: request/grant per requester (a grant only with its request, in the same cycle);
-//   commit copies and initialization reads and state writes are always granted.
+//   commit copies and initialization state writes are always granted.
 module acg_chan_arb #(
     parameter  acg_pkg::acg_cfg_t CFG  = acg_pkg::ACG_CFG_MAIN,
     localparam int unsigned       NCH  = CFG.num_chan,
@@ -24,14 +27,17 @@ module acg_chan_arb #(
     // Clock and reset
     input  logic                     clk_i,
     input  logic                     rst_ni,
-    // Initialization sequencer (first on every port but the configuration write)
+    // Initialization sequencer (first on the state write port, behind the loads on the read
+    // ports and behind the commit copies on the configuration write port)
     input  logic                     in_st_rd_req_i,
     input  logic [ SAW-1:0]          in_st_rd_addr_i,
+    output logic                     in_st_rd_gnt_o,
     input  logic                     in_st_wr_req_i,
     input  logic [ SAW-1:0]          in_st_wr_addr_i,
     input  logic [  BW-1:0]          in_st_wr_data_i,
     input  logic                     in_cf_rd_req_i,
     input  logic [ CAW-1:0]          in_cf_rd_addr_i,
+    output logic                     in_cf_rd_gnt_o,
     input  logic                     in_cf_wr_req_i,
     input  logic [ CAW-1:0]          in_cf_wr_addr_i,
     input  logic [  BW-1:0]          in_cf_wr_data_i,
@@ -229,7 +235,7 @@ module acg_chan_arb #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // State RAM read port: init, forced host, loaders (oldest first), propagate, host
+  // State RAM read port: forced host, loaders (oldest first), init, propagate, host
   // ------------------------------------------------------------------------------------------
   // As on the configuration read port, the host read's address is compared per write source,
   // not after the write-port multiplexer: a writer that loses the write port in that cycle
@@ -243,13 +249,13 @@ module acg_chan_arb #(
 
   always_comb begin
     ld_st_gnt_o    = '0;
+    in_st_rd_gnt_o = 1'b0;
     h_st_rd_gnt_o  = 1'b0;
     pr_st_rd_gnt_o = 1'b0;
     st_rd_en_o     = 1'b0;
     st_rd_addr_o   = in_st_rd_addr_i;
-    if (in_st_rd_req_i) begin
-      st_rd_en_o = 1'b1;
-    end else if (h_st_rd_ok && (h_force || ((ld_st_req_i == '0) && !pr_st_rd_req_i))) begin
+    if (h_st_rd_ok &&
+        (h_force || ((ld_st_req_i == '0) && !in_st_rd_req_i && !pr_st_rd_req_i))) begin
       st_rd_en_o    = 1'b1;
       h_st_rd_gnt_o = 1'b1;
       st_rd_addr_o  = h_st_rd_addr_i;
@@ -261,6 +267,9 @@ module acg_chan_arb #(
           st_rd_addr_o = ld_st_addr_i[l];
         end
       end
+    end else if (in_st_rd_req_i) begin
+      st_rd_en_o     = 1'b1;
+      in_st_rd_gnt_o = 1'b1;
     end else if (pr_st_rd_req_i) begin
       st_rd_en_o     = 1'b1;
       pr_st_rd_gnt_o = 1'b1;
@@ -297,7 +306,7 @@ module acg_chan_arb #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Configuration RAM read port: init, forced host, loaders (oldest first), engine,
+  // Configuration RAM read port: forced host, loaders (oldest first), init, engine,
   // propagate, host. The NCO shadow is read with a loader's word-5 read.
   // ------------------------------------------------------------------------------------------
   // A host read waits while a writer of the same cycle requests its address. The address is
@@ -317,10 +326,12 @@ module acg_chan_arb #(
   assign h_cf_rd_ok = h_cf_rd_req_i && !h_cf_rd_hit;
   assign ld_cf_any  = (ld_cf_req_i != '0);
 
-  // Loads (with their commit reads) go ahead of the engine's reads: an engine read takes the
-  // port only in a cycle in which no loader asks for it, so it never adds a cycle to a load.
+  // Loads (with their commit reads) go ahead of the initialization's and the engine's reads:
+  // those take the port only in a cycle in which no loader asks for it, so they never add a
+  // cycle to a load.
   always_comb begin
     ld_cf_gnt_o    = '0;
+    in_cf_rd_gnt_o = 1'b0;
     er_gnt_o       = 1'b0;
     h_cf_rd_gnt_o  = 1'b0;
     pr_cf_rd_gnt_o = 1'b0;
@@ -328,9 +339,8 @@ module acg_chan_arb #(
     cf_rd_addr_o   = in_cf_rd_addr_i;
     nco_rd_en_o    = 1'b0;
     nco_rd_addr_o  = '0;
-    if (in_cf_rd_req_i) begin
-      cf_rd_en_o = 1'b1;
-    end else if (h_cf_rd_ok && (h_force || (!ld_cf_any && !er_req_i && !pr_cf_rd_req_i))) begin
+    if (h_cf_rd_ok &&
+        (h_force || (!ld_cf_any && !in_cf_rd_req_i && !er_req_i && !pr_cf_rd_req_i))) begin
       cf_rd_en_o    = 1'b1;
       h_cf_rd_gnt_o = 1'b1;
       cf_rd_addr_o  = h_cf_rd_addr_i;
@@ -344,6 +354,9 @@ module acg_chan_arb #(
           nco_rd_addr_o = ld_cf_addr_i[l][3+:IDXW];
         end
       end
+    end else if (in_cf_rd_req_i) begin
+      cf_rd_en_o     = 1'b1;
+      in_cf_rd_gnt_o = 1'b1;
     end else if (er_req_i) begin
       cf_rd_en_o   = 1'b1;
       er_gnt_o     = 1'b1;
@@ -362,14 +375,28 @@ module acg_chan_arb #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ld_cw_req_i))
   else $error("acg_chan_arb: two commit copy writes in one cycle");
 
-  a_init_cf_wr_not_blocked_twice :
+  // The initialization's reads and configuration writes wait only for the loads, their
+  // commit copies and a forced host access; a load's read waits only for a forced host.
+  a_init_rd_behind_loads :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (in_cf_wr_req_i && !in_cf_wr_gnt_o) |=> in_cf_wr_gnt_o)
-  else $error("acg_chan_arb: initialization write waited more than one cycle");
+      ((in_st_rd_req_i && !in_st_rd_gnt_o) -> ((ld_st_gnt_o != '0) || h_st_rd_gnt_o)) &&
+      ((in_cf_rd_req_i && !in_cf_rd_gnt_o) -> ((ld_cf_gnt_o != '0) || h_cf_rd_gnt_o)))
+  else $error("acg_chan_arb: initialization read waited without a load or forced host read");
+
+  a_init_wr_behind_copies :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (in_cf_wr_req_i && !in_cf_wr_gnt_o) |-> (ld_cw_req_i != '0))
+  else $error("acg_chan_arb: initialization write waited without a commit copy");
+
+  a_ld_rd_not_behind_init :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (((ld_st_req_i != '0) && !h_force) -> (ld_st_gnt_o != '0)) &&
+      ((ld_cf_any && !h_force) -> (ld_cf_gnt_o != '0)))
+  else $error("acg_chan_arb: a load read waited without a forced host access");
 
   a_cf_rd_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {in_cf_rd_req_i, h_cf_rd_gnt_o, ld_cf_gnt_o, er_gnt_o, pr_cf_rd_gnt_o}
+      {in_cf_rd_gnt_o, h_cf_rd_gnt_o, ld_cf_gnt_o, er_gnt_o, pr_cf_rd_gnt_o}
   ))
   else $error("acg_chan_arb: configuration read port granted twice");
 

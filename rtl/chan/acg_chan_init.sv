@@ -9,8 +9,10 @@
 //   HO     - writes the template, with the request's band and code fields, into both banks
 //            and the state from the handover request. Reports the start event and the new
 //            shadow check flags.
-// Latency: START and COPY 8 steps, HO 14 steps, one step a cycle while its RAM ports are
-//   granted (the unit gives this sequencer priority, so at most 16 cycles).
+// Latency: START and COPY 8 steps, HO 14 steps, one step in each cycle in which every RAM
+//   port the step needs is granted: the state write port always, the read ports when no
+//   load reads them, the configuration write port when no commit copy writes it (the loads
+//   go first, so INIT is longer by the cycles they take; channel chapter).
 // Handshakes: req_i accepted when busy_o is low; done_o held until done_ack_i.
 module acg_chan_init #(
     parameter  acg_pkg::acg_cfg_t CFG       = acg_pkg::ACG_CFG_MAIN,
@@ -334,19 +336,7 @@ module acg_chan_init #(
 
   // Assertions
 `ifndef SYNTHESIS
-  logic [4:0] init_cycles_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_cycles_q <= '0;
-    end else begin
-      init_cycles_q <= (busy_q && !done_q) ? init_cycles_q + 5'd1 : '0;
-    end
-  end
-
-  a_init_len :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) init_cycles_q <= 5'd24)
-  else $error("acg_chan_init: INIT longer than 24 cycles");
-
+  // The INIT length, with the cycles the loads take from it, is asserted in acg_chan.
   a_req_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_i |-> !busy_o)
   else $error("acg_chan_init: job requested while busy");

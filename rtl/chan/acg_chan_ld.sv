@@ -37,7 +37,6 @@ module acg_chan_ld #(
     input  logic      [ NCH-1:0] apply_i,
     input  logic      [ NCH-1:0] shadow_ok_i,
     input  logic      [ NCH-1:0] nco_valid_i,
-    input  logic                 init_busy_i,
     // Load accepted: the EP_START mirror and the NCO shadow valid bit are consumed
     output logic                 acc_o,
     output logic      [IDXW-1:0] acc_chan_o,
@@ -125,8 +124,9 @@ module acg_chan_ld #(
   always_comb begin
     st_rd_req_o  = busy_q && !fin_q && step_is_st;
     st_rd_addr_o = {chan_q, word};
-    // Commit reads wait while the initialization sequencer owns the configuration write port.
-    cf_rd_req_o  = busy_q && !fin_q && !step_is_st && !(apok_q && init_busy_i);
+    // Commit reads do not wait for an INIT: the port arbitration puts the loads and their
+    // commit copies ahead of the initialization sequencer.
+    cf_rd_req_o  = busy_q && !fin_q && !step_is_st;
     cf_rd_addr_o = {apok_q, chan_q, word};
     cf_rd_nco_o  = (step_q == ST_C5);
   end

@@ -16,7 +16,20 @@ applied its commit, every load's state and configuration beats, every engine rea
 and every host read against acg_model.chan (not against the design), and after each round the
 committed channels' active banks (engine reads of words 0, 1, 5, 6 and RD_ACTIVE reads of
 the other words). Printed (line CHAN_LOAD_COMMIT): the worst load time, the worst commit load
-time, the worst engine read time (request acceptance to last beat) and the number of loads."""
+time, the worst engine read time (request acceptance to last beat) and the number of loads.
+
+INIT case: the same commit loads (both lanes' in the main configuration, the second lane's at
+a swept offset) met by an INIT of another channel, of each kind (a host START of an IDLE
+channel, an UPDATE of an IDLE channel, that is a copy of its shadow bank, and a handover to
+the lowest FREE channel), requested at every even offset -INIT_SPAN .. +INIT_SPAN cycles from
+the first load's request. Checked: every load within the 26-cycle bound and carrying its
+commit, its beats against the model; the INIT's length (cycles of the unit's initialization
+job, read from the design by a monitor) against the chapter's bound, 24 cycles plus at most
+21 for every load that meets it plus 2, the meeting loads counted by the test from its own
+load records; the INIT's result against the model (the started or handed-over channel's
+first load, the copied channel's active bank); then the channel is stopped or released for
+the next round. Printed (line CHAN_LOAD_INIT): rounds, the worst load time, the worst INIT
+length per kind and the most loads met by one INIT."""
 
 import pyuvm
 
@@ -25,6 +38,11 @@ from acg_model import chan as cm
 from chan_common import wait_init
 
 LOAD_BOUND = 26
+INIT_OWN = 24  # INIT steps alone (channel chapter)
+INIT_PER_LOAD = 21  # cycles one load (14 reads, 7 commit copies) can take from an INIT
+INIT_HOST = 2  # cycles a host access forced before the INIT can take from it
+INIT_SPAN = 24
+INIT_KINDS = ("start", "copy", "handover")
 WINDOW = {"main": 20, "small": 0}
 HOST_PHASES = {"main": 4, "small": 8}
 HOST_KINDS = ("cfg", "state", "mixed")
@@ -147,6 +165,112 @@ class ChanLoadCommit(ChanTestBase):
         for c in self.meas:
             await self.check_active(c)
 
+    async def init_monitor(self):
+        """Lengths of the unit's initialization jobs (START, UPDATE outside RUN, handover):
+        (first cycle, last cycle) of each, from the design's sequencer busy and done flags."""
+        from cocotb.triggers import ReadOnly, RisingEdge
+        u = self.dut.u_chan
+        start = None
+        while True:
+            await RisingEdge(self.dut.clk_i)
+            await ReadOnly()
+            job = (int(u.init_busy.value) and not int(u.init_rst_busy.value)
+                   and not int(u.init_done.value))
+            if job and start is None:
+                start = self.cycle
+            elif not job and start is not None:
+                self.inits.append((start, self.cycle - 1))
+                start = None
+
+    def init_trigger(self, kind, at):
+        """Offer the INIT of the round at cycle 'at'; returns an object with done (Event)."""
+        from acg_env.chan_env import RegOp
+        if kind == "handover":
+            req = dict(self.ho_req(), at=at)
+            self.ho_q.append(req)
+            return None
+        c = self.start_c if kind == "start" else self.idle_c
+        bit = cm.CMD_START if kind == "start" else cm.CMD_UPDATE
+        res = {}
+
+        def ans(op):
+            res["exp"] = self.model.cmd(c, bit)
+        op = RegOp(addr=self.win(c, cm.R_CMD), write=True, data=bit, on_answer=ans,
+                   not_before=at)
+        op.res = res
+        self.reg_q.append(op)
+        return op
+
+    def ho_req(self):
+        rng = self.rng
+        return dict(job_id=int(rng.integers(0, 256)), tpl=int(rng.integers(0, self.model.tpl)),
+                    band=0, start=int(rng.integers(0, 1 << 40)),
+                    cp_frac=int(rng.integers(0, 1 << 32)), car_fw=int(rng.integers(0, 1 << 32)),
+                    code_step=int(rng.integers(1, 1 << 32)), code_src=0, boc_en=1,
+                    mem_slot=int(rng.integers(0, self.hw["code_slots"])), code_len=1023,
+                    l1_fb=0x204, l1_out=0x200, l1_init=0x3FF, l1_short=0, l2_fb=0x3A6,
+                    l2_out=0x22, l2_init=0x3FF, l2_short=0)
+
+    async def round_init(self, kind, off, d):
+        await self.prepare_commits()
+        t0 = self.cycle + 8
+        lds = []
+        for l, c in enumerate(self.meas):
+            lds.append(self.load(l, c, at=t0 + (d if l == 1 else 0)))
+        t_first = min(ld.at for ld in lds)
+        n_init = len(self.inits)
+        n_ho = len(self.ho_acc)
+        op = self.init_trigger(kind, t_first + off)
+        for ld in lds:
+            await self.wait_until(lambda ld=ld: ld.last_cycle >= 0, what=f"load of {ld.chan}")
+        if op is not None:
+            await op.done.wait()
+            if op.err != op.res["exp"]:
+                self.error(f"INIT {kind}: CMD answered err {op.err}, expected {op.res['exp']}")
+        else:
+            await self.wait_until(lambda: len(self.ho_acc) > n_ho, what="handover acceptance")
+        await self.wait_until(lambda: len(self.inits) > n_init, limit=2000, what="INIT end")
+        await self.wait_cycles(4)
+        for ld in lds:
+            t = ld.last_cycle - ld.acc_cycle + 1
+            self.init_load_times.append(t)
+            if not ld.applied:
+                self.error(f"INIT {kind} offset {off}: the load of chan {ld.chan} carried no "
+                           f"commit")
+            if t > LOAD_BOUND:
+                self.error(f"INIT {kind} offset {off}: load of chan {ld.chan} took {t} cycles "
+                           f"(bound {LOAD_BOUND})")
+        if len(self.inits) != n_init + 1:
+            self.error(f"INIT {kind} offset {off}: {len(self.inits) - n_init} initializations "
+                       f"seen, expected 1")
+            return
+        i0, i1 = self.inits[n_init]
+        met = [ld for ld in self.loads_done if ld.acc_cycle <= i1 and ld.last_cycle >= i0]
+        length = i1 - i0 + 1
+        bound = INIT_OWN + INIT_PER_LOAD * len(met) + INIT_HOST
+        self.init_len[kind] = max(self.init_len.get(kind, 0), length)
+        self.init_met = max(self.init_met, len(met))
+        if length > bound:
+            self.error(f"INIT {kind} offset {off}: {length} cycles with {len(met)} loads met "
+                       f"(bound {bound})")
+        # The INIT's result, then the channel back to its state for the next round.
+        if kind == "copy":
+            await self.check_active(self.idle_c)
+            return
+        if kind == "start":
+            c = self.start_c
+        else:
+            ok, c, _ = self.ho_acc[n_ho][2]
+            if not ok:
+                self.error("handover refused with a FREE channel")
+                return
+        ld = self.load(0, c, START_FIELDS)
+        await self.wait_until(lambda: ld.last_cycle >= 0, what=f"first load of {c}")
+        await self.cmd(c, cm.CMD_STOP if kind == "start" else cm.CMD_RELEASE)
+        await self.wait_cycles(10)
+        self.model.stop_done(c)
+        await self.check_status(c, f"after the INIT round ({kind})")
+
     async def body(self):
         self.start_loop()
         rng = self.rng
@@ -180,3 +304,31 @@ class ChanLoadCommit(ChanTestBase):
             self.error(f"{len(self.commit_times)} commit loads measured, expected "
                        f"{n * len(self.meas)}")
         self.hit("cp_commit_with_nco_wb")
+        await self.init_rounds()
+
+    async def init_rounds(self):
+        import cocotb
+        self.inits = []
+        self.init_len = {}
+        self.init_met = 0
+        self.init_load_times = []
+        mon = cocotb.start_soon(self.init_monitor())
+        self.start_c = self.nch - 2
+        await self.cmd(self.start_c, cm.CMD_CLAIM)
+        await self.write_cfg(self.start_c, self.valid_cfg())
+        await self.wait_cycles(4)
+        self.inits.clear()
+        n = 0
+        for kind in INIT_KINDS:
+            for off in range(-INIT_SPAN, INIT_SPAN + 1, 2):
+                d = ((n * 7) % 21) - 10 if self.nl > 1 else 0
+                await self.round_init(kind, off, d)
+                n += 1
+        mon.cancel()
+        lens = " ".join(f"{k}={self.init_len.get(k, 0)}" for k in INIT_KINDS)
+        line = (f"CHAN_LOAD_INIT cfg={self.cfg_name} rounds={n} loads="
+                f"{len(self.init_load_times)} load_cycles max={max(self.init_load_times)} "
+                f"bound={LOAD_BOUND}; init_cycles max {lens}; most loads met by one INIT "
+                f"{self.init_met}")
+        self.logger.info(line)
+        print(line)
