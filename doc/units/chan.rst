@@ -120,8 +120,7 @@ Storage
 Array           Contents                main             smallest         cell
 =============== ======================= ================ ================ =====================
 state RAM       ``acg_lane_state_t``,   1024 x 128       64 x 128         ``acg_ram_1r1w``
-                word 8 c + b, b < 7     (131,072 bits)   (8,192 bits)     (smallest: shared
-                                                                          with the config)
+                word 8 c + b, b < 7     (131,072 bits)   (8,192 bits)
 config RAM      bank k (0 active,       2048 x 128       128 x 128        ``acg_ram_1r1w``
                 1 shadow), word         (262,144 bits)   (16,384 bits)
                 8 (NCH k + c) + b:
@@ -138,11 +137,24 @@ flags           (3), generation (4),
                 flags (START_ERR, ...)
 =============== ======================= ================ ================ =====================
 
-In configurations with at most 16 channels (the smallest) the state and configuration arrays
-share one ``acg_ram_1r1w`` (state at words 0 .. 8 NCH - 1, configuration bank k channel c
-beat b at ``8 NCH + 8 (NCH k + c) + b``: 192 x 128 in the smallest configuration), and the
-arbitration below applies to that RAM's two ports; loads then read their 12 beats one per
-cycle from the one read port.
+The state and configuration arrays are two RAMs in every configuration, also in the smallest
+one. One shared ``acg_ram_1r1w`` of 192 x 128 (state at words 0 .. 8 NCH - 1, configuration
+from 8 NCH) saves nothing there and costs port bandwidth:
+
+* macros: the ASAP7 wrapper tiles each array with one shape (least area with the placement
+  halo, ``acg_asap7_pkg``): 64 x 128 takes 2 fakeregfile_64x64 and 128 x 128 takes 2
+  fakeregfile_128x64, 4 macros; 192 x 128 takes 4 fakeregfile_128x64 (256 words, 64 unused),
+  4 macros with about 8% more macro area;
+* storage: the bits are the same (24,576), and the shared RAM adds the address offset and
+  the merging of the two arrays' requests in front of its ports;
+* ports: one read port would carry the state and configuration reads of the load, the
+  initialization, the engine's configuration reads, the host and the propagation, and one
+  write port the write-backs together with the commit copies (which never wait) and the
+  initialization; the initialization's steps, which read or write both arrays in one cycle,
+  would have to be split, and the reset fill would take 24 NCH cycles instead of 16 NCH.
+
+(The integration chapter's table of the smallest configuration's RAM instances still lists
+one shared RAM; known issues.)
 
 Port arbitration. Each RAM port is granted every cycle to the first requester in this order
 (*forced host*: the host's register access has waited ``HOST_WAIT_MAX`` cycles in all, 6 with

@@ -204,8 +204,9 @@ tests through AXI4-Lite and the AXI4 memory model):
   interrupt controller, Q-Channel device with the bus side of the quiesce sequence (core
   first, then the DMA drain; denial on a running job, a full ring or the time limit), unit
   clock gates from CG_EN with test mode and reset hold, and SLVERR for accesses to gated
-  units; lane idle gating of the lane datapath, lane clocks stopped while the scheduler is
-  parked, and no grant to a lane whose CG_EN bit is 0;
+  units; lane idle gating (the lane's context registers, stage 1 and code generator on one
+  lane gate, its datapath on another), lane clocks stopped while the scheduler is parked, and
+  no grant to a lane whose CG_EN bit is 0;
 - lock, C/N0 and bit-sync unit (optimistic and pessimistic phase lock, C/N0 over M sums,
   false-frequency lock, energy-search bit synchronization with a pool of search contexts,
   secondary-code synchronization, symbols), answering the loop engine at a fixed latency;
@@ -249,6 +250,8 @@ test_top_trk's L5/E1 records) only in `make test-long`. Targets are the requirem
 | loop engine initiation interval, latency | at most 8, under 300 cycles | 8, 169 / 8, 168 | test_trk |
 | context load with both lanes and host traffic | at most 26 cycles | 22 / 16 | test_chan_traffic |
 | context load carrying a commit, against the other lane's commit load at every offset, host reads and engine configuration reads | at most 26 cycles | 25 / 18 | test_chan (chan_load_commit) |
+| context load carrying a commit met by an INIT of another channel (host START, UPDATE outside RUN, handover) at every even offset -24 .. +24 cycles | at most 26 cycles | 21 / 17 | test_chan (chan_load_commit, INIT case) |
+| INIT length with the loads that meet it (START, copy, handover) | at most 24 + 21 per load met + 2 cycles (chan chapter) | 28, 24, 28 with up to 2 loads / 21, 14, 21 with 1 | test_chan (chan_load_commit, INIT case) |
 | epoch-record DMA write-data utilization, coalesced, ring 0 alone | at least 80% | 100.0% / 84.3% | test_dma |
 | lane busy at the top level, 64 channels at 20.46 Msps + 64 at 4.092 Msps (32 us epochs) / 8 channels | at most 50% | 27.19% and 27.11% / 3.26% | test_top_load (main in make test-long, one run) |
 | overruns and dropped records under that load | 0 | 0 / 0 | test_top_load |
