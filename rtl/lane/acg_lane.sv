@@ -591,8 +591,20 @@ module acg_lane #(
   // of code-generator registers); its setup to the gate cell is a clock-gating check of one
   // cycle (make synth, unit lane).
   logic ctx_clk_en;
+  logic rst_hold_q;
 
-  assign ctx_clk_en = active_o || dp_en_q || grant_valid_i;
+  // Like the unit gates, the context gate is open during reset and in the cycle after its
+  // release, so every register and check on the context clock has an edge with the reset
+  // values before the lane idles (a check's history never keeps a value from before reset).
+  always_ff @(posedge clk_lane or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rst_hold_q <= 1'b1;
+    end else begin
+      rst_hold_q <= 1'b0;
+    end
+  end
+
+  assign ctx_clk_en = active_o || dp_en_q || grant_valid_i || rst_hold_q;
 
   acg_clock_gate u_cg_ctx (
       .clk_i    (clk_i),
