@@ -8,6 +8,10 @@ checkers, fixed seed, random initial state, assertions on, cycle watchdog.
 - top_load_close: every channel (128 main, 8 smallest) on one band, started at the same
   sample, so all epochs close in the same window; the 1,500-cycle close-to-write-back bound
   checked per channel; line TOP_LOAD_CLOSE.
+- top_load_init (smallest): the handover run of top_ho_multi with host UPDATE and START/STOP
+  rounds of an idle channel while the handed-over channels track; every context load timed
+  at the lane/channel handshake against the 26-cycle bound and every INIT against the
+  channel chapter's INIT bound; line TOP_LOAD_INIT.
 
 The 1 ms-epoch capacity run is in test_perf.py (make perf), not collected by make test."""
 
@@ -22,6 +26,7 @@ SOURCES = ["rtl/top/acg_top.f", "dv/sva/acg_axil_chk.sv", "dv/sva/acg_axi_wr_chk
 MODULES = [
     ("top_load", "top_load.top_load_full", ["main", "small"]),
     ("top_load_close", "top_load.top_load_close", ["main", "small"]),
+    ("top_load_init", "top_load.top_load_init", ["small"]),
 ]
 CASES = [(n, m, c) for n, m, cfgs in MODULES for c in cfgs]
 

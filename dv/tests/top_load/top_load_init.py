@@ -14,10 +14,13 @@ is accepted (ctx_req_valid_o and ctx_req_ready_i of the lane) to the cycle of it
 (ctx_beat_i with last), both counted, and the channel unit's initialization jobs (the
 sequencer's busy flag, kind from its job register). Checked: every load within the chapter's
 26-cycle bound; every INIT within 24 cycles plus 21 for each load that meets it plus 2 (the
-chapter's INIT bound, loads counted by the test from its own load records); at least one INIT
-of each kind (START, copy, handover) met by a load (else the measurement did not happen and
-the case fails); the host commands answered without error. Line TOP_LOAD_INIT: loads, the
-worst load, INITs per kind, those met by a load, the worst INIT length per kind."""
+chapter's INIT bound, loads counted by the test from its own load records); at least one host
+START and one copy met by a load (else the measurement did not happen and the case fails);
+the three handovers' INITs within the same bound (the acquisition engine decides when they
+land, so whether one meets a load is counted and printed, not required: the unit test's INIT
+case lands handovers at every offset of a load); the host commands answered without error.
+Line TOP_LOAD_INIT: loads, the worst load, INITs per kind, those met by a load, the worst
+INIT length per kind."""
 
 import cocotb
 import pyuvm
@@ -34,6 +37,7 @@ INIT_HOST = 2
 INIT_KIND = {0: "start", 1: "copy", 2: "handover"}  # acg_chan_pkg::acg_init_kind_e
 BEAT_VALID = 133  # acg_ctx_beat_t: valid, last, idx (4), data (128), valid first
 BEAT_LAST = 132
+REQUIRED_MET = ("start", "copy")  # INIT kinds the host times; handovers land by themselves
 HOST_ROUNDS = 40
 FAR_SIDX = 1 << 46  # start sample far ahead of the writer: never eligible
 
@@ -149,9 +153,11 @@ class TopLoadInit(TopHoMulti):
             n, n_met, worst, worst_met = kinds.get(kind, (0, 0, 0, 0))
             kinds[kind] = (n + 1, n_met + int(bool(met)), max(worst, length),
                            max(worst_met, length if met else 0))
-        for kind in INIT_KIND.values():
+        for kind in REQUIRED_MET:
             if kinds.get(kind, (0, 0))[1] == 0:
                 self.error(f"no INIT of kind {kind} met a context load: not measured")
+        if kinds.get("handover", (0,))[0] != 3:
+            self.error(f"{kinds.get('handover', (0,))[0]} handover INITs seen, 3 expected")
         if not lat:
             self.error("no context load observed")
             return
