@@ -122,7 +122,9 @@ two ``acg_clock_gate`` cells fed from ``clk_i`` side by side; ``test_en_i`` forc
   both gates. Its enable in cycle k is ``active_o or dp_en or grant_valid_i`` (``dp_en``: the
   datapath gate's enable register), so the registers get the edge that ends cycle k in every
   cycle in which the lane has work or is offered a grant, and no edge while it idles between
-  slots.
+  slots; a reset-hold register also keeps it open during reset and in the cycle after the
+  release, as the unit gates are (power chapter), so the registers and checks on this clock
+  have an edge with their reset values.
 * Datapath clock (``clk_dp``, gate ``u_cg_dp``): stages 2 to 5 (``acg_lane_wipe``, the COS/SIN
   and stage-4 registers of ``acg_lane_mix``, ``acg_lane_acc``); its gate cell is enabled in
   cycle k exactly when a word entered stage 1 in one of the cycles k - 6 .. k - 3, so each word

@@ -118,7 +118,8 @@ registers, is clocked through a second ``acg_clock_gate`` of the lane (``u_cg_ct
 ``clk_lane``, fed from the lane's clock beside ``u_cg_dp``; ``test_en_i`` forces it open).
 Its enable is ``active_o or dp_en or grant_valid_i``: the lane's activity (``active_o``,
 Clock gates above), the datapath gate's enable register, and the scheduler's grant register
-for this lane. The gate passes the edge that ends cycle k when the enable is high in cycle
+for this lane; a reset-hold register of the lane adds the lane's reset and the cycle after
+its release (the gate is open then, like the unit gates). The gate passes the edge that ends cycle k when the enable is high in cycle
 k, so a grant offered in cycle k is taken at the end of k as with a free-running clock, and
 the lane is clocked from then until its last transfer (the write-back's last beat, the close
 message, ``done_o``, a code-RAM refill of the active bank and its returning word). Every
