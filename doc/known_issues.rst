@@ -18,16 +18,22 @@ Features not yet built
   (``quiesce_core``); ``acg_pwr_core`` answers ``quiesce_done``, ``work_pending`` and
   ``job_running`` from core flops, synchronized in the register block. The job queue aborts
   its running job on ``quiesce_abort`` (QCH_CTRL.ABORT) as a host abort would.
-- Power: lane idle gating covers stages 2 to 5 only (``acg_lane_wipe``, the table and stage-4
-  registers of ``acg_lane_mix``, ``acg_lane_acc``); the context registers of
-  ``acg_lane_ctx`` and ``acg_lane_load`` (next, active and write-back contexts, about 2,400
-  flops), stage 1 and the code generator stay on the lane clock while a lane is clocked (they
-  hold by their enables: clock-tree power only). Records presented to a gated DMA are lost
-  uncounted.
-- Power: the lane gate enable is ``(CG_EN.LANE and lane_clk_en) or active_o or
-  grant_valid``; ``active_o`` is logic of lane flops (including the code generator's
-  ``mem_req_o``), not a single flop: its setup to the gate cell's low phase is not timed
-  (no synthesis run with it).
+- Power: lane idle gating has two gates per lane: the context clock (context registers of
+  ``acg_lane_ctx`` and ``acg_lane_load``, stage 1, the code generator, the slot control;
+  enable ``active_o or dp_en or grant_valid_i``, and open during reset and the cycle after
+  it) and the datapath clock (stages 2 to 5).
+  ``lane_idle_gate`` counts both gates' edges (both configurations); the other lane tests run
+  with both gates and the assertions that no transfer reaches the lane while its context
+  gate is closed. An idle stretch after a memory-code slot (the active bank's refill holding
+  the gate open) is covered by those assertions in the memory-code lane tests, not by an edge
+  count. Records presented to a gated DMA are lost uncounted.
+- Power: the lane's context-gate enable (an OR of lane registers, the code generator's
+  ``mem_req_o`` and the scheduler's grant register) is timed as the ICG cell's clock-gating
+  check in ``make synth SYN_CFG=main SYN_UNITS=lane``: +1,589.2 ps (worst through
+  ``mem_req_o``, the memory reader's chip-count compare), the datapath gate's +2,285.7 ps;
+  both within half a cycle as well (the behavioural gate samples at the falling edge). The
+  lane's unit gate in ``acg_top`` (enable ``(CG_EN.LANE and lane_clk_en) or active_o or
+  grant_valid``) is not timed: ``acg_top`` is not timed whole.
 - Power: the release of the parked lane gating (lane clocked one cycle before the first grant
   after the park can be offered) is checked at the unit level (``pwr_seq``: ``lane_clk_en_o``
   rises with the fall of ``park_o``); at the top level it is covered only by the duty-cycle
@@ -35,18 +41,21 @@ Features not yet built
 - Power: a lane gated by CG_EN is skipped by the scheduler; the two-lane case (the other lane
   serves every channel) is tested in the scheduler unit test (``sched_lane_en``, main) but
   not at the top level; ``top_pwr_lane_skip`` runs the smallest configuration only.
-- Power: with the lane gating and the scheduler's lane enables in place, the top-level tests
-  were run in the smallest configuration only (top_trk_l1ca, top_load, top_pwr_duty,
-  top_pwr_qch_track, top_pwr_cg, top_pwr_cg_test_mode, top_pwr_lane_skip, regs_cg); the
-  main-configuration top-level cases have not been run with them.
+- Power: with the lane gating (both lane gates) and the scheduler's lane enables in place,
+  the top-level tests were run in the smallest configuration only (top_trk_l1ca, top_load,
+  top_load_init, top_pwr_duty, top_pwr_qch_track, top_pwr_cg, top_pwr_cg_test_mode,
+  top_pwr_lane_skip, regs_cg); the main-configuration top-level cases have not been run with
+  them.
 - Clock gates: simulated with the behavioural ``acg_clock_gate`` (falling-edge enable flop
   and AND), never with the ASAP7 ICG cell's model. The ICG cell (ICGx1_ASAP7_75t_R with
-  ``ACG_ASAP7``) is synthesized and timed only in the sample-buffer and DMA harnesses of
-  ``make synth`` (syn/rtl): its enable as a clock-gating setup check from a harness port with
-  a 20% input delay (sample buffer +1,900.4 ps, DMA core side +1,900.4 ps, bus side
-  +1,945.2 ps), the gated clock ideal (one ICGx1 drives 6,437 clock pins in the sample
-  buffer, 7,079 and 3,441 in the DMA: clock-tree synthesis must buffer behind it). The gates of the front
-  ends, lanes, acquisition engine, job queue and loop engine are not timed; the insertion
+  ``ACG_ASAP7``) is synthesized and timed in the sample-buffer and DMA harnesses of ``make
+  synth`` (syn/rtl): its enable as a clock-gating setup check from a harness port with a 20%
+  input delay (sample buffer +1,900.4 ps, DMA core side +1,900.4 ps, bus side +1,945.2 ps),
+  and in the lane unit (its context and datapath gates, enables from lane registers: Power
+  lines above); the gated clocks are ideal (one ICGx1 drives 6,437 clock pins in the sample
+  buffer, 7,079 and 3,441 in the DMA, and most of the lane's flops behind its context gate:
+  clock-tree synthesis must buffer behind them). The unit gates of the front ends, lanes,
+  acquisition engine, job queue and loop engine in ``acg_top`` are not timed; the insertion
   delay and skew through any gate (clock-tree synthesis) and the enable path from the
   register block's CG_EN flops through the register demultiplexing are not measured.
 - Duty-cycled idle and quiesce: unit-level tests in ``test_pwr`` (scheduler, lanes, writer,
@@ -514,15 +523,27 @@ Missed targets and measured weaknesses
   writes, state writes and commands are left out: they take no read port from a load), and
   no propagate requests (below the loads on every port). The main case takes about 110 s
   (492 rounds, about 95,000 cycles through the Python cycle loop of the environment).
-- Channel unit: a load that meets an INIT (START, UPDATE outside RUN, handover) waits for it,
-  up to its 24 cycles, past the 26-cycle bound; not measured.
+- Channel unit: an INIT's length depends on the loads that meet it (24 cycles plus at most
+  21 per load plus 2, asserted in ``acg_chan``); no closed-form worst case over every load
+  pattern is derived (with loads back to back on both lanes, each with a commit, the count of
+  meeting loads is bounded only through the INIT's own length). Measured worst INIT:
+  ``chan_load_commit`` (INIT case) main 28 cycles with 2 loads met, smallest 21 with 1;
+  ``top_load_init`` (smallest) 13 cycles. The host waits during an INIT, so its 8-cycle
+  bound grows by the same cycles. At the top level (``top_load_init``) the three handovers'
+  INITs met no context load (the engine decides when they land and the smallest
+  configuration's lane is about 2% busy), so a handover INIT against a load is measured only
+  in the unit test's INIT case; the host's STARTs and copies met loads there (3 and 10). The INIT case sweeps even offsets only and one INIT per
+  round; two INITs back to back against loads are met only in ``top_load_init``.
 - Channel unit: an engine configuration read waits behind the loads, so the loop-engine
   chapter's "answered within 12 cycles" holds only without load traffic: measured worst 20
   cycles (main, chan_load_commit); with loads back to back on every lane (a unit-test pattern)
   it has no bound of its own.
-- Channel unit: the storage table's sharing of one RAM between the state and configuration
-  arrays in configurations of at most 16 channels is not built; the smallest configuration
-  has two RAMs (64 x 128 and 128 x 128) like the main one.
+- Channel unit: the state and configuration arrays stay two RAMs (64 x 128 and 128 x 128)
+  in the smallest configuration; the channel chapter (Storage) gives the reason (a shared
+  192 x 128 RAM takes the same 4 macros with more area and the same bits, and halves the
+  ports). The integration chapter's table of the smallest configuration's RAM instances still
+  lists the shared RAM and counts it among its eight wrapper instances; that chapter has not
+  been brought in line.
 - Results DMA, smallest configuration: the beat stores are RAM macros now (generic Yosys
   synthesis of the DMA alone with the ASAP7 mapping: 33,445 cells, 10,345 flops, 14 macros,
   against 79,586 cells and 27,043 flops before). The core staging stays one RAM per ring,

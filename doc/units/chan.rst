@@ -572,7 +572,13 @@ host reads back to back (configuration RAM, state RAM or alternating, four start
 and engine reads requested in every cycle: main 492 rounds, worst load 25 cycles (commit
 loads 17 .. 25), worst engine read 20 cycles; smallest (one lane, eight host phases) 24
 rounds, worst load 18 cycles, worst engine read 13 cycles. ``test_chan_traffic`` measures
-loads without a commit (Clarifications).
+loads without a commit (Clarifications). The module's INIT case (line CHAN_LOAD_INIT) lands
+a host START, an UPDATE outside RUN or a handover of another channel at every even offset
+-24 .. +24 cycles from commit loads (both lanes' in the main configuration): main 75 rounds,
+worst load 21 cycles, longest INIT 28 (START), 24 (copy) and 28 (handover) cycles with at
+most 2 loads met; smallest 75 rounds, worst load 17 cycles, longest INIT 21, 14 and 21 with
+1 load met. ``top_load_init`` (test_top_load, smallest) times the loads at the top level
+(README).
 
 Per slot on each RAM: at most 14 reads and 7 writes, against slots of at least 16 cycles that
 overlap loads; RAM port load at the target (about 450 slots per lane per ms): below 5%.
