@@ -29,7 +29,8 @@ Features not yet built
   count. Records presented to a gated DMA are lost uncounted.
 - Power: the lane's context-gate enable (an OR of lane registers, the code generator's
   ``mem_req_o`` and the scheduler's grant register) is timed as the ICG cell's clock-gating
-  check in ``make synth SYN_CFG=main SYN_UNITS=lane``: +1,589.2 ps (worst through
+  check in ``make synth SYN_CFG=main SYN_UNITS=lane SYN_CORES=2`` (floorplan stage, read
+  with ``report_checks -to`` on the ICG's ENA pin): +1,530.7 ps (worst through
   ``mem_req_o``, the memory reader's chip-count compare), the datapath gate's +2,285.7 ps;
   both within half a cycle as well (the behavioural gate samples at the falling edge). The
   lane's unit gate in ``acg_top`` (enable ``(CG_EN.LANE and lane_clk_en) or active_o or
@@ -570,8 +571,16 @@ Missed targets and measured weaknesses
   active context with a register-only next bank (no bank selects ahead of the shared
   logic), and widths narrowed to configuration maxima (the configuration has no bound on
   CODE_LEN, SEC_LEN or the memory-code length below the formats' widths).
-- Code generator timing, main configuration: met with little margin after the shared
-  logic. ``make synth SYN_CFG=main SYN_UNITS=lane SYN_CORES=2`` (floorplan stage, slow
+- Code generator timing, main configuration: fails by 1.8 ps with the lane's context clock
+  gate in place (``make synth SYN_CFG=main SYN_UNITS=lane SYN_CORES=2``, floorplan stage:
+  worst -1.8 ps, total -4.0 ps, 52,944 cells, 3,535 flops; the lane's own logic +571.5 ps,
+  69,787 cells, 6,146 flops). The worst path runs from the lane's ``sb_data_valid_i`` (input
+  port, 20% delay) through the slot swap (``swap_i``) into a bank's CP_FRAC register; the
+  gate is not on it (ideal clocks). A run of the same change without the reset-hold register
+  (one flop fewer) ended at -59.6 ps (total -4,308.3 ps) with the same generator cell count:
+  the repair's result on this path moves by tens of picoseconds between runs. Not fixed: the
+  path's end is in ``rtl/codegen``. Earlier run, without the context gate: met with little
+  margin after the shared logic. ``make synth SYN_CFG=main SYN_UNITS=lane SYN_CORES=2`` (floorplan stage, slow
   corner): worst setup slack +5.7 ps at the end of the repair (before the sharing the
   generator had +554.7 ps; 52,881 cells and 3,535 flops, before 65,673 and 3,591; the lane's
   own logic +729.1 ps, 69,752 cells, 6,145 flops), no negative slack. Before the repair the

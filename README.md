@@ -342,8 +342,8 @@ capture; the clock-gate enable is a clock-gating setup check of the ICG cell.
 | front end, one of four (fe; before the interference units; with them 127,381 cells, 7,833 flops, 18 macros after synthesis, floorplan timing not finished: doc/known_issues.rst) | 53,410 | 4,167 | 11 | sample +8,642, core +1,626, crossings +1,748 |
 | time base (timebase) | 1,134 | 197 | 0 | sample +9,387 |
 | sample buffer, snapshot capture, clock gate (sbuf) | 67,611 | 8,171 | 32 | sample +9,464, core +608, crossings +1,362; gate enable +1,900 |
-| lane, one of two (lane; before the code generator's shared logic: 70,519 cells, 6,138 flops, core +590) | 69,752 | 6,145 | 0 | core +729 |
-| its code generator (lane; before its shared NCO, LFSR advance and start run: 65,673 cells, 3,591 flops, core +555) | 52,881 | 3,535 | 0 | core +6 |
+| lane, one of two (lane; with its context and datapath clock gates; before them: 69,752 cells, 6,145 flops, core +729) | 69,787 | 6,146 | 0 | core +572; gate enables +1,531 (context gate), +2,286 (datapath gate) |
+| its code generator (lane; before the lane's context gate: 52,881 cells, 3,535 flops, core +6) | 52,944 | 3,535 | 0 | core -1.8 (total -4.0; doc/known_issues.rst) |
 | code RAM (code_ram) | 930 | 170 | 4 | core +1,323 |
 | channel unit with the propagation datapath (chan; after the write-back register and the per-source host read check; before: 130,451 cells, 11,890 flops, core -547) | 133,060 | 12,033 | 50 | core +404 |
 | scheduler with the park terms, START, epoch start and EPS in RAM banks, grant store, 16-bit deadline keys, four channels refreshed a cycle (sched; before: 298,091 cells, 36,255 flops, core +373) | 81,092 | 10,936 | 24 | core +524 |
