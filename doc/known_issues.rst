@@ -621,11 +621,13 @@ Missed targets and measured weaknesses
 - Timing (``make synth SYN_CFG=main SYN_UNITS=<unit>``, each unit synthesized alone with
   20% port delays, floorplan stage before placement, slow corner, data endpoints): every unit
   that was run meets setup at the stated clocks (the channel unit after the changes of its
-  own line below). Worst setup slack per clock: fe sample +8,641.8 ps, core +1,625.8 ps, crossings
+  own line below) except the lane's code generator (-1.8 ps, its line above). Worst setup slack per clock: fe sample +8,641.8 ps, core +1,625.8 ps, crossings
   +1,747.6 ps; timebase sample +9,387.1 ps; sbuf (harness with snapshot capture and the
   clock gate) sample +9,464.1 ps, core +608.4 ps, crossings +1,361.7 ps, gate enable
-  +1,900.4 ps; lane core +729.1 ps, its code generator +5.7 ps (after the shared NCO,
-  LFSR advance and start run; before the sharing +589.6 and +554.7 ps); code_ram core +1,322.9 ps;
+  +1,900.4 ps; lane core +571.5 ps, its code generator -1.8 ps, context and datapath gate
+  enables +1,530.7 and +2,285.7 ps (with the lane's context gate; before it +729.1 and +5.7
+  ps, after the shared NCO, LFSR advance and start run; before the sharing +589.6 and +554.7
+  ps); code_ram core +1,322.9 ps;
   chan see below; sched core +372.7 ps (before the park terms); trk core +421.2 ps (after its RAM changes, below); lock core +784.2 ps (after its storage and sharing changes); jobq
   core +1,139.5 ps; dma (harness with its two clock gates, after the shared bus-side buffer
   RAM and the W queue) core +1,492.9 ps, bus +1,251.4 ps, crossings +2,020.2 ps, gate
