@@ -67,8 +67,8 @@ Port                  Dir  Type                         Function
 *Clock and reset*
 clk_i                 in   1                            core clock (gated by CG_EN.LANE<n>)
 rst_ni                in   1                            active-low asynchronous reset
-test_en_i             in   1                            test mode: forces the lane's datapath
-                                                        clock gate open
+test_en_i             in   1                            test mode: forces both of the lane's
+                                                        clock gates open
 *Slot grant*
 grant_valid_i         in   1                            a grant is offered
 grant_ready_o         out  1                            the lane's next-slot register is free

@@ -30,7 +30,7 @@ module acg_lane #(
     // Clock and reset
     input  logic                    clk_i,
     input  logic                    rst_ni,
-    // Test mode: forces the lane's datapath clock gate open
+    // Test mode: forces both of the lane's clock gates open
     input  logic                    test_en_i,
     // Slot grant (scheduler)
     input  logic                    grant_valid_i,
