@@ -21,10 +21,9 @@ Features not yet built
 - Power: lane idle gating has two gates per lane: the context clock (context registers of
   ``acg_lane_ctx`` and ``acg_lane_load``, stage 1, the code generator, the slot control;
   enable ``active_o or dp_en or grant_valid_i``, and open during reset and the cycle after
-  it) and the datapath clock (stages 2 to 5).
-  ``lane_idle_gate`` counts both gates' edges (both configurations); the other lane tests run
-  with both gates and the assertions that no transfer reaches the lane while its context
-  gate is closed. An idle stretch after a memory-code slot (the active bank's refill holding
+  it) and the datapath clock (stages 2 to 5). ``lane_idle_gate`` counts both gates' edges
+  (both configurations); the other lane tests run with both gates and the assertions that no
+  transfer reaches the lane while its context gate is closed. An idle stretch after a memory-code slot (the active bank's refill holding
   the gate open) is covered by those assertions in the memory-code lane tests, not by an edge
   count. Records presented to a gated DMA are lost uncounted.
 - Power: the lane's context-gate enable (an OR of lane registers, the code generator's
@@ -533,8 +532,9 @@ Missed targets and measured weaknesses
   bound grows by the same cycles. At the top level (``top_load_init``) the three handovers'
   INITs met no context load (the engine decides when they land and the smallest
   configuration's lane is about 2% busy), so a handover INIT against a load is measured only
-  in the unit test's INIT case; the host's STARTs and copies met loads there (3 and 10). The INIT case sweeps even offsets only and one INIT per
-  round; two INITs back to back against loads are met only in ``top_load_init``.
+  in the unit test's INIT case; the host's STARTs and copies met loads there (3 and 10).
+  The INIT case sweeps even offsets only and one INIT per round; two INITs back to back
+  against loads are met only in ``top_load_init``.
 - Channel unit: an engine configuration read waits behind the loads, so the loop-engine
   chapter's "answered within 12 cycles" holds only without load traffic: measured worst 20
   cycles (main, chan_load_commit); with loads back to back on every lane (a unit-test pattern)
