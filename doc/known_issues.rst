@@ -23,9 +23,9 @@ Features not yet built
   enable ``active_o or dp_en or grant_valid_i``, and open during reset and the cycle after
   it) and the datapath clock (stages 2 to 5). ``lane_idle_gate`` counts both gates' edges
   (both configurations); the other lane tests run with both gates and the assertions that no
-  transfer reaches the lane while its context gate is closed. An idle stretch after a memory-code slot (the active bank's refill holding
-  the gate open) is covered by those assertions in the memory-code lane tests, not by an edge
-  count. Records presented to a gated DMA are lost uncounted.
+  transfer reaches the lane while its context gate is closed. An idle stretch after a
+  memory-code slot (the active bank's refill holding the gate open) is covered by those
+  assertions in the memory-code lane tests, not by an edge count. Records presented to a gated DMA are lost uncounted.
 - Power: the lane's context-gate enable (an OR of lane registers, the code generator's
   ``mem_req_o`` and the scheduler's grant register) is timed as the ICG cell's clock-gating
   check in ``make synth SYN_CFG=main SYN_UNITS=lane SYN_CORES=2`` (floorplan stage, read
@@ -621,7 +621,8 @@ Missed targets and measured weaknesses
 - Timing (``make synth SYN_CFG=main SYN_UNITS=<unit>``, each unit synthesized alone with
   20% port delays, floorplan stage before placement, slow corner, data endpoints): every unit
   that was run meets setup at the stated clocks (the channel unit after the changes of its
-  own line below) except the lane's code generator (-1.8 ps, its line above). Worst setup slack per clock: fe sample +8,641.8 ps, core +1,625.8 ps, crossings
+  own line below) except the lane's code generator (-1.8 ps, its line above). Worst setup
+  slack per clock: fe sample +8,641.8 ps, core +1,625.8 ps, crossings
   +1,747.6 ps; timebase sample +9,387.1 ps; sbuf (harness with snapshot capture and the
   clock gate) sample +9,464.1 ps, core +608.4 ps, crossings +1,361.7 ps, gate enable
   +1,900.4 ps; lane core +571.5 ps, its code generator -1.8 ps, context and datapath gate
