@@ -204,8 +204,9 @@ tests through AXI4-Lite and the AXI4 memory model):
   interrupt controller, Q-Channel device with the bus side of the quiesce sequence (core
   first, then the DMA drain; denial on a running job, a full ring or the time limit), unit
   clock gates from CG_EN with test mode and reset hold, and SLVERR for accesses to gated
-  units; lane idle gating of the lane datapath, lane clocks stopped while the scheduler is
-  parked, and no grant to a lane whose CG_EN bit is 0;
+  units; lane idle gating (the lane's context registers, stage 1 and code generator on one
+  lane gate, its datapath on another), lane clocks stopped while the scheduler is parked, and
+  no grant to a lane whose CG_EN bit is 0;
 - lock, C/N0 and bit-sync unit (optimistic and pessimistic phase lock, C/N0 over M sums,
   false-frequency lock, energy-search bit synchronization with a pool of search contexts,
   secondary-code synchronization, symbols), answering the loop engine at a fixed latency;
@@ -249,6 +250,9 @@ test_top_trk's L5/E1 records) only in `make test-long`. Targets are the requirem
 | loop engine initiation interval, latency | at most 8, under 300 cycles | 8, 169 / 8, 168 | test_trk |
 | context load with both lanes and host traffic | at most 26 cycles | 22 / 16 | test_chan_traffic |
 | context load carrying a commit, against the other lane's commit load at every offset, host reads and engine configuration reads | at most 26 cycles | 25 / 18 | test_chan (chan_load_commit) |
+| context load carrying a commit met by an INIT of another channel (host START, UPDATE outside RUN, handover) at every even offset -24 .. +24 cycles | at most 26 cycles | 21 / 17 | test_chan (chan_load_commit, INIT case) |
+| INIT length with the loads that meet it (START, copy, handover) | at most 24 + 21 per load met + 2 cycles (chan chapter) | 28, 24, 28 with up to 2 loads / 21, 14, 21 with 1 | test_chan (chan_load_commit, INIT case) |
+| context load at the top level while the host's INITs of an idle channel (40 START, 80 copies) and three handovers land, the handed-over channels tracking | at most 26 cycles | - / 17 (55 loads; 3 STARTs and 10 copies met a load, no handover did) | test_top_load (top_load_init) |
 | epoch-record DMA write-data utilization, coalesced, ring 0 alone | at least 80% | 100.0% / 84.3% | test_dma |
 | lane busy at the top level, 64 channels at 20.46 Msps + 64 at 4.092 Msps (32 us epochs) / 8 channels | at most 50% | 27.19% and 27.11% / 3.26% | test_top_load (main in make test-long, one run) |
 | overruns and dropped records under that load | 0 | 0 / 0 | test_top_load |
@@ -338,8 +342,8 @@ capture; the clock-gate enable is a clock-gating setup check of the ICG cell.
 | front end, one of four, with the interference units and registered core-side outputs (fe; before the interference units: 53,410 cells, 4,167 flops, 11 macros, sample +8,642, core +1,626, crossings +1,748; with them before the output registers and the monitor's width changes 127,381 cells after synthesis, floorplan timing not finished) | 127,734 | 8,021 | 18 | sample +7,584, core +1,723, crossings +2,165 |
 | time base (timebase) | 1,134 | 197 | 0 | sample +9,387 |
 | sample buffer, snapshot capture, clock gate (sbuf) | 67,611 | 8,171 | 32 | sample +9,464, core +608, crossings +1,362; gate enable +1,900 |
-| lane, one of two (lane; before the code generator's shared logic: 70,519 cells, 6,138 flops, core +590) | 69,752 | 6,145 | 0 | core +729 |
-| its code generator (lane; before its shared NCO, LFSR advance and start run: 65,673 cells, 3,591 flops, core +555) | 52,881 | 3,535 | 0 | core +6 |
+| lane, one of two (lane; with its context and datapath clock gates; before them: 69,752 cells, 6,145 flops, core +729) | 69,787 | 6,146 | 0 | core +572; gate enables +1,531 (context gate), +2,286 (datapath gate) |
+| its code generator (lane; before the lane's context gate: 52,881 cells, 3,535 flops, core +6) | 52,944 | 3,535 | 0 | core -1.8 (total -4.0; doc/known_issues.rst) |
 | code RAM (code_ram) | 930 | 170 | 4 | core +1,323 |
 | channel unit with the propagation datapath (chan; after the write-back register and the per-source host read check; before: 130,451 cells, 11,890 flops, core -547) | 133,060 | 12,033 | 50 | core +404 |
 | scheduler with the park terms, START, epoch start and EPS in RAM banks, grant store, 16-bit deadline keys, four channels refreshed a cycle (sched; before: 298,091 cells, 36,255 flops, core +373) | 81,092 | 10,936 | 24 | core +524 |
