@@ -62,6 +62,9 @@ _LONG_CASES = (
     # load, all channels closing together, acquisition, sample path
     "test_top_load[top_load-main]",
     "test_top_load[top_load_close-main]",
+    # a context load meeting an INIT at the top level (about 500 s; the unit case
+    # chan_load_commit checks the same bound in make test)
+    "test_top_load[top_load_init-small]",
     "test_top_acq[main]",
     "test_top_acq_busy[main]",
     "test_top_acq_list[top_acq.top_acq_multi-main]",

@@ -252,7 +252,7 @@ test_top_trk's L5/E1 records) only in `make test-long`. Targets are the requirem
 | context load carrying a commit, against the other lane's commit load at every offset, host reads and engine configuration reads | at most 26 cycles | 25 / 18 | test_chan (chan_load_commit) |
 | context load carrying a commit met by an INIT of another channel (host START, UPDATE outside RUN, handover) at every even offset -24 .. +24 cycles | at most 26 cycles | 21 / 17 | test_chan (chan_load_commit, INIT case) |
 | INIT length with the loads that meet it (START, copy, handover) | at most 24 + 21 per load met + 2 cycles (chan chapter) | 28, 24, 28 with up to 2 loads / 21, 14, 21 with 1 | test_chan (chan_load_commit, INIT case) |
-| context load at the top level while the host's INITs of an idle channel (40 START, 80 copies) and three handovers land, the handed-over channels tracking | at most 26 cycles | - / 17 (55 loads; 3 STARTs and 10 copies met a load, no handover did) | test_top_load (top_load_init) |
+| context load at the top level while the host's INITs of an idle channel (40 START, 80 copies) and three handovers land, the handed-over channels tracking | at most 26 cycles | - / 17 (55 loads; 3 STARTs and 10 copies met a load, no handover did) | test_top_load (top_load_init, make test-long) |
 | epoch-record DMA write-data utilization, coalesced, ring 0 alone | at least 80% | 100.0% / 84.3% | test_dma |
 | lane busy at the top level, 64 channels at 20.46 Msps + 64 at 4.092 Msps (32 us epochs) / 8 channels | at most 50% | 27.19% and 27.11% / 3.26% | test_top_load (main in make test-long, one run) |
 | overruns and dropped records under that load | 0 | 0 / 0 | test_top_load |
