@@ -18,7 +18,7 @@ module acg_acq_peak_best #(
     localparam int unsigned       SEC_W = $clog2(S),
     localparam int unsigned       NC_W  = acg_acq_pkg::NC_W,
     localparam int unsigned       PH_W  = acg_pkg::ACQ_PH_W,
-    localparam int unsigned       G_W   = 4
+    localparam int unsigned       G_W   = acg_acq_pkg::ENT_G_W
 ) (
     // Clock and reset
     input  logic                                                   clk_i,
@@ -60,31 +60,9 @@ module acg_acq_peak_best #(
     $error("acg_acq_peak_best: sections and bins must be powers of two, at least 2 and 4");
   end
 
-  // An entry (group best, job best): the cell and its key fields, as in the inserter.
-  typedef struct packed {
-    logic [NC_W-1:0] mag;
-    logic [7:0]      pass;
-    logic [G_W-1:0]  grp;
-    logic [PH_W-1:0] ph;
-    logic [X_W-1:0]  x;
-  } ent_t;
-
-  function automatic logic key_gt(ent_t c, ent_t e);
-    return {c.mag, ~c.pass, ~c.grp, ~c.ph, ~c.x} > {e.mag, ~e.pass, ~e.grp, ~e.ph, ~e.x};
-  endfunction
-
-  function automatic acg_pkg::acg_acq_peak_t to_peak(ent_t e, logic v);
-    acg_pkg::acg_acq_peak_t p;
-    p = '0;
-    if (v) begin
-      p.mag     = e.mag;
-      p.pass    = e.pass;
-      p.section = e.grp;
-      p.phase   = e.ph;
-      p.bin     = 8'(e.x[LOG2B-1:0]) - 8'(B / 2);
-    end
-    return p;
-  endfunction
+  // An entry (group best, job best): acg_acq_ent_t, key order and result form in
+  // acg_acq_pkg, shared with the inserter.
+  typedef acg_acq_pkg::acg_acq_ent_t ent_t;
 
   logic s0_v_q;
   logic s1_v_q;
@@ -214,7 +192,7 @@ module acg_acq_peak_best #(
     fd_ent.pass = pass_i;
     fd_ent.grp  = fd_g;
     fd_ent.ph   = sb_ph_q[fold_sec_i];
-    fd_ent.x    = dpx | X_W'(sb_b_q[fold_sec_i]);
+    fd_ent.x    = acg_acq_pkg::ENT_X_W'(dpx | X_W'(sb_b_q[fold_sec_i]));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -232,19 +210,19 @@ module acg_acq_peak_best #(
 
   always_ff @(posedge clk_i) begin
     if (fd_v) begin
-      if (!gb_v_q[SEC_W'(fd_g)] || key_gt(fd_ent, gb_q[SEC_W'(fd_g)])) begin
+      if (!gb_v_q[SEC_W'(fd_g)] || acg_acq_pkg::ent_key_gt(fd_ent, gb_q[SEC_W'(fd_g)])) begin
         gb_q[SEC_W'(fd_g)] <= fd_ent;
       end
-      if (!jb_v_q || key_gt(fd_ent, jb_q)) begin
+      if (!jb_v_q || acg_acq_pkg::ent_key_gt(fd_ent, jb_q)) begin
         jb_q <= fd_ent;
       end
     end
   end
 
   for (genvar g = 0; g < S; g++) begin : g_gbest
-    assign gbest_o[g] = to_peak(gb_q[g], gb_v_q[g]);
+    assign gbest_o[g] = acg_acq_pkg::ent_to_peak(gb_q[g], gb_v_q[g], B);
   end
-  assign best_o = to_peak(jb_q, jb_v_q);
+  assign best_o = acg_acq_pkg::ent_to_peak(jb_q, jb_v_q, B);
 
   // Assertions
 `ifndef SYNTHESIS

@@ -16,7 +16,7 @@ module acg_acq_peak_ins #(
     localparam int unsigned       B    = CFG.acq_bins,
     localparam int unsigned       NC_W = acg_acq_pkg::NC_W,
     localparam int unsigned       PH_W = acg_pkg::ACQ_PH_W,
-    localparam int unsigned       G_W  = 4,
+    localparam int unsigned       G_W  = acg_acq_pkg::ENT_G_W,
     localparam int unsigned       TOP  = acg_pkg::ACQ_TOP
 ) (
     // Clock and reset
@@ -57,32 +57,9 @@ module acg_acq_peak_ins #(
     $error("acg_acq_peak_ins: acq_bins must be a power of two, at least 4");
   end
 
-  // An entry of L: the cell and its key fields. Key order: larger MAG, then lower pass,
-  // group, phase and bin; within one pass d is fixed, so x orders as b.
-  typedef struct packed {
-    logic [NC_W-1:0] mag;
-    logic [7:0]      pass;
-    logic [G_W-1:0]  grp;
-    logic [PH_W-1:0] ph;
-    logic [X_W-1:0]  x;
-  } ent_t;
-
-  function automatic logic key_gt(ent_t c, ent_t e);
-    return {c.mag, ~c.pass, ~c.grp, ~c.ph, ~c.x} > {e.mag, ~e.pass, ~e.grp, ~e.ph, ~e.x};
-  endfunction
-
-  function automatic acg_pkg::acg_acq_peak_t to_peak(ent_t e, logic v);
-    acg_pkg::acg_acq_peak_t p;
-    p = '0;
-    if (v) begin
-      p.mag     = e.mag;
-      p.pass    = e.pass;
-      p.section = e.grp;
-      p.phase   = e.ph;
-      p.bin     = 8'(e.x[LOG2B-1:0]) - 8'(B / 2);
-    end
-    return p;
-  endfunction
+  // An entry of L: acg_acq_ent_t, key order and result form in acg_acq_pkg (shared with the
+  // section and group bests); within one pass d is fixed, so x orders as b.
+  typedef acg_acq_pkg::acg_acq_ent_t ent_t;
 
   // ------------------------------------------------------------------------------------------
   // Decisions. Per entry i of L: the zone's group and phase part (zg), the order of the
@@ -238,7 +215,7 @@ module acg_acq_peak_ins #(
     for (int b = 0; b < B; b++) begin
       if (take_first[b]) begin
         c_ent.mag = cur_mag_q[b];
-        c_ent.x   = dpx | X_W'(b);
+        c_ent.x   = acg_acq_pkg::ENT_X_W'(dpx | X_W'(b));
         c_zone    = zone[b];
         c_gt      = gt[b];
       end
@@ -316,7 +293,7 @@ module acg_acq_peak_ins #(
     logic [TOP_W-1:0] n;
     n = '0;
     for (int i = 0; i < TOP; i++) begin
-      list_o[i] = to_peak(e_q[i], ev_q[i]);
+      list_o[i] = acg_acq_pkg::ent_to_peak(e_q[i], ev_q[i], B);
       n += TOP_W'(ev_q[i]);
     end
     peaks_o = 4'(n);
@@ -330,7 +307,9 @@ module acg_acq_peak_ins #(
 
   for (genvar i = 1; i < TOP; i++) begin : g_sorted_chk
     a_list_sorted :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) ev_q[i] |-> key_gt(e_q[i-1], e_q[i]))
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ev_q[i] |-> acg_acq_pkg::ent_key_gt(
+        e_q[i-1], e_q[i]
+    ))
     else $error("acg_acq_peak_ins: list out of key order");
   end
 

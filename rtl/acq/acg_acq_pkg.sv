@@ -1,7 +1,8 @@
 // acg_acq_pkg: internal interfaces of the group-correlator acquisition engine.
 // Function: widths of the correlator and post-integrator values (formats chapter, section
-//   Acquisition engine), the pass command from the control to the datapath and the
-//   post-integrator stream from the datapath.
+//   Acquisition engine), the pass command from the control to the datapath, the
+//   post-integrator stream from the datapath, and the search's entry type with its key order
+//   and result form (shared by the peak-list inserter and the group and job bests).
 // Latency: none (package).
 // Handshakes: acg_acq_pass_t valid/ready (ready only while the datapath is idle);
 //   acg_acq_pi_t valid only, N consecutive valid cycles per block, a block starting only in
@@ -85,6 +86,41 @@ package acg_acq_pkg;
     logic                map_dump;     // send the pass's MAG values to ring 2
     logic [7:0]          job_id;
   } acg_acq_srch_t;
+
+  // Entry of the distinct peak list and of the group and job bests (formats chapter, section
+  // Acquisition engine, cell key and order): the cell and its key fields. x is the absolute
+  // bin {d, b}, zero-extended to the widest configuration's 8 + log2 MAX_BINS bits.
+  localparam int unsigned ENT_G_W = 4;  // code group
+  localparam int unsigned ENT_X_W = 8 + $clog2(MAX_BINS);  // absolute bin x = {d, b}
+
+  typedef struct packed {
+    logic [NC_W-1:0]     mag;
+    logic [7:0]          pass;
+    logic [ENT_G_W-1:0]  grp;
+    logic [ACQ_PH_W-1:0] ph;
+    logic [ENT_X_W-1:0]  x;
+  } acg_acq_ent_t;
+
+  // Key order K(c) > K(e): larger MAG, then lower pass, group, phase and bin (one compare of
+  // the MAG with the tie fields appended, inverted).
+  function automatic logic ent_key_gt(acg_acq_ent_t c, acg_acq_ent_t e);
+    return {c.mag, ~c.pass, ~c.grp, ~c.ph, ~c.x} > {e.mag, ~e.pass, ~e.grp, ~e.ph, ~e.x};
+  endfunction
+
+  // Result form of an entry (0 when not valid); num_bins is the configuration's B, a power of
+  // two, so that b is the low log2 B bits of x and the bin index is b - B / 2.
+  function automatic acg_acq_peak_t ent_to_peak(acg_acq_ent_t e, logic v, int num_bins);
+    acg_acq_peak_t p;
+    p = '0;
+    if (v) begin
+      p.mag     = e.mag;
+      p.pass    = e.pass;
+      p.section = e.grp;
+      p.phase   = e.ph;
+      p.bin     = (8'(e.x) & 8'(num_bins - 1)) - 8'(num_bins / 2);
+    end
+    return p;
+  endfunction
 
   // Integration memory organization: with more than two sections each pass buffer has its own
   // parity banks per section, so a pass buffer is searched while the other one computes;
