@@ -3,7 +3,8 @@
 //   values) a read-modify-write of the word of phase j in every section's memory:
 //   CI = ssat_16((first block ? 0 : CI) + RI), CQ likewise; at the last block of a coherent
 //   interval A = mx + (mn >> 2) + (mn >> 3) of |CI| and |CQ|, NC = usat_32((first interval ?
-//   0 : NC) + A). Per section: single-port banks by phase parity and, when split_pbuf, by pass
+//   0 : NC) + A). Per section (acg_acq_pi_sec, with its own copy of the beat control, bank
+//   requests and addresses): single-port banks by phase parity and, when split_pbuf, by pass
 //   buffer (otherwise the word address holds the pass buffer); a word holds the B cells of one
 //   phase, cell b at [64 b +: 64] = {NC, CQ, CI}. Phase j comes in a cycle of parity j mod 2;
 //   its bank is read one cycle later and written WR_LAT (odd) cycles after the read, so reads
@@ -47,11 +48,7 @@ module acg_acq_pi #(
   import acg_acq_pkg::*;
 
   localparam bit SPLIT = split_pbuf(CFG);
-  localparam int unsigned NBANK = SPLIT ? 4 : 2;  // banks per section
-  localparam int unsigned BANK_W = SPLIT ? 2 : 1;  // bank index {pass buffer, parity}
-  localparam int unsigned WORDS = SPLIT ? (N / 2) : N;  // words per bank
-  localparam int unsigned AW = $clog2(WORDS);
-  localparam int unsigned WR_LAT = 5;  // read to write, cycles (odd)
+  localparam int unsigned WR_LAT = 5;  // read to write in acg_acq_pi_sec, cycles (odd)
 
   if (!cfg_ok(CFG)) begin : g_cfg_check
     $error("acg_acq_pi: invalid configuration");
@@ -66,20 +63,18 @@ module acg_acq_pi #(
     $error("acg_acq_pi: the write latency must be odd");
   end
 
-  // Beat control, the same for all sections and bins.
+  // Beat control of the clamp flags and the end of a pass. The sections keep their own copy
+  // of the beat control (acg_acq_pi_sec), so these registers drive no bank.
   typedef struct packed {
-    logic           valid;
-    logic [J_W-1:0] j;
-    logic           pbuf;
-    logic           coh_first;
-    logic           coh_last;
-    logic           nc_first;
-    logic           pass_first;  // first beat of the pass
-    logic           pass_last;   // last beat of the pass
+    logic valid;
+    logic pbuf;
+    logic pass_first;  // first beat of the pass
+    logic pass_last;   // last beat of the pass
   } ctl_t;
 
   // ------------------------------------------------------------------------------------------
-  // Control pipeline: c0 input register (bank read), c1 read data, c2 .. c4 compute, c5 write.
+  // Control pipeline, in step with the sections' stages: c0 input register (bank read), c1 read
+  // data, c2 .. c4 compute, c5 write.
   // ------------------------------------------------------------------------------------------
   ctl_t ctl_in;
   ctl_t c0_q;
@@ -91,11 +86,7 @@ module acg_acq_pi #(
 
   always_comb begin
     ctl_in.valid      = pi_i.valid;
-    ctl_in.j          = pi_i.j[J_W-1:0];
     ctl_in.pbuf       = pi_i.pbuf;
-    ctl_in.coh_first  = pi_i.coh_first;
-    ctl_in.coh_last   = pi_i.coh_last;
-    ctl_in.nc_first   = pi_i.nc_first;
     ctl_in.pass_first = pi_i.nc_first && pi_i.coh_first && (pi_i.j == '0);
     ctl_in.pass_last  = pi_i.nc_last && pi_i.coh_last && (32'(pi_i.j) == (N - 1));
   end
@@ -119,55 +110,6 @@ module acg_acq_pi #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Bank requests (shared by the sections): read in c0, write in c5, search reads.
-  // ------------------------------------------------------------------------------------------
-  // Word address of phase pair jh = j >> 1: with split_pbuf jh, otherwise {pbuf, jh}.
-  function automatic logic [AW-1:0] word_addr(logic pbuf, logic [J_W-2:0] jh);
-    logic [J_W-1:0] a;
-    a = {pbuf, jh};
-    return AW'(SPLIT ? {1'b0, jh} : a);
-  endfunction
-
-  // Bank of a phase parity: with split_pbuf {pbuf, parity}, otherwise the parity.
-  function automatic logic [BANK_W-1:0] bank_idx(logic pbuf, logic par);
-    return SPLIT ? BANK_W'({pbuf, par}) : BANK_W'({pbuf && 1'b0, par});
-  endfunction
-
-  logic [NBANK-1:0]         rmw_rd;
-  logic [NBANK-1:0]         rmw_wr;
-  logic [NBANK-1:0]         srch_rd;
-  logic [NBANK-1:0]         bank_req;
-  logic [NBANK-1:0][AW-1:0] bank_addr;
-
-  always_comb begin
-    for (int k = 0; k < NBANK; k++) begin
-      rmw_rd[k]   = c0_q.valid && (bank_idx(c0_q.pbuf, c0_q.j[0]) == BANK_W'(k));
-      rmw_wr[k]   = c5_q.valid && (bank_idx(c5_q.pbuf, c5_q.j[0]) == BANK_W'(k));
-      srch_rd[k]  = srch_rd_i && (bank_idx(srch_pbuf_i, srch_j_i[0]) == BANK_W'(k));
-      bank_req[k] = rmw_rd[k] || rmw_wr[k] || srch_rd[k];
-      if (rmw_wr[k]) begin
-        bank_addr[k] = word_addr(c5_q.pbuf, c5_q.j[J_W-1:1]);
-      end else if (rmw_rd[k]) begin
-        bank_addr[k] = word_addr(c0_q.pbuf, c0_q.j[J_W-1:1]);
-      end else begin
-        bank_addr[k] = word_addr(srch_pbuf_i, srch_j_i[J_W-1:1]);
-      end
-    end
-  end
-
-  // Bank of the last search read: its read data stays on the bank output until the bank's
-  // next read, which the caller keeps away for the duration of a search.
-  logic [BANK_W-1:0] srch_bank_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      srch_bank_q <= '0;
-    end else if (srch_rd_i) begin
-      srch_bank_q <= bank_idx(srch_pbuf_i, srch_j_i[0]);
-    end
-  end
-
-  // ------------------------------------------------------------------------------------------
   // Datapath per section
   // ------------------------------------------------------------------------------------------
   logic [S-1:0] sat2_q;  // a coherent clamp in the beat at c2
@@ -177,26 +119,16 @@ module acg_acq_pi #(
     acg_acq_pi_sec #(
         .CFG(CFG)
     ) u_sec (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .pi_valid_i    (pi_i.valid),
-        .pi_r_i        (pi_r_i[s]),
-        .c0_valid_i    (c0_q.valid),
-        .c1_valid_i    (c1_q.valid),
-        .c1_bank_i     (bank_idx(c1_q.pbuf, c1_q.j[0])),
-        .c1_coh_first_i(c1_q.coh_first),
-        .c1_nc_first_i (c1_q.nc_first),
-        .c2_valid_i    (c2_q.valid),
-        .c3_valid_i    (c3_q.valid),
-        .c4_valid_i    (c4_q.valid),
-        .c4_coh_last_i (c4_q.coh_last),
-        .bank_req_i    (bank_req),
-        .bank_we_i     (rmw_wr),
-        .bank_addr_i   (bank_addr),
-        .srch_bank_i   (srch_bank_q),
-        .srch_word_o   (srch_word_o[s]),
-        .sat2_o        (sat2_q[s]),
-        .nc_sat5_o     (nc_sat5_q[s])
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .pi_i       (pi_i),
+        .pi_r_i     (pi_r_i[s]),
+        .srch_rd_i  (srch_rd_i),
+        .srch_pbuf_i(srch_pbuf_i),
+        .srch_j_i   (srch_j_i),
+        .srch_word_o(srch_word_o[s]),
+        .sat2_o     (sat2_q[s]),
+        .nc_sat5_o  (nc_sat5_q[s])
     );
   end
 
@@ -232,24 +164,12 @@ module acg_acq_pi #(
     end
   end
 
-  // The write stage needs only the phase, buffer and end-of-pass fields.
-  logic unused_c5_flags;
-  assign unused_c5_flags = ^{c5_q.coh_first, c5_q.coh_last, c5_q.nc_first};
-
-  assign sat_o           = sat_q;
-  assign nc_sat_o        = nc_sat_q;
-  assign pi_done_o       = done_q;
+  assign sat_o     = sat_q;
+  assign nc_sat_o  = nc_sat_q;
+  assign pi_done_o = done_q;
 
   // Assertions
 `ifndef SYNTHESIS
-  for (genvar k = 0; k < NBANK; k++) begin : g_bank_chk
-    a_bank_one_access :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-        {rmw_rd[k], rmw_wr[k], srch_rd[k]}
-    ))
-    else $error("acg_acq_pi: two accesses to one single-port bank in a cycle");
-  end
-
   // While a search runs, no beat of the searched pass buffer (any buffer when the buffers
   // share banks) is in the pipeline: its reads would replace the held search read data and
   // its writes would change the cells being searched.
