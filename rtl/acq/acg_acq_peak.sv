@@ -12,7 +12,7 @@
 //   the sums, the SAT flags and the threshold FIFO.
 // Latency: srch_done_o at least 2 N + S + 7 cycles after the accepting cycle (two cycles a
 //   step while each half of a step has at most one section with candidates; each further
-//   section entry and each further insertion of an entry one cycle); verification 10.
+//   section entry and each further insertion of an entry one cycle); verification 8.
 // Handshakes: srch_valid_i / srch_ready_o, ready only while idle; srch_done_o one cycle, with
 //   the results final. abort_i returns to idle at once. rd_* to acg_acq_pi: read data one cycle
 //   after rd_o, held until the next read (a word is read only once the previous one is used).

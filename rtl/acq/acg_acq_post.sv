@@ -8,9 +8,10 @@
 //   or the dump of one pass buffer runs while the other one computes; otherwise the two
 //   share every bank and the control keeps searches and dumps apart from computations. SAT
 //   and NC_SAT collect the flags of every pass searched since the last search with first = 1.
-// Latency: pi_done_o 7 cycles after the pass's last beat; srch_done_o N + 8 B + 8 S / 4 + 41
-//   cycles (main) after the cycle that accepts the search, 8 to verify; a dump S (N / 4)
-//   (1 + B) cycles plus the cycles the searches hold the read port.
+// Latency: pi_done_o 7 cycles after the pass's last beat; srch_done_o at least 2 N + S + 7
+//   cycles after the cycle that accepts a search pass (two cycles a step, then drain and
+//   fold; more with candidates, see acg_acq_peak), 8 to verify; a dump S (N / 4) (1 + B)
+//   cycles plus the cycles the searches hold the read port.
 // Handshakes: pi_i valid only (N consecutive beats a block, phase j in a cycle of parity
 //   j mod 2); srch_valid_i / srch_ready_o (ready while the search is idle and, for a search
 //   with MAP_DUMP, no dump runs); srch_done_o, pi_done_o and dump_done_o one cycle; map_o
