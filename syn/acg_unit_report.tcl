@@ -17,7 +17,8 @@ array set ::acg_unit_name {
   acg_dma dma acg_syn_dma dma acg_regs regs acg_pwr_core pwr_core
   acg_acq acq acg_acq_sec acq_sec acg_acq_bin acq_bin acg_acq_pi acq_pi acg_acq_peak acq_peak
   acg_acq_rd acq_rd acg_acq_code acq_code acg_acq_ctl acq_ctl acg_acq_ho acq_ho
-  acg_acq_blk acq_blk acg_acq_rot acq_rot acg_acq_pi_sec acq_pi_sec
+  acg_acq_blk acq_blk acg_acq_rot acq_rot acg_acq_pi_sec acq_pi_sec acg_acq_dump acq_dump
+  acg_acq_regs acq_regs
 }
 
 proc acg_unit_of {name} {
@@ -67,7 +68,7 @@ proc acg_unit_of {name} {
 
 set acg_units {fe timebase sbuf codegen code_ram lane chan sched trk lock jobq dma regs pwr_core
   acq acq_sec acq_bin acq_pi acq_pi_sec acq_peak acq_rd acq_code acq_ctl acq_ho acq_blk acq_rot
-  common top other}
+  acq_dump acq_regs common top other}
 set acg_groups {clk_smp clk_core clk_bus cdc}
 foreach u $acg_units {
   set acg_cells($u) 0

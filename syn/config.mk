@@ -41,6 +41,8 @@ ACG_TOP_acq_ctl  := acg_acq_ctl
 ACG_TOP_acq_ho   := acg_acq_ho
 ACG_TOP_acq_blk  := acg_acq_blk
 ACG_TOP_acq_pi_sec := acg_acq_pi_sec
+ACG_TOP_acq_dump := acg_acq_dump
+ACG_TOP_acq_regs := acg_acq_regs
 ACG_PAR_fe       := CFG $(ACG_CFG_NAME)
 ACG_PAR_sbuf     := CFG $(ACG_CFG_NAME)
 ACG_PAR_lane     := CFG $(ACG_CFG_NAME) LANE 0
@@ -68,6 +70,8 @@ ACG_PAR_acq_ctl  := CFG $(ACG_CFG_NAME)
 ACG_PAR_acq_ho   := CFG $(ACG_CFG_NAME)
 ACG_PAR_acq_blk  := CFG $(ACG_CFG_NAME)
 ACG_PAR_acq_pi_sec := CFG $(ACG_CFG_NAME)
+ACG_PAR_acq_dump := CFG $(ACG_CFG_NAME)
+ACG_PAR_acq_regs := CFG $(ACG_CFG_NAME)
 
 ifeq ($(ACG_TOP_$(SYN_UNIT)),)
   $(error SYN_UNIT=$(SYN_UNIT) is not a unit of syn/config.mk)
@@ -114,6 +118,9 @@ ACG_F_acq_ctl  := $(ACG_F_acq)
 ACG_F_acq_ho   := $(ACG_F_acq)
 ACG_F_acq_blk  := $(ACG_F_acq)
 ACG_F_acq_pi_sec := $(ACG_F_acq)
+# The map dump with its record builder (acg_acq_map) and the engine's registers
+ACG_F_acq_dump := $(ACG_F_acq)
+ACG_F_acq_regs := $(ACG_F_acq)
 
 # (The flow expands every variable once, also this function without an argument.)
 acg_flist = $(if $(1),$(foreach w,$(filter-out -f,$(shell sed -e '/^[[:space:]]*\/\//d' \
