@@ -772,9 +772,15 @@ Missed targets and measured weaknesses
   alone; the bin mixer as one unit spent over an hour in technology mapping on the shared
   machine and was stopped, hence acq_rot).
 - Acquisition search (acq_peak, ``make synth SYN_CFG=main SYN_UNITS=acq_peak SYN_CORES=2``,
-  floorplan stage, slow corner), the distinct peak list: 78,952 cells, 7,082 flops, core
-  +202.5 ps, no failing endpoint; the target of at most 60,000 cells is still missed (by
-  18,952 cells). Before the change: 113,709 cells, 11,958 flops, core -14.1 ps at the read
+  floorplan stage, slow corner), the distinct peak list, with the entry type, key compare and
+  result form in ``acg_acq_pkg`` (one copy for the inserter and the bests): 79,082 cells
+  (78,763 after Yosys), 7,082 flops, core +172.8 ps, no failing endpoint; the target of at
+  most 60,000 cells is still missed (by 19,082 cells). The same unit on an earlier tree, before
+  the entry functions moved, measured 78,952 cells and +202.5 ps; that tree was not rerun. The
+  move itself changes no logic: ``acg_acq_peak`` (main) before and after it gives the same
+  generic Yosys cell statistics (``synth -run begin:fine``, 4,197 cells of each type alike) and
+  a Yosys equivalence check (``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct``) proves
+  all 35,418 matched points equal; test_acq passes on both configurations. Before the split: 113,709 cells, 11,958 flops, core -14.1 ps at the read
   request ``rd_o`` (from ``rd_word_i`` through the step-threshold compare and the choice of the
   section to queue). Built: the search split into ``acg_acq_peak`` (sequencing) and
   ``acg_acq_peak_scan``, ``_ins``, ``_sum``, ``_best``, ``_vfy`` (each below 400 lines); a scan
@@ -808,22 +814,31 @@ Missed targets and measured weaknesses
   objects, the shared machine's load near 76); its 92.5% is the search of a word a cycle, and
   the same job's unit figure (acq_meas) lost 114 cycles, so about 91% is expected, not
   measured.
-- Acquisition post-integrator (acq_pi) not timed as a whole: earlier runs sat in technology
-  mapping for over 20 minutes; a run this time was ended after 7 minutes, still in Yosys's
-  techmap, when its shell was restarted. Synthesis split: one section's banks and
-  read-modify-write pipeline are the module ``acg_acq_pi_sec`` (16 instances in
-  ``acg_acq_pi``, which keeps the shared stage control, bank requests and clamp flags) and
-  its own unit, ``make synth SYN_CFG=main SYN_UNITS=acq_pi_sec SYN_CORES=2``: 30,919 cells,
-  4,838 flops, 76 RAM macro tiles, core +992.5 ps (floorplan stage, slow corner; a few
-  minutes of Yosys). The shared control of ``acg_acq_pi`` (stage registers, bank request
-  decode) is not run on its own. A whole run (``make synth SYN_CFG=main SYN_UNITS=acq_pi
-  SYN_CORES=3``, one run) finished Yosys in 24 min 48 s with 479,430 cells; the floorplan
-  stage's timing repair began at a worst setup slack of -172.1 ns on 9,732 endpoints, all at
-  RAM macro pins of the section banks (worst: section 0, bank 0), and was at -145.4 ns when
-  the run was stopped for time: the shared stage control and bank requests of
-  ``acg_acq_pi`` fan out unregistered to the 16 sections' 1,216 macro tiles (wire-load
-  estimate, no buffering at that stage). Not fixed: a register stage per section for the
-  shared control and requests (one more cycle in the read-modify-write pipeline).
+- Acquisition post-integrator (acq_pi), timed whole (``make synth SYN_CFG=main SYN_UNITS=acq_pi
+  SYN_CORES=2``, one run, floorplan stage, slow corner): 491,478 cells (489,131 after Yosys),
+  78,477 flops, 1,216 RAM macro tiles, core +366.2 ps on 129,170 endpoints, no failing
+  endpoint; Yosys 34 min 33 s and the floorplan stage 24 min 24 s (2.8 GB) on the shared
+  machine at a load of about 30 on 8 cores. The earlier whole run began its floorplan timing
+  repair at -172.1 ns on 9,732 RAM macro pins: one set of stage registers and one bank
+  request and address decode in ``acg_acq_pi`` drove the 16 sections' 1,216 macro tiles.
+  Fixed in the RTL: each section (``acg_acq_pi_sec``) registers the beat control itself and
+  drives its own bank requests, addresses and enables (19 tiles a bank), and the module is
+  kept as its own hierarchy so that synthesis does not merge the 16 identical copies (a
+  generic Yosys run of ``acg_acq_pi`` without that: one request and address net a bank for
+  all sections, 304 macro pins; with it 19). The copy replaces the shared input register, so
+  the read-modify-write pipeline keeps its latency and parity rule (doc/units/acq.rst,
+  section Post-integrator); test_acq (24 modules) on both configurations and the smallest
+  configuration's test_top_acq and test_top_ho pass with the same busy figures. The worst
+  path left is a section's write stage (``c5_q``) through the bank's write select (an x1
+  inverter on 26 loads) and the address multiplexer (an x1 gate on 19 macro address pins)
+  into a macro, 2,028 ps of 2,444: no buffering before placement, which the placement-stage
+  repair would add. Not timed in the unit runs, where they are ports with 20% input delay:
+  the search read request, which in the engine comes from the search's ``rd_o`` (its longest
+  path, +172.8 ps against the same port delay in acq_peak) and reaches the 16 sections' bank
+  requests in the same cycle, unregistered; and the datapath's beat valid, which enables the
+  16 sections' rotated-value input registers (3,072 flops). Registering the search read
+  request costs a cycle of read latency that the search's word-by-word reads would have to
+  hide (not built); neither path is timed until the engine (or ``acg_acq_post``) runs whole.
 
 Software header against the RTL
 -------------------------------

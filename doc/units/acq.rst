@@ -74,10 +74,12 @@ acg_acq_code         S code feeders (``acg_code_feed``), the code holding regist
 acg_acq_sec          one section: N products of a 4-bit sample by a replica sign, pipelined
                      adder trees for I and Q (one partial correlation a cycle)
 acg_acq_bin          bin phases ``beta * theta1`` and the S x B rotations with the 64-entry table
-acg_acq_pi           post-integrator: per section two parity banks per pass buffer (main), the
-                     read-modify-write pipeline, the search read port
-acg_acq_pi_sec       (in acg_acq_pi) one section: its banks and read-modify-write pipeline, its
-                     search read data; a synthesis unit of its own (acq_pi_sec)
+acg_acq_pi           post-integrator: the S sections, the clamp flags per pass buffer and
+                     ``pi_done`` (section *Post-integrator* below)
+acg_acq_pi_sec       (in acg_acq_pi) one section: its own copy of the beat control, its banks
+                     (two parity banks per pass buffer, main), bank requests and addresses,
+                     read-modify-write pipeline and search read data; a synthesis unit of
+                     its own (acq_pi_sec)
 acg_acq_post         post-integrator, pass search and map dump, and the pass-buffer read port
                      they share (the search first)
 acg_acq_peak         pass search: sequencing, section phase offsets, fold; it ignores
@@ -312,6 +314,50 @@ Throughput and busy budget
   read-modify-write), so a pass ends with a search of 2 x 64 x 4 entries; the 90% target is
   the main configuration's.
 
+Post-integrator
+---------------
+
+``acg_acq_pi`` holds S sections (``acg_acq_pi_sec``). A beat of the post-integrator stream
+(phase j of a block, the S x B rotated values) is a read-modify-write of the word of phase j,
+buffer ``pbuf``, in every section: a word holds the B cells of one phase (formats chapter,
+section *Acquisition engine*, for the sums and the clamps).
+
+* Pipeline of a section, counted from the cycle t of the beat (parity j mod 2): c0 (t + 1)
+  the section's input register of the beat control; the bank of the beat's parity (and pass
+  buffer) is read. c1 read data and the coherent sums CI, CQ (the old values count as 0 at the
+  first block of an interval); c2 the magnitudes; c3 the amplitude A; c4 the non-coherent sum
+  at the interval's last block (the old NC counts as 0 in the pass's first interval); c5
+  (t + 6) the write of the word. The read is in a cycle of parity j + 1 and the write
+  WR_LAT = 5 cycles later, in a cycle of parity j: every bank is read on one parity and
+  written on the other, so the one port of a single-port bank suffices. A cell is read
+  again N cycles later (the next block), and N > WR_LAT, so a read never precedes the write
+  of the same cell: there is no forwarding path. ``pi_done`` comes the cycle after the write
+  of the pass's last beat (7 cycles after it).
+* Stage control. Each section registers the beat control itself (valid, bank, word
+  address, first and last flags) in its c0 register and carries it through its own stage
+  registers; its bank requests, write enables, addresses, read-data select and datapath
+  enables come from those registers. The sections share only the beat and the search read
+  request (inputs with one load per section), so no register drives the macros of more than
+  one section (19 tiles of 64 x 28 per bank, main). Before, one set of stage registers in
+  ``acg_acq_pi`` decoded the requests and addresses for all sections and fanned out to the 16
+  sections' 1,216 macro tiles. The copy replaces the shared input register instead of following
+  it, so the pipeline keeps its latency (read at t + 1, write at t + 6) and its parity rule;
+  no cycle was added. The module is kept as its own hierarchy in synthesis (attribute
+  ``keep_hierarchy``): the sections' stage registers have the same inputs, and merged they
+  would again drive every section's macros (checked with a generic Yosys run of
+  ``acg_acq_pi``: with the attribute each request and address net drives 19 macro pins,
+  without it 304).
+* ``acg_acq_pi`` keeps its own short copy of the stage valid, buffer and first and last beat
+  of the pass for the clamp flags of each pass buffer (SAT from c2, NC_SAT from c5, cleared by
+  the first beat of a pass into the buffer) and for ``pi_done``, and checks that no beat of a
+  searched buffer is in the pipeline while its search runs.
+* Search read port. A search read of (``pbuf``, j) requests the bank of j's parity in every
+  section in the same cycle; its data is on the sections' outputs one cycle later and stays
+  there until that bank's next read (the caller keeps computations and other reads off the
+  searched banks). The read request is not registered: in the engine it comes from the
+  search's ``rd_o`` and reaches the 16 sections' bank requests in the same cycle (the
+  acquisition known issues).
+
 Peak search
 -----------
 
@@ -536,6 +582,16 @@ two 128:1 multiplexers, so no 128-bit multiplexer per section sits on the feeder
 of each section's group row would have cost 2,048 flops and 16 x 128-bit 5:1 multiplexers).
 Not yet synthesized.
 
+Post-integrator with the per-section stage control (section *Post-integrator*): ``test_acq``
+(24 modules) passes on both configurations, as do the smallest configuration's
+``test_top_acq`` (5 cases) and ``test_top_ho`` (4 cases); the busy figures are those of the
+search below (acq_meas main 91.6%, acq_meas3 95.5%, acq_meas_long 97.6%, acq_map_full 93.6%
+and 93.2%; top_acq_busy smallest 91.7%). Search latency from the command to ``srch_done``,
+measured once by a probe of ``acg_acq_post``'s search handshake (not part of the suite) on
+the jobs of acq_meas and acq_verify: main 383 to 388 cycles a search pass
+(lower bound 2 N + S + 7 = 279 without candidates), 8 a verification search; smallest 156 to
+163 (lower bound 137) and 8.
+
 Distinct peak list (``acg_acq_peak``, section *Peak search*): ``test_acq`` with the model's
 list, group bests, PEAKS and SRCH_STALL: all 24 modules pass on both configurations with the
 split search (scan half a word a cycle). Measured with it: one 64-block pass, main CYC_JOB
@@ -556,9 +612,12 @@ models: main 2,048 partial correlations per busy cycle, CYC_BUSY 8,192 of CYC_JO
 
 Synthesis (``make synth SYN_CFG=main``, floorplan-stage timing): the engine's submodules are
 make synth units, a repeated one once (one section ``acg_acq_sec``, one section's bin
-rotations ``acg_acq_rot``, the post-integrator, the search, the reader, the code chain, the
-control, the trackers, the data block; the post-integrator by one section, acg_acq_pi_sec).
-Run so far: the section, the rotations, the code chain, the control, the data block, the
-trackers, the post-integrator section and the split search (core +202.5 ps, 78,952 cells,
-over its 60,000-cell target) with positive slack at 409.2 MHz; the post-integrator whole is not run (figures in the
-README's Synthesis table and the known issues).
+rotations ``acg_acq_rot``, the post-integrator whole ``acg_acq_pi`` and its section
+``acg_acq_pi_sec``, the search, the reader, the code chain, the control, the trackers, the
+data block, the map dump ``acg_acq_dump`` and the registers ``acg_acq_regs``). Run so far with
+positive slack at 409.2 MHz: the section, the rotations, the code chain, the control, the data
+block, the trackers, the split search (core +172.8 ps, 79,082 cells, over its 60,000-cell
+target) and the post-integrator whole (core +366.2 ps, 491,478 cells, 1,216 macro tiles,
+with the per-section stage control; its section unit was last run before that change); the
+map dump and the registers after synthesis only (cells, not timed). Figures in the README's
+Synthesis table and the known issues.

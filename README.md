@@ -356,17 +356,23 @@ capture; the clock-gate enable is a clock-gating setup check of the ICG cell.
 | acquisition: data block (acq_blk) | 10,783 | 2,293 | 0 | core +1,162 |
 | acquisition: handover trackers (acq_ho) | 13,379 | 730 | 0 | core +832 |
 | acquisition: input reader (acq_rd) | 33,815 | 2,689 | 0 | core +593 |
-| acquisition: search, distinct peak list (acq_peak, split, half a word a cycle; target at most 60,000 cells; before: 113,709 cells, 11,958 flops, core -14) | 78,952 | 7,082 | 0 | core +203 |
-| acquisition: one post-integrator section, banks and read-modify-write pipeline, of 16 (acq_pi_sec) | 30,919 | 4,838 | 76 | core +993 |
+| acquisition: search, distinct peak list (acq_peak, split, half a word a cycle, entry functions in the package; target at most 60,000 cells; an earlier tree's run: 78,952 cells, core +203; before the split: 113,709 cells, 11,958 flops, core -14) | 79,082 | 7,082 | 0 | core +173 |
+| acquisition: post-integrator, 16 sections with their banks, read-modify-write pipelines and own stage control, clamp flags (acq_pi) | 491,478 | 78,477 | 1,216 | core +366 |
+| acquisition: one post-integrator section, of 16 (acq_pi_sec; before each section had its own stage control, not rerun) | 30,919 | 4,838 | 76 | core +993 |
+| acquisition: map dump and its record builder (acq_dump; after synthesis, `SYN_STAGE=1_synth`, not timed) | 18,443 | 2,336 | 0 | not timed |
+| acquisition: engine registers (acq_regs; after synthesis, `SYN_STAGE=1_synth`, not timed) | 18,147 | 2,965 | 0 | not timed |
 
 The channel unit's earlier failure on the state RAM's read address and its fix are in
 doc/known_issues.rst. The search (acq_peak) meets timing and still misses its cell target
-(doc/known_issues.rst); the post-integrator is timed by its section
-(acq_pi_sec), not whole. Sum of the acquisition rows above, the repeated ones multiplied (16 x
-acq_sec, 16 x acq_rot, 16 x acq_pi_sec, acq_code, acq_ctl, acq_blk, acq_ho, acq_rd, acq_peak):
-1,359,564 cells; a sum of separate runs, not a run of the engine, and without the
-post-integrator's shared control, the map dump and the registers. `acg_top` is
-not timed whole.
+(doc/known_issues.rst); the post-integrator is timed whole (acq_pi, one run: Yosys 34.5
+minutes, the floorplan stage 24.4). Sum of the acquisition rows above, the repeated ones
+multiplied (16 x acq_sec, 16 x acq_rot, acq_pi, acq_code, acq_ctl, acq_blk, acq_ho, acq_rd,
+acq_peak, acq_dump, acq_regs; the last two counted after synthesis): 1,393,058 cells; a sum of
+separate runs, not a run of the engine. It leaves out the bin phases of `acg_acq_bin` (beside
+its 16 rotation units), the stream control and parity toggle of the datapath wrapper
+`acg_acq_dp`, the read-port multiplexer of `acg_acq_post` and the wiring of `acg_acq`, and
+whatever a run of the whole engine would share or remove across those boundaries. `acg_top`
+is not timed whole.
 
 Storage of the smallest configuration: the RAM wrapper keeps arrays of at most 4,096 bits in
 flops, which made most of that configuration's cells. The DMA's bus-side buffers now share one
