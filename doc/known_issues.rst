@@ -768,6 +768,11 @@ Missed targets and measured weaknesses
   handover trackers (acq_ho) 13,379 cells, 730 flops, core +831.9 ps; no failing path in
   those runs (the search, acq_peak, below). The earlier search's sorted list (acq_top8) is
   gone with that search.
+  The map dump (acq_dump, with acg_acq_map) 18,505 cells, 2,336 flops, core +1,257.1 ps;
+  the engine registers (acq_regs) 21,120 cells, 2,965 flops, core +1,222.5 ps. The README's
+  sum of the engine's unit runs (1,396,093 cells) leaves out the bin phases of
+  ``acg_acq_bin``, the stream control of ``acg_acq_dp``, the read-port multiplexer of
+  ``acg_acq_post`` and the wiring of ``acg_acq``.
   The whole engine was not run (about 16 x 32,000 cells for the sections and rotations
   alone; the bin mixer as one unit spent over an hour in technology mapping on the shared
   machine and was stopped, hence acq_rot).
@@ -839,6 +844,9 @@ Missed targets and measured weaknesses
   16 sections' rotated-value input registers (3,072 flops). Registering the search read
   request costs a cycle of read latency that the search's word-by-word reads would have to
   hide (not built); neither path is timed until the engine (or ``acg_acq_post``) runs whole.
+  The section unit alone (acq_pi_sec) after the change: 31,524 cells, 4,903 flops, 76 macro
+  tiles, core +366.2 ps, the same write-address path (before: 30,919 cells, 4,838 flops,
+  +992.5 ps, when its stage control and bank requests were ports with an ideal driver).
 
 Software header against the RTL
 -------------------------------

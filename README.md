@@ -358,16 +358,16 @@ capture; the clock-gate enable is a clock-gating setup check of the ICG cell.
 | acquisition: input reader (acq_rd) | 33,815 | 2,689 | 0 | core +593 |
 | acquisition: search, distinct peak list (acq_peak, split, half a word a cycle, entry functions in the package; target at most 60,000 cells; an earlier tree's run: 78,952 cells, core +203; before the split: 113,709 cells, 11,958 flops, core -14) | 79,082 | 7,082 | 0 | core +173 |
 | acquisition: post-integrator, 16 sections with their banks, read-modify-write pipelines and own stage control, clamp flags (acq_pi) | 491,478 | 78,477 | 1,216 | core +366 |
-| acquisition: one post-integrator section, of 16 (acq_pi_sec; before each section had its own stage control, not rerun) | 30,919 | 4,838 | 76 | core +993 |
-| acquisition: map dump and its record builder (acq_dump; after synthesis, `SYN_STAGE=1_synth`, not timed) | 18,443 | 2,336 | 0 | not timed |
-| acquisition: engine registers (acq_regs; after synthesis, `SYN_STAGE=1_synth`, not timed) | 18,147 | 2,965 | 0 | not timed |
+| acquisition: one post-integrator section, of 16, with its own stage control (acq_pi_sec; before that change: 30,919 cells, 4,838 flops, core +993) | 31,524 | 4,903 | 76 | core +366 |
+| acquisition: map dump and its record builder (acq_dump) | 18,505 | 2,336 | 0 | core +1,257 |
+| acquisition: engine registers (acq_regs) | 21,120 | 2,965 | 0 | core +1,223 |
 
 The channel unit's earlier failure on the state RAM's read address and its fix are in
 doc/known_issues.rst. The search (acq_peak) meets timing and still misses its cell target
 (doc/known_issues.rst); the post-integrator is timed whole (acq_pi, one run: Yosys 34.5
 minutes, the floorplan stage 24.4). Sum of the acquisition rows above, the repeated ones
 multiplied (16 x acq_sec, 16 x acq_rot, acq_pi, acq_code, acq_ctl, acq_blk, acq_ho, acq_rd,
-acq_peak, acq_dump, acq_regs; the last two counted after synthesis): 1,393,058 cells; a sum of
+acq_peak, acq_dump, acq_regs): 1,396,093 cells; a sum of
 separate runs, not a run of the engine. It leaves out the bin phases of `acg_acq_bin` (beside
 its 16 rotation units), the stream control and parity toggle of the datapath wrapper
 `acg_acq_dp`, the read-port multiplexer of `acg_acq_post` and the wiring of `acg_acq`, and
