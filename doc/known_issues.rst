@@ -841,9 +841,15 @@ Missed targets and measured weaknesses
   the search read request, which in the engine comes from the search's ``rd_o`` (its longest
   path, +172.8 ps against the same port delay in acq_peak) and reaches the 16 sections' bank
   requests in the same cycle, unregistered; and the datapath's beat valid, which enables the
-  16 sections' rotated-value input registers (3,072 flops). Registering the search read
-  request costs a cycle of read latency that the search's word-by-word reads would have to
-  hide (not built); neither path is timed until the engine (or ``acg_acq_post``) runs whole.
+  16 sections' rotated-value input registers (3,072 flops). An estimate of the first from
+  the two unit runs (OpenROAD ``report_checks`` on the acq_pi floorplan database, not one
+  timed path): from its port the search read request takes 881 ps to its worst endpoint (a
+  bank's read-data register of the RAM wrapper, +1,041.6 ps against the 488.8 ps port
+  delay), and ``rd_o`` leaves acq_peak at 1,782 ps, so in the engine it would arrive at about
+  2,663 ps against 2,409 ps required: about 250 ps short before any wire or buffer between the
+  search and the sections. Registering the search read request costs a cycle of read latency
+  that the search's word-by-word reads would have to hide (not built); neither path is timed
+  until the engine (or ``acg_acq_post``) runs whole.
   The section unit alone (acq_pi_sec) after the change: 31,524 cells, 4,903 flops, 76 macro
   tiles, core +366.2 ps, the same write-address path (before: 30,919 cells, 4,838 flops,
   +992.5 ps, when its stage control and bank requests were ports with an ideal driver).
