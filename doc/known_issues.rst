@@ -785,8 +785,8 @@ Missed targets and measured weaknesses
   move itself changes no logic: ``acg_acq_peak`` (main) before and after it gives the same
   generic Yosys cell statistics (``synth -run begin:fine``, 4,197 cells of each type alike) and
   a Yosys equivalence check (``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct``) proves
-  all 35,418 matched points equal; test_acq passes on both configurations. Before the split: 113,709 cells, 11,958 flops, core -14.1 ps at the read
-  request ``rd_o`` (from ``rd_word_i`` through the step-threshold compare and the choice of the
+  all 35,418 matched points equal; test_acq passes on both configurations. Before the split:
+  113,709 cells, 11,958 flops, core -14.1 ps at the read request ``rd_o`` (from ``rd_word_i`` through the step-threshold compare and the choice of the
   section to queue). Built: the search split into ``acg_acq_peak`` (sequencing) and
   ``acg_acq_peak_scan``, ``_ins``, ``_sum``, ``_best``, ``_vfy`` (each below 400 lines); a scan
   of half a word a cycle (S x B / 2 = 64 step-threshold comparators, sums and best trees, two
