@@ -148,7 +148,7 @@ gl:
 SYN_CFG     ?= main
 SYN_UNITS_MAIN := fe timebase sbuf lane code_ram chan sched trk lock jobq dma regs pwr_core \
                   acq_sec acq_rot acq_pi_sec acq_pi acq_peak acq_rd acq_code acq_ctl acq_ho \
-                  acq_blk
+                  acq_blk acq_dump acq_regs
 SYN_UNITS   ?= $(if $(filter small,$(SYN_CFG)),top,$(SYN_UNITS_MAIN))
 SYN_STAGE   ?= $(if $(filter small,$(SYN_CFG)),1_synth,2_1_floorplan)
 SYN_CORES   ?= 3
