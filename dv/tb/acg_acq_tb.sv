@@ -1,12 +1,12 @@
 // acg_acq_tb: Verilator testbench wrapper of the acquisition engine.
-// Function: acg_sbuf (write ports driven by the test, BASE_ADDR 0x20000), acg_code_ram (host
-//   window at 0x80000 on its own register port, the engine on read client num_lanes) and
-//   acg_acq (BASE_ADDR 0x70000) on sample-buffer read port num_lanes. The job and result
-//   structs are opened into flat fields (job_<field>_i, res_<field>_o; the list fields are
-//   [8][w] arrays, entry q in bits [w q +: w], the group-best fields res_bests_<field>_o
-//   [S][w] arrays, group g in bits [w g +: w]). The lanes' and the snapshot reader's
-//   buffer ports and the lanes' code RAM clients are idle. The engine's read command
-//   handshake is copied to outputs for the test's monitor.
+// Function: acg_sbuf (write ports driven by the test, BASE_ADDR 0x20000), acg_code_ram (in
+//   acg_tb_code_ram: host window at 0x80000 on its own register port, the engine on read
+//   client num_lanes) and acg_acq (BASE_ADDR 0x70000) on sample-buffer read port num_lanes.
+//   The job and result structs are opened into flat fields (job_<field>_i, res_<field>_o;
+//   the list fields are [8][w] arrays, entry q in bits [w q +: w], the group-best fields
+//   res_bests_<field>_o [S][w] arrays, group g in bits [w g +: w]). The lanes' and the
+//   snapshot reader's buffer ports and the lanes' code RAM clients are idle. The engine's
+//   read command handshake is copied to outputs for the test's monitor.
 // Latency: none (wiring only).
 // Handshakes: those of the three units; clock and reset come from the test.
 `ifndef ACG_CFG
@@ -151,53 +151,52 @@ module acg_acq_tb #(
     output logic                           cram_err
 );
 
-  // Reset and clock gate (as in the other unit wrappers): rst_arm is low from time 0 and set
-  // by the test once rst_ni is driven low, so the asynchronous reset acts on an edge from the
-  // random initial state; the units' clock is held low until the first falling edge of clk_i
-  // after that, so that no clock edge reaches an assertion before the reset has acted.
+  // Reset arm and clock hold (acg_tb_clk_rst, as in the loop-engine wrapper): rst_arm is low
+  // from time 0 and set by the test once rst_ni is driven low, so the asynchronous reset acts
+  // on an edge from the random initial state; the units' clock is held low until the first
+  // falling edge of clk_i after that, so that no clock edge reaches an assertion before the
+  // reset has acted.
   logic rst_arm = 1'b0;
-  logic clk_en;
   logic rst_dut_n;
   logic clk_dut;
-  assign rst_dut_n = rst_ni | ~rst_arm;
-  initial clk_en = 1'b0;
-  always @(negedge clk_i) begin
-    if (rst_arm) begin
-      clk_en <= 1'b1;
-    end
-  end
-  assign clk_dut = clk_i & clk_en;
 
-  acg_pkg::acg_sword_t      [                         NP-1:0]           wr_word;
-  acg_pkg::acg_sbuf_wstat_t [                         NP-1:0]           wstat;
-  logic                     [                         NP-1:0]           wr_ready;
-  logic                     [                     NUM_RD-1:0]           cmd_valid;
-  logic                     [                     NUM_RD-1:0]           cmd_ready;
-  acg_pkg::acg_sbuf_cmd_t   [                     NUM_RD-1:0]           cmd;
-  logic                     [                     NUM_RD-1:0]           cmd_cancel;
-  logic                     [                     NUM_RD-1:0]           data_valid;
-  logic                     [                     NUM_RD-1:0]           data_ready;
-  acg_pkg::acg_sbuf_data_t  [                     NUM_RD-1:0]           data;
-  acg_pkg::acg_reg_req_t                                                sb_reg_req;
+  acg_tb_clk_rst #(
+      .CLK_HOLD       (1'b1),
+      .RST_EDGE_ON_ARM(1'b1)
+  ) u_clk_rst (
+      .arm_i (rst_arm),
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .clk_o (clk_dut),
+      .rst_no(rst_dut_n)
+  );
+
+  acg_pkg::acg_sword_t      [                         NP-1:0] wr_word;
+  acg_pkg::acg_sbuf_wstat_t [                         NP-1:0] wstat;
+  logic                     [                         NP-1:0] wr_ready;
+  logic                     [                     NUM_RD-1:0] cmd_valid;
+  logic                     [                     NUM_RD-1:0] cmd_ready;
+  acg_pkg::acg_sbuf_cmd_t   [                     NUM_RD-1:0] cmd;
+  logic                     [                     NUM_RD-1:0] cmd_cancel;
+  logic                     [                     NUM_RD-1:0] data_valid;
+  logic                     [                     NUM_RD-1:0] data_ready;
+  acg_pkg::acg_sbuf_data_t  [                     NUM_RD-1:0] data;
+  acg_pkg::acg_reg_req_t                                      sb_reg_req;
   // The buffer's register port is idle: its response is not looked at.
   /* verilator lint_off UNUSEDSIGNAL */
-  acg_pkg::acg_reg_rsp_t                                                sb_reg_rsp;
+  acg_pkg::acg_reg_rsp_t                                      sb_reg_rsp;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                                                 sb_overrun_evt;
-  logic                     [                        NCR-1:0]           cr_req;
-  logic                     [                        NCR-1:0][CR_W-1:0] cr_addr;
-  logic                     [                        NCR-1:0]           cr_gnt;
-  logic                     [                        NCR-1:0]           cr_rvalid;
-  logic                     [acg_codegen_pkg::MEM_WORD_W-1:0]           cr_rdata;
-  acg_pkg::acg_reg_req_t                                                cr_reg_req;
-  acg_pkg::acg_reg_rsp_t                                                cr_reg_rsp;
-  acg_pkg::acg_reg_req_t                                                acq_reg_req;
-  acg_pkg::acg_reg_rsp_t                                                acq_reg_rsp;
-  acg_pkg::acg_acq_job_t                                                job;
-  acg_pkg::acg_acq_res_t                                                res;
-  acg_pkg::acg_rec_beat_t                                               map;
-  logic                                                                 acq_mem_req;
-  logic                     [                       CR_W-1:0]           acq_mem_addr;
+  logic                                                       sb_overrun_evt;
+  logic                                                       cr_gnt;
+  logic                                                       cr_rvalid;
+  logic                     [acg_codegen_pkg::MEM_WORD_W-1:0] cr_rdata;
+  acg_pkg::acg_reg_req_t                                      acq_reg_req;
+  acg_pkg::acg_reg_rsp_t                                      acq_reg_rsp;
+  acg_pkg::acg_acq_job_t                                      job;
+  acg_pkg::acg_acq_res_t                                      res;
+  acg_pkg::acg_rec_beat_t                                     map;
+  logic                                                       acq_mem_req;
+  logic                     [                       CR_W-1:0] acq_mem_addr;
 
   // ---------------------------------------------------------------- sample buffer
   for (genvar b = 0; b < NP; b++) begin : g_band
@@ -256,44 +255,28 @@ module acg_acq_tb #(
   assign sbdata_overrun_o   = data[ACQ_RD].overrun;
 
   // ---------------------------------------------------------------- code RAM
-  for (genvar c = 0; c < NCR; c++) begin : g_cr
-    if (c != ACQ_RD) begin : g_idle
-      assign cr_req[c]  = 1'b0;
-      assign cr_addr[c] = '0;
-    end
-  end
-  assign cr_req[ACQ_RD]  = acq_mem_req;
-  assign cr_addr[ACQ_RD] = acq_mem_addr;
-
-  always_comb begin
-    cr_reg_req       = '0;
-    cr_reg_req.valid = cram_valid;
-    cr_reg_req.write = cram_write;
-    cr_reg_req.addr  = cram_addr;
-    cr_reg_req.wdata = cram_wdata;
-    cr_reg_req.wstrb = cram_wstrb;
-  end
-
-  assign cram_ready = cr_reg_rsp.ready;
-  assign cram_rdata = cr_reg_rsp.rdata;
-  assign cram_err   = cr_reg_rsp.err;
-
-  acg_code_ram #(
+  // The engine is read client ACQ_RD; the lanes' clients stay idle.
+  acg_tb_code_ram #(
       .CFG      (CFG),
       .NUM_RD   (NCR),
-      .req_t    (acg_pkg::acg_reg_req_t),
-      .rsp_t    (acg_pkg::acg_reg_rsp_t),
+      .CLIENT   (ACQ_RD),
       .BASE_ADDR(acg_codegen_pkg::CODE_RAM_BASE)
-  ) u_code_ram (
-      .clk_i      (clk_dut),
-      .rst_ni     (rst_dut_n),
-      .reg_req_i  (cr_reg_req),
-      .reg_rsp_o  (cr_reg_rsp),
-      .rd_req_i   (cr_req),
-      .rd_addr_i  (cr_addr),
-      .rd_gnt_o   (cr_gnt),
-      .rd_rvalid_o(cr_rvalid),
-      .rd_rdata_o (cr_rdata)
+  ) u_cram (
+      .clk_i       (clk_dut),
+      .rst_ni      (rst_dut_n),
+      .reg_valid_i (cram_valid),
+      .reg_write_i (cram_write),
+      .reg_addr_i  (cram_addr),
+      .reg_wdata_i (cram_wdata),
+      .reg_wstrb_i (cram_wstrb),
+      .reg_ready_o (cram_ready),
+      .reg_rdata_o (cram_rdata),
+      .reg_err_o   (cram_err),
+      .mem_req_i   (acq_mem_req),
+      .mem_addr_i  (acq_mem_addr),
+      .mem_gnt_o   (cr_gnt),
+      .mem_rvalid_o(cr_rvalid),
+      .mem_rdata_o (cr_rdata)
   );
 
   // ---------------------------------------------------------------- engine
@@ -335,18 +318,18 @@ module acg_acq_tb #(
     job.sec_start   = job_sec_start_i;
   end
 
-  always_comb begin
-    acq_reg_req       = '0;
-    acq_reg_req.valid = reg_valid;
-    acq_reg_req.write = reg_write;
-    acq_reg_req.addr  = reg_addr;
-    acq_reg_req.wdata = reg_wdata;
-    acq_reg_req.wstrb = reg_wstrb;
-  end
-
-  assign reg_ready = acq_reg_rsp.ready;
-  assign reg_rdata = acq_reg_rsp.rdata;
-  assign reg_err   = acq_reg_rsp.err;
+  acg_tb_reg_port u_reg_port (
+      .valid_i(reg_valid),
+      .write_i(reg_write),
+      .addr_i (reg_addr),
+      .wdata_i(reg_wdata),
+      .wstrb_i(reg_wstrb),
+      .ready_o(reg_ready),
+      .rdata_o(reg_rdata),
+      .err_o  (reg_err),
+      .req_o  (acq_reg_req),
+      .rsp_i  (acq_reg_rsp)
+  );
 
   acg_acq #(
       .CFG      (CFG),
@@ -370,8 +353,8 @@ module acg_acq_tb #(
       .wstat_i        (wstat),
       .mem_req_o      (acq_mem_req),
       .mem_addr_o     (acq_mem_addr),
-      .mem_gnt_i      (cr_gnt[ACQ_RD]),
-      .mem_rvalid_i   (cr_rvalid[ACQ_RD]),
+      .mem_gnt_i      (cr_gnt),
+      .mem_rvalid_i   (cr_rvalid),
       .mem_rdata_i    (cr_rdata),
       .job_valid_i    (job_valid_i),
       .job_ready_o    (job_ready_o),

@@ -25,16 +25,21 @@ module acg_cc_div_tb #(
     output logic        [     15:0] out_tag
 );
 
-  // The simulator's random initial state may start a clock input high, which it takes as a
-  // rising edge at time 0 with random inputs. The design sees each clock only from the
-  // first falling edge that the test drives.
-  logic clk_run;
+  // The design sees each clock only from the clock's first falling edge that the test
+  // drives (acg_tb_clk_rst: the random initial state may start a clock input high, a
+  // rising edge at time 0 with random inputs); the resets pass straight.
   logic clk_g;
-  initial begin
-    clk_run = 1'b0;
-  end
-  always @(negedge clk) clk_run <= 1'b1;
-  assign clk_g = clk & clk_run;
+
+  acg_tb_clk_rst #(
+      .CLK_HOLD       (1'b1),
+      .RST_EDGE_ON_ARM(1'b0)
+  ) u_clk_rst (
+      .arm_i (1'b1),
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .clk_o (clk_g),
+      .rst_no()
+  );
 
   typedef logic [15:0] tag_t;
 

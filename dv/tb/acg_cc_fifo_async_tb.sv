@@ -20,21 +20,33 @@ module acg_cc_fifo_async_tb #(
     output logic [WIDTH-1:0] rd_data
 );
 
-  // The simulator's random initial state may start a clock input high, which it takes as a
-  // rising edge at time 0 with random inputs. The design sees each clock only from the
-  // first falling edge that the test drives.
-  logic wr_clk_run;
+  // The design sees each clock only from the clock's first falling edge that the test
+  // drives (acg_tb_clk_rst: the random initial state may start a clock input high, a
+  // rising edge at time 0 with random inputs); the resets pass straight.
   logic wr_clk_g;
-  logic rd_clk_run;
   logic rd_clk_g;
-  initial begin
-    wr_clk_run = 1'b0;
-    rd_clk_run = 1'b0;
-  end
-  always @(negedge wr_clk) wr_clk_run <= 1'b1;
-  always @(negedge rd_clk) rd_clk_run <= 1'b1;
-  assign wr_clk_g = wr_clk & wr_clk_run;
-  assign rd_clk_g = rd_clk & rd_clk_run;
+
+  acg_tb_clk_rst #(
+      .CLK_HOLD       (1'b1),
+      .RST_EDGE_ON_ARM(1'b0)
+  ) u_wr_clk_rst (
+      .arm_i (1'b1),
+      .clk_i (wr_clk),
+      .rst_ni(wr_rst_n),
+      .clk_o (wr_clk_g),
+      .rst_no()
+  );
+
+  acg_tb_clk_rst #(
+      .CLK_HOLD       (1'b1),
+      .RST_EDGE_ON_ARM(1'b0)
+  ) u_rd_clk_rst (
+      .arm_i (1'b1),
+      .clk_i (rd_clk),
+      .rst_ni(rd_rst_n),
+      .clk_o (rd_clk_g),
+      .rst_no()
+  );
 
   typedef logic [WIDTH-1:0] data_t;
 

@@ -30,43 +30,61 @@ module acg_cc_reg_bridge_tb #(
     input  logic                           dst_err
 );
 
-  // The simulator's random initial state may start a clock input high, which it takes as a
-  // rising edge at time 0 with random inputs. The design sees each clock only from the
-  // first falling edge that the test drives.
-  logic src_clk_run;
+  // The design sees each clock only from the clock's first falling edge that the test
+  // drives (acg_tb_clk_rst: the random initial state may start a clock input high, a
+  // rising edge at time 0 with random inputs); the resets pass straight.
   logic src_clk_g;
-  logic dst_clk_run;
   logic dst_clk_g;
-  initial begin
-    src_clk_run = 1'b0;
-    dst_clk_run = 1'b0;
-  end
-  always @(negedge src_clk) src_clk_run <= 1'b1;
-  always @(negedge dst_clk) dst_clk_run <= 1'b1;
-  assign src_clk_g = src_clk & src_clk_run;
-  assign dst_clk_g = dst_clk & dst_clk_run;
+
+  acg_tb_clk_rst #(
+      .CLK_HOLD       (1'b1),
+      .RST_EDGE_ON_ARM(1'b0)
+  ) u_src_clk_rst (
+      .arm_i (1'b1),
+      .clk_i (src_clk),
+      .rst_ni(src_rst_n),
+      .clk_o (src_clk_g),
+      .rst_no()
+  );
+
+  acg_tb_clk_rst #(
+      .CLK_HOLD       (1'b1),
+      .RST_EDGE_ON_ARM(1'b0)
+  ) u_dst_clk_rst (
+      .arm_i (1'b1),
+      .clk_i (dst_clk),
+      .rst_ni(dst_rst_n),
+      .clk_o (dst_clk_g),
+      .rst_no()
+  );
 
   acg_pkg::acg_reg_req_t src_req;
   acg_pkg::acg_reg_rsp_t src_rsp;
   acg_pkg::acg_reg_req_t dst_req;
   acg_pkg::acg_reg_rsp_t dst_rsp;
 
+  // Source side: the test's requester. Destination side: the test's responder, opened here
+  // (the one responder-side port among the wrappers).
+  acg_tb_reg_port u_src_port (
+      .valid_i(src_valid),
+      .write_i(src_write),
+      .addr_i (src_addr),
+      .wdata_i(src_wdata),
+      .wstrb_i(src_wstrb),
+      .ready_o(src_ready),
+      .rdata_o(src_rdata),
+      .err_o  (src_err),
+      .req_o  (src_req),
+      .rsp_i  (src_rsp)
+  );
+
   always_comb begin
-    src_req       = '0;
-    src_req.valid = src_valid;
-    src_req.write = src_write;
-    src_req.addr  = src_addr;
-    src_req.wdata = src_wdata;
-    src_req.wstrb = src_wstrb;
     dst_rsp       = '0;
     dst_rsp.ready = dst_ready;
     dst_rsp.rdata = dst_rdata;
     dst_rsp.err   = dst_err;
   end
 
-  assign src_ready = src_rsp.ready;
-  assign src_rdata = src_rsp.rdata;
-  assign src_err   = src_rsp.err;
   assign dst_valid = dst_req.valid;
   assign dst_write = dst_req.write;
   assign dst_addr  = dst_req.addr;

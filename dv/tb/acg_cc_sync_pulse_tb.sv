@@ -13,21 +13,33 @@ module acg_cc_sync_pulse_tb (
     output logic dst_pulse
 );
 
-  // The simulator's random initial state may start a clock input high, which it takes as a
-  // rising edge at time 0 with random inputs. The design sees each clock only from the
-  // first falling edge that the test drives.
-  logic src_clk_run;
+  // The design sees each clock only from the clock's first falling edge that the test
+  // drives (acg_tb_clk_rst: the random initial state may start a clock input high, a
+  // rising edge at time 0 with random inputs); the resets pass straight.
   logic src_clk_g;
-  logic dst_clk_run;
   logic dst_clk_g;
-  initial begin
-    src_clk_run = 1'b0;
-    dst_clk_run = 1'b0;
-  end
-  always @(negedge src_clk) src_clk_run <= 1'b1;
-  always @(negedge dst_clk) dst_clk_run <= 1'b1;
-  assign src_clk_g = src_clk & src_clk_run;
-  assign dst_clk_g = dst_clk & dst_clk_run;
+
+  acg_tb_clk_rst #(
+      .CLK_HOLD       (1'b1),
+      .RST_EDGE_ON_ARM(1'b0)
+  ) u_src_clk_rst (
+      .arm_i (1'b1),
+      .clk_i (src_clk),
+      .rst_ni(src_rst_n),
+      .clk_o (src_clk_g),
+      .rst_no()
+  );
+
+  acg_tb_clk_rst #(
+      .CLK_HOLD       (1'b1),
+      .RST_EDGE_ON_ARM(1'b0)
+  ) u_dst_clk_rst (
+      .arm_i (1'b1),
+      .clk_i (dst_clk),
+      .rst_ni(dst_rst_n),
+      .clk_o (dst_clk_g),
+      .rst_no()
+  );
 
   acg_sync_pulse u_dut (
       .src_clk_i  (src_clk_g),

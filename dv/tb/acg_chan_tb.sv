@@ -66,11 +66,23 @@ module acg_chan_tb #(
     output logic [                NCH-1:0] run_o
 );
 
-  // Reset gate: low from time 0, set by the test once rst_ni is driven low, so that no
-  // assertion samples the random initial state in the first evaluation.
+  // Reset arm (acg_tb_clk_rst): rst_arm is 0 from time 0 (declaration initializer) and set
+  // by the test once rst_ni is driven low; the unit's reset is held asserted until
+  // then, so that no assertion samples the random initial state in the first evaluation.
+  // The clock passes straight.
   logic rst_arm = 1'b0;
   logic rst_dut_n;
-  assign rst_dut_n = rst_ni & rst_arm;
+
+  acg_tb_clk_rst #(
+      .CLK_HOLD       (1'b0),
+      .RST_EDGE_ON_ARM(1'b0)
+  ) u_clk_rst (
+      .arm_i (rst_arm),
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .clk_o (),
+      .rst_no(rst_dut_n)
+  );
 
   acg_pkg::acg_reg_req_t             reg_req;
   acg_pkg::acg_reg_rsp_t             reg_rsp;
@@ -88,18 +100,18 @@ module acg_chan_tb #(
   assign prop.chan   = prop_chan_i;
   assign prop.epochs = prop_epochs_i;
 
-  always_comb begin
-    reg_req       = '0;
-    reg_req.valid = reg_valid;
-    reg_req.write = reg_write;
-    reg_req.addr  = reg_addr;
-    reg_req.wdata = reg_wdata;
-    reg_req.wstrb = reg_wstrb;
-  end
-
-  assign reg_ready     = reg_rsp.ready;
-  assign reg_rdata     = reg_rsp.rdata;
-  assign reg_err       = reg_rsp.err;
+  acg_tb_reg_port u_reg_port (
+      .valid_i(reg_valid),
+      .write_i(reg_write),
+      .addr_i (reg_addr),
+      .wdata_i(reg_wdata),
+      .wstrb_i(reg_wstrb),
+      .ready_o(reg_ready),
+      .rdata_o(reg_rdata),
+      .err_o  (reg_err),
+      .req_o  (reg_req),
+      .rsp_i  (reg_rsp)
+  );
 
   assign ctx_req       = ctx_req_i;
   assign ctx_beat_o    = ctx_beat;

@@ -1,8 +1,8 @@
 // acg_dma_tb: unit testbench wrapper of acg_dma for cocotb on Verilator.
 // Function: instantiates acg_dma (u_dma) with CFG = `ACG_CFG and the default register base
-//   0x01000, breaks the record-port array, the register port and the AXI4 write manager
-//   structs into flat signals (m_axi_* named for cocotbext-axi), and checks the AXI4 write
-//   channels with acg_axi_wr_chk.
+//   0x01000, breaks the record-port array, the register port (acg_tb_reg_port) and the AXI4
+//   write manager (acg_tb_axi_wr_port) into flat signals (m_axi_* named for cocotbext-axi),
+//   and checks the AXI4 write channels with acg_axi_wr_chk (in acg_tb_axi_wr_port).
 // Latency: none (wiring only).
 // Handshakes: those of acg_dma: record beats are valid-only, the register port is the
 //   APB-like acg_pkg register protocol, AXI4 AW/W/B are valid/ready.
@@ -68,21 +68,33 @@ module acg_dma_tb #(
     output logic [                   31:0] chk_axi_b_cnt
 );
 
-  // The simulator's random initial state may start a clock input high, which it takes as a
-  // rising edge at time 0 with random inputs. The design sees each clock only from the
-  // first falling edge that the test drives.
-  logic clk_core_run;
+  // The design sees each clock only from the clock's first falling edge that the test
+  // drives (acg_tb_clk_rst: the random initial state may start a clock input high, a
+  // rising edge at time 0 with random inputs); the resets pass straight.
   logic clk_core_g;
-  logic clk_bus_run;
   logic clk_bus_g;
-  initial begin
-    clk_core_run = 1'b0;
-    clk_bus_run  = 1'b0;
-  end
-  always @(negedge clk_core) clk_core_run <= 1'b1;
-  always @(negedge clk_bus) clk_bus_run <= 1'b1;
-  assign clk_core_g = clk_core & clk_core_run;
-  assign clk_bus_g  = clk_bus & clk_bus_run;
+
+  acg_tb_clk_rst #(
+      .CLK_HOLD       (1'b1),
+      .RST_EDGE_ON_ARM(1'b0)
+  ) u_clk_core_rst (
+      .arm_i (1'b1),
+      .clk_i (clk_core),
+      .rst_ni(rst_core_n),
+      .clk_o (clk_core_g),
+      .rst_no()
+  );
+
+  acg_tb_clk_rst #(
+      .CLK_HOLD       (1'b1),
+      .RST_EDGE_ON_ARM(1'b0)
+  ) u_clk_bus_rst (
+      .arm_i (1'b1),
+      .clk_i (clk_bus),
+      .rst_ni(rst_bus_n),
+      .clk_o (clk_bus_g),
+      .rst_no()
+  );
 
   localparam logic [acg_pkg::REG_ADDR_W-1:0] DMA_BASE = 20'h0_1000;
 
@@ -106,43 +118,18 @@ module acg_dma_tb #(
     end
   end
 
-  always_comb begin
-    reg_req       = '0;
-    reg_req.valid = reg_valid;
-    reg_req.write = reg_write;
-    reg_req.addr  = reg_addr;
-    reg_req.wdata = reg_wdata;
-    reg_req.wstrb = reg_wstrb;
-  end
-
-  assign reg_ready     = reg_rsp.ready;
-  assign reg_rdata     = reg_rsp.rdata;
-  assign reg_err       = reg_rsp.err;
-
-  assign m_axi_awid    = axi_req.awid;
-  assign m_axi_awaddr  = axi_req.awaddr;
-  assign m_axi_awlen   = axi_req.awlen;
-  assign m_axi_awsize  = axi_req.awsize;
-  assign m_axi_awburst = axi_req.awburst;
-  assign m_axi_awlock  = axi_req.awlock;
-  assign m_axi_awcache = axi_req.awcache;
-  assign m_axi_awprot  = axi_req.awprot;
-  assign m_axi_awqos   = axi_req.awqos;
-  assign m_axi_awvalid = axi_req.awvalid;
-  assign m_axi_wdata   = axi_req.wdata;
-  assign m_axi_wstrb   = axi_req.wstrb;
-  assign m_axi_wlast   = axi_req.wlast;
-  assign m_axi_wvalid  = axi_req.wvalid;
-  assign m_axi_bready  = axi_req.bready;
-
-  always_comb begin
-    axi_rsp         = '0;
-    axi_rsp.awready = m_axi_awready;
-    axi_rsp.wready  = m_axi_wready;
-    axi_rsp.bid     = m_axi_bid;
-    axi_rsp.bresp   = m_axi_bresp;
-    axi_rsp.bvalid  = m_axi_bvalid;
-  end
+  acg_tb_reg_port u_reg_port (
+      .valid_i(reg_valid),
+      .write_i(reg_write),
+      .addr_i (reg_addr),
+      .wdata_i(reg_wdata),
+      .wstrb_i(reg_wstrb),
+      .ready_o(reg_ready),
+      .rdata_o(reg_rdata),
+      .err_o  (reg_err),
+      .req_o  (reg_req),
+      .rsp_i  (reg_rsp)
+  );
 
   acg_dma #(
       .CFG      (CFG),
@@ -170,32 +157,34 @@ module acg_dma_tb #(
       .full_drop_o      (full_drop)
   );
 
-  acg_axi_wr_chk u_axi_chk (
-      .clk_i      (clk_bus_g),
-      .rst_ni     (rst_bus_n),
-      .awid_i     (m_axi_awid),
-      .awaddr_i   (m_axi_awaddr),
-      .awlen_i    (m_axi_awlen),
-      .awsize_i   (m_axi_awsize),
-      .awburst_i  (m_axi_awburst),
-      .awlock_i   (m_axi_awlock),
-      .awcache_i  (m_axi_awcache),
-      .awprot_i   (m_axi_awprot),
-      .awqos_i    (m_axi_awqos),
-      .awvalid_i  (m_axi_awvalid),
-      .awready_i  (m_axi_awready),
-      .wdata_i    (m_axi_wdata),
-      .wstrb_i    (m_axi_wstrb),
-      .wlast_i    (m_axi_wlast),
-      .wvalid_i   (m_axi_wvalid),
-      .wready_i   (m_axi_wready),
-      .bid_i      (m_axi_bid),
-      .bresp_i    (m_axi_bresp),
-      .bvalid_i   (m_axi_bvalid),
-      .bready_i   (m_axi_bready),
-      .aw_cnt_o   (chk_axi_aw_cnt),
-      .wlast_cnt_o(chk_axi_wlast_cnt),
-      .b_cnt_o    (chk_axi_b_cnt)
+  acg_tb_axi_wr_port u_axi_port (
+      .clk_i          (clk_bus_g),
+      .rst_ni         (rst_bus_n),
+      .req_i          (axi_req),
+      .rsp_o          (axi_rsp),
+      .awid_o         (m_axi_awid),
+      .awaddr_o       (m_axi_awaddr),
+      .awlen_o        (m_axi_awlen),
+      .awsize_o       (m_axi_awsize),
+      .awburst_o      (m_axi_awburst),
+      .awlock_o       (m_axi_awlock),
+      .awcache_o      (m_axi_awcache),
+      .awprot_o       (m_axi_awprot),
+      .awqos_o        (m_axi_awqos),
+      .awvalid_o      (m_axi_awvalid),
+      .awready_i      (m_axi_awready),
+      .wdata_o        (m_axi_wdata),
+      .wstrb_o        (m_axi_wstrb),
+      .wlast_o        (m_axi_wlast),
+      .wvalid_o       (m_axi_wvalid),
+      .wready_i       (m_axi_wready),
+      .bid_i          (m_axi_bid),
+      .bresp_i        (m_axi_bresp),
+      .bvalid_i       (m_axi_bvalid),
+      .bready_o       (m_axi_bready),
+      .chk_aw_cnt_o   (chk_axi_aw_cnt),
+      .chk_wlast_cnt_o(chk_axi_wlast_cnt),
+      .chk_b_cnt_o    (chk_axi_b_cnt)
   );
 
 endmodule

@@ -59,14 +59,35 @@ module acg_fe_tb #(
     output logic [                    acg_pkg::DMA_BEAT_W-1:0] spec_data
 );
 
-  // Reset gate: low from time 0 (declaration initializer), set by the test once the resets
-  // are driven low, so that no assertion samples the random initial state in the first
-  // evaluation.
+  // Reset arm (acg_tb_clk_rst): rst_arm is 0 from time 0 (declaration initializer) and set
+  // by the test once the resets are driven low; the units' resets are held asserted until
+  // then, so that no assertion samples the random initial state in the first evaluation.
+  // The clocks pass straight.
   logic rst_arm = 1'b0;
   logic rst_smp_dut_n;
   logic rst_core_dut_n;
-  assign rst_smp_dut_n  = rst_smp_n & rst_arm;
-  assign rst_core_dut_n = rst_core_n & rst_arm;
+
+  acg_tb_clk_rst #(
+      .CLK_HOLD       (1'b0),
+      .RST_EDGE_ON_ARM(1'b0)
+  ) u_clk_smp_rst (
+      .arm_i (rst_arm),
+      .clk_i (clk_smp),
+      .rst_ni(rst_smp_n),
+      .clk_o (),
+      .rst_no(rst_smp_dut_n)
+  );
+
+  acg_tb_clk_rst #(
+      .CLK_HOLD       (1'b0),
+      .RST_EDGE_ON_ARM(1'b0)
+  ) u_clk_core_rst (
+      .arm_i (rst_arm),
+      .clk_i (clk_core),
+      .rst_ni(rst_core_n),
+      .clk_o (),
+      .rst_no(rst_core_dut_n)
+  );
 
   acg_pkg::acg_reg_req_t  fe_req;
   acg_pkg::acg_reg_rsp_t  fe_rsp;
@@ -75,35 +96,37 @@ module acg_fe_tb #(
   acg_pkg::acg_sword_t    word;
   acg_pkg::acg_rec_beat_t spec;
 
-  always_comb begin
-    fe_req       = '0;
-    fe_req.valid = fe_reg_valid;
-    fe_req.write = fe_reg_write;
-    fe_req.addr  = fe_reg_addr;
-    fe_req.wdata = fe_reg_wdata;
-    fe_req.wstrb = fe_reg_wstrb;
-  end
+  acg_tb_reg_port u_fe_reg_port (
+      .valid_i(fe_reg_valid),
+      .write_i(fe_reg_write),
+      .addr_i (fe_reg_addr),
+      .wdata_i(fe_reg_wdata),
+      .wstrb_i(fe_reg_wstrb),
+      .ready_o(fe_reg_ready),
+      .rdata_o(fe_reg_rdata),
+      .err_o  (fe_reg_err),
+      .req_o  (fe_req),
+      .rsp_i  (fe_rsp)
+  );
 
-  always_comb begin
-    tb_req       = '0;
-    tb_req.valid = tb_reg_valid;
-    tb_req.write = tb_reg_write;
-    tb_req.addr  = tb_reg_addr;
-    tb_req.wdata = tb_reg_wdata;
-    tb_req.wstrb = tb_reg_wstrb;
-  end
+  acg_tb_reg_port u_tb_reg_port (
+      .valid_i(tb_reg_valid),
+      .write_i(tb_reg_write),
+      .addr_i (tb_reg_addr),
+      .wdata_i(tb_reg_wdata),
+      .wstrb_i(tb_reg_wstrb),
+      .ready_o(tb_reg_ready),
+      .rdata_o(tb_reg_rdata),
+      .err_o  (tb_reg_err),
+      .req_o  (tb_req),
+      .rsp_i  (tb_rsp)
+  );
 
-  assign fe_reg_ready = fe_rsp.ready;
-  assign fe_reg_rdata = fe_rsp.rdata;
-  assign fe_reg_err   = fe_rsp.err;
-  assign tb_reg_ready = tb_rsp.ready;
-  assign tb_reg_rdata = tb_rsp.rdata;
-  assign tb_reg_err   = tb_rsp.err;
-  assign word_smp     = word.smp;
-  assign word_ttag    = word.ttag;
-  assign word_disc    = word.disc;
-  assign spec_last    = spec.last;
-  assign spec_data    = spec.data;
+  assign word_smp  = word.smp;
+  assign word_ttag = word.ttag;
+  assign word_disc = word.disc;
+  assign spec_last = spec.last;
+  assign spec_data = spec.data;
 
   acg_timebase #(
       .req_t(acg_pkg::acg_reg_req_t),

@@ -141,23 +141,25 @@ module acg_jobq_tb #(
     output logic                                 reg_err
 );
 
-  // Reset and clock gate as in the other unit wrappers: rst_arm is low from time 0 and set by
-  // the test once rst_ni is driven low, so that the asynchronous reset acts on an edge from the
-  // random initial state; the clock is held low until the first falling edge after that, so
-  // that no clock edge reaches an assertion before the reset has acted. A later reset (reset
-  // under traffic) comes from rst_ni alone.
+  // Reset arm and clock hold (acg_tb_clk_rst, as in the loop-engine wrapper): rst_arm is low
+  // from time 0 and set by the test once rst_ni is driven low, so that the asynchronous reset
+  // acts on an edge from the random initial state; the clock is held low until the first
+  // falling edge after that, so that no clock edge reaches an assertion before the reset has
+  // acted. A later reset (reset under traffic) comes from rst_ni alone.
   logic rst_arm = 1'b0;
-  logic clk_en;
   logic rst_dut_n;
   logic clk_dut;
-  assign rst_dut_n = rst_ni | ~rst_arm;
-  initial clk_en = 1'b0;
-  always @(negedge clk_i) begin
-    if (rst_arm) begin
-      clk_en <= 1'b1;
-    end
-  end
-  assign clk_dut = clk_i & clk_en;
+
+  acg_tb_clk_rst #(
+      .CLK_HOLD       (1'b1),
+      .RST_EDGE_ON_ARM(1'b1)
+  ) u_clk_rst (
+      .arm_i (rst_arm),
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .clk_o (clk_dut),
+      .rst_no(rst_dut_n)
+  );
 
   acg_pkg::acg_acq_job_t  job;
   acg_pkg::acg_acq_res_t  res;
@@ -220,14 +222,18 @@ module acg_jobq_tb #(
     ho_rsp.job_id = hrsp_job_id_i;
   end
 
-  always_comb begin
-    reg_req       = '0;
-    reg_req.valid = reg_valid;
-    reg_req.write = reg_write;
-    reg_req.addr  = reg_addr;
-    reg_req.wdata = reg_wdata;
-    reg_req.wstrb = reg_wstrb;
-  end
+  acg_tb_reg_port u_reg_port (
+      .valid_i(reg_valid),
+      .write_i(reg_write),
+      .addr_i (reg_addr),
+      .wdata_i(reg_wdata),
+      .wstrb_i(reg_wstrb),
+      .ready_o(reg_ready),
+      .rdata_o(reg_rdata),
+      .err_o  (reg_err),
+      .req_o  (reg_req),
+      .rsp_i  (reg_rsp)
+  );
 
   acg_jobq #(
       .CFG      (CFG),
@@ -313,8 +319,5 @@ module acg_jobq_tb #(
   assign rec_valid_o       = rec.valid;
   assign rec_last_o        = rec.last;
   assign rec_data_o        = rec.data;
-  assign reg_ready         = reg_rsp.ready;
-  assign reg_rdata         = reg_rsp.rdata;
-  assign reg_err           = reg_rsp.err;
 
 endmodule

@@ -1,8 +1,9 @@
 // acg_lane_tb: Verilator testbench wrapper of the correlator lane.
 // Function: acg_lane (CFG = `ACG_CFG, LANE 0) with the memory-code RAM acg_code_ram
-//   (registers at 0x80000) on read client 0; the other read clients are idle. The struct
-//   ports are flat vectors of the same bits for cocotb. dp_edges_o counts the rising edges
-//   of the lane's gated datapath clock (a read-only probe of the lane's gate output).
+//   (registers at 0x80000) on read client 0 through acg_tb_code_ram; the other read clients
+//   are idle. The struct ports are flat vectors of the same bits for cocotb. dp_edges_o
+//   counts the rising edges of the lane's gated datapath clock (a read-only probe of the
+//   lane's gate output).
 // Latency: none (wiring only).
 // Handshakes: those of acg_lane and acg_code_ram; clock and reset come from the test.
 `ifndef ACG_CFG
@@ -69,42 +70,37 @@ module acg_lane_tb #(
 
   localparam int unsigned ADDR_W = $clog2(CFG.code_slots * CFG.code_chips / 64);
 
-  // Reset gate: low from time 0, set by the test once rst_ni is driven low, so that no
-  // assertion samples the random initial state in the first evaluation.
+  // Reset arm (acg_tb_clk_rst): rst_arm is 0 from time 0 (declaration initializer) and set
+  // by the test once rst_ni is driven low; the unit's reset is held asserted until
+  // then, so that no assertion samples the random initial state in the first evaluation.
+  // The clock passes straight.
   logic rst_arm = 1'b0;
   logic rst_dut_n;
-  assign rst_dut_n = rst_ni & rst_arm;
 
-  acg_pkg::acg_reg_req_t                              reg_req;
-  acg_pkg::acg_reg_rsp_t                              reg_rsp;
-  acg_pkg::acg_slot_grant_t                           grant;
-  acg_pkg::acg_slot_done_t                            done;
-  acg_pkg::acg_ctx_req_t                              ctx_req;
-  acg_pkg::acg_ctx_beat_t                             ctx_beat;
-  acg_pkg::acg_ctx_wb_t                               wb;
-  acg_pkg::acg_sbuf_cmd_t                             sb_cmd;
-  acg_pkg::acg_sbuf_data_t                            sb_data;
-  acg_pkg::acg_epoch_close_t                          close;
-  logic                                               mem_req;
-  logic                      [ADDR_W-1:0]             mem_addr;
-  logic                      [NUM_RD-1:0]             rd_req;
-  logic                      [NUM_RD-1:0][ADDR_W-1:0] rd_addr;
-  logic                      [NUM_RD-1:0]             rd_gnt;
-  logic                      [NUM_RD-1:0]             rd_rvalid;
-  logic                      [      63:0]             rd_rdata;
+  acg_tb_clk_rst #(
+      .CLK_HOLD       (1'b0),
+      .RST_EDGE_ON_ARM(1'b0)
+  ) u_clk_rst (
+      .arm_i (rst_arm),
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .clk_o (),
+      .rst_no(rst_dut_n)
+  );
 
-  always_comb begin
-    reg_req       = '0;
-    reg_req.valid = reg_valid;
-    reg_req.write = reg_write;
-    reg_req.addr  = reg_addr;
-    reg_req.wdata = reg_wdata;
-    reg_req.wstrb = reg_wstrb;
-  end
-
-  assign reg_ready = reg_rsp.ready;
-  assign reg_rdata = reg_rsp.rdata;
-  assign reg_err   = reg_rsp.err;
+  acg_pkg::acg_slot_grant_t               grant;
+  acg_pkg::acg_slot_done_t                done;
+  acg_pkg::acg_ctx_req_t                  ctx_req;
+  acg_pkg::acg_ctx_beat_t                 ctx_beat;
+  acg_pkg::acg_ctx_wb_t                   wb;
+  acg_pkg::acg_sbuf_cmd_t                 sb_cmd;
+  acg_pkg::acg_sbuf_data_t                sb_data;
+  acg_pkg::acg_epoch_close_t              close;
+  logic                                   mem_req;
+  logic                      [ADDR_W-1:0] mem_addr;
+  logic                                   mem_gnt;
+  logic                                   mem_rvalid;
+  logic                      [      63:0] mem_rdata;
 
   assign grant     = grant_i;
   assign done_o    = done;
@@ -114,13 +110,6 @@ module acg_lane_tb #(
   assign sb_cmd_o  = sb_cmd;
   assign sb_data   = sb_data_i;
   assign close_o   = close;
-
-  always_comb begin
-    rd_req     = '0;
-    rd_addr    = '0;
-    rd_req[0]  = mem_req;
-    rd_addr[0] = mem_addr;
-  end
 
   // Gated-clock edge counter: the testbench only reads the lane's gate output.
   always_ff @(posedge u_lane.clk_dp) begin
@@ -156,30 +145,35 @@ module acg_lane_tb #(
       .close_o        (close),
       .mem_req_o      (mem_req),
       .mem_addr_o     (mem_addr),
-      .mem_gnt_i      (rd_gnt[0]),
-      .mem_rvalid_i   (rd_rvalid[0]),
-      .mem_rdata_i    (rd_rdata),
+      .mem_gnt_i      (mem_gnt),
+      .mem_rvalid_i   (mem_rvalid),
+      .mem_rdata_i    (mem_rdata),
       .busy_o         (busy_o),
       .word_o         (word_o),
       .active_o       (active_o)
   );
 
-  acg_code_ram #(
+  acg_tb_code_ram #(
       .CFG      (CFG),
       .NUM_RD   (NUM_RD),
-      .req_t    (acg_pkg::acg_reg_req_t),
-      .rsp_t    (acg_pkg::acg_reg_rsp_t),
+      .CLIENT   (0),
       .BASE_ADDR(20'h8_0000)
-  ) u_code_ram (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_dut_n),
-      .reg_req_i  (reg_req),
-      .reg_rsp_o  (reg_rsp),
-      .rd_req_i   (rd_req),
-      .rd_addr_i  (rd_addr),
-      .rd_gnt_o   (rd_gnt),
-      .rd_rvalid_o(rd_rvalid),
-      .rd_rdata_o (rd_rdata)
+  ) u_cram (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_dut_n),
+      .reg_valid_i (reg_valid),
+      .reg_write_i (reg_write),
+      .reg_addr_i  (reg_addr),
+      .reg_wdata_i (reg_wdata),
+      .reg_wstrb_i (reg_wstrb),
+      .reg_ready_o (reg_ready),
+      .reg_rdata_o (reg_rdata),
+      .reg_err_o   (reg_err),
+      .mem_req_i   (mem_req),
+      .mem_addr_i  (mem_addr),
+      .mem_gnt_o   (mem_gnt),
+      .mem_rvalid_o(mem_rvalid),
+      .mem_rdata_o (mem_rdata)
   );
 
 endmodule

@@ -89,14 +89,35 @@ module acg_sbuf_tb #(
 
   localparam int unsigned SP = NUM_RD - 1;  // snapshot read port
 
-  // Reset gate: low from time 0 (declaration initializer), set by the test once rst_n is
-  // driven low, so that no assertion samples the random initial state in the first
-  // evaluation.
+  // Reset arm (acg_tb_clk_rst): rst_arm is 0 from time 0 (declaration initializer) and set
+  // by the test once the resets are driven low; the units' resets are held asserted until
+  // then, so that no assertion samples the random initial state in the first evaluation.
+  // The clocks pass straight.
   logic rst_arm = 1'b0;
   logic rst_dut_n;
   logic rst_smp_dut_n;
-  assign rst_dut_n     = rst_n & rst_arm;
-  assign rst_smp_dut_n = rst_smp_n & rst_arm;
+
+  acg_tb_clk_rst #(
+      .CLK_HOLD       (1'b0),
+      .RST_EDGE_ON_ARM(1'b0)
+  ) u_clk_rst (
+      .arm_i (rst_arm),
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .clk_o (),
+      .rst_no(rst_dut_n)
+  );
+
+  acg_tb_clk_rst #(
+      .CLK_HOLD       (1'b0),
+      .RST_EDGE_ON_ARM(1'b0)
+  ) u_clk_smp_rst (
+      .arm_i (rst_arm),
+      .clk_i (clk_smp),
+      .rst_ni(rst_smp_n),
+      .clk_o (),
+      .rst_no(rst_smp_dut_n)
+  );
 
   acg_pkg::acg_sword_t      [                     NP-1:0] wr_word;
   acg_pkg::acg_sbuf_wstat_t [                     NP-1:0] wstat;
@@ -136,14 +157,18 @@ module acg_sbuf_tb #(
     assign data_last[r]             = data[r].last;
   end
 
-  always_comb begin
-    reg_req       = '0;
-    reg_req.valid = reg_valid;
-    reg_req.write = reg_write;
-    reg_req.addr  = reg_addr;
-    reg_req.wdata = reg_wdata;
-    reg_req.wstrb = reg_wstrb;
-  end
+  acg_tb_reg_port u_reg_port (
+      .valid_i(reg_valid),
+      .write_i(reg_write),
+      .addr_i (reg_addr),
+      .wdata_i(reg_wdata),
+      .wstrb_i(reg_wstrb),
+      .ready_o(reg_ready),
+      .rdata_o(reg_rdata),
+      .err_o  (reg_err),
+      .req_o  (reg_req),
+      .rsp_i  (reg_rsp)
+  );
 
   // Snapshot read port: from the snapshot unit while snap_en is 1, else from the test.
   always_comb begin
@@ -167,22 +192,18 @@ module acg_sbuf_tb #(
   assign stage_last     = stage_beat.last;
   assign stage_data     = stage_beat.data;
 
-  always_comb begin
-    snap_reg_req       = '0;
-    snap_reg_req.valid = snap_reg_valid;
-    snap_reg_req.write = snap_reg_write;
-    snap_reg_req.addr  = snap_reg_addr;
-    snap_reg_req.wdata = snap_reg_wdata;
-    snap_reg_req.wstrb = snap_reg_wstrb;
-  end
-
-  assign snap_reg_ready = snap_reg_rsp.ready;
-  assign snap_reg_rdata = snap_reg_rsp.rdata;
-  assign snap_reg_err   = snap_reg_rsp.err;
-
-  assign reg_ready      = reg_rsp.ready;
-  assign reg_rdata      = reg_rsp.rdata;
-  assign reg_err        = reg_rsp.err;
+  acg_tb_reg_port u_snap_reg_port (
+      .valid_i(snap_reg_valid),
+      .write_i(snap_reg_write),
+      .addr_i (snap_reg_addr),
+      .wdata_i(snap_reg_wdata),
+      .wstrb_i(snap_reg_wstrb),
+      .ready_o(snap_reg_ready),
+      .rdata_o(snap_reg_rdata),
+      .err_o  (snap_reg_err),
+      .req_o  (snap_reg_req),
+      .rsp_i  (snap_reg_rsp)
+  );
 
   acg_sbuf #(
       .CFG      (CFG),

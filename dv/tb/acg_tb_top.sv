@@ -1,8 +1,9 @@
 // acg_tb_top: top-level testbench wrapper of acg_top for cocotb on Verilator.
 // Function: instantiates acg_top (u_top) with CFG = `ACG_CFG, breaks its AXI4-Lite and AXI4
 //   struct ports into flat signals named for cocotbext-axi (s_axil_* subordinate, m_axi_*
-//   write manager), and instantiates the protocol checkers of dv/sva on the AXI4-Lite
-//   subordinate, the AXI4 write manager, the RF sample ports and the Q-Channel.
+//   write manager through acg_tb_axi_wr_port), and instantiates the protocol checkers of
+//   dv/sva on the AXI4-Lite subordinate, the AXI4 write manager (in acg_tb_axi_wr_port), the
+//   RF sample ports and the Q-Channel.
 // Latency: none (wiring only).
 // Handshakes: those of acg_top's ports; all clocks and resets are driven by the test.
 `ifndef ACG_CFG
@@ -85,26 +86,45 @@ module acg_tb_top #(
     output logic [                    31:0]                          chk_axi_b_cnt
 );
 
-  // The simulator's random initial state may start a clock input high, which it takes as a
-  // rising edge at time 0 with random inputs. The design sees each clock only from the
-  // first falling edge that the test drives.
-  logic clk_smp_run;
+  // The design sees each clock only from the clock's first falling edge that the test
+  // drives (acg_tb_clk_rst: the random initial state may start a clock input high, a
+  // rising edge at time 0 with random inputs); the resets pass straight.
   logic clk_smp_g;
-  logic clk_core_run;
   logic clk_core_g;
-  logic clk_bus_run;
   logic clk_bus_g;
-  initial begin
-    clk_smp_run  = 1'b0;
-    clk_core_run = 1'b0;
-    clk_bus_run  = 1'b0;
-  end
-  always @(negedge clk_smp) clk_smp_run <= 1'b1;
-  always @(negedge clk_core) clk_core_run <= 1'b1;
-  always @(negedge clk_bus) clk_bus_run <= 1'b1;
-  assign clk_smp_g  = clk_smp & clk_smp_run;
-  assign clk_core_g = clk_core & clk_core_run;
-  assign clk_bus_g  = clk_bus & clk_bus_run;
+
+  acg_tb_clk_rst #(
+      .CLK_HOLD       (1'b1),
+      .RST_EDGE_ON_ARM(1'b0)
+  ) u_clk_smp_rst (
+      .arm_i (1'b1),
+      .clk_i (clk_smp),
+      .rst_ni(rst_smp_n),
+      .clk_o (clk_smp_g),
+      .rst_no()
+  );
+
+  acg_tb_clk_rst #(
+      .CLK_HOLD       (1'b1),
+      .RST_EDGE_ON_ARM(1'b0)
+  ) u_clk_core_rst (
+      .arm_i (1'b1),
+      .clk_i (clk_core),
+      .rst_ni(rst_core_n),
+      .clk_o (clk_core_g),
+      .rst_no()
+  );
+
+  acg_tb_clk_rst #(
+      .CLK_HOLD       (1'b1),
+      .RST_EDGE_ON_ARM(1'b0)
+  ) u_clk_bus_rst (
+      .arm_i (1'b1),
+      .clk_i (clk_bus),
+      .rst_ni(rst_bus_n),
+      .clk_o (clk_bus_g),
+      .rst_no()
+  );
 
   acg_pkg::acg_axil_req_t axil_req;
   acg_pkg::acg_axil_rsp_t axil_rsp;
@@ -136,32 +156,6 @@ module acg_tb_top #(
   assign s_axil_rresp   = axil_rsp.rresp;
   assign s_axil_rvalid  = axil_rsp.rvalid;
 
-  // AXI4 write manager: flat outputs from the request struct
-  assign m_axi_awid     = axi_req.awid;
-  assign m_axi_awaddr   = axi_req.awaddr;
-  assign m_axi_awlen    = axi_req.awlen;
-  assign m_axi_awsize   = axi_req.awsize;
-  assign m_axi_awburst  = axi_req.awburst;
-  assign m_axi_awlock   = axi_req.awlock;
-  assign m_axi_awcache  = axi_req.awcache;
-  assign m_axi_awprot   = axi_req.awprot;
-  assign m_axi_awqos    = axi_req.awqos;
-  assign m_axi_awvalid  = axi_req.awvalid;
-  assign m_axi_wdata    = axi_req.wdata;
-  assign m_axi_wstrb    = axi_req.wstrb;
-  assign m_axi_wlast    = axi_req.wlast;
-  assign m_axi_wvalid   = axi_req.wvalid;
-  assign m_axi_bready   = axi_req.bready;
-
-  always_comb begin
-    axi_rsp         = '0;
-    axi_rsp.awready = m_axi_awready;
-    axi_rsp.wready  = m_axi_wready;
-    axi_rsp.bid     = m_axi_bid;
-    axi_rsp.bresp   = m_axi_bresp;
-    axi_rsp.bvalid  = m_axi_bvalid;
-  end
-
   acg_top #(
       .CFG       (CFG),
       .axil_req_t(acg_pkg::acg_axil_req_t),
@@ -191,7 +185,7 @@ module acg_tb_top #(
       .irq_o         (irq)
   );
 
-  // Protocol checkers
+  // Protocol checkers (the AXI4 write manager's is in u_axi_port)
 
   acg_axil_chk u_axil_chk (
       .clk_i    (clk_bus_g),
@@ -222,32 +216,34 @@ module acg_tb_top #(
       .r_cnt_o  (chk_axil_r_cnt)
   );
 
-  acg_axi_wr_chk u_axi_chk (
-      .clk_i      (clk_bus_g),
-      .rst_ni     (rst_bus_n),
-      .awid_i     (m_axi_awid),
-      .awaddr_i   (m_axi_awaddr),
-      .awlen_i    (m_axi_awlen),
-      .awsize_i   (m_axi_awsize),
-      .awburst_i  (m_axi_awburst),
-      .awlock_i   (m_axi_awlock),
-      .awcache_i  (m_axi_awcache),
-      .awprot_i   (m_axi_awprot),
-      .awqos_i    (m_axi_awqos),
-      .awvalid_i  (m_axi_awvalid),
-      .awready_i  (m_axi_awready),
-      .wdata_i    (m_axi_wdata),
-      .wstrb_i    (m_axi_wstrb),
-      .wlast_i    (m_axi_wlast),
-      .wvalid_i   (m_axi_wvalid),
-      .wready_i   (m_axi_wready),
-      .bid_i      (m_axi_bid),
-      .bresp_i    (m_axi_bresp),
-      .bvalid_i   (m_axi_bvalid),
-      .bready_i   (m_axi_bready),
-      .aw_cnt_o   (chk_axi_aw_cnt),
-      .wlast_cnt_o(chk_axi_wlast_cnt),
-      .b_cnt_o    (chk_axi_b_cnt)
+  acg_tb_axi_wr_port u_axi_port (
+      .clk_i          (clk_bus_g),
+      .rst_ni         (rst_bus_n),
+      .req_i          (axi_req),
+      .rsp_o          (axi_rsp),
+      .awid_o         (m_axi_awid),
+      .awaddr_o       (m_axi_awaddr),
+      .awlen_o        (m_axi_awlen),
+      .awsize_o       (m_axi_awsize),
+      .awburst_o      (m_axi_awburst),
+      .awlock_o       (m_axi_awlock),
+      .awcache_o      (m_axi_awcache),
+      .awprot_o       (m_axi_awprot),
+      .awqos_o        (m_axi_awqos),
+      .awvalid_o      (m_axi_awvalid),
+      .awready_i      (m_axi_awready),
+      .wdata_o        (m_axi_wdata),
+      .wstrb_o        (m_axi_wstrb),
+      .wlast_o        (m_axi_wlast),
+      .wvalid_o       (m_axi_wvalid),
+      .wready_i       (m_axi_wready),
+      .bid_i          (m_axi_bid),
+      .bresp_i        (m_axi_bresp),
+      .bvalid_i       (m_axi_bvalid),
+      .bready_o       (m_axi_bready),
+      .chk_aw_cnt_o   (chk_axi_aw_cnt),
+      .chk_wlast_cnt_o(chk_axi_wlast_cnt),
+      .chk_b_cnt_o    (chk_axi_b_cnt)
   );
 
   acg_rf_chk #(

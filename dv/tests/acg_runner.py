@@ -147,14 +147,43 @@ def read_filelist(path):
     return files
 
 
+# The testbench wrappers' shared modules (dv/tb/acg_tb_*.sv: clock hold and reset arm, flat
+# register and AXI4 ports, code RAM with one active client), each in a file named after it. A
+# build gets those that its wrappers of dv/tb instantiate, and those that these instantiate,
+# ahead of the first wrapper; a shared module without its file fails the build.
+TB_DIR = ROOT / "dv" / "tb"
+_TB_SHARED_INST = re.compile(r"^\s*(acg_tb_\w+)\s*(?:#\s*\(|\w+\s*\()", re.M)
+
+
+def _tb_shared(srcs):
+    """srcs with the shared testbench modules that its wrappers of dv/tb instantiate."""
+    wrappers = [f for f in srcs if Path(f).parent == TB_DIR]
+    shared = []
+    todo = list(wrappers)
+    while todo:
+        for name in _TB_SHARED_INST.findall(Path(todo.pop()).read_text()):
+            path = str(TB_DIR / f"{name}.sv")
+            if path in shared or path in srcs:
+                continue
+            if not Path(path).is_file():
+                raise FileNotFoundError(f"shared testbench module {name}: no file {path}")
+            shared.append(path)
+            todo.append(path)
+    if not shared:
+        return list(srcs)
+    first = srcs.index(wrappers[0])
+    return srcs[:first] + sorted(shared) + srcs[first:]
+
+
 def sources(*lists):
     """Concatenate file lists and plain files, each file once, in order. The common cells
-    (rtl/common/common.f) always come first: unit file lists do not nest them."""
+    (rtl/common/common.f) always come first: unit file lists do not nest them. The shared
+    testbench modules that the wrappers need come before the first wrapper (_tb_shared)."""
     out = []
     for item in ("rtl/common/common.f",) + tuple(lists):
         new = read_filelist(item) if str(item).endswith(".f") else [str(ROOT / item)]
         out += [f for f in new if f not in out]
-    return out
+    return _tb_shared(out)
 
 
 # Build-only pass (ACG_BUILD_ONLY=1, the first pass of `make test`): each case builds its
