@@ -31,6 +31,11 @@ Conventions
   the unit tests of the code generator.
 * SystemVerilog protocol checkers (``dv/sva``) are bound in the top-level wrapper: AXI4
   write manager, AXI4-Lite subordinate, RF sample ports, Q-Channel.
+* The testbench wrappers of ``dv/tb`` share their repeated blocks as modules, each wrapper's
+  variant a parameter: ``acg_tb_clk_rst`` (clock hold and reset arm of one clock domain),
+  ``acg_tb_reg_port`` (flat register port), ``acg_tb_axi_wr_port`` (flat AXI4 write manager
+  with its protocol checker) and ``acg_tb_code_ram`` (code RAM with one active read client);
+  ``acg_runner`` adds to a build the ones that its wrappers instantiate.
 * Visibility: the models are built without ``--public-flat-rw`` (which cocotb's runner adds):
   ``dv/tb/acg_tb_public.vlt`` makes the testbench modules' signals writable and every net
   below them read-only, so the design's combinational logic stays out of the model's
