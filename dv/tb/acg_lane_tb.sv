@@ -70,10 +70,9 @@ module acg_lane_tb #(
 
   localparam int unsigned ADDR_W = $clog2(CFG.code_slots * CFG.code_chips / 64);
 
-  // Reset arm (acg_tb_clk_rst): rst_arm is 0 from time 0 (declaration initializer) and set
-  // by the test once rst_ni is driven low; the unit's reset is held asserted until
-  // then, so that no assertion samples the random initial state in the first evaluation.
-  // The clock passes straight.
+  // Reset arm (acg_tb_clk_rst): the unit's reset is held asserted until the test sets rst_arm
+  // (with rst_ni low), so that no assertion samples the random initial state in the first
+  // evaluation; the clock passes straight.
   logic rst_arm = 1'b0;
   logic rst_dut_n;
 

@@ -89,10 +89,9 @@ module acg_sbuf_tb #(
 
   localparam int unsigned SP = NUM_RD - 1;  // snapshot read port
 
-  // Reset arm (acg_tb_clk_rst): rst_arm is 0 from time 0 (declaration initializer) and set
-  // by the test once the resets are driven low; the units' resets are held asserted until
-  // then, so that no assertion samples the random initial state in the first evaluation.
-  // The clocks pass straight.
+  // Reset arm (acg_tb_clk_rst): the units' resets are held asserted until the test sets
+  // rst_arm (with the resets low), so that no assertion samples the random initial state in
+  // the first evaluation; the clocks pass straight.
   logic rst_arm = 1'b0;
   logic rst_dut_n;
   logic rst_smp_dut_n;
