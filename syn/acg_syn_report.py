@@ -38,6 +38,7 @@ TOP_UNITS = [
     (r"u_(smp|core)_demux$", "regs"),
     (r"u_rst_[a-z]+$", "common"),
     (r"u_snap$", "sbuf"),
+    (r"u_spec$", "sbuf"),
     (r"u_pwr_core$", "pwr_core"),
     (r"(g_cg_[a-z]+\[\d+\]\.u_cg|u_cg_[a-z_]+)$", "common"),
 ]
