@@ -742,11 +742,21 @@ Missed targets and measured weaknesses
   649,451 cells; acquisition 167,719, loop engine 85,159, channel unit 66,900, DMA 56,641,
   lock unit 58,568, front end 47,469, code generator 43,220, scheduler 35,969, lane 33,051,
   sample buffer with snapshot capture 25,862, job queue 19,157, registers 5,358, power
-  controller 2,233 (against at most 250,000). The present tree is not synthesized whole; its
-  scheduler alone is 17,618 cells and its code generator about 21,500 (generic synthesis),
-  and the front end grew with the interference units (above). The per-unit report failed on
+  controller 2,233 (against at most 250,000). The per-unit report failed on
   that run (the clock gates, snapshot capture and power controller of acg_top were not in its
   unit list; fixed, and the report above is from the same netlist read again).
+- Size, smallest configuration, missed after two rounds of reductions (target: at most
+  250,000 cells for ``acg_top`` whole): ``make synth SYN_CFG=small SYN_CORES=2`` on the tree
+  with the scheduler storage, the code generator's shared logic, the split search and the
+  interference units, before the front end's monitor, detector and jamming-indicator
+  reductions: 707,838 cells (README table, per unit against the guide budgets). Over the guide
+  by the most: front end 127,103 (guide 25,000; the interference units, the polyphase filter
+  and its coefficient RAM in flops; the flow's synthesis of acg_fe alone after the monitor
+  reductions 86,745), acquisition engine 166,250 (90,000), loop engine 85,267 (30,000),
+  channel unit 66,572 (20,000; its two RAM wrappers alone about 75,000 cells in generic
+  synthesis), DMA 56,884 (25,000), lock unit 59,317 (20,000). Not built: the iterative
+  loop-engine and acquisition-control arithmetic for the smallest configuration's
+  51,000-cycle channel epochs, and RAM macros for the front end's filter coefficients.
 - Size after the storage changes (``make synth SYN_CFG=small``, ``acg_top`` whole after
   synthesis, with the lock unit, acquisition engine and job queue): 741,449 cells; per unit
   acquisition engine 207,666, lock unit 122,733, loop engine 120,329 (19,320 flops, 51
