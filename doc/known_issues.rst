@@ -753,8 +753,7 @@ Missed targets and measured weaknesses
   by the most: front end 127,103 (guide 25,000; the interference units, the polyphase filter
   and its coefficient RAM in flops; the flow's synthesis of acg_fe alone after the monitor
   reductions 86,745), acquisition engine 166,250 (90,000), loop engine 85,267 (30,000),
-  channel unit 66,572 (20,000; its two RAM wrappers alone about 75,000 cells in generic
-  synthesis), DMA 56,884 (25,000), lock unit 59,317 (20,000). Not built: the iterative
+  channel unit 66,572 (20,000), DMA 56,884 (25,000), lock unit 59,317 (20,000). Not built: the iterative
   loop-engine and acquisition-control arithmetic for the smallest configuration's
   51,000-cycle channel epochs, and RAM macros for the front end's filter coefficients.
 - Size after the storage changes (``make synth SYN_CFG=small``, ``acg_top`` whole after
