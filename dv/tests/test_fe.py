@@ -41,10 +41,6 @@ FE_TESTS = [
 # Cases that fail on the present RTL, each listed in doc/known_issues.rst with its reason; they
 # run in every suite and are reported as expected failures so that they do not stop CI.
 KNOWN_FAILING = {
-    ("fe.fe_notch_host", "main"): "APPLY OFF then FORCE: the switch-over of the applied notch "
-                                  "values differs from the model (known issues)",
-    ("fe.fe_notch_host", "small"): "APPLY OFF then FORCE: the switch-over of the applied notch "
-                                   "values differs from the model (known issues)",
     ("fe.fe_mon_spectrum", "small"): "two tones 1 MHz apart fall in one 1.279 MHz bin of the "
                                      "64-point monitor (known issues)",
 }

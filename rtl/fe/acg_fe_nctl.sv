@@ -110,9 +110,11 @@ module acg_fe_nctl #(
   logic                                 calc_go;
   logic                                 eng_evt;
   logic                                 rel_evt;
-  // While disabled: the frequency and K of the last coefficient computation per notch
+  // While disabled: the frequency and K of the last coefficient computation per notch, and
+  // whether that computation (not a running one since) holds the next-block coefficients
   logic      [     NM-1:0][PHASE_W-1:0] cs_freq_q;
   logic      [   NK_W-1:0]              cs_k_q;
+  logic                                 cs_host_q;
   logic      [     NM-1:0]              cs_stale;
   logic                                 cs_idle_start;
 
@@ -419,11 +421,14 @@ module acg_fe_nctl #(
 
   // ------------------------------------------------------------------------------------------
   // Coefficient requests: after each computation while running; while disabled whenever the
-  // host frequency or K differ from those of the last computation.
+  // host frequency or K differ from those of the last computation, or a stream has run since
+  // it (a stream's computations replace the next-block coefficients with those of a tracked
+  // TH, so the next stream's block 0 needs CS(FREQ) again even with unchanged registers).
   // ------------------------------------------------------------------------------------------
   always_comb begin
     for (int unsigned j = 0; j < NM; j++) begin
-      cs_stale[j] = (cs_freq_q[j] != host_notch_i[j].freq) || (cs_k_q != host_ncfg_i.k);
+      cs_stale[j] = !cs_host_q || (cs_freq_q[j] != host_notch_i[j].freq) ||
+          (cs_k_q != host_ncfg_i.k);
     end
   end
 
@@ -438,6 +443,16 @@ module acg_fe_nctl #(
         cs_freq_q[j] <= host_notch_i[j].freq;
       end
       cs_k_q <= host_ncfg_i.k;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cs_host_q <= 1'b0;
+    end else if (run_i) begin
+      cs_host_q <= 1'b0;
+    end else if (cs_idle_start) begin
+      cs_host_q <= 1'b1;
     end
   end
 
@@ -480,6 +495,11 @@ module acg_fe_nctl #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (boundary && !first_blk_q) |-> (state_q == NC_IDLE))
   else $error("acg_fe_nctl: block boundary before the next-block state was computed");
+
+  // A stream starts with the next-block coefficients of the host values (block 0: CS(FREQ)).
+  a_start_host_coef :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(run_i) |-> (cs_host_q || (NN == 0)))
+  else $error("acg_fe_nctl: stream started without the coefficients of the host values");
 
   a_state_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(state_q))
