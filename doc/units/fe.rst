@@ -718,8 +718,10 @@ is 1 in at least one notch (one count per sample) and each such sample raises th
 (section 19). The state v of a notch that is not engaged is 0, so an engaging notch starts
 from ``v[n-1] = 0`` and the previous input.
 
-Steady state: with a constant TH the response at the zero is 0 (to the precision of CS, about
-2**-16 in magnitude and 2**-17 turn in angle); the notch's 3-dB width is about
+Steady state: with a constant TH the response at the zero is 0 to the precision of CS
+(section 16.4: the zero sits up to 1.6 kHz from TH, which frequency tracking closes, and
+``|a|`` departs from 1 by up to 1.24 * 2**-15, which limits the depth of the zero to about
+``1.24 * 2**(K-15)``, -40 dB at K = 8); the notch's 3-dB width is about
 ``2**-K * 81.84 MHz / pi`` (K = 8: 100 kHz) and it removes about ``2**-(K+1)`` of a white
 input's power.
 
@@ -744,25 +746,39 @@ A rotation CORDIC of 16 iterations on the 18-bit phase ``p = TH[31:14]`` (a full
     T = 32768 19344 10221 5188 2604 1303 652 326 163 81 41 20 10 5 3 1
 
 x and y stay within +-2**19 (21-bit signed), z within +-2**16; aI and aQ are within
--65540 .. 65540 (18-bit signed), ``|a|`` = 1 within 2**-15. The RTL computes CS serially
+-65540 .. 65540 (18-bit signed). Precision, the largest errors of this algorithm over 20,000
+random words (the truncated shifts of 16 iterations and the rounded angle table; the reference
+model's self-check holds it to 2**-14 and 2**-15 turn): ``|a|`` = 1 within 1.24 * 2**-15, the
+angle of a within 2.6 * 2**-17 turn of TH (1.6 kHz at 81.84 MHz). The RTL computes CS serially
 (two iterations a cycle) while the previous block runs (section 16.5 fixes when).
 
 16.5 Frequency tracking (block sign LMS)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-For each sample n of a block in which the notch is engaged, with p and v of section 16.3::
+For each sample n of a block in which the notch is engaged, with u = u_j and v of section
+16.3::
 
-    rI = (pI + 2**15) >>> 16                 # a * u[n-1] at the scale of u, |r| <= 16385
-    rQ = (pQ + 2**15) >>> 16
-    g[n] = vQ[n] * rI - vI[n] * rQ           # Im(v[n] * conj(r[n])), exact, |g| < 2**29
+    g[n] = vQ[n] * uI[n] - vI[n] * uQ[n]     # Im(v[n] * conj(u[n])), exact, |g| <= 2**27
 
-``G_k`` is the sum of g over the 32 samples of block k (``|G| < 2**34``, 35-bit signed) and
-``d_k`` its sign (+1, 0 or -1). ``g`` is the gradient of the residual tone power with respect
-to the notch frequency with the sign reversed: for a tone at angular offset
-delta = 2 pi (TH - f) / 2**32, ``Im(v conj(r))`` has the sign of -delta, so adding
-``d * 2**STEP`` to TH moves the zero onto the tone and keeps it on a swept tone (the
-frequency word moves by at most ``2**STEP`` per block; STEP = 12: 4.9 kHz per block,
-190 kHz per ms).
+``G_k`` is the sum of g over the 32 samples of block k (``|G| <= 2**32``, 34-bit signed) and
+``d_k`` its sign (+1, 0 or -1). ``g`` has the sign of the gradient of the residual tone power
+with respect to the notch frequency, reversed. With ``y = u - v``, the part of the input that
+the notch removes (a one-pole band-pass at TH of gain 1 at its centre),
+``Im(v conj(u)) = -Im(y conj(u))``:
+
+* a tone ``A exp(j w n)`` at angular offset ``delta = 2 pi (TH - f) / 2**32`` from the zero
+  gives ``|A|**2 Im(H(w))``, about ``-|A|**2 delta c / (c**2 + delta**2)`` with
+  ``c = 2**-K``: the sign of -delta, so adding ``d * 2**STEP`` to TH moves the zero onto the
+  tone and keeps it on a swept tone;
+* white noise adds nothing on average (the band-pass has no delay-free term) and little
+  variance (y holds about ``2**-(K+1)`` of its power);
+* a second signal at angular distance D from the zero (another tone, a quantizer harmonic)
+  adds about ``|A2|**2 c / D`` of its power, which holds the zero at about
+  ``c**2 |A2|**2 / (D |A|**2)`` from the tone (K = 8, a tone 6 dB weaker 2.2 MHz away:
+  0.3 kHz, a residual of about -45 dB).
+
+The frequency word moves by at most ``2**STEP`` per block of 32 samples (0.391 us): STEP = 12
+is 4096 words, 78.0 Hz per block, 200 kHz per ms.
 
 Block boundary: at the first sample of block k+1 the state of every notch is updated from the
 state of block k, in this order:
@@ -786,7 +802,8 @@ TH is therefore always scheduled one block ahead (sections 16.6 and 17.7).
 
 Stream start (block 0): for each notch, TH = FREQ, PEND = 0, ENGC = RELC = 0, and E = 1 if
 MODE = FORCE, else 0, from the host registers (which the working copy follows while the port
-is disabled).
+is disabled); the coefficient of block 0 is CS(FREQ) with the host K, also when the stream
+before ended with another TH.
 
 16.6 Host control and updates
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -408,9 +408,7 @@ def run_cascade(xi, xq, nn, n_points, dyn0, updates=(), static=None):
                 v_q = min(max(t_q, V_MIN), V_MAX)
                 if v_i != t_i or v_q != t_q:
                     nsat[m] = True
-                r_i = (p_i + (1 << 15)) >> 16
-                r_q = (p_q + (1 << 15)) >> 16
-                gsum += v_q * r_i - v_i * r_q
+                gsum += v_q * u_i - v_i * u_q  # Im(v conj(u)), section 16.5
                 pui, puq = u_i, u_q
                 pvi, pvq = v_i, v_q
                 ui[m], uq[m] = v_i, v_q

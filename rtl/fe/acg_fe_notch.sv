@@ -1,8 +1,8 @@
 // acg_fe_notch: one adaptive complex notch filter of the front-end cascade (inside MIX).
 // Function: while engaged, v[n] = clamp((u[n] * 2**16 - a u[n-1] + b v[n-1] + 2**15) >>> 16)
 //   with b = a - (a >>> K), else u[n] passed unchanged (state v = 0); the block sign-LMS
-//   gradient g = Im(v[n] conj(r[n])), r = a u[n-1] rounded, summed over each block of 32
-//   samples, its sign reported after the block's last sample; the coefficient a = CS(TH) of
+//   gradient g = Im(v[n] conj(u[n])), summed over each block of 32 samples, its sign
+//   reported after the block's last sample; the coefficient a = CS(TH) of
 //   a rotation CORDIC (two iterations a cycle) and b, computed on a request from the notch
 //   control into the next-block registers and taken with the engaged flag at the first
 //   sample of the next block (front-end chapter, notch filters).
@@ -130,16 +130,14 @@ module acg_fe_notch (
   logic signed [   NF_W-1:0] v_i;
   logic signed [   NF_W-1:0] v_q;
   logic                      sat;
-  logic signed [   PS_W-1:0] r_i;
-  logic signed [   PS_W-1:0] r_q;
   // Gradient stage inputs
   logic                      g_valid_q;
   logic        [ NBLK_W-1:0] g_pos_q;
   logic                      g_eng_q;
   logic signed [   NF_W-1:0] g_v_i_q;
   logic signed [   NF_W-1:0] g_v_q_q;
-  logic signed [   NR_W-1:0] g_r_i_q;
-  logic signed [   NR_W-1:0] g_r_q_q;
+  logic signed [   NF_W-1:0] g_u_i_q;
+  logic signed [   NF_W-1:0] g_u_q_q;
   // Gradient stage
   logic signed [     NG_W:0] g;
   logic signed [  NGS_W-1:0] g_sum_q;
@@ -277,8 +275,6 @@ module acg_fe_notch (
     s_q = (NSUM_W'(in_u_q_i) <<< NCOEF_ONE_SH) + (NSUM_W'(q_q) - NSUM_W'(p_q));
     t_i = (s_i + NSUM_W'(1 << (NCOEF_ONE_SH - 1))) >>> NCOEF_ONE_SH;
     t_q = (s_q + NSUM_W'(1 << (NCOEF_ONE_SH - 1))) >>> NCOEF_ONE_SH;
-    r_i = (p_i + PS_W'(1 << (NCOEF_ONE_SH - 1))) >>> NCOEF_ONE_SH;
-    r_q = (p_q + PS_W'(1 << (NCOEF_ONE_SH - 1))) >>> NCOEF_ONE_SH;
   end
 
   always_comb begin
@@ -337,8 +333,8 @@ module acg_fe_notch (
       g_eng_q <= eng_use;
       g_v_i_q <= v_i;
       g_v_q_q <= v_q;
-      g_r_i_q <= NR_W'(r_i);
-      g_r_q_q <= NR_W'(r_q);
+      g_u_i_q <= in_u_i_i;
+      g_u_q_q <= in_u_q_i;
     end
   end
 
@@ -347,13 +343,15 @@ module acg_fe_notch (
   assign out_sat_o = step & eng_use & sat;
 
   // ------------------------------------------------------------------------------------------
-  // Gradient: g = vQ rI - vI rQ while engaged, summed over the block; sign at its last sample.
+  // Gradient: g = vQ uI - vI uQ while engaged (the notch's own input u, not the delayed and
+  // rotated one, so that signals far from the zero hardly bias it), summed over the block;
+  // sign at its last sample.
   // ------------------------------------------------------------------------------------------
   always_comb begin
     g = '0;
     if (g_eng_q) begin
-      g = (NG_W + 1)'($signed(NG_W'(g_v_q_q)) * $signed(NG_W'(g_r_i_q))) -
-          (NG_W + 1)'($signed(NG_W'(g_v_i_q)) * $signed(NG_W'(g_r_q_q)));
+      g = (NG_W + 1)'($signed(NG_W'(g_v_q_q)) * $signed(NG_W'(g_u_i_q))) -
+          (NG_W + 1)'($signed(NG_W'(g_v_i_q)) * $signed(NG_W'(g_u_q_q)));
     end
     g_tot = ((g_pos_q == '0) ? '0 : g_sum_q) + NGS_W'(g);
   end
@@ -381,10 +379,11 @@ module acg_fe_notch (
   assign d_valid_o = d_valid_q;
   assign d_o       = d_q;
 
-  // The rounded products' upper bits are range-checked only (assertion below).
+  // The rounded sum's upper bits are range-checked only (assertion below); the CORDIC's
+  // guard bits are dropped with the rounding.
   logic unused_msb;
-  assign unused_msb = ^{cs_theta_i[PHASE_W-CS_PH_W-1:0], t_i[NSUM_W-1:T_W], t_q[NSUM_W-1:T_W], r_i[PS_W-1:NR_W],
-                        r_q[PS_W-1:NR_W], cs_ai_w[CS_W-1:NCO_W], cs_aq_w[CS_W-1:NCO_W]};
+  assign unused_msb = ^{cs_theta_i[PHASE_W-CS_PH_W-1:0], t_i[NSUM_W-1:T_W], t_q[NSUM_W-1:T_W],
+                        cs_ai_w[CS_W-1:NCO_W], cs_aq_w[CS_W-1:NCO_W]};
 
   // Assertions
 `ifndef SYNTHESIS
@@ -396,11 +395,6 @@ module acg_fe_notch (
   a_cs_ready_at_block :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (step && first) |-> !cs_busy_q)
   else $error("acg_fe_notch: block started before its coefficient was computed");
-
-  a_r_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      step |-> ((r_i <= 16385) && (r_i >= -16385) && (r_q <= 16385) && (r_q >= -16385)))
-  else $error("acg_fe_notch: rounded a * u[n-1] beyond its bound");
 
   a_t_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -50,9 +50,8 @@ package acg_fe_pkg;
   localparam int unsigned NCOEF_ONE_SH = 16;  // product scale of the coefficient
   localparam int unsigned NPROD_W = NCO_W + NF_W;  // one coefficient product, |.| < 2**31
   localparam int unsigned NSUM_W = 34;  // notch sum s, |s| < 2**32
-  localparam int unsigned NR_W = 16;  // a * u[n-1] rounded to the cascade scale
-  localparam int unsigned NG_W = NF_W + NR_W;  // gradient product g, |g| < 2**29
-  localparam int unsigned NGS_W = 35;  // block gradient sum, |G| < 2**34
+  localparam int unsigned NG_W = 2 * NF_W;  // product of two cascade values, |.| <= 2**26
+  localparam int unsigned NGS_W = 34;  // block gradient sum, |G| <= 2**32
   localparam int unsigned NBLK_W = 5;  // position within a notch block of 32 samples
   localparam int unsigned NK_W = 4;  // pole contraction K field, 2 .. 12
   localparam int unsigned NK_MIN = 2;
