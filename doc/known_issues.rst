@@ -102,13 +102,11 @@ Features not yet built
 - Front-end interference: the smallest configuration's 64-point monitor has bins 1.279 MHz
   apart, so two tones 1 MHz apart are one local maximum there (the two-tone target is met only
   with the main configuration's 256 points, 319.7 kHz bins).
-- Front-end interference, notch steady-state attenuation (target at least 30 dB, one
-  attempt): main configuration 28.7 dB on the first of two tones (fe_notch_host, printed as
-  FE_NOTCH_ATT; the sign-LMS settles 1.7 to 2.2 kHz off the tone with the second tone and the
-  4-bit harmonics present), smallest 32.6 dB; measured on the model's cascade output, which
-  the block's words match bit for bit in that stream. A tone swept at 100 kHz per ms
-  (target at least 20 dB, met; fe_notch_sweep, FE_NOTCH_SWEEP): worst 1,024-sample window
-  22.2 dB (smallest), 27.8 dB (main).
+- Front-end interference, notch coefficient precision (front-end chapter, section 16.4): CS
+  places the zero up to 1.6 kHz from TH and ``|a|`` up to 1.24 * 2**-15 from 1, so a notch
+  without TRACK on a tone at its FREQ removes it by about 30 dB only (K = 8), and no zero is
+  deeper than about 40 dB at K = 8; with TRACK the zero, not TH, settles on the tone (the
+  steady-state figures in the README). A more precise coefficient is not built.
 - Front end with the interference units, ``make synth SYN_CFG=main SYN_UNITS=fe`` (one run,
   stopped in the floorplan stage): after synthesis 127,381 cells, 7,833 flops, 18 RAM
   macros (before these units: 53,410 cells, 4,167 flops, 11 macros). The floorplan timing did
@@ -121,12 +119,6 @@ Features not yet built
 Failing tests
 -------------
 
-- test_fe, fe_notch_host (both configurations; an expected failure in dv/tests/test_fe.py so
-  that it does not stop CI): its forced, tracking stream matches the model bit for bit, but in
-  the case "APPLY OFF then FORCE" a few samples of some words differ (main: six words of 40 and
-  CNT_SAT off by 1 to 2; small: one word): the switch-over of the applied notch values differs
-  between the RTL and the model; which side departs from the front-end chapter (section 16.6)
-  is not determined.
 - test_fe, fe_mon_spectrum (smallest configuration; an expected failure): its two-tone case
   asks for two detections of tones 1 MHz apart, which the 1.279 MHz bins cannot give (above);
   the spectrum read through MON_BIN and the detector registers match the model.
@@ -135,11 +127,6 @@ Failing tests
   sees it; the model predicts the notched C/N0 about 10 dB below the clean one (42.2 against
   52.6 dB-Hz; in the 4-bit main configuration 53.0 against 52.1), against the 3 dB the
   requirement allows.
-- Front-end chapter, section 16.4: its algorithm gives |a| within 1.24 * 2**-15 of 1 and the
-  angle within 2.6 * 2**-17 turn of TH (the model over 20,000 random words), not the stated
-  2**-15 and about 2**-17; the notch's zero sits up to 1.6 kHz from TH, which the tracking
-  closes. Section 16.5: STEP = 12 moves TH by 4096 words, 78 Hz a block (200 kHz per ms),
-  not 4.9 kHz a block.
 - test_top_pwr, state of the runs on the integrated design (CI pre-check on a clean clone,
   ``make test``, smallest configuration and the main-configuration idle quiesce and test-mode
   cases): every case passed but top_pwr_qch_deny, whose ring-full request now lands in the

@@ -191,6 +191,12 @@ tests through AXI4-Lite and the AXI4 memory model):
   interference interrupt cause, spectrum dump onto ring 3): built and linted; what its unit
   tests have run and what is not measured yet (the top-level interference targets) is in
   doc/known_issues.rst;
+- notch steady-state attenuation of a CW tone (target at least 30 dB; `make test`, test_fe
+  fe_notch_host, printed as FE_NOTCH_ATT, measured on the model's cascade output, which the
+  block's words match bit for bit): main 46.5 dB on the first of two tones and 55.6 dB on the
+  second, smallest 48.3 dB; a tone swept at 100 kHz per ms (target at least 20 dB;
+  fe_notch_sweep, FE_NOTCH_SWEEP): worst 1,024-sample window 27.5 dB (main), 23.8 dB
+  (smallest);
 - sample buffer (banked band buffers, a read port for each lane, the acquisition reader and
   the snapshot reader, exact overrun check, read priorities with a guaranteed share for the
   acquisition and snapshot readers) and snapshot capture (host, time or time-capture trigger,
