@@ -6,9 +6,11 @@ front end decimating by 20 to 4.092 Msps; one channel (dual-LFSR C/A code, 33-ch
 (1) clean, 40 epochs; (2) a CW tone at +1.3 MHz from the band centre, 30 dB above the in-band
 noise power (the noise in the 4.092 MHz channel band), from epoch 40 to the end, and notch 0
 forced at the tone's frequency with TRACK by a CMD.APPLY issued when the channel's EPOCH_CNT
-reaches 40, 60 epochs; (3) the notch off by a CMD.APPLY at EPOCH_CNT 100, 40 epochs. The port
-step is the generator's (one noise sigma, 2-bit) or 1.4 sigma (4-bit: about a fifth of the
-tone's amplitude, as an AGC would set it).
+reaches 40, 60 epochs; (3) the notch off by a CMD.APPLY at EPOCH_CNT 100, 60 epochs (each
+APPLY lands inside the epoch that opens its segment, so the segment's first estimator block is
+not whole: three blocks give one estimate after the first). The port step is the generator's
+(one noise sigma, 2-bit) or 1.4 sigma (4-bit: about a fifth of the tone's amplitude, as an
+AGC would set it).
 
 Checked: every epoch record in ring 0 bit-exact against dv/acg_model/top.py with the band
 samples of the front-end model (notch cascade included, the two updates at the APPLY_IDX
@@ -43,7 +45,7 @@ CN0_M = 20
 CN0_LOG2K = 0
 BLOCK = CN0_M << CN0_LOG2K  # epochs per estimate
 SEG_START = (0, 40, 100)  # first epoch of each segment
-N_EPOCHS = 140
+N_EPOCHS = 160
 TONE_HZ = 1.3e6
 TONE_JN_DB = 30.0
 SEGMENTS = ("clean", "tone, notch", "tone, no notch")
