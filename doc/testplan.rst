@@ -279,7 +279,7 @@ protocol checkers bound).
    ``top_intf_cn0``: a tracked GPS L1 C/A channel (55 dB-Hz, 33-chip epochs, C/N0 estimator
    M = 20, K = 1) in one stream of three segments: clean (40 epochs), a CW tone 30 dB above the
    noise in the 4.092 MHz channel band with notch 0 forced on it through CMD.APPLY (60 epochs),
-   the same tone with the notch off (40 epochs); every epoch record bit-exact against the model
+   the same tone with the notch off (60 epochs); every epoch record bit-exact against the model
    (front-end model with the cascade and the two applied updates at their APPLY_IDX samples);
    the segment means of the block's C/N0 estimates printed (TOP_INTF_CN0): clean within 4 dB of
    the generated 55 dB-Hz, without the notch at least 10 dB below clean, with the notch within

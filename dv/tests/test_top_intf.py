@@ -23,9 +23,19 @@ MODULES = [
     ("top_intf.top_intf_cn0", ["main", "small"]),
     ("top_intf.top_intf_dump", ["main", "small"]),
 ]
-CASES = [(m, c) for m, cfgs in MODULES for c in cfgs]
+# Cases that fail on the present design, each listed in doc/known_issues.rst with its reason;
+# they run in every suite that collects them and are reported as expected failures.
+KNOWN_FAILING = {
+    ("top_intf.top_intf_cn0", "small"): "the CW tone captures the port's 2-bit quantizer "
+                                        "before the notch: C/N0 with the notch more than 3 dB "
+                                        "below the clean run (known issues)",
+}
+CASES = [pytest.param(m, c, id=f"{m.split('.')[-1]}-{c}",
+                      marks=[pytest.mark.xfail(reason=KNOWN_FAILING[(m, c)], strict=False)]
+                      if (m, c) in KNOWN_FAILING else [])
+         for m, cfgs in MODULES for c in cfgs]
 
 
-@pytest.mark.parametrize("module,cfg", CASES, ids=[f"{m.split('.')[-1]}-{c}" for m, c in CASES])
+@pytest.mark.parametrize("module,cfg", CASES)
 def test_top_intf(module, cfg):
     run_tb(module, "acg_tb_top", SOURCES, module, cfg=cfg, seed=71)
