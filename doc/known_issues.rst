@@ -89,13 +89,17 @@ Features not yet built
   the channel unit with ``acg_chan_prop`` meets core +404.4 ps (its own line); the
   scheduler with its park terms meets core +524.1 ps (scheduler storage line below).
 
-- Front-end interference: the top-level targets are not all measured. top_intf_cn0 (C/N0 of a
-  tracked L1 C/A channel with a CW tone 30 dB above the in-band noise, notch engaged, against
-  the clean run, the run without the notch printed beside it) is in ``make test-long`` on both
-  configurations and has not been run on the interference RTL; top_intf_dump (a spectrum
+- Front-end interference, top-level C/N0 under a CW tone (top_intf_cn0, ``make test-long``,
+  one run per configuration with ``ACG_SUITE=full``): the main configuration meets the target
+  (README); the smallest configuration misses it (failing tests below). Each segment mean rests
+  on one estimate (three 20-epoch estimator blocks of 33-chip epochs a segment, the first not
+  whole and the next one left out), so a figure scatters by a few dB: the clean estimate was
+  51.85 dB-Hz (main) and 51.00 dB-Hz (smallest) for a generated 55 dB-Hz (52.56 in an earlier
+  smallest-configuration run of 140 epochs, whose other noise samples gave it), and the
+  notched one 4.25 dB above the clean one in the main configuration. top_intf_dump (a spectrum
   record on ring 3, beat by beat against the model) passes in the smallest configuration
-  (``make test``). The attenuation and sweep targets are measured at the unit (below), the
-  two-tone detection in fe_mon_spectrum (main configuration, passes).
+  (``make test``); its main-configuration case (``make test-long``) was not run on this tree.
+  The two-tone detection is measured in fe_mon_spectrum (main configuration, passes).
 - Front-end interference: the software register header (sw/acg_regs.h) has the interference
   interrupt bits but not the new front-end registers (0x054 .. 0x0B4, 0x180 .. 0x1BF); the
   header test (regs_header) needs their index ranges and range rules first.
@@ -122,11 +126,13 @@ Failing tests
 - test_fe, fe_mon_spectrum (smallest configuration; an expected failure): its two-tone case
   asks for two detections of tones 1 MHz apart, which the 1.279 MHz bins cannot give (above);
   the spectrum read through MON_BIN and the detector registers match the model.
-- test_top_intf, top_intf_cn0 (``make test-long``, not run): in the smallest configuration a
-  CW tone 30 dB above the in-band noise captures the port's 2-bit quantizer before the notch
-  sees it; the model predicts the notched C/N0 about 10 dB below the clean one (42.2 against
-  52.6 dB-Hz; in the 4-bit main configuration 53.0 against 52.1), against the 3 dB the
-  requirement allows.
+- test_top_intf, top_intf_cn0, smallest configuration (``make test-long``; an expected
+  failure in dv/tests/test_top_intf.py): a CW tone 30 dB above the in-band noise captures the
+  port's 2-bit quantizer, which lies before the notch (in the RF chip), so what the notch
+  removes leaves the signal already suppressed. One run (``ACG_SUITE=full``, 161 records, every
+  one bit-exact against the model; TOP_INTF_CN0): clean 51.00 dB-Hz, tone with the notch
+  42.64 dB-Hz (-8.36 dB, against the -3 dB the requirement allows), tone without the notch
+  0.00 dB-Hz (the estimator's floor).
 - test_top_pwr, state of the runs on the integrated design (CI pre-check on a clean clone,
   ``make test``, smallest configuration and the main-configuration idle quiesce and test-mode
   cases): every case passed but top_pwr_qch_deny, whose ring-full request now lands in the

@@ -197,6 +197,13 @@ tests through AXI4-Lite and the AXI4 memory model):
   second, smallest 48.3 dB; a tone swept at 100 kHz per ms (target at least 20 dB;
   fe_notch_sweep, FE_NOTCH_SWEEP): worst 1,024-sample window 27.5 dB (main), 23.8 dB
   (smallest);
+- C/N0 of a tracked GPS L1 C/A channel (55 dB-Hz generated) with a CW tone 30 dB above the
+  in-band noise (target: with the notch engaged within 3 dB of the run without interference;
+  `make test-long`, test_top_intf top_intf_cn0, printed as TOP_INTF_CN0, one run each, every
+  epoch record bit-exact against the model): main clean 51.85 dB-Hz, tone with the notch
+  56.10 dB-Hz (+4.25 dB, met), tone without the notch 27.43 dB-Hz; smallest clean 51.00, with
+  the notch 42.64 (-8.36 dB, missed: the tone captures the 2-bit port quantizer before the
+  notch, doc/known_issues.rst), without the notch 0.00 (the estimator's floor);
 - sample buffer (banked band buffers, a read port for each lane, the acquisition reader and
   the snapshot reader, exact overrun check, read priorities with a guaranteed share for the
   acquisition and snapshot readers) and snapshot capture (host, time or time-capture trigger,
