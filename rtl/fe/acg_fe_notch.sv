@@ -379,8 +379,8 @@ module acg_fe_notch (
   assign d_valid_o = d_valid_q;
   assign d_o       = d_q;
 
-  // The rounded sum's upper bits are range-checked only (assertion below); the CORDIC's
-  // guard bits are dropped with the rounding.
+  // The rounded sum's upper bits are range-checked only (assertion below); the rounded CORDIC
+  // outputs' upper bits are sign copies (|a| <= 65540); TH's low bits are below CS's phase.
   logic unused_msb;
   assign unused_msb = ^{cs_theta_i[PHASE_W-CS_PH_W-1:0], t_i[NSUM_W-1:T_W], t_q[NSUM_W-1:T_W],
                         cs_ai_w[CS_W-1:NCO_W], cs_aq_w[CS_W-1:NCO_W]};
