@@ -97,8 +97,8 @@ Features not yet built
   51.85 dB-Hz (main) and 51.00 dB-Hz (smallest) for a generated 55 dB-Hz (52.56 in an earlier
   smallest-configuration run of 140 epochs, whose other noise samples gave it), and the
   notched one 4.25 dB above the clean one in the main configuration. top_intf_dump (a spectrum
-  record on ring 3, beat by beat against the model) passes in the smallest configuration
-  (``make test``); its main-configuration case (``make test-long``) was not run on this tree.
+  record on ring 3, beat by beat against the model) passes in both configurations (smallest in
+  ``make test``, main in ``make test-long``; one run each on this tree).
   The two-tone detection is measured in fe_mon_spectrum (main configuration, passes).
 - Front-end interference: the software register header (sw/acg_regs.h) has the interference
   interrupt bits but not the new front-end registers (0x054 .. 0x0B4, 0x180 .. 0x1BF); the
