@@ -106,13 +106,17 @@ Features not yet built
   the channel unit with ``acg_chan_prop`` meets core +404.4 ps (its own line); the
   scheduler with its park terms meets core +524.1 ps (scheduler storage line below).
 
-- Front-end interference: the top-level targets are not all measured. top_intf_cn0 (C/N0 of a
-  tracked L1 C/A channel with a CW tone 30 dB above the in-band noise, notch engaged, against
-  the clean run, the run without the notch printed beside it) is in ``make test-long`` on both
-  configurations and has not been run on the interference RTL; top_intf_dump (a spectrum
-  record on ring 3, beat by beat against the model) passes in the smallest configuration
-  (``make test``). The attenuation and sweep targets are measured at the unit (below), the
-  two-tone detection in fe_mon_spectrum (main configuration, passes).
+- Front-end interference, top-level C/N0 under a CW tone (top_intf_cn0, ``make test-long``,
+  one run per configuration with ``ACG_SUITE=full``): the main configuration meets the target
+  (README); the smallest configuration misses it (failing tests below). Each segment mean rests
+  on one estimate (three 20-epoch estimator blocks of 33-chip epochs a segment, the first not
+  whole and the next one left out), so a figure scatters by a few dB: the clean estimate was
+  51.85 dB-Hz (main) and 51.00 dB-Hz (smallest) for a generated 55 dB-Hz (52.56 in an earlier
+  smallest-configuration run of 140 epochs, whose other noise samples gave it), and the
+  notched one 4.25 dB above the clean one in the main configuration. top_intf_dump (a spectrum
+  record on ring 3, beat by beat against the model) passes in both configurations (smallest in
+  ``make test``, main in ``make test-long``; one run each on this tree).
+  The two-tone detection is measured in fe_mon_spectrum (main configuration, passes).
 - Front-end interference, software header: sw/acg_regs.h has the front end's interference
   registers (0x054 .. 0x0B4, the notch registers at 0x180 + 0x10 j) with their range macros;
   regs_header visits them (detector entries 0 and 3, notches 0 and NN - 1), writes the RW ones
@@ -122,13 +126,11 @@ Features not yet built
 - Front-end interference: the smallest configuration's 64-point monitor has bins 1.279 MHz
   apart, so two tones 1 MHz apart are one local maximum there (the two-tone target is met only
   with the main configuration's 256 points, 319.7 kHz bins).
-- Front-end interference, notch steady-state attenuation (target at least 30 dB, one
-  attempt): main configuration 28.7 dB on the first of two tones (fe_notch_host, printed as
-  FE_NOTCH_ATT; the sign-LMS settles 1.7 to 2.2 kHz off the tone with the second tone and the
-  4-bit harmonics present), smallest 32.6 dB; measured on the model's cascade output, which
-  the block's words match bit for bit in that stream. A tone swept at 100 kHz per ms
-  (target at least 20 dB, met; fe_notch_sweep, FE_NOTCH_SWEEP): worst 1,024-sample window
-  22.2 dB (smallest), 27.8 dB (main).
+- Front-end interference, notch coefficient precision (front-end chapter, section 16.4): CS
+  places the zero up to 1.6 kHz from TH and ``|a|`` up to 1.24 * 2**-15 from 1, so a notch
+  without TRACK on a tone at its FREQ removes it by about 30 dB only (K = 8), and no zero is
+  deeper than about 40 dB at K = 8; with TRACK the zero, not TH, settles on the tone (the
+  steady-state figures in the README). A more precise coefficient is not built.
 - Front end with the interference units, timing (``make synth SYN_CFG=main SYN_UNITS=fe
   SYN_CORES=2``, floorplan stage, slow corner, one run on the tree with the registered
   core-side outputs and the monitor's width changes; 40 min 51 s on a loaded machine, 36 min
@@ -156,25 +158,16 @@ Features not yet built
 Failing tests
 -------------
 
-- test_fe, fe_notch_host (both configurations; an expected failure in dv/tests/test_fe.py so
-  that it does not stop CI): its forced, tracking stream matches the model bit for bit, but in
-  the case "APPLY OFF then FORCE" a few samples of some words differ (main: six words of 40 and
-  CNT_SAT off by 1 to 2; small: one word): the switch-over of the applied notch values differs
-  between the RTL and the model; which side departs from the front-end chapter (section 16.6)
-  is not determined.
 - test_fe, fe_mon_spectrum (smallest configuration; an expected failure): its two-tone case
   asks for two detections of tones 1 MHz apart, which the 1.279 MHz bins cannot give (above);
   the spectrum read through MON_BIN and the detector registers match the model.
-- test_top_intf, top_intf_cn0 (``make test-long``, not run): in the smallest configuration a
-  CW tone 30 dB above the in-band noise captures the port's 2-bit quantizer before the notch
-  sees it; the model predicts the notched C/N0 about 10 dB below the clean one (42.2 against
-  52.6 dB-Hz; in the 4-bit main configuration 53.0 against 52.1), against the 3 dB the
-  requirement allows.
-- Front-end chapter, section 16.4: its algorithm gives |a| within 1.24 * 2**-15 of 1 and the
-  angle within 2.6 * 2**-17 turn of TH (the model over 20,000 random words), not the stated
-  2**-15 and about 2**-17; the notch's zero sits up to 1.6 kHz from TH, which the tracking
-  closes. Section 16.5: STEP = 12 moves TH by 4096 words, 78 Hz a block (200 kHz per ms),
-  not 4.9 kHz a block.
+- test_top_intf, top_intf_cn0, smallest configuration (``make test-long``; an expected
+  failure in dv/tests/test_top_intf.py): a CW tone 30 dB above the in-band noise captures the
+  port's 2-bit quantizer, which lies before the notch (in the RF chip), so what the notch
+  removes leaves the signal already suppressed. One run (``ACG_SUITE=full``, 161 records, every
+  one bit-exact against the model; TOP_INTF_CN0): clean 51.00 dB-Hz, tone with the notch
+  42.64 dB-Hz (-8.36 dB, against the -3 dB the requirement allows), tone without the notch
+  0.00 dB-Hz (the estimator's floor).
 - test_top_pwr, state of the runs on the integrated design (CI pre-check on a clean clone,
   ``make test``, smallest configuration and the main-configuration idle quiesce and test-mode
   cases): every case passed but top_pwr_qch_deny, whose ring-full request now lands in the
