@@ -201,7 +201,8 @@ tests through AXI4-Lite and the AXI4 memory model):
   in-band noise (target: with the notch engaged within 3 dB of the run without interference;
   `make test-long`, test_top_intf top_intf_cn0, printed as TOP_INTF_CN0, one run each, every
   epoch record bit-exact against the model): main clean 51.85 dB-Hz, tone with the notch
-  56.10 dB-Hz (+4.25 dB, met), tone without the notch 27.43 dB-Hz; smallest clean 51.00, with
+  56.10 dB-Hz (+4.25 dB: met as a loss of at most 3 dB, the check the case makes; an
+  estimate above the clean one is the estimator's scatter, known issues), tone without the notch 27.43 dB-Hz; smallest clean 51.00, with
   the notch 42.64 (-8.36 dB, missed: the tone captures the 2-bit port quantizer before the
   notch, doc/known_issues.rst), without the notch 0.00 (the estimator's floor);
 - sample buffer (banked band buffers, a read port for each lane, the acquisition reader and
