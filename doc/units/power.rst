@@ -205,6 +205,14 @@ Clearing EN takes effect in the run phase: a park, idle or propagation in progre
 and releases first. Changing R, G, PWR_REF or PWR_REF_EPS takes effect at the next run phase. If the
 reference channel is not running, no epoch is counted and the block never parks.
 
+G of a period: the controller takes PWR_CTRL.G in every cycle of the run phase and holds the
+value of the run phase's last cycle through the park, idle, propagation and release that
+follow; the idle ends at k = that G and the propagation sends that G. A G written during a
+park, idle, propagation or release therefore leaves the idle in progress as it is (its length,
+its gap and PWR_GAP) and sets the idle of the next period; a G written during a run phase sets
+the idle that ends that run phase (``pwr_g``, unit test of ``acg_pwr_core``, both
+configurations).
+
 Budget: the propagation takes one request per running channel, about 8 cycles each (the
 reads of one request overlap the computation and writes of the previous one; measured by
 ``chan_prop``), about 128 x 8 = 1,024 cycles for 128 channels plus the scan of one channel a

@@ -1,8 +1,8 @@
 """Core-domain power controller (acg_pwr_core) unit test: each configuration builds
 dv/tb/acg_pwr_tb.sv once and runs the cocotb module of dv/tests/pwr/ as its own pytest case
 (fixed seed, random initial state, assertions on). The sequencing is checked against the
-power chapter with the surrounding units played by the test; the module prints its measured
-figures (line PWR_SEQ)."""
+power chapter with the surrounding units played by the test; pwr_g changes PWR_CTRL.G during
+idles and in a run phase. The modules print their measured figures (lines PWR_SEQ, PWR_G)."""
 
 import sys
 from pathlib import Path
@@ -16,6 +16,7 @@ from acg_runner import run_tb  # noqa: E402
 
 PWR_TESTS = [
     "pwr_seq",
+    "pwr_g",
 ]
 
 

@@ -2,11 +2,13 @@
 // Function: phases RUN, PARK, IDLE, PROP, RELEASE (power chapter). RUN counts R epoch closes
 //   of the reference channel (lane slot ends); PARK raises the scheduler's park_o and waits
 //   for parked_i and an idle loop engine; IDLE counts reference epochs k on the reference
-//   band's write index; PROP scans the running channels one a cycle and sends one
-//   propagate request each (gap G, or k after a quiesce); RELEASE keeps park_o for
-//   REL_CYCLES so that the scheduler has taken the last CHEV_PROP, then drops it. A quiesce
-//   request (quiesce_req_i, already synchronized into the core domain by the register block)
-//   parks the same way; quiesce_done_o is high in IDLE while it is requested and no job runs.
+//   band's write index (PWR_CTRL.G held from the run phase); PROP scans the running
+//   channels one a cycle and sends one propagate request each (gap k: G, or more after a
+//   quiesce);
+//   RELEASE keeps park_o for REL_CYCLES so that the scheduler has taken the last CHEV_PROP,
+//   then drops it. A quiesce request (quiesce_req_i, already synchronized into the core domain
+//   by the register block) parks the same way; quiesce_done_o is high in IDLE while it is
+//   requested and no job runs.
 //   work_pending_o feeds QACTIVE, job_running_o the register block's deny decision.
 //   lane_clk_en_o (an extra enable of the lanes' clock gates) falls with the entry into IDLE
 //   and rises at the edge at which park_o falls, one cycle before the scheduler can grant.
@@ -257,7 +259,7 @@ module acg_pwr_core #(
   logic [    GW-1:0] k_q;
   logic [SIDX_W-1:0] wr_diff;
   logic              duty_q;  // this park is a duty-cycle park (B from the reference close)
-  logic              q_seen_q;  // a quiesce was requested during this park
+  logic [       7:0] g_per_q;  // G of this period: PWR_CTRL.G in the last cycle of the run phase
   logic [       7:0] run_cnt_q;
   logic [       7:0] r_eff;
   logic [    GW-1:0] g_eff;
@@ -267,7 +269,7 @@ module acg_pwr_core #(
   logic [    GW-1:0] g_prop;
 
   assign r_eff   = (r_q == '0) ? 8'd1 : r_q;
-  assign g_eff   = (g_q == '0) ? GW'(1) : GW'(g_q);
+  assign g_eff   = (g_per_q == '0) ? GW'(1) : GW'(g_per_q);
   assign wr_diff = wr_q - thr_q;
   assign k_next  = (k_q == '1) ? k_q : k_q + 1'b1;
 
@@ -278,9 +280,11 @@ module acg_pwr_core #(
   // Idle ends without a quiesce at k = G (duty cycle); after a quiesce (or for a quiesce park)
   // at the exit and not before k = G of a duty-cycle park.
   assign idle_exit = (phase_q == PH_IDLE) && !q_req && (!duty_q || (k_q >= g_eff));
-  // After a quiesce the gap is the k whole reference epochs that passed since the park (the
-  // channels catch up the rest from the buffer); k = 0 releases without a propagation.
-  assign g_prop    = (q_seen_q || !duty_q) ? k_q : g_eff;
+  // The gap is the k whole reference epochs that passed since the park: after a quiesce the
+  // channels catch up the rest from the buffer, and k = 0 releases without a propagation. A
+  // duty-cycle idle without a quiesce ends at k = G exactly (G is held for the period in
+  // g_per_q, and k grows by one at a time from 0 with no exit before k >= G), so its gap is G.
+  assign g_prop    = k_q;
   // parked_i is one cycle old: it is taken once park_o has been high for two cycles, so
   // that it cannot reflect a decision made before the park.
   logic park_q;
@@ -336,7 +340,7 @@ module acg_pwr_core #(
       phase_q    <= PH_RUN;
       run_cnt_q  <= '0;
       duty_q     <= 1'b0;
-      q_seen_q   <= 1'b0;
+      g_per_q    <= '0;
       scan_q     <= '0;
       pv_q       <= 1'b0;
       pchan_q    <= '0;
@@ -347,14 +351,15 @@ module acg_pwr_core #(
     end else begin
       unique case (phase_q)
         PH_RUN: begin
+          // A G written during a park, idle, propagation or release applies from the next run
+          // phase: the period's idle and gap use the G of the run phase's last cycle.
+          g_per_q <= g_q;
           if (q_req) begin
-            phase_q  <= PH_PARK;
-            duty_q   <= 1'b0;
-            q_seen_q <= 1'b1;
+            phase_q <= PH_PARK;
+            duty_q  <= 1'b0;
           end else if (en_q && ref_close && ((run_cnt_q + 8'd1) >= r_eff)) begin
-            phase_q  <= PH_PARK;
-            duty_q   <= 1'b1;
-            q_seen_q <= 1'b0;
+            phase_q <= PH_PARK;
+            duty_q  <= 1'b1;
           end else if (!en_q) begin
             // the count starts when EN is set
             run_cnt_q <= '0;
@@ -363,9 +368,6 @@ module acg_pwr_core #(
           end
         end
         PH_PARK: begin
-          if (q_req) begin
-            q_seen_q <= 1'b1;
-          end
           if (idle_enter) begin
             phase_q <= PH_IDLE;
           end else if (!duty_q && !q_req) begin
@@ -375,9 +377,6 @@ module acg_pwr_core #(
           end
         end
         PH_IDLE: begin
-          if (q_req) begin
-            q_seen_q <= 1'b1;
-          end
           if (idle_exit && (g_prop == '0)) begin
             phase_q   <= PH_RELEASE;
             rel_cnt_q <= '0;
@@ -517,6 +516,32 @@ module acg_pwr_core #(
   a_lane_clk_parked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !lane_clk_en_o |-> (park_o && parked_i))
   else $error("acg_pwr_core: lane clocks stopped while the scheduler is not parked");
+
+  // Assertion state: a quiesce was requested during this park (from the park decision on).
+  logic chk_q_seen_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_q_seen_q <= 1'b0;
+    end else if (phase_q == PH_RUN) begin
+      chk_q_seen_q <= q_req;
+    end else if (q_req) begin
+      chk_q_seen_q <= 1'b1;
+    end
+  end
+
+  // A duty-cycle idle without a quiesce ends at k = G of its period, so its gap is G.
+  a_duty_gap_g :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (idle_exit && duty_q && !chk_q_seen_q) |-> (k_q == g_eff))
+  else $error("acg_pwr_core: duty-cycle idle without a quiesce ended at k != G");
+
+  // G is held from the last cycle of the run phase to the next run phase.
+  a_g_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (phase_q != PH_RUN) |=> ((phase_q == PH_RUN) || $stable(
+      g_per_q
+  )))
+  else $error("acg_pwr_core: the period's G changed outside the run phase");
 
   a_done_only_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) quiesce_done_o |-> park_o)
