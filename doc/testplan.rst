@@ -759,9 +759,10 @@ start; m13 (the loop engine's forwarding of a profile's first COMMIT dropped) by
 a new case that times a profile's first COMMIT around the issue of a message that uses it.
 Waived (two, the limit): m02 and m03, each equivalent at the boundary of the unit that reads
 the mutated register, with the reason in the table; neither is proved by eqy. m25 (quiesce
-seen during a park not recorded) has no killing test and is not waived: under the
-specification it is equivalent at acg_pwr_core's ports (the reason is in the table's note);
-it is not proved, so ``make mutants`` fails on it.
+seen during a park not recorded) is removed: once acg_pwr_core held the period's G (power
+chapter, G of a period) the flop it mutates no longer changed the gap, so the flop was
+deleted and the drawn line with it (the reason is in the table's note; not proved by eqy, an
+eqy set-up was undecided); ``make mutants`` lists it as removed.
 
 Measured (``make mutants``, ``MUT_JOBS=1``): the last full run, 1,265 s, killed 24, waived 2,
 let m25 survive and gave 3 errors (m05 and m06 not placed, m29's new text naming a removed

@@ -11,9 +11,12 @@ written into a copy of rtl/ and dv/ under build/mutants/<id> and nowhere else.
 run: a mutant is KILLED when its test fails (an assertion, a scoreboard check or the
 testbench's cycle watchdog), SURVIVED when it passes, WAIVED when it survives and its row
 gives a waiver reason, and ERROR when its old text does not match, its model does not build,
-or the run passes the wall-clock limit (MUT_TIMEOUT seconds, default 3600). The run fails on
-a survivor, an error, a failing unmutated test or more than two waivers. MUT_JOBS mutants run
-at a time (default 2); MUT_IDS picks rows (comma-separated ids).
+or the run passes the wall-clock limit (MUT_TIMEOUT seconds, default 3600). A row whose expected result reads "removed: <reason>" names a line that the product no longer
+has because it was dead (the reason says why); it is not applied, and its test column names
+the SymbiYosys proof of the invariant that made the line dead (sby:<file of dv/mutants>): the
+row is REMOVED when that proof passes, else ERROR.
+The run fails on a survivor, an error, a failing unmutated test or more than two waivers.
+MUT_JOBS mutants run at a time (default 2); MUT_IDS picks rows (comma-separated ids).
 """
 
 import argparse
@@ -266,12 +269,40 @@ def baseline(test, cfg, timeout):
     return res, log
 
 
+def prove_removed(row, log, deadline):
+    """A removed row's proof (sby:<file of dv/mutants>): ('REMOVED', detail) when it passes."""
+    if not row["test"].startswith("sby:"):
+        return "ERROR", "a removed row names no proof (sby:<file>)"
+    sby = ROOT / "dv" / "mutants" / row["test"][len("sby:"):]
+    if not sby.exists():
+        return "ERROR", f"no proof file {sby.relative_to(ROOT)}"
+    work = WORK / f"{row['id']}_proof"
+    cmd = ["sby", "-f", "-d", str(work), sby.name]
+    with open(log, "a") as fh:
+        fh.write(f"$ {' '.join(cmd)}  (in {sby.parent})\n")
+        fh.flush()
+        try:
+            proc = subprocess.run(cmd, cwd=sby.parent, stdout=fh, stderr=subprocess.STDOUT,
+                                  timeout=max(1, deadline - time.time()))
+        except FileNotFoundError:
+            return "ERROR", "sby not found"
+        except subprocess.TimeoutExpired:
+            return "ERROR", "wall-clock time-out in the proof"
+    status = (work / "status").read_text().split()[0] if (work / "status").exists() else ""
+    if proc.returncode == 0 and status == "PASS":
+        return "REMOVED", f"{sby.name} PASS; {row['expect']}"
+    return "ERROR", f"proof {sby.name}: {status or 'no status'} (exit {proc.returncode})"
+
+
 def mutant(row, timeout):
     detail = ""
     dest = WORK / row["id"]
     log = WORK / "logs" / f"{row['id']}.log"
     log.write_text("")
     t0 = time.time()
+    if row["expect"].startswith("removed"):
+        status, detail = prove_removed(row, log, t0 + timeout)
+        return status, detail, t0, time.time(), log
     copy_tree(dest)
     err = apply(dest, row)
     if err:
@@ -306,7 +337,7 @@ def run():
     (WORK / "logs").mkdir(parents=True, exist_ok=True)
     t_start = time.time()
     fail = False
-    tests = sorted({(r["test"], r["cfg"]) for r in rows})
+    tests = sorted({(r["test"], r["cfg"]) for r in rows if not r["expect"].startswith("removed")})
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         # The unmutated runs first (they build the worktree's own models), the mutants behind
         # them in table order; results print as each finishes in that order.
@@ -331,6 +362,7 @@ def run():
     waived = counts.get("WAIVED", 0)
     fail |= counts.get("SURVIVED", 0) > 0 or counts.get("ERROR", 0) > 0 or waived > MAX_WAIVED
     print(f"mutants: {len(rows)} mutants: {counts.get('KILLED', 0)} killed, "
+          f"{counts.get('REMOVED', 0)} removed, "
           f"{counts.get('SURVIVED', 0)} survived, {waived} waived (at most {MAX_WAIVED}), "
           f"{counts.get('ERROR', 0)} errors; unmutated tests: {len(tests)}; "
           f"{time.time() - t_start:.0f} s; {'FAIL' if fail else 'PASS'}")
