@@ -62,7 +62,7 @@ define run_suite
 	ACG_SUITE=$(1) $(PYTEST) dv/tests
 endef
 
-.PHONY: test-full perf-quick coverage coverage-report
+.PHONY: test-full perf-quick coverage coverage-report test-seeds
 
 test:
 	$(call run_suite,ci,test)
@@ -71,6 +71,14 @@ test:
 # configuration whole-block cases, each feature keeping a case in make test.
 test-long:
 	$(call run_suite,long,test_long)
+
+# The randomized cases (dv/tests/conftest.py, _SEED_CASES) with N new seeds drawn from a fixed
+# base (dv/tests/acg_seeds.py; the list is printed): one build-only pass, then one pytest run
+# per seed with ACG_SEED set, JOBS seeds at a time; one line per failing (case, seed) and a
+# summary; any failure fails. make test-seeds N=20 (or SEEDS=20).
+SEEDS ?= $(N)
+test-seeds:
+	$(PYTHON) dv/tests/acg_seeds.py "$(SEEDS)" --jobs $(JOBS)
 
 # Everything: every case of make test and make test-long in one run, then make perf-quick.
 test-full:

@@ -15,6 +15,7 @@ import logging
 import numpy as np
 from cocotb.triggers import RisingEdge
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
+import acg_seed
 
 from acg_agents.axi_mem import random_pause
 
@@ -26,7 +27,7 @@ class AxiLiteAgent:
         self.dut = dut
         self.prefix = prefix
         self.clock = clock
-        self.rng = np.random.default_rng(seed)
+        self.rng = np.random.default_rng(acg_seed.seed(seed))
         self.master = AxiLiteMaster(AxiLiteBus.from_prefix(dut, prefix), clock, reset,
                                     reset_active_level=False)
         self.wr = self.master.write_if

@@ -20,6 +20,7 @@ import numpy as np
 from cocotb.triggers import RisingEdge
 from cocotbext.axi import AxiRamWrite, AxiResp, AxiWriteBus
 from cocotbext.axi.constants import AxiBurstType
+import acg_seed
 
 RESP_OKAY = 0
 RESP_SLVERR = 2
@@ -50,7 +51,7 @@ class AxiMemWrite(AxiRamWrite):
     def __init__(self, dut, prefix, clock, reset, size=2**40, seed=1, b_delay=(0, 0),
                  reset_active_level=False):
         bus = AxiWriteBus.from_prefix(dut, prefix)
-        self.rng = np.random.default_rng(seed)
+        self.rng = np.random.default_rng(acg_seed.seed(seed))
         self.err_regions = []
         self.bursts = []
         self.errors = []

@@ -14,6 +14,7 @@ import cocotb
 import numpy as np
 import pyuvm
 from cocotb.triggers import RisingEdge
+import acg_seed
 
 SMP_CODE_W = 4
 
@@ -78,7 +79,7 @@ class RfBurst(pyuvm.uvm_sequence_item):
 
 def gap_pattern(n_cycles, gap_prob, seed):
     """Valid pattern with random single-cycle gaps (probability gap_prob a cycle)."""
-    rng = np.random.default_rng(seed)
+    rng = np.random.default_rng(acg_seed.seed(seed))
     return rng.random(n_cycles) >= gap_prob
 
 
@@ -89,7 +90,7 @@ class RfDriver(pyuvm.uvm_driver):
     seed = 1
 
     def build_phase(self):
-        self.idle_rng = np.random.default_rng(self.seed)
+        self.idle_rng = np.random.default_rng(acg_seed.seed(self.seed))
         self.queues = [[] for _ in range(self.bus.num_ports)]
         self.pos = [0] * self.bus.num_ports  # next sample of the head burst
         self.cyc = [0] * self.bus.num_ports  # cycle within the head burst's pattern

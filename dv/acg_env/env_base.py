@@ -15,6 +15,7 @@ import pyuvm
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Lock, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
+import acg_seed
 
 # Test clock periods (timescale 1ps/1ps).
 PERIOD_SAMPLE_PS = 12220
@@ -61,7 +62,7 @@ class AcgTestBase(pyuvm.uvm_test):
     def build_phase(self):
         self.dut = cocotb.top
         self.errors = []
-        self.rng = np.random.default_rng(self.SEED)
+        self.rng = np.random.default_rng(acg_seed.seed(self.SEED))
         self.build_env()
 
     def build_env(self):

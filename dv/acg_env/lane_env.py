@@ -23,6 +23,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 from cocotb.triggers import ReadOnly, RisingEdge
+import acg_seed
 
 from acg_env.codegen_env import CODE_RAM_BASE
 from acg_env.env_base import PERIOD_CORE_PS, AcgTestBase, RegPortMaster
@@ -133,7 +134,7 @@ class LaneTestBase(AcgTestBase):
     # ---------------------------------------------------------------- stimulus helpers
     def band_samples(self, band, seed):
         """Random stored sample codes (I, Q) of one band, BAND_SAMPLES long."""
-        rng = np.random.default_rng(seed)
+        rng = np.random.default_rng(acg_seed.seed(seed))
         bits = self.hw["smp_bits"]
         top = 16 if bits == 4 else 4
         lv = 2 * rng.integers(0, top, size=(2, BAND_SAMPLES)) - (top - 1)

@@ -12,6 +12,7 @@ import cocotb
 import numpy as np
 import pyuvm
 from cocotb.triggers import ReadOnly, RisingEdge
+import acg_seed
 
 from acg_env.env_base import PERIOD_CORE_PS, PERIOD_SAMPLE_PS, AcgTestBase, RegPortMaster
 from acg_model import cfg as acg_cfg
@@ -101,10 +102,10 @@ class SbufBench(pyuvm.uvm_component):
         self.nrd = sbm.num_readers(self.cfg)
         self.bands = [sbm.BandModel(self.cfg["sbuf_words"], self.cfg["smp_bits"])
                       for _ in range(self.np)]
-        self.readers = [Reader(r, np.random.default_rng(100 + r)) for r in range(self.nrd)]
+        self.readers = [Reader(r, np.random.default_rng(acg_seed.seed(100 + r))) for r in range(self.nrd)]
         self.wr_queue = [[] for _ in range(self.np)]  # (smp, ttag, disc)
         self.wr_prob = [1.0] * self.np
-        self.rng = np.random.default_rng(5)
+        self.rng = np.random.default_rng(acg_seed.seed(5))
         self.cycle = -1
         self.errors = []
         self.ovr_expect = set()

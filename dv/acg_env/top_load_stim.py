@@ -16,6 +16,7 @@ the same cycle) and a single C/A band carrying every channel.
 from dataclasses import dataclass
 
 import numpy as np
+import acg_seed
 
 from acg_env import top_trk_stim as stim
 from acg_model import signal as sg
@@ -89,7 +90,7 @@ def build(cfg_name, cfg, n_chan_band, n_epochs, seed, l5_chips=L5_EPOCH_CHIPS,
     (aligned to the code epochs) of all channels of a band fall on the same sample (within the
     channels' code-phase errors); single_band: one C/A band (port 0, decimation 20) on every
     configuration."""
-    rng = np.random.default_rng(seed)
+    rng = np.random.default_rng(acg_seed.seed(seed))
     nsat = min(SATS_PER_BAND, n_chan_band)
     same = aligned_sidx is not None
     bands = []

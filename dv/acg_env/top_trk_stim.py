@@ -4,6 +4,7 @@ L5) aligned on the satellite, loop profiles from loop bandwidths, and the RF str
 expected band samples."""
 
 import numpy as np
+import acg_seed
 
 from acg_env.fe_env import default_static, shift_for
 from acg_model import codegen as cg
@@ -39,7 +40,7 @@ def profile(fs, t_epoch, bn_pll=400.0, bn_fll=100.0, bn_dll=20.0):
 
 
 def with_bits(sat, bit_chips, n_bits, seed):
-    rng = np.random.default_rng(seed)
+    rng = np.random.default_rng(acg_seed.seed(seed))
     bits = np.where(rng.integers(0, 2, size=n_bits) == 1, -1.0, 1.0)
     bits[0] = 1.0
     return tm.ChunkBitSatellite(sat, bit_chips, bits)

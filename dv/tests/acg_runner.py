@@ -4,7 +4,8 @@ Every pytest file under dv/tests calls run_tb(). A testbench is built once per c
 and build settings (toplevel, sources, defines, parameters, build arguments) in its own folder
 under build/sim/build; every test that uses the same settings runs that one model, in a run
 folder of its own under build/sim/run, so tests select their case at run time and run in
-parallel without rebuilding. Seeds are fixed by the caller.
+parallel without rebuilding. Seeds are fixed by the caller; ACG_SEED (dv/acg_seed.py, make
+test-seeds) replaces them with seeds drawn from it, and the run folder then names it.
 Verilator starts every variable from a random value (+verilator+rand+reset+2) so that no test
 passes on an initial value the silicon would not have.
 Visibility: cocotb's runner marks every variable writable (--public-flat-rw), which puts most
@@ -194,6 +195,11 @@ def run_tb(name, toplevel, srcs, test_module, cfg="main", seed=1, defines=None,
     """Build the testbench (if no build with the same settings is up to date) and run one set
     of cocotb test modules on it; fail unless at least one test ran and none failed. `name`
     names the run folder and must be unique among the tests that can run at the same time."""
+    from acg_seed import run_seed, seed as seed_of  # dv/ is on the path (conftest.py)
+
+    seed = seed_of(seed)
+    if run_seed() is not None:
+        name = f"{name}_seed{run_seed()}"
     defs = {"ACG_CFG": CONFIGS[cfg]}
     defs.update(defines or {})
     params = dict(parameters or {})
@@ -206,11 +212,15 @@ def run_tb(name, toplevel, srcs, test_module, cfg="main", seed=1, defines=None,
     run_dir = ROOT / "build" / "sim" / "run" / re.sub(r"[^A-Za-z0-9_.-]", "_", f"{name}_{cfg}")
     run_dir.mkdir(parents=True, exist_ok=True)
     runner = _Verilator()
+    # make test-seeds builds every model in its build-only pass; each seed's run then uses the
+    # model as built instead of verilating it again for every case.
+    reuse = run_seed() is not None and not BUILD_ONLY and (build_dir / toplevel).exists()
+    build = (lambda **_: None) if reuse else runner.build
     # The lock covers the build only: concurrent runs of the same model share the binary.
     with _build_lock(build_dir, wait=not BUILD_ONLY) as locked:
         if not locked:
             pytest.skip("build-only pass: another worker builds this model")
-        runner.build(
+        build(
             sources=srcs_all,
             hdl_toplevel=toplevel,
             includes=[str(ROOT / "rtl" / "common"), str(ROOT / "dv" / "sva")],
@@ -244,6 +254,7 @@ def run_tb(name, toplevel, srcs, test_module, cfg="main", seed=1, defines=None,
     results = runner.test(
         test_module=test_module,
         hdl_toplevel=toplevel,
+        hdl_toplevel_lang="verilog",
         testcase=testcase,
         seed=seed,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]

@@ -96,7 +96,32 @@ _LONG_CASES = (
     "test_regs[regs.regs_qch_job-main]",
     "test_regs[regs.regs_header-main]",
 )
-_SUITES = ("ci", "long", "full")
+# Randomized cases (make test-seeds, ACG_SUITE=seeds; README, "Build and test"): cases built
+# on random stimulus or random back-pressure from the environments' generators, which ACG_SEED
+# re-seeds (dv/acg_seed.py), in the smallest configuration (the main-configuration unit cases
+# and the top-level cases but regs_rw are left out to keep 20 seeds within about 90 minutes
+# on two workers).
+_SEED_CASES = (
+    "test_cc.py::test_fifo_sync_skid[1]",
+    "test_cc.py::test_fifo_async[4]",
+    "test_cc.py::test_reg_bridge",
+    "test_sbuf.py::test_sbuf[sbuf.sbuf_random-small]",
+    "test_sbuf.py::test_sbuf[sbuf.sbuf_snap_random-small]",
+    "test_sbuf.py::test_sbuf[sbuf.sbuf_cancel-small]",
+    "test_trk.py::test_trk[trk.trk_random-small]",
+    "test_lock.py::test_lock[lock.lock_random-small]",
+    "test_chan.py::test_chan_traffic[small]",
+    "test_chan.py::test_chan[chan_prop-small]",
+    "test_sched.py::test_sched[sched_edf-small]",
+    "test_lane.py::test_lane[lane.lane_rollover-small]",
+    "test_codegen.py::test_codegen[codegen.codegen_short-small]",
+    "test_jobq.py::test_jobq[jobq.jobq_locked-small]",
+    "test_dma.py::test_dma[dma.dma_traffic-small]",
+    "test_pwr.py::test_pwr[pwr_seq-small]",
+    "test_pwr.py::test_pwr[pwr_g-small]",
+    "test_regs.py::test_regs[regs.regs_rw-small]",
+)
+_SUITES = ("ci", "long", "full", "seeds")
 _TOP_FILES = ("test_top_", "test_regs.py")
 
 
@@ -132,7 +157,11 @@ def pytest_collection_modifyitems(session, config, items):
     suite = os.environ.get("ACG_SUITE") or "ci"
     if suite not in _SUITES:
         raise pytest.UsageError(f"ACG_SUITE={suite}: not one of {', '.join(_SUITES)}")
-    if suite != "full":
+    if suite == "seeds":
+        other = [it for it in items if not it.nodeid.endswith(_SEED_CASES)]
+        config.hook.pytest_deselected(items=other)
+        items[:] = [it for it in items if it.nodeid.endswith(_SEED_CASES)]
+    elif suite != "full":
         want_long = suite == "long"
         other = [it for it in items if _is_long(it) != want_long]
         if other:

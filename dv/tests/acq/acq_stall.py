@@ -14,6 +14,7 @@ from dataclasses import replace
 
 import numpy as np
 import pyuvm
+import acg_seed
 
 from acg_env.acq_env import AcqTestBase
 from acg_model import acq as am
@@ -25,7 +26,7 @@ CODE_LEN = 1023
 def ramp_code(N, seed):
     """Memory-code chips (1 stands for -1): 1 on 0 .. N - 1, 0 on N .. (COH + 1) N - 1, random
     after (never read by the job's cells)."""
-    rng = np.random.default_rng(seed)
+    rng = np.random.default_rng(acg_seed.seed(seed))
     chips = rng.integers(0, 2, size=CODE_LEN)
     chips[:N] = 1
     chips[N:(COH + 1) * N] = 0

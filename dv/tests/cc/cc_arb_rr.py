@@ -14,6 +14,7 @@ import cocotb
 import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+import acg_seed
 
 from cc.cc_util import Checker, with_watchdog
 
@@ -31,7 +32,7 @@ def rr_pick(req, ptr, n):
 
 async def body(dut):
     n = int(os.environ["CC_N"])
-    rng = np.random.default_rng(SEED)
+    rng = np.random.default_rng(acg_seed.seed(SEED))
     chk = Checker(dut._log)
     dut.req.value = 0
     dut.ack.value = 0

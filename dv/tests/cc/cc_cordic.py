@@ -19,6 +19,7 @@ import cocotb
 import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+import acg_seed
 
 from cc.cc_util import Checker, with_watchdog
 
@@ -69,7 +70,7 @@ async def body(dut):
     iters, guard = int(os.environ["CC_ITER"]), int(os.environ["CC_GUARD"])
     table = atan_table(iters, ph_w)
     latency_doc = iters + 1
-    rng = np.random.default_rng(SEED)
+    rng = np.random.default_rng(acg_seed.seed(SEED))
     chk = Checker(dut._log)
     if ph_w == 16:
         chk.check(table[:3] == [8192, 4836, 2555], f"table {table[:3]} against the chapter")

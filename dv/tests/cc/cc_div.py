@@ -17,6 +17,7 @@ import cocotb
 import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+import acg_seed
 
 from cc.cc_util import Checker, with_watchdog
 
@@ -66,7 +67,7 @@ async def body(dut):
     latency_doc = q_w + 2
     ii = int(os.environ.get("CC_II", "0"))
     spacing = max(ii, 1)
-    rng = np.random.default_rng(SEED)
+    rng = np.random.default_rng(acg_seed.seed(SEED))
     chk = Checker(dut._log)
     dut.in_valid.value = 0
     dut.num.value = 0

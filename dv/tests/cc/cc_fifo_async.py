@@ -16,6 +16,7 @@ import os
 import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
+import acg_seed
 
 from cc.cc_util import Checker, VarClock, with_watchdog
 
@@ -110,7 +111,7 @@ async def wait_drained(dut, traffic, limit=20000):
 async def body(dut):
     depth = int(os.environ["CC_DEPTH"])
     width = len(dut.wr_data)
-    rng = np.random.default_rng(SEED)
+    rng = np.random.default_rng(acg_seed.seed(SEED))
     chk = Checker(dut._log)
     wclk = VarClock(dut.wr_clk, 2500, seed=SEED + 1).start()
     rclk = VarClock(dut.rd_clk, 2444, seed=SEED + 2).start()

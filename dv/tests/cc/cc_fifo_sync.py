@@ -15,6 +15,7 @@ import cocotb
 import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+import acg_seed
 
 from cc.cc_util import Checker, with_watchdog
 
@@ -25,7 +26,7 @@ WATCHDOG_CYCLES = 40000
 async def body(dut):
     depth = int(os.environ["CC_DEPTH"])
     mask = (1 << len(dut.fifo_in_data)) - 1
-    rng = np.random.default_rng(SEED)
+    rng = np.random.default_rng(acg_seed.seed(SEED))
     chk = Checker(dut._log)
     dut.fifo_flush.value = 0
     dut.fifo_in_valid.value = 0

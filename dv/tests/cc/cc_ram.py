@@ -16,6 +16,7 @@ import cocotb
 import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+import acg_seed
 
 from cc.cc_util import Checker, with_watchdog
 
@@ -26,7 +27,7 @@ WATCHDOG_CYCLES = 60000
 async def body(dut):
     sp_words, tp_words = int(os.environ["CC_SP_WORDS"]), int(os.environ["CC_TP_WORDS"])
     sp_w, tp_w = len(dut.sp_wdata), len(dut.tp_wr_data)
-    rng = np.random.default_rng(SEED)
+    rng = np.random.default_rng(acg_seed.seed(SEED))
     chk = Checker(dut._log)
     for s in (dut.sp_req, dut.sp_we, dut.sp_addr, dut.sp_wdata, dut.tp_wr_en, dut.tp_wr_addr,
               dut.tp_wr_data, dut.tp_rd_en, dut.tp_rd_addr):

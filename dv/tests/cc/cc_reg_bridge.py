@@ -13,6 +13,7 @@ exactly once. Clock ratios: bus to core, bus to sample, near equal with jitter, 
 import cocotb
 import numpy as np
 from cocotb.triggers import RisingEdge, Timer
+import acg_seed
 
 from acg_env.bus_regport import RegAccessTimeout, RegFileResponder, RegPortMaster, merge_bytes
 from cc.cc_util import Checker, VarClock, with_watchdog
@@ -55,13 +56,13 @@ class Model:
 
 
 async def body(dut):
-    rng = np.random.default_rng(SEED)
+    rng = np.random.default_rng(acg_seed.seed(SEED))
     chk = Checker(dut._log)
     dut.src_rst_n.value = 0
     dut.dst_rst_n.value = 0
     master = RegPortMaster(dut, "src_", dut.src_clk, timeout=ACCESS_LIMIT)
     far = RegFileResponder(dut, "dst_", dut.dst_clk, dut.dst_rst_n, REG_BASE, REG_WORDS,
-                           np.random.default_rng(SEED + 3), max_wait=3)
+                           np.random.default_rng(acg_seed.seed(SEED + 3)), max_wait=3)
     sclk = VarClock(dut.src_clk, 2500, seed=SEED + 1).start()
     dclk = VarClock(dut.dst_clk, 2444, seed=SEED + 2).start()
     await Timer(60000, unit="ps")

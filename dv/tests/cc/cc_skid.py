@@ -12,6 +12,7 @@ import cocotb
 import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+import acg_seed
 
 from cc.cc_util import Checker, with_watchdog
 
@@ -21,7 +22,7 @@ WATCHDOG_CYCLES = 40000
 
 async def body(dut):
     mask = (1 << len(dut.skid_in_data)) - 1
-    rng = np.random.default_rng(SEED)
+    rng = np.random.default_rng(acg_seed.seed(SEED))
     chk = Checker(dut._log)
     for sig in (dut.fifo_flush, dut.fifo_in_valid, dut.fifo_out_ready, dut.skid_in_valid,
                 dut.skid_out_ready):

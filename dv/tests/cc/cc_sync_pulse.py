@@ -13,6 +13,7 @@ import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
+import acg_seed
 
 from cc.cc_util import Checker, VarClock, with_watchdog
 
@@ -43,7 +44,7 @@ class DstMonitor:
 
 
 async def body(dut):
-    rng = np.random.default_rng(SEED)
+    rng = np.random.default_rng(acg_seed.seed(SEED))
     chk = Checker(dut._log)
     sclk = VarClock(dut.src_clk, 2500, seed=SEED + 1).start()
     dclk = VarClock(dut.dst_clk, 2444, seed=SEED + 2).start()

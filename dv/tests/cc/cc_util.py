@@ -4,6 +4,7 @@ period, a cycle watchdog, and a reset pulse. Each test module is one cocotb test
 import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles, First, Timer
+import acg_seed
 
 
 class VarClock:
@@ -14,7 +15,7 @@ class VarClock:
         self.sig = sig
         self.period_ps = period_ps
         self.jitter = jitter
-        self.rng = np.random.default_rng(seed)
+        self.rng = np.random.default_rng(acg_seed.seed(seed))
         self.edges = 0
         self._task = None
 
