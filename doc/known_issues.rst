@@ -190,25 +190,72 @@ Missed targets and measured weaknesses
 - make coverage: no code is excluded yet (no verilator coverage_off region); default arms of
   full case statements and assertion helper logic are counted as line and branch points.
 
-- make mutants fails: m25 survives. Last full run (``MUT_JOBS=1 make mutants``, 1,265 s on the
-  shared machine at a load of about 15): every unmutated case passed (25 distinct cases); 24
-  killed, 2 waived (m02, m03), 1 survived (m25), 3 errors: m05 and m06, whose drawn lines
-  had moved and whose text is no longer unique in the file, and m29, whose new text named
-  cp_idx_now, which the file no longer has. The table now gives m05's and m06's lines in the
-  current tree and m29's new text with the current operand (the same fault); these three
-  were then run alone (``MUT_IDS``) and are killed. So every row has run on this tree: 27
-  killed (m06, m09, m23 and m27 by the second cases the table names; m11, m13 and m20 by
-  checks added for them; m21 with its corrected text), 2 waived, 1 survived, but not in one
-  run. m25 (quiesce seen during a park not recorded) is equivalent under the specification
-  at acg_pwr_core's ports (reason in dv/mutants/mutants.tsv), not proved by eqy or mcy and not
-  waivable (the two waivers are used).
+- make test-seeds fails. ``make test-seeds N=20 JOBS=2`` (under ``nice -n 5``, the shared
+  machine at a load of 23 to 38; 47 min 24 s, 445 s of it the model builds; 18 randomized
+  cases of the smallest configuration, README) with the seeds 1056945671 99305598 2009586246
+  616473719 1830299792 2125955817 786020535 263061180 2011984227 1190665377 1317586826
+  1530939412 89487084 1881216173 37957971 1557138306 157705730 1036273319 1749429746
+  416687753: 39 failing (case, seed) pairs, every seed with at least one; the other 321 pairs
+  passed. One run each; none of the failures is in a file of the power controller or the
+  seed override, and none was fixed:
+
+  - codegen_short: the case's own check that at least half of channel short0's reference
+    code chips were compared ("short0: only 25 to 27 reference chips checked"), no chip or
+    state mismatch reported; seeds 1056945671 99305598 2009586246 616473719 1830299792
+    2125955817 786020535 263061180 2011984227 1190665377 1530939412 89487084 1881216173
+    37957971 1557138306 157705730 1036273319 (17 of 20; not analysed further: the check
+    compares the chips seen with half of short0's drawn code length).
+  - trk_random: the case's cover goals ("cover point code_step_clamp not reached", seeds
+    1530939412 1881216173 157705730 1036273319 416687753; "cover point order3 not reached",
+    1190665377; "cover point order2 not reached", 1317586826), no result mismatch reported.
+  - sbuf_cancel: "too little coverage of the cancel points", seed 1317586826.
+  - test_cc fifo_async[4]: in its reset under traffic, a read on the side not yet reset
+    between the two sides' resets returns a word ahead ("read 4426, expected 4424") or changes
+    a stalled word ("rd_data changed ... 4424 -> 4427"); seeds 1056945671 99305598 1830299792
+    1530939412 37957971 157705730. The common-cells chapter says a reset of one side alone
+    may lose or repeat words, so the case checks a window that the chapter leaves open (the
+    fixed seed puts no read there); not changed (not a file of this work).
+  - lane_rollover: acg_lane's assertion a_dp_gate_mix (stage-4 valid out of step with the
+    datapath clock enable) at 19.7 ns, or a_dp_gate_sum (stage 3) at 22.1 ns, the first
+    cycles after the reset release, with the seed's random initial state; seeds 99305598
+    2009586246 263061180 1557138306. Not analysed.
+  - regs_rw (acg_top): the same lane assertions in lane 0 at 117.8 ns after the start (seeds
+    1190665377: a_dp_gate_mix, 1749429746: a_dp_gate_sum), and acg_ram_1r1w's a_no_same_addr
+    (a read of the address written in the same cycle) in the lock unit's u_avg_ram at 0.48 ns,
+    around the reset (seed 1530939412). Not analysed.
+  - dma_traffic: acg_reg_port_chk's a_req_hold in the DMA's register port (request withdrawn
+    or changed before ready) at 32.14 us, seed 1830299792. Not analysed.
+
+  Not in the set, so not run with new seeds: the main configuration's unit cases and every
+  top-level case but regs_rw (README).
+- make mutants has not run as a whole on this tree. Last full run (``MUT_JOBS=1 make
+  mutants``, 1,265 s on the shared machine at a load of about 15, on an earlier tree): every
+  unmutated case passed (25 distinct cases); 24 killed, 2 waived (m02, m03), 1 survived
+  (m25), 3 errors: m05 and m06, whose drawn lines had moved and whose text is no longer
+  unique in the file, and m29, whose new text named cp_idx_now, which the file no longer has.
+  The table now gives m05's and m06's lines in the current tree and m29's new text with the
+  current operand (the same fault); these three were then run alone (``MUT_IDS``) and are
+  killed. m25 (quiesce seen during a park not recorded) is removed: with PWR_CTRL.G held for
+  the period (power chapter, G of a period) its flop, q_seen_q, no longer changed the gap, so
+  the flop was deleted with the drawn line; the invariant that made it dead is proved by
+  SymbiYosys (dv/mutants/m25.sby, k-induction, a few seconds; reason in
+  dv/mutants/mutants.tsv), not by eqy (an eqy set-up of the mutant against the tree with the
+  G rule, abc pdr on one partition, was undecided after about 30 minutes and was stopped).
+  Run on this tree: ``MUT_IDS=m12,m25 MUT_JOBS=1 make mutants`` (the rows of acg_pwr_core:
+  m12's line moved from 211 to 213) with m12 killed by pwr_seq (PWR_PROP_CNT read 1 for 5)
+  in 21 s, and ``MUT_IDS=m25`` alone with the removed row's proof passing (2 s). So every
+  row has run: 27 killed, 2 waived, 1 removed (29 faults applied), none surviving, but not in
+  one run.
 - make mutants places a moved line only by its unique text; a drawn line whose text occurs
   twice in the file after an edit (m05 and m06 after the scheduler and sample-buffer changes)
   needs its line updated in the table by hand.
-- The power chapter says a change of PWR_CTRL.G takes effect at the next run phase;
-  acg_pwr_core compares the idle count with the register's current G (g_eff reads g_q), so a
-  G written during an idle changes that idle's length and gap. Read from the RTL while
-  analysing m25; no test checks it yet.
+- The power chapter says a change of R, G, PWR_REF or PWR_REF_EPS takes effect at the next
+  run phase. G now does (acg_pwr_core holds the run phase's last G for the period; pwr_g,
+  both configurations). R, PWR_REF and PWR_REF_EPS are still read as they are written: R and
+  REF_CHAN in the run phase (a write during a run phase changes that run phase's close count
+  or reference channel), REF_BAND and REF_EPS during the idle (a write during an idle changes
+  the write index compared and the epoch thresholds of that idle). Read from the RTL; no test
+  writes them during a period.
 - make mutants, m06 (scheduler, closed-slot branch) survived sched_wrap, which checks the
   overrun branch beside the drawn line; the row names sched_edf, which kills it.
 - make mutants, m09 (acquisition code feeder: a start is ignored unless the feeder is idle)

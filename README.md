@@ -126,6 +126,24 @@ Only `make test-full` runs (not CI):
   `dv/tests/perf_top_load_quick.py`.
 - `make test-full`: every case of `make test` and `make test-long` in one run, then
   `make perf-quick`.
+- `make test-seeds N=20` (or `SEEDS=20`): the randomized cases with N new seeds
+  (`dv/tests/acg_seeds.py`). The seeds are drawn from a fixed base and printed; ACG_SEED
+  (`dv/acg_seed.py`) replaces every fixed seed (Verilator's, cocotb's and those of the
+  environments' and agents' random generators) with one drawn from it, and is unset in
+  `make test` (fixed seeds). One build-only pass builds the models, which every seed then
+  runs unchanged; `JOBS` seeds run at a time, one case at a time each. It prints one line per
+  failing (case, seed) and a summary; any failure, a missing result or a seed whose run
+  failed fails it. The randomized cases (`dv/tests/conftest.py`, `_SEED_CASES`), all in the
+  smallest configuration: test_cc fifo_sync_skid[1], fifo_async[4] and reg_bridge; sbuf_random,
+  sbuf_snap_random, sbuf_cancel, trk_random, lock_random, chan_traffic, chan_prop, sched_edf,
+  lane_rollover, codegen_short, jobq_locked, dma_traffic, pwr_seq, pwr_g and regs_rw. Not in
+  the set (to keep 20 seeds near 90 minutes on two workers): the main configuration's unit
+  cases and every other top-level case, though many of them also draw stimulus or
+  back-pressure from their generators; the signal model's noise seeds (`dv/acg_model`) stay
+  fixed. Measured (`make test-seeds N=20 JOBS=2` under `nice -n 5`, one run on the shared
+  machine at a load of 23 to 38): 47 min 24 s, 445 s of it the model builds, 142 to 301 s a
+  seed; 39 of the 360 (case, seed) pairs failed, every seed with at least one, so the target
+  fails (cases, seeds and failures in doc/known_issues.rst).
 - `make perf`: the long performance runs that `make test` does not collect (their files under
   dv/tests do not start with `test_`): `dv/tests/perf_top_load.py`, the top-level tracking
   capacity with 1 ms epochs (main: 64 channels at 20.46 Msps and 64 at 4.092 Msps; smallest:
@@ -170,8 +188,10 @@ Only `make test-full` runs (not CI):
   drawn once with `shuf` across the units, 15 control and 15 datapath), each applied to a
   copy of `rtl/` and `dv/` under `build/mutants/<id>` and run against its test in the
   smallest configuration after that test has passed unmutated; killed, survived, waived (at
-  most two, each with its reason in the table) or error (old text not found, build error,
-  wall-clock time-out), one line a mutant and the totals. `MUT_JOBS` mutants at a time
+  most two, each with its reason in the table), removed (m25: its line was dead and is no
+  longer in the product; reason in the table, the invariant that made it dead proved by
+  SymbiYosys in `dv/mutants/m25.sby`, which the target runs for the row) or error (old text
+  not found, build error, wall-clock time-out), one line a mutant and the totals. `MUT_JOBS` mutants at a time
   (default 2). Draw, faults and the state of the last run: doc/testplan.rst, "Mutants", and
   doc/known_issues.rst.
 
