@@ -761,13 +761,17 @@ Waived (two, the limit): m02 and m03, each equivalent at the boundary of the uni
 the mutated register, with the reason in the table; neither is proved by eqy. m25 (quiesce
 seen during a park not recorded) is removed: once acg_pwr_core held the period's G (power
 chapter, G of a period) the flop it mutates no longer changed the gap, so the flop was
-deleted and the drawn line with it (the reason is in the table's note; not proved by eqy, an
-eqy set-up was undecided); ``make mutants`` lists it as removed.
+deleted and the drawn line with it (the reason is in the table's note). The invariant that
+made it dead (a duty-cycle idle without a quiesce leaves IDLE only at k = G) is proved by
+SymbiYosys, ``dv/mutants/m25.sby``, which ``make mutants`` runs for the row (REMOVED when it
+passes, else an error); the equivalence itself is not proved by eqy (an eqy set-up was
+undecided).
 
 Measured (``make mutants``, ``MUT_JOBS=1``): the last full run, 1,265 s, killed 24, waived 2,
 let m25 survive and gave 3 errors (m05 and m06 not placed, m29's new text naming a removed
-signal); after the table's fixes for those three, a run of them alone killed each. The target
-fails on m25; details in doc/known_issues.rst.
+signal); after the table's fixes for those three, a run of them alone killed each. On this
+tree the rows of acg_pwr_core, ``MUT_IDS=m12,m25`` and m25 again alone once the row ran its
+proof: m12 killed, m25 removed with its proof passing; no full run since. Details in doc/known_issues.rst.
 
 Status
 ------
