@@ -15,8 +15,8 @@ import logging
 import numpy as np
 from cocotb.triggers import RisingEdge
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
-import acg_seed
 
+import acg_seed
 from acg_agents.axi_mem import random_pause
 
 

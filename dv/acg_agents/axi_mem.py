@@ -20,6 +20,7 @@ import numpy as np
 from cocotb.triggers import RisingEdge
 from cocotbext.axi import AxiRamWrite, AxiResp, AxiWriteBus
 from cocotbext.axi.constants import AxiBurstType
+
 import acg_seed
 
 RESP_OKAY = 0

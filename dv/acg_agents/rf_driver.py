@@ -14,6 +14,7 @@ import cocotb
 import numpy as np
 import pyuvm
 from cocotb.triggers import RisingEdge
+
 import acg_seed
 
 SMP_CODE_W = 4

@@ -15,6 +15,7 @@ import pyuvm
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Lock, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
+
 import acg_seed
 
 # Test clock periods (timescale 1ps/1ps).

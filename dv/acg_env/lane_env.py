@@ -23,8 +23,8 @@ from dataclasses import dataclass, field
 
 import numpy as np
 from cocotb.triggers import ReadOnly, RisingEdge
-import acg_seed
 
+import acg_seed
 from acg_env.codegen_env import CODE_RAM_BASE
 from acg_env.env_base import PERIOD_CORE_PS, AcgTestBase, RegPortMaster
 from acg_model import cfg as acg_cfg

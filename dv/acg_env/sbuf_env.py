@@ -12,8 +12,8 @@ import cocotb
 import numpy as np
 import pyuvm
 from cocotb.triggers import ReadOnly, RisingEdge
-import acg_seed
 
+import acg_seed
 from acg_env.env_base import PERIOD_CORE_PS, PERIOD_SAMPLE_PS, AcgTestBase, RegPortMaster
 from acg_model import cfg as acg_cfg
 from acg_model import sbuf as sbm

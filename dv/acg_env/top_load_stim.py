@@ -16,8 +16,8 @@ the same cycle) and a single C/A band carrying every channel.
 from dataclasses import dataclass
 
 import numpy as np
-import acg_seed
 
+import acg_seed
 from acg_env import top_trk_stim as stim
 from acg_model import signal as sg
 from acg_model import top as tm

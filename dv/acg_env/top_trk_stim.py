@@ -4,8 +4,8 @@ L5) aligned on the satellite, loop profiles from loop bandwidths, and the RF str
 expected band samples."""
 
 import numpy as np
-import acg_seed
 
+import acg_seed
 from acg_env.fe_env import default_static, shift_for
 from acg_model import codegen as cg
 from acg_model import codes

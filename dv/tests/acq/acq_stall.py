@@ -14,8 +14,8 @@ from dataclasses import replace
 
 import numpy as np
 import pyuvm
-import acg_seed
 
+import acg_seed
 from acg_env.acq_env import AcqTestBase
 from acg_model import acq as am
 

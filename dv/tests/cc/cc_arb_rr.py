@@ -14,8 +14,8 @@ import cocotb
 import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
-import acg_seed
 
+import acg_seed
 from cc.cc_util import Checker, with_watchdog
 
 SEED = 41

@@ -16,8 +16,8 @@ import os
 import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
-import acg_seed
 
+import acg_seed
 from cc.cc_util import Checker, VarClock, with_watchdog
 
 SEED = 11

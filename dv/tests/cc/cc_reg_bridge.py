@@ -13,8 +13,8 @@ exactly once. Clock ratios: bus to core, bus to sample, near equal with jitter, 
 import cocotb
 import numpy as np
 from cocotb.triggers import RisingEdge, Timer
-import acg_seed
 
+import acg_seed
 from acg_env.bus_regport import RegAccessTimeout, RegFileResponder, RegPortMaster, merge_bytes
 from cc.cc_util import Checker, VarClock, with_watchdog
 

@@ -13,8 +13,8 @@ import cocotb
 import numpy as np
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
-import acg_seed
 
+import acg_seed
 from cc.cc_util import Checker, VarClock, with_watchdog
 
 SEED = 31

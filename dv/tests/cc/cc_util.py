@@ -4,6 +4,7 @@ period, a cycle watchdog, and a reset pulse. Each test module is one cocotb test
 import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles, First, Timer
+
 import acg_seed
 
 
