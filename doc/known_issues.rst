@@ -227,7 +227,9 @@ Missed targets and measured weaknesses
     or changed before ready) at 32.14 us, seed 1830299792. Not analysed.
 
   Not in the set, so not run with new seeds: the main configuration's unit cases and every
-  top-level case but regs_rw (README).
+  top-level case but regs_rw (README). The set was cut before a seed's time was known; at the
+  measured 47 minutes the main configuration's unit cases of the same modules would likely
+  fit in the 90 minutes, not run.
 - make mutants has not run as a whole on this tree. Last full run (``MUT_JOBS=1 make
   mutants``, 1,265 s on the shared machine at a load of about 15, on an earlier tree): every
   unmutated case passed (25 distinct cases); 24 killed, 2 waived (m02, m03), 1 survived
