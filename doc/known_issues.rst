@@ -244,7 +244,7 @@ Missed targets and measured weaknesses
   dv/mutants/mutants.tsv), not by eqy (an eqy set-up of the mutant against the tree with the
   G rule, abc pdr on one partition, was undecided after about 30 minutes and was stopped).
   Run on this tree: ``MUT_IDS=m12,m25 MUT_JOBS=1 make mutants`` (the rows of acg_pwr_core:
-  m12's line moved from 211 to 213) with m12 killed by pwr_seq (PWR_PROP_CNT read 1 for 5)
+  m12's line moved from 211 to 212) with m12 killed by pwr_seq (PWR_PROP_CNT read 1 for 5)
   in 21 s, and ``MUT_IDS=m25`` alone with the removed row's proof passing (2 s). So every
   row has run: 27 killed, 2 waived, 1 removed (29 faults applied), none surviving, but not in
   one run.

@@ -4,11 +4,10 @@
 //   for parked_i and an idle loop engine; IDLE counts reference epochs k on the reference
 //   band's write index (PWR_CTRL.G held from the run phase); PROP scans the running
 //   channels one a cycle and sends one propagate request each (gap k: G, or more after a
-//   quiesce);
-//   RELEASE keeps park_o for REL_CYCLES so that the scheduler has taken the last CHEV_PROP,
-//   then drops it. A quiesce request (quiesce_req_i, already synchronized into the core domain
-//   by the register block) parks the same way; quiesce_done_o is high in IDLE while it is
-//   requested and no job runs.
+//   quiesce); RELEASE keeps park_o for REL_CYCLES so that the scheduler has taken the last
+//   CHEV_PROP, then drops it. A quiesce request (quiesce_req_i, already synchronized into the
+//   core domain by the register block) parks the same way; quiesce_done_o is high in IDLE
+//   while it is requested and no job runs.
 //   work_pending_o feeds QACTIVE, job_running_o the register block's deny decision.
 //   lane_clk_en_o (an extra enable of the lanes' clock gates) falls with the entry into IDLE
 //   and rises at the edge at which park_o falls, one cycle before the scheduler can grant.
