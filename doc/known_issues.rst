@@ -243,11 +243,10 @@ Missed targets and measured weaknesses
   SymbiYosys (dv/mutants/m25.sby, k-induction, a few seconds; reason in
   dv/mutants/mutants.tsv), not by eqy (an eqy set-up of the mutant against the tree with the
   G rule, abc pdr on one partition, was undecided after about 30 minutes and was stopped).
-  Run on this tree: ``MUT_IDS=m12,m25 MUT_JOBS=1 make mutants`` (the rows of acg_pwr_core:
-  m12's line moved from 211 to 212) with m12 killed by pwr_seq (PWR_PROP_CNT read 1 for 5)
-  in 21 s, and ``MUT_IDS=m25`` alone with the removed row's proof passing (2 s). So every
-  row has run: 27 killed, 2 waived, 1 removed (29 faults applied), none surviving, but not in
-  one run.
+  Run on this tree: ``MUT_IDS=m12,m25 MUT_JOBS=1 make mutants`` (the rows of acg_pwr_core;
+  m12's line moved from 211 to 212): m12 killed by pwr_seq (PWR_PROP_CNT read 1 for 5) in
+  17 s, m25 removed with its proof passing in 2 s; 66 s, PASS. So every row has run: 27
+  killed, 2 waived, 1 removed (29 faults applied), none surviving, but not in one run.
 - make mutants places a moved line only by its unique text; a drawn line whose text occurs
   twice in the file after an edit (m05 and m06 after the scheduler and sample-buffer changes)
   needs its line updated in the table by hand.
