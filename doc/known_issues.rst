@@ -229,7 +229,15 @@ Missed targets and measured weaknesses
   Not in the set, so not run with new seeds: the main configuration's unit cases and every
   top-level case but regs_rw (README). The set was cut before a seed's time was known; at the
   measured 47 minutes the main configuration's unit cases of the same modules would likely
-  fit in the 90 minutes, not run.
+  fit in the 90 minutes. Run once outside the target instead: the 14 main-configuration
+  cases of the same unit modules (all but test_cc and regs_rw) with the first six seeds of
+  the list (``ACG_SEED=<seed> python3 -m pytest`` on their node ids, two seeds at a time,
+  about 12 minutes): 10 of the 84 pairs failed. codegen_short main (seeds 99305598
+  1056945671 616473719 2009586246 1830299792: "short0: only 38 to 43 reference chips
+  checked"), lane_rollover main (99305598 2009586246: a_dp_gate_mix at 19.7 ns), dma_traffic
+  main (2125955817 1830299792: a_req_hold at 31.37 and 32.15 us) and sched_edf main
+  (616473719: "only 0 exact decisions in phase 1", the case's own count of decisions checked
+  exactly in its first phase). Not analysed.
 - make mutants has not run as a whole on this tree. Last full run (``MUT_JOBS=1 make
   mutants``, 1,265 s on the shared machine at a load of about 15, on an earlier tree): every
   unmutated case passed (25 distinct cases); 24 killed, 2 waived (m02, m03), 1 survived
