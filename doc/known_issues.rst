@@ -236,8 +236,9 @@ Missed targets and measured weaknesses
   1056945671 616473719 2009586246 1830299792: "short0: only 38 to 43 reference chips
   checked"), lane_rollover main (99305598 2009586246: a_dp_gate_mix at 19.7 ns), dma_traffic
   main (2125955817 1830299792: a_req_hold at 31.37 and 32.15 us) and sched_edf main
-  (616473719: "only 0 exact decisions in phase 1", the case's own count of decisions checked
-  exactly in its first phase). Not analysed.
+  (616473719: "only 0 exact decisions in phase 1": none of the scheduler's decisions in the
+  case's first 60,000 cycles was compared exactly, against its floor of 100; no mismatch
+  reported). Not analysed.
 - make mutants has not run as a whole on this tree. Last full run (``MUT_JOBS=1 make
   mutants``, 1,265 s on the shared machine at a load of about 15, on an earlier tree): every
   unmutated case passed (25 distinct cases); 24 killed, 2 waived (m02, m03), 1 survived
