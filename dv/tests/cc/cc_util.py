@@ -5,6 +5,8 @@ import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles, First, Timer
 
+import acg_seed
+
 
 class VarClock:
     """Drives sig as a clock; period_ps and jitter (fraction of a half period, uniform) may be
@@ -14,7 +16,7 @@ class VarClock:
         self.sig = sig
         self.period_ps = period_ps
         self.jitter = jitter
-        self.rng = np.random.default_rng(seed)
+        self.rng = np.random.default_rng(acg_seed.seed(seed))
         self.edges = 0
         self._task = None
 
