@@ -7,7 +7,8 @@ phase (delay), carrier and code Doppler, carrier phase, C/N0 and data bits. The 
 satellites is scaled against complex Gaussian noise of standard deviation 'sigma' per
 component, an optional IF offset moves every carrier, optional pulsed interference, CW or
 linearly swept tones and wideband noise bursts are added, and the result is quantized with a
-programmable step. Everything is deterministic for a given seed.
+programmable step. Narrowband interference is a BPSK-modulated carrier (class Bpsk).
+Everything is deterministic for a given seed.
 
 Interference power is stated relative to the in-band noise power: the power of the generated
 noise in a bandwidth B centred on 0 Hz, 2 sigma^2 B / fs (B = fs, the whole port band, unless
@@ -216,6 +217,54 @@ class Tone:
 
 
 @dataclass
+class Bpsk:
+    """Narrowband interference: a carrier at freq_hz (relative to the band centre, the IF
+    offset added like a carrier) modulated by random +-1 symbols with rectangular pulses,
+    exp(j (phase + 2 pi freq_hz t)) * d[floor(symbol_rate_hz t)], t the run time n / fs (the
+    symbol clock starts at sample 0 of the run, symbol k at the first sample n with
+    n symbol_rate_hz / fs >= k). Its power is jn_db dB above the in-band noise
+    power in band_hz (default: the port band), like a Tone's; its spectrum is
+    P sinc^2((f - freq_hz) / symbol_rate_hz) / symbol_rate_hz, a main lobe 2 symbol_rate_hz
+    wide (first nulls at +-symbol_rate_hz) holding 90.3 % of the power. The symbols d[k] =
+    +1 or -1 come from a stream of their own ('seed'), so a run split at n0 holds the same
+    symbols and the base noise is unchanged. Present over samples [start, start + length)
+    (length None: to the end)."""
+
+    freq_hz: float
+    jn_db: float
+    symbol_rate_hz: float = 100.0e3
+    phase: float = 0.0
+    band_hz: float = None
+    seed: int = 1
+    start: int = 0
+    length: int = None
+
+    def amplitude(self, sigma, fs):
+        return np.sqrt(10.0 ** (self.jn_db / 10.0) * inband_noise_power(sigma, self.band_hz, fs))
+
+    def symbol_index(self, t, fs):
+        """floor(symbol_rate_hz n / fs) of the sample index n = t fs: the product n
+        symbol_rate_hz is exact and one division rounds, so a symbol boundary falling on a
+        sample starts there (floor(symbol_rate_hz * t) of the rounded t can miss it)."""
+        n = np.rint(t * fs)
+        return np.floor(n * self.symbol_rate_hz / fs).astype(np.int64)
+
+    def symbols(self, k_max):
+        """d[0 .. k_max] (+-1); the stream's first values do not depend on k_max."""
+        rng = np.random.default_rng([self.seed, 104729])
+        return np.where(rng.random(k_max + 1) < 0.5, 1.0, -1.0)
+
+    def add(self, x, t, sigma, fs, if_hz, n0, seed):
+        lo, hi = _span(self.start, self.length, n0, len(x))
+        if hi > lo:
+            tt = t[lo:hi]
+            k = self.symbol_index(tt, fs)
+            d = self.symbols(int(k[-1]))[k]
+            ph = self.phase + 2 * np.pi * (self.freq_hz + if_hz) * tt
+            x[lo:hi] += self.amplitude(sigma, fs) * d * np.exp(1j * ph)
+
+
+@dataclass
 class NoiseBurst:
     """Wideband jamming: complex white Gaussian noise over the whole port band, of power
     jn_db dB above the in-band noise power in band_hz (default: the port band, so 0 dB doubles
@@ -284,8 +333,8 @@ def composite(sats, n, bits=2, sigma=1.0, step=None, if_hz=0.0, pulses=(), seed=
 
     Carrier power of a satellite is C/N0 * N0 with N0 = 2 sigma^2 / fs (complex noise of
     variance sigma^2 per component over the port bandwidth). step defaults to sigma (2-bit:
-    threshold at one sigma) or sigma / 2 (4-bit). 'interference' holds Tone and NoiseBurst
-    items, added after the noise and the pulses."""
+    threshold at one sigma) or sigma / 2 (4-bit). 'interference' holds Tone, Bpsk and
+    NoiseBurst items, added after the noise and the pulses."""
     if step is None:
         step = sigma if bits == 2 else sigma / 2
     t = (n0 + np.arange(n, dtype=np.float64)) / fs
@@ -323,3 +372,77 @@ def random_codes(n, bits, seed):
     i = (rng.integers(0, 16, size=n) & mask).astype(np.uint8)
     q = (rng.integers(0, 16, size=n) & mask).astype(np.uint8)
     return PortSignal(i, q, bits, FS_PORT, None)
+
+
+def bpsk_self_check(seed=5):
+    """Slow independent check of the narrowband interferer against its definition (raises
+    AssertionError): constant envelope at the programmed power over the in-band noise, +-1
+    symbols changing only at multiples of 1 / symbol rate, the same samples in a run split at
+    n0 and in a composite with noise, and an averaged periodogram (Hann window, 16,384-sample
+    segments: 5.0 kHz resolution) whose main lobe is centred at freq_hz, follows
+    sinc^2((f - freq_hz) / symbol rate) within 1 dB over its inner 80 % (5-bin averages), has
+    its first nulls at +-symbol rate within two bins and holds the sinc^2 share (90.3 %) of
+    the power."""
+    fs = FS_PORT
+    n = 1 << 20
+    band = 200.0e3
+    for f0, rate in ((1.25e6, 100.0e3), (-2.3e6, 100.0e3), (0.6e6, 50.0e3)):
+        b = Bpsk(f0, 30.0, symbol_rate_hz=rate, phase=0.7, band_hz=band, seed=seed)
+        x = composite([], n, bits=4, seed=seed, noise=False, interference=[b]).x
+        pn = inband_noise_power(1.0, band, fs)
+        a = b.amplitude(1.0, fs)
+        assert abs(a * a - 1000.0 * pn) < 1e-9 * a * a
+        assert np.max(np.abs(np.abs(x) - a)) < 1e-9 * a
+        tt = np.arange(n) / fs
+        d = (x * np.exp(-1j * (0.7 + 2 * np.pi * f0 * tt))) / a
+        assert np.max(np.abs(d.imag)) < 1e-6 and np.max(np.abs(np.abs(d.real) - 1)) < 1e-6
+        dr = np.sign(d.real)
+        flips = np.nonzero(dr[1:] != dr[:-1])[0] + 1
+        # symbol boundaries in exact integer arithmetic (rates and fs in whole Hz)
+        r_i, fs_i = int(rate), int(fs)
+        first = (flips * r_i) // fs_i != ((flips - 1) * r_i) // fs_i
+        assert np.all(first), ("flip inside a symbol", flips[~first][:4])
+        nsym = int((n - 1) * rate / fs) + 1
+        assert 0.4 * nsym < len(flips) < 0.6 * nsym, (len(flips), nsym)
+        # power as programmed, and the main lobe's share, from the periodogram
+        seg = 1 << 14
+        w = np.hanning(seg)
+        segs = x[: n - n % seg].reshape(-1, seg) * w
+        psd = np.mean(np.abs(np.fft.fft(segs, axis=1)) ** 2, axis=0) / (np.sum(w * w) * fs)
+        f = np.fft.fftfreq(seg, 1 / fs)
+        df = fs / seg
+        p_tot = np.sum(psd) * df
+        assert abs(10 * np.log10(p_tot / pn) - 30.0) < 0.1, 10 * np.log10(p_tot / pn)
+        rel = f - f0
+        lobe = np.abs(rel) < rate
+        share = np.sum(psd[lobe]) * df / p_tot
+        assert abs(share - 0.9028) < 0.02, share
+        # centred: the lobe's power centroid within one resolution bin of freq_hz
+        cen = np.sum(psd[lobe] * rel[lobe]) / np.sum(psd[lobe])
+        assert abs(cen) < df, (f0, cen)
+        # shape over the inner 80 % of the lobe, both sides averaged over 5 bins (the
+        # estimate's spread is then about 0.25 dB)
+        ker = np.ones(5) / 5
+        inner = np.fft.fftshift(np.abs(rel) < 0.8 * rate)
+        ps = np.convolve(np.fft.fftshift(psd), ker, "same")[inner]
+        ref = np.convolve(a * a / rate * np.sinc(np.fft.fftshift(rel) / rate) ** 2, ker,
+                          "same")[inner]
+        err = 10 * np.log10(ps / ref)
+        assert np.max(np.abs(err)) < 1.0, (f0, np.max(np.abs(err)))
+        # first nulls: the minimum between 0.5 and 1.5 symbol rates on each side
+        for side in (1, -1):
+            win = (side * rel > 0.5 * rate) & (side * rel < 1.5 * rate)
+            f_null = rel[win][np.argmin(psd[win])]
+            assert abs(f_null - side * rate) <= 2 * df, (f0, side, f_null)
+        # a run split at n0 holds the same samples; noise added leaves them
+        y = composite([], n - 300000, bits=4, seed=seed, n0=300000, noise=False,
+                      interference=[b]).x
+        assert np.allclose(y, x[300000:], atol=1e-9 * a)
+        z0 = composite([], 50000, bits=4, seed=seed + 1).x
+        z1 = composite([], 50000, bits=4, seed=seed + 1, interference=[b]).x
+        assert np.allclose(z1 - z0, x[:50000], atol=1e-9 * a)
+    # another seed gives other symbols
+    b1 = Bpsk(1.0e6, 0.0, seed=seed)
+    b2 = Bpsk(1.0e6, 0.0, seed=seed + 1)
+    assert not np.array_equal(b1.symbols(999), b2.symbols(999))
+    assert np.array_equal(b1.symbols(999), b1.symbols(4999)[:1000])
