@@ -34,6 +34,8 @@ FE_TESTS = [
     "fe.fe_jam",
     "fe.fe_intf_irq",
     "fe.fe_spec_dump",
+    "fe.fe_bpsk_mon",
+    "fe.fe_bpsk_notch",
     "fe.fe_agc",  # last: an assertion failure stops the simulation
 ]
 
@@ -66,6 +68,13 @@ def test_intf_model_self_check():
     table against the mixer's, the notch's steady-state response against the analytic
     transfer function."""
     fi.self_check()
+
+
+def test_bpsk_generator():
+    """The narrowband (BPSK) interferer of the signal generator against its definition:
+    power, constant envelope, symbol boundaries, split runs, and the periodogram's main lobe
+    (centre, sinc^2 shape, first nulls at +-symbol rate, power share)."""
+    sg.bpsk_self_check()
 
 
 def test_codes_and_tables():
