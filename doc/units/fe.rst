@@ -1143,5 +1143,13 @@ spectrum dump) are the specification of the interference features; the reference
 Built to them: ``acg_fe_notch`` and ``acg_fe_nctl`` (notch cascade and its block control),
 ``acg_fe_mon`` and ``acg_fe_det`` (monitor and detector), ``acg_fe_jam``, ``acg_fe_iregs``
 (registers), ``acg_fe_dump`` with its crossing FIFO and, in rtl/sbuf, ``acg_sbuf_spec`` (the
-ring-3 merger). Lint (both configurations) and the elaboration check cover them. Which unit
+ring-3 merger). Lint (both configurations) and the elaboration check cover them.
+Narrowband interference (``make test``, test_fe, both configurations): a 100 kHz BPSK carrier
+30 dB over the noise of its 200 kHz main lobe (``Bpsk`` of the signal model, checked against
+its definition by test_bpsk_generator); fe_bpsk_mon reads the spectrum through ``MON_BIN`` and
+the detector registers bit-exact and finds the strongest entry in a main-lobe bin, detected
+(ratio 140.7 main, 68.6 smallest, ``DET_RATIO`` 16); fe_bpsk_notch engages notch 0 in AUTO
+(K 6, STEP 15), words bit-exact, no notch saturation; the main-lobe suppression of one notch,
+printed as FE_BPSK_NOTCH and not a target, is 19.3 dB in both configurations (last 8,192 of
+34,000 samples, after tracking from the bin frequency). Which unit
 cases pass on this RTL, what fails and what was not run is in the known-issues chapter.

@@ -191,6 +191,9 @@ tests through AXI4-Lite and the AXI4 memory model):
   interference interrupt cause, spectrum dump onto ring 3): built and linted; what its unit
   tests have run and what is not measured yet (the top-level interference targets) is in
   doc/known_issues.rst;
+- a 100 kHz BPSK interferer 30 dB over its main lobe's noise (`make test`, test_fe fe_bpsk_mon,
+  fe_bpsk_notch): detected in a main-lobe bin, notched bit-exact; main-lobe suppression by one
+  notch (printed as FE_BPSK_NOTCH, no target): 19.3 dB main, 19.3 dB smallest;
 - notch steady-state attenuation of a CW tone (target at least 30 dB; `make test`, test_fe
   fe_notch_host, printed as FE_NOTCH_ATT, measured on the model's cascade output, which the
   block's words match bit for bit): main 46.5 dB on the first of two tones and 55.6 dB on the
