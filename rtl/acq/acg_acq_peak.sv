@@ -14,8 +14,9 @@
 //   step while each half of a step has at most one section with candidates; each further
 //   section entry and each further insertion of an entry one cycle); verification 8.
 // Handshakes: srch_valid_i / srch_ready_o, ready only while idle; srch_done_o one cycle, with
-//   the results final. abort_i returns to idle at once. rd_* to acg_acq_pi: read data one cycle
-//   after rd_o, held until the next read (a word is read only once the previous one is used).
+//   the results final. abort_i returns to idle at once. rd_* to acg_acq_pi: rd_o, rd_j_o are
+//   registers, the next word read while one is scanned (other bank); read data in its bank
+//   one cycle after rd_o until the bank's next read; rd_sel_o the parity of the word shown.
 module acg_acq_peak #(
     parameter  acg_pkg::acg_cfg_t CFG    = acg_pkg::ACG_CFG_MAIN,
     localparam int unsigned       S      = CFG.acq_sections,
@@ -38,6 +39,7 @@ module acg_acq_peak #(
     output logic                                                                 rd_o,
     output logic                                                                 rd_pbuf_o,
     output logic                       [             J_W-1:0]                    rd_j_o,
+    output logic                                                                 rd_sel_o,
     input  logic                       [               S-1:0][B-1:0][CELL_W-1:0] rd_word_i,
     // Clamp flags of the pass in each pass buffer
     input  logic                       [                 1:0]                    pb_sat_i,
@@ -199,6 +201,7 @@ module acg_acq_peak #(
       .stall_o       (stall_o),
       .rd_o          (rd_o),
       .rd_j_o        (rd_j_o),
+      .rd_sel_o      (rd_sel_o),
       .rd_word_i     (rd_word_i),
       .q_valid_o     (q_valid),
       .q_pop_i       (q_pop),

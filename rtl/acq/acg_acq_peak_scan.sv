@@ -9,9 +9,11 @@
 //   for the job's first DL + 1 steps, then the head of the threshold FIFO (DL + 1 entries),
 //   which the inserter fills at each step end. The half presented in a cycle goes out to the
 //   sums, the bests and the verification with a flag when it is used.
-// Latency: rd_o one cycle after the previous word's second half is used; a half takes one
-//   cycle plus one per further section with candidates, plus the cycles it waits (stall_o).
-// Handshakes: rd_o / rd_word_i (data from the cycle after rd_o until the next read); queue
+// Latency: rd_o is a register, one word ahead: word k + 1 is read while word k is scanned,
+//   word 0 in the cycle after the preparation; a half takes one cycle plus one per further
+//   section with candidates, plus the cycles it waits (stall_o).
+// Handshakes: rd_o / rd_j_o (data in the bank of the word's parity from the cycle after rd_o
+//   until that bank's next read), rd_sel_o the parity of the presented word; queue
 //   q_valid_o / q_pop_i; thr_push_i one cycle, room guaranteed (asserted); hw_load_o marks a
 //   presented half, hw_used_o / vw_used_o the cycle in which it is used.
 module acg_acq_peak_scan #(
@@ -46,6 +48,7 @@ module acg_acq_peak_scan #(
     // Pass-buffer read port
     output logic                                   rd_o,
     output logic [ J_W-1:0]                        rd_j_o,
+    output logic                                   rd_sel_o,
     input  logic [   S-1:0][    B-1:0][CELL_W-1:0] rd_word_i,
     // Candidate queue to the inserter
     output logic                                   q_valid_o,
@@ -89,63 +92,89 @@ module acg_acq_peak_scan #(
   } qent_t;
 
   // ------------------------------------------------------------------------------------------
-  // Read sequencing. A word is read (rd_o) when no word is presented or the presented one is
-  // used in this cycle; it is presented from the next cycle until the next read.
+  // Read sequencing. The read request rd_o is a register: a read decided in cycle c is
+  // issued in c + 1 and its data is in its bank from c + 2. Words of even and odd j are in
+  // different banks and a bank holds its read data until its next read, so the next word is
+  // read while the presented one is scanned: a read is decided once at most one word stays
+  // read and unused at the end of the cycle (the presented word and the next, one a bank),
+  // so the read of word k + 2 into word k's bank is decided no earlier than the cycle in
+  // which word k is used, and its data arrives after that cycle. The first read is decided
+  // in the preparation cycle, so word 0 is presented in the same cycle as with a request in
+  // the first scan cycle; word k + 1 is read by the cycle in which word k is used, so the
+  // scan presents a word every cycle it can use one (no cycle is lost to the register).
+  // rd_sel_o is the parity of the presented word: the banks show that word's data.
   // ------------------------------------------------------------------------------------------
   logic [J_W-1:0] sc_j_q;  // next word to read
   logic [  J_W:0] sc_left_q;  // words still to read
-  logic           pres_q;  // a word is presented
+  logic [    1:0] nout_q;  // words read (decided) and not yet used, 0 .. 2
+  logic [    1:0] nout_d;
+  logic           rd_q;  // read request of this cycle (decided in the previous one)
+  logic [J_W-1:0] rd_j_q;
+  logic           rd_d;
+  logic           pres_q;  // the oldest word read and not used has its data in its bank
+  logic           pres_d;
   logic           half_q;  // its half being scanned (1: sections HS .. S - 1)
   logic [J_W-1:0] pres_j_q;
   logic [ HS-1:0] emitted_q;  // sections of the half already queued
   logic           half_done;  // the presented half is used in this cycle
   logic           use_word;  // the presented word is used in this cycle
-  logic           rd_iss;
 
-  assign rd_iss     = scanning_i && (sc_left_q != '0) && (!pres_q || use_word) && !abort_i;
-  assign scan_end_o = scanning_i && (sc_left_q == '0) && (!pres_q || use_word);
+  // At most one word stays unused after this cycle (use_word only while pres_q, so nout_q
+  // is not 0 when it is high).
+  assign rd_d = !abort_i && (prep_i || (scanning_i && (sc_left_q != '0) &&
+      ((nout_q != 2'd2) || use_word)));
+  assign nout_d = nout_q + {1'b0, rd_d} - {1'b0, use_word};
+  // The oldest unused word has its data next cycle unless it is the one read next cycle.
+  assign pres_d = (nout_d == 2'd2) || ((nout_d == 2'd1) && !rd_d);
+  assign scan_end_o = scanning_i && (sc_left_q == '0) && (nout_d == 2'd0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sc_j_q    <= '0;
       sc_left_q <= '0;
+      nout_q    <= '0;
+      rd_q      <= 1'b0;
+      rd_j_q    <= '0;
       pres_q    <= 1'b0;
       half_q    <= 1'b0;
+      pres_j_q  <= '0;
     end else if (abort_i) begin
       sc_left_q <= '0;
+      nout_q    <= '0;
+      rd_q      <= 1'b0;
       pres_q    <= 1'b0;
       half_q    <= 1'b0;
     end else if (prep_i) begin
-      sc_j_q    <= '0;
-      sc_left_q <= verify_i ? (J_W + 1)'(VJ_MAX + 1) : (J_W + 1)'(N);
+      // Word 0 is read next cycle.
+      sc_j_q    <= J_W'(1);
+      sc_left_q <= verify_i ? (J_W + 1)'(VJ_MAX) : (J_W + 1)'(N - 1);
+      nout_q    <= 2'd1;
+      rd_q      <= 1'b1;
+      rd_j_q    <= '0;
       pres_q    <= 1'b0;
       half_q    <= 1'b0;
+      pres_j_q  <= '0;
     end else begin
-      if (rd_iss) begin
+      nout_q <= nout_d;
+      rd_q   <= rd_d;
+      pres_q <= pres_d;
+      if (rd_d) begin
         sc_j_q    <= sc_j_q + 1'b1;
         sc_left_q <= sc_left_q - 1'b1;
-      end
-      if (rd_iss) begin
-        pres_q <= 1'b1;
-      end else if (use_word) begin
-        pres_q <= 1'b0;
+        rd_j_q    <= sc_j_q;
       end
       if (use_word) begin
-        half_q <= 1'b0;
+        half_q   <= 1'b0;
+        pres_j_q <= pres_j_q + 1'b1;
       end else if (half_done) begin
         half_q <= 1'b1;
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (rd_iss) begin
-      pres_j_q <= sc_j_q;
-    end
-  end
-
-  assign rd_o   = rd_iss;
-  assign rd_j_o = sc_j_q;
+  assign rd_o     = rd_q;
+  assign rd_j_o   = rd_j_q;
+  assign rd_sel_o = pres_j_q[0];
 
   // Cells of the presented half: MAG, phase and validity (every bin of a section shares ph).
   logic [HS-1:0][   B-1:0][NC_W-1:0] h_mag;
@@ -324,7 +353,7 @@ module acg_acq_peak_scan #(
   assign q_ph_o    = q_out.ph;
   assign q_grp_o   = q_out.grp;
   assign q_last_o  = q_out.last;
-  assign busy_o    = pres_q || q_valid_o;
+  assign busy_o    = (nout_q != 2'd0) || q_valid_o;
 
   // Presented half: the registers behind it load in every presented cycle (the word does not
   // change until the next read), so their enable is a flop and not the end of the half.
@@ -361,8 +390,29 @@ module acg_acq_peak_scan #(
   else $error("acg_acq_peak_scan: threshold FIFO above DL + 1 entries");
 
   a_pres_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({pres_q, half_q, rd_iss}))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {pres_q, half_q, rd_q, nout_q}
+  ))
   else $error("acg_acq_peak_scan: unknown scan control");
+
+  a_nout_max :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) nout_q <= 2'd2)
+  else $error("acg_acq_peak_scan: more than two words read and unused");
+
+  a_nout_prep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prep_i |-> (nout_q == 2'd0))
+  else $error("acg_acq_peak_scan: a pass prepared with words read and unused");
+
+  a_pres_def :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pres_q == ((nout_q == 2'd2) || ((nout_q == 2'd1) && !rd_q)))
+  else $error("acg_acq_peak_scan: presented flag differs from the words read");
+
+  // A read never goes to the bank of the presented word while that word is unused.
+  a_rd_other_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (rd_q && (nout_q == 2'd2)) |-> (rd_j_q[0] != pres_j_q[0]))
+  else $error("acg_acq_peak_scan: read into the bank of the presented word");
 `else
   logic unused_cnt;
   assign unused_cnt = ^{thr_in_ready, q_count, thr_count};

@@ -10,10 +10,11 @@
 //   its bank is read one cycle later and written WR_LAT (odd) cycles after the read, so reads
 //   and writes of a bank fall on opposite parities; a cell is read again only N > WR_LAT
 //   cycles later. sat_o / nc_sat_o [x]: a clamp in the pass last computed into buffer x.
-//   Search read port: the word of phase srch_j_i of buffer srch_pbuf_i in every section.
+//   Search read port: the word of phase srch_j_i of buffer srch_pbuf_i in every section; the
+//   word shown is the last one read from the bank of srch_sel_pbuf_i and srch_sel_par_i.
 // Latency: input register, read, four compute stages; the write comes 6 cycles after the
 //   beat, pi_done_o (1 cycle) the cycle after the write of the pass's last beat. Search read
-//   data one cycle after srch_rd_i, held until the next search read.
+//   data one cycle after srch_rd_i, held until that bank's next read.
 // Handshakes: pi_i valid only. The caller keeps searches off the banks being computed (other
 //   pass buffer when split_pbuf, no computation at all otherwise); srch_act_i marks a running
 //   search for the checks.
@@ -41,6 +42,8 @@ module acg_acq_pi #(
     input  logic                                                           srch_rd_i,
     input  logic                                                           srch_pbuf_i,
     input  logic                     [J_W-1:0]                             srch_j_i,
+    input  logic                                                           srch_sel_pbuf_i,
+    input  logic                                                           srch_sel_par_i,
     output logic                     [  S-1:0][B-1:0][CELL_W-1:0]          srch_word_o
 );
 
@@ -119,16 +122,18 @@ module acg_acq_pi #(
     acg_acq_pi_sec #(
         .CFG(CFG)
     ) u_sec (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .pi_i       (pi_i),
-        .pi_r_i     (pi_r_i[s]),
-        .srch_rd_i  (srch_rd_i),
-        .srch_pbuf_i(srch_pbuf_i),
-        .srch_j_i   (srch_j_i),
-        .srch_word_o(srch_word_o[s]),
-        .sat2_o     (sat2_q[s]),
-        .nc_sat5_o  (nc_sat5_q[s])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .pi_i           (pi_i),
+        .pi_r_i         (pi_r_i[s]),
+        .srch_rd_i      (srch_rd_i),
+        .srch_pbuf_i    (srch_pbuf_i),
+        .srch_j_i       (srch_j_i),
+        .srch_sel_pbuf_i(srch_sel_pbuf_i),
+        .srch_sel_par_i (srch_sel_par_i),
+        .srch_word_o    (srch_word_o[s]),
+        .sat2_o         (sat2_q[s]),
+        .nc_sat5_o      (nc_sat5_q[s])
     );
   end
 

@@ -6,7 +6,7 @@
 //   c0 are updated in c1 .. c4 and written in c5: CI = ssat_16((first block ? 0 : CI) + RI),
 //   CQ likewise; at the last block of a coherent interval A = mx + (mn >> 2) + (mn >> 3) of
 //   |CI| and |CQ|, NC = usat_32((first interval ? 0 : NC) + A). A search read request selects
-//   its bank in the same cycle; srch_word_o is the read data of the last search read's bank.
+//   its bank in the same cycle; srch_word_o is the read data of the bank srch_sel_* selects.
 // Latency: read in c0 (the cycle after the beat), write 6 cycles after the beat; search read
 //   data one cycle after srch_rd_i, held until that bank's next read; clamp flags one cycle
 //   after their stage (c2 coherent, c5 non-coherent).
@@ -32,6 +32,8 @@ module acg_acq_pi_sec #(
     input  logic                                                    srch_rd_i,
     input  logic                                                    srch_pbuf_i,
     input  logic                     [J_W-1:0]                      srch_j_i,
+    input  logic                                                    srch_sel_pbuf_i,
+    input  logic                                                    srch_sel_par_i,
     output logic                     [  B-1:0][CELL_W-1:0]          srch_word_o,
     // Clamp flags of the beats at c2 and c5
     output logic                                                    sat2_o,
@@ -187,17 +189,12 @@ module acg_acq_pi_sec #(
     end
   end
 
-  // Bank of the last search read: its read data stays on the bank output until the bank's
-  // next read, which the caller keeps away for the duration of a search.
-  logic [BANK_W-1:0] srch_bank_q;
+  // Bank shown on srch_word_o: the caller's choice of buffer and parity. A bank's read data
+  // stays on its output until the bank's next read, so the caller may read the word of the
+  // other parity while it scans the shown one.
+  logic [BANK_W-1:0] srch_sel;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      srch_bank_q <= '0;
-    end else if (srch_rd_i) begin
-      srch_bank_q <= bank_idx(srch_pbuf_i, srch_j_i[0]);
-    end
-  end
+  assign srch_sel = bank_idx(srch_sel_pbuf_i, srch_sel_par_i);
 
   for (genvar k = 0; k < NBANK; k++) begin : g_bank
     acg_ram_sp #(
@@ -218,7 +215,7 @@ module acg_acq_pi_sec #(
 
   always_comb begin
     for (int b = 0; b < B; b++) begin
-      srch_word_o[b] = rdata[srch_bank_q][b*CELL_W+:CELL_W];
+      srch_word_o[b] = rdata[srch_sel][b*CELL_W+:CELL_W];
     end
   end
 

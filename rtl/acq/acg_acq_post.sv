@@ -73,11 +73,17 @@ module acg_acq_post #(
   logic                              pk_rd;
   logic                              pk_pbuf;
   logic [J_W-1:0]                    pk_j;
+  logic                              pk_sel;
   logic                              pk_ready;
   logic                              dp_act;
   logic                              dp_rd;
   logic                              dp_pbuf;
   logic [J_W-1:0]                    dp_j;
+  logic                              sel_pbuf;  // bank shown on the read data
+  logic                              sel_par;
+  logic                              dp_show_q;  // the dump's read data is due
+  logic                              dp_sel_pbuf_q;
+  logic                              dp_sel_par_q;
   logic                              dump_cmd;
   logic                              dump_srch;  // the offered search has a map dump
   logic [  S-1:0][B-1:0][CELL_W-1:0] rd_word;
@@ -87,18 +93,20 @@ module acg_acq_post #(
   acg_acq_pi #(
       .CFG(CFG)
   ) u_pi (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .pi_i       (pi_i),
-      .pi_r_i     (pi_r_i),
-      .pi_done_o  (pi_done_o),
-      .sat_o      (pb_sat),
-      .nc_sat_o   (pb_nc_sat),
-      .srch_act_i (rd_act),
-      .srch_rd_i  (rd),
-      .srch_pbuf_i(rd_pbuf),
-      .srch_j_i   (rd_j),
-      .srch_word_o(rd_word)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .pi_i           (pi_i),
+      .pi_r_i         (pi_r_i),
+      .pi_done_o      (pi_done_o),
+      .sat_o          (pb_sat),
+      .nc_sat_o       (pb_nc_sat),
+      .srch_act_i     (rd_act),
+      .srch_rd_i      (rd),
+      .srch_pbuf_i    (rd_pbuf),
+      .srch_j_i       (rd_j),
+      .srch_sel_pbuf_i(sel_pbuf),
+      .srch_sel_par_i (sel_par),
+      .srch_word_o    (rd_word)
   );
 
   // The search scans a pass buffer at its full rate (all sections at once); the map dump is
@@ -123,6 +131,7 @@ module acg_acq_post #(
       .rd_o        (pk_rd),
       .rd_pbuf_o   (pk_pbuf),
       .rd_j_o      (pk_j),
+      .rd_sel_o    (pk_sel),
       .rd_word_i   (rd_word),
       .pb_sat_i    (pb_sat),
       .pb_nc_sat_i (pb_nc_sat),
@@ -161,11 +170,33 @@ module acg_acq_post #(
 
   // Read port of the pass buffers: the search while it is active, else the dump. The dump
   // reads only while the search is inactive, and the search's read data is taken while it is
-  // still active, so neither replaces the other's held read data.
+  // still active, so neither replaces the other's held read data. Every request is a
+  // register or a decode of registers: the search's rd_o and rd_j_o are registers (it reads
+  // one word ahead), the dump's request a compare of its cycle counter and the search's state.
   assign rd_act  = pk_act || dp_act;
   assign rd      = pk_act ? pk_rd : dp_rd;
   assign rd_pbuf = pk_act ? pk_pbuf : dp_pbuf;
   assign rd_j    = pk_act ? pk_j : dp_j;
+
+  // Bank shown on the read data: the dump's in the cycle after its read (the search is at
+  // most preparing then, with no word of its own shown), else the search's presented word.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dp_show_q <= 1'b0;
+    end else begin
+      dp_show_q <= !pk_act && dp_rd;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!pk_act && dp_rd) begin
+      dp_sel_pbuf_q <= dp_pbuf;
+      dp_sel_par_q  <= dp_j[0];
+    end
+  end
+
+  assign sel_pbuf = dp_show_q ? dp_sel_pbuf_q : pk_pbuf;
+  assign sel_par  = dp_show_q ? dp_sel_par_q : pk_sel;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -215,6 +246,11 @@ module acg_acq_post #(
     assert property (@(posedge clk_i) disable iff (!rst_ni) !(dump_busy_o && pi_i.valid))
     else $error("acg_acq_post: a computation while a dump reads the shared banks");
   end
+
+  // The search reads nothing in the cycle in which the dump's read data is shown.
+  a_dump_show_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dp_show_q |-> !(pk_act && pk_rd))
+  else $error("acg_acq_post: a search read in the cycle of the dump's read data");
 
   a_srch_after_pass :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
