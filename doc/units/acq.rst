@@ -352,11 +352,18 @@ section *Acquisition engine*, for the sums and the clamps).
   the first beat of a pass into the buffer) and for ``pi_done``, and checks that no beat of a
   searched buffer is in the pipeline while its search runs.
 * Search read port. A search read of (``pbuf``, j) requests the bank of j's parity in every
-  section in the same cycle; its data is on the sections' outputs one cycle later and stays
-  there until that bank's next read (the caller keeps computations and other reads off the
-  searched banks). The read request is not registered: in the engine it comes from the
-  search's ``rd_o`` and reaches the 16 sections' bank requests in the same cycle (the
-  acquisition known issues).
+  section in the same cycle; its data is on that bank's output one cycle later and stays
+  there until the bank's next read (the caller keeps computations and other reads off the
+  searched banks). The read data shown on the port is the output of the bank that the caller
+  selects (buffer and parity, ``srch_sel_pbuf_i``, ``srch_sel_par_i``), not the bank of the
+  last read, so that the search can read the word of one parity while it scans the word of
+  the other. Every request into the sections comes from registers or a decode of registers:
+  the search's ``rd_o`` and ``rd_j_o`` are registers (see *Peak search*), the map dump's
+  request is a compare of its cycle counter gated by the search's state, and the port's
+  multiplexer between them selects on the search's state. ``acg_acq_post`` registers, in
+  the cycle of a dump read, the dump's buffer and parity, and shows that bank in the next
+  cycle (the dump's data cycle, in which the search is at most preparing); otherwise the
+  bank of the search's presented word is shown.
 
 Peak search
 -----------
@@ -374,8 +381,24 @@ SRCH_STALL), ``acg_acq_peak_ins`` (inserter and list L), ``acg_acq_peak_sum`` (S
 ``acg_acq_peak_best`` (section bests, group bests, the job's best entry) and
 ``acg_acq_peak_vfy`` (verification winner).
 
-* Step filter. A search word (phase j of every section, S x B cells) is read when the previous
-  one is used; the pass buffer holds it on the read port until the next read. The word is
+* Read ahead. The read request ``rd_o`` (and ``rd_j_o``) is a register: a read decided in
+  cycle c is requested in c + 1, and its data is in the bank from c + 2. Words of even and odd
+  j are in different banks, each holding its read data until its next read, so the scan reads
+  word j + 1 while it scans word j: a read is decided whenever at most one word stays read and
+  unused at the end of the cycle, that is, the read of word j + 2 (into word j's bank) is
+  decided in the cycle in which word j is used, or later, and its data replaces word j after
+  that cycle. The first read is decided in the preparation cycle (``ST_PREP``), so word 0 is
+  presented in the second cycle after it, as with an unregistered request in the first scan
+  cycle; the read of word j + 1 is decided no later than the cycle in which word j - 1 is
+  used (word 1 in the first scan cycle), so its data is in its bank by the cycle after word j
+  is used, since a word takes at least one cycle (one in verification, two in a search). The scan
+  therefore presents the same halves in the same cycles as with an unregistered request: the
+  pass's cycle count, SRCH_STALL and the busy figures are unchanged, and no cycle of read
+  latency is added. ``rd_sel_o`` (the presented word's parity, a register) selects the bank
+  shown. Assertions check at most two words read and unused, the presented flag against that
+  count, and that no read goes into the bank of an unused presented word.
+* Step filter. A search word (phase j of every section, S x B cells) is presented from its
+  bank while it is scanned (see *Read ahead*). The word is
   scanned half a word a cycle: sections 0 .. S/2 - 1, then S/2 .. S - 1, so the visiting
   order (section, then bin) is kept with S x B / 2 comparators. Each valid cell of the half is
   compared with the step threshold T_t; the half's sections with candidates go, in section
@@ -384,8 +407,9 @@ SRCH_STALL), ``acg_acq_peak_ins`` (inserter and list L), ``acg_acq_peak_sum`` (S
   entry, mask 0, when no candidate of that half remains). A half is used when its last entry is
   queued (one cycle for a half with at most one section of candidates); the word is used with
   its second half. The test "at most one section left" is a tree of (any, two or more) pairs,
-  beside the priority choice, so that the read request waits on the compares and an
-  eight-input tree only (the read request ``rd_o`` is the search's longest path).
+  beside the priority choice, so that the decision that the word is used waits on the
+  compares and an eight-input tree only; this decision now ends in the scan's registers
+  (the read request register among them), not at the read port.
 * Threshold FIFO (``acg_fifo_sync``, DL + 1 = 4 entries). When the inserter releases a step's
   last entry, ``max(FLOOR, MAG of L[7])`` (0 while L has fewer than eight entries) of the list
   as that entry left it enters the FIFO. The job's first DL + 1 steps are filtered with FLOOR;
@@ -431,7 +455,8 @@ Cycle counts (main, S x B / 2 = 64 cells a cycle; smallest 4):
   section entry of a half and per further insertion within an entry; then up to 4 cycles of
   drain (the last entry and threshold push, three sum stages, carry) and S fold cycles: at
   least 2 N + S + 7 = 279 cycles (main; 137 smallest; counted from the RTL's stages) from the
-  command to ``srch_done``; a verification search 8 cycles.
+  command to ``srch_done``; a verification search 8 cycles. The registered read request
+  (*Read ahead*) adds no cycle to either.
 * Worst case: every cell a candidate and every candidate inserted one by one, S x B cycles a
   step, about N S B + S + 9 = 16,409 cycles a pass (main; 523 smallest). The queue holds two
   section entries (S B cells); the scan then waits on the queue, and those cycles are
