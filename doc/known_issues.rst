@@ -836,10 +836,17 @@ Missed targets and measured weaknesses
   alone; the bin mixer as one unit spent over an hour in technology mapping on the shared
   machine and was stopped, hence acq_rot).
 - Acquisition search (acq_peak, ``make synth SYN_CFG=main SYN_UNITS=acq_peak SYN_CORES=2``,
-  floorplan stage, slow corner), the distinct peak list, with the entry type, key compare and
-  result form in ``acg_acq_pkg`` (one copy for the inserter and the bests): 79,082 cells
-  (78,763 after Yosys), 7,082 flops, core +172.8 ps, no failing endpoint; the target of at
-  most 60,000 cells is still missed (by 19,082 cells). The same unit on an earlier tree, before
+  floorplan stage, slow corner), with the registered read request (read one word ahead,
+  doc/units/acq.rst, section Peak search): 77,923 cells (77,587 after Yosys), 7,092 flops,
+  core +411.8 ps on 9,003 endpoints, no failing endpoint; the worst path is now from the read
+  data ``rd_word_i`` (port, 488.8 ps input delay) through the half multiplexer into the sums'
+  pair stage (``u_sum.psum_q``, 2,012.8 ps). ``rd_o`` leaves acq_peak at 89.1 ps (a register
+  and an inverter; OpenROAD ``report_checks`` on the floorplan database), ``rd_j_o`` at
+  103.6 ps and the bank select ``rd_sel_o`` at 155.8 ps. The target of at most 60,000 cells
+  is still missed (by 17,923 cells). The run before the registered request: 79,082 cells
+  (78,763 after Yosys), 7,082 flops, core +172.8 ps, worst at the port ``rd_o``; the
+  distinct peak list with the entry type, key compare and result form in ``acg_acq_pkg``
+  (one copy for the inserter and the bests). The same unit on an earlier tree, before
   the entry functions moved, measured 78,952 cells and +202.5 ps; that tree was not rerun. The
   move itself changes no logic: ``acg_acq_peak`` (main) before and after it gives the same
   generic Yosys cell statistics (``synth -run begin:fine``, 4,197 cells of each type alike) and
@@ -897,18 +904,26 @@ Missed targets and measured weaknesses
   inverter on 26 loads) and the address multiplexer (an x1 gate on 19 macro address pins)
   into a macro, 2,028 ps of 2,444: no buffering before placement, which the placement-stage
   repair would add. Not timed in the unit runs, where they are ports with 20% input delay:
-  the search read request, which in the engine comes from the search's ``rd_o`` (its longest
-  path, +172.8 ps against the same port delay in acq_peak) and reaches the 16 sections' bank
-  requests in the same cycle, unregistered; and the datapath's beat valid, which enables the
-  16 sections' rotated-value input registers (3,072 flops). An estimate of the first from
-  the two unit runs (OpenROAD ``report_checks`` on the acq_pi floorplan database, not one
-  timed path): from its port the search read request takes 881 ps to its worst endpoint (a
-  bank's read-data register of the RAM wrapper, +1,041.6 ps against the 488.8 ps port
-  delay), and ``rd_o`` leaves acq_peak at 1,782 ps, so in the engine it would arrive at about
-  2,663 ps against 2,409 ps required: about 250 ps short before any wire or buffer between the
-  search and the sections. Registering the search read request costs a cycle of read latency
-  that the search's word-by-word reads would have to hide (not built); neither path is timed
-  until the engine (or ``acg_acq_post``) runs whole.
+  the search read request into the 16 sections' bank requests, the bank select of the read
+  data, and the datapath's beat valid, which enables the 16 sections' rotated-value input
+  registers (3,072 flops). The search read request was estimated from the two unit runs
+  (OpenROAD ``report_checks`` on the acq_pi floorplan database, not one timed path): from its
+  port it takes 881 ps to its worst endpoint (a bank's read-data register of the RAM wrapper,
+  +1,041.6 ps against the 488.8 ps port delay); with ``rd_o`` leaving acq_peak at 1,782 ps
+  (logic after its registers) it would have arrived at about 2,663 ps against 2,409 ps
+  required, about 250 ps short. Fixed in the RTL: ``rd_o`` and ``rd_j_o`` are registers (the
+  search reads word j + 1 into the other parity's bank while it scans word j, and the sections
+  show the bank that the caller selects), with no cycle added to the search (test_acq: the
+  same busy figures and SRCH_STALL counts as before, acquisition README rows). ``rd_o`` now
+  leaves acq_peak at 89.1 ps, so by the same estimate it arrives at about 970 ps plus the
+  read-port multiplexer of ``acg_acq_post`` (a select on the search's state) and the wires,
+  against 2,409 ps; estimated, not timed. The new path of this change is the bank select: a
+  register in the search (``rd_sel_o``, 155.8 ps out of acq_peak), the multiplexer of
+  ``acg_acq_post`` with the dump's registered select, and the 16 sections' output
+  multiplexers (4,096 select loads), whose read data then goes through the search's half
+  multiplexer and compares, where acq_peak's own worst path has +411.8 ps against the same
+  488.8 ps port delay; before, that select was a register in each section. Neither that path
+  nor the request is timed until the engine (or ``acg_acq_post``) runs whole.
   The section unit alone (acq_pi_sec) after the change: 31,524 cells, 4,903 flops, 76 macro
   tiles, core +366.2 ps, the same write-address path (before: 30,919 cells, 4,838 flops,
   +992.5 ps, when its stage control and bank requests were ports with an ideal driver).

@@ -360,7 +360,7 @@ capture; the clock-gate enable is a clock-gating setup check of the ICG cell.
 | acquisition: data block (acq_blk) | 10,783 | 2,293 | 0 | core +1,162 |
 | acquisition: handover trackers (acq_ho) | 13,379 | 730 | 0 | core +832 |
 | acquisition: input reader (acq_rd) | 33,815 | 2,689 | 0 | core +593 |
-| acquisition: search, distinct peak list (acq_peak, split, half a word a cycle, entry functions in the package; target at most 60,000 cells; an earlier tree's run: 78,952 cells, core +203; before the split: 113,709 cells, 11,958 flops, core -14) | 79,082 | 7,082 | 0 | core +173 |
+| acquisition: search, distinct peak list (acq_peak, split, half a word a cycle, entry functions in the package, read request from registers, one word ahead; target at most 60,000 cells; before the registered read request: 79,082 cells, 7,082 flops, core +173; an earlier tree's run: 78,952 cells, core +203; before the split: 113,709 cells, 11,958 flops, core -14) | 77,923 | 7,092 | 0 | core +412 |
 | acquisition: post-integrator, 16 sections with their banks, read-modify-write pipelines and own stage control, clamp flags (acq_pi) | 491,478 | 78,477 | 1,216 | core +366 |
 | acquisition: one post-integrator section, of 16, with its own stage control (acq_pi_sec; before that change: 30,919 cells, 4,838 flops, core +993) | 31,524 | 4,903 | 76 | core +366 |
 | acquisition: map dump and its record builder (acq_dump) | 18,505 | 2,336 | 0 | core +1,257 |
@@ -371,7 +371,7 @@ doc/known_issues.rst. The search (acq_peak) meets timing and still misses its ce
 (doc/known_issues.rst); the post-integrator is timed whole (acq_pi, one run: Yosys 34.5
 minutes, the floorplan stage 24.4). Sum of the acquisition rows above, the repeated ones
 multiplied (16 x acq_sec, 16 x acq_rot, acq_pi, acq_code, acq_ctl, acq_blk, acq_ho, acq_rd,
-acq_peak, acq_dump, acq_regs): 1,396,093 cells; a sum of
+acq_peak, acq_dump, acq_regs): 1,394,934 cells; a sum of
 separate runs, not a run of the engine. It leaves out the bin phases of `acg_acq_bin` (beside
 its 16 rotation units), the stream control and parity toggle of the datapath wrapper
 `acg_acq_dp`, the read-port multiplexer of `acg_acq_post` and the wiring of `acg_acq`, and
