@@ -922,8 +922,14 @@ Missed targets and measured weaknesses
   ``acg_acq_post`` with the dump's registered select, and the 16 sections' output
   multiplexers (4,096 select loads), whose read data then goes through the search's half
   multiplexer and compares, where acq_peak's own worst path has +411.8 ps against the same
-  488.8 ps port delay; before, that select was a register in each section. Neither that path
-  nor the request is timed until the engine (or ``acg_acq_post``) runs whole.
+  488.8 ps port delay; before, that select was a register in each section. In one section
+  (acq_pi_sec, ``make synth SYN_CFG=main SYN_UNITS=acq_pi_sec SYN_CORES=2``, after the
+  change: 31,293 cells, 4,901 flops, 76 macro tiles, core +366.2 ps at the same write-address
+  path; before: 31,524 cells, 4,903 flops) the select takes 283.9 ps from its port to the
+  read data port (four buffers and the multiplexer; OpenROAD ``report_checks``), and the read
+  request 837.6 ps from its port to a bank's read-data register. Neither that path nor the
+  request is timed until the engine (or ``acg_acq_post``) runs whole; acq_pi was not rerun
+  after the change.
   The section unit alone (acq_pi_sec) after the change: 31,524 cells, 4,903 flops, 76 macro
   tiles, core +366.2 ps, the same write-address path (before: 30,919 cells, 4,838 flops,
   +992.5 ps, when its stage control and bank requests were ports with an ideal driver).

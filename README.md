@@ -361,8 +361,8 @@ capture; the clock-gate enable is a clock-gating setup check of the ICG cell.
 | acquisition: handover trackers (acq_ho) | 13,379 | 730 | 0 | core +832 |
 | acquisition: input reader (acq_rd) | 33,815 | 2,689 | 0 | core +593 |
 | acquisition: search, distinct peak list (acq_peak, split, half a word a cycle, entry functions in the package, read request from registers, one word ahead; target at most 60,000 cells; before the registered read request: 79,082 cells, 7,082 flops, core +173; an earlier tree's run: 78,952 cells, core +203; before the split: 113,709 cells, 11,958 flops, core -14) | 77,923 | 7,092 | 0 | core +412 |
-| acquisition: post-integrator, 16 sections with their banks, read-modify-write pipelines and own stage control, clamp flags (acq_pi) | 491,478 | 78,477 | 1,216 | core +366 |
-| acquisition: one post-integrator section, of 16, with its own stage control (acq_pi_sec; before that change: 30,919 cells, 4,838 flops, core +993) | 31,524 | 4,903 | 76 | core +366 |
+| acquisition: post-integrator, 16 sections with their banks, read-modify-write pipelines and own stage control, clamp flags (acq_pi; run before the read bank was selected by the caller, not rerun) | 491,478 | 78,477 | 1,216 | core +366 |
+| acquisition: one post-integrator section, of 16, with its own stage control and the read bank selected by the caller (acq_pi_sec; before the caller's bank select: 31,524 cells, 4,903 flops, core +366; before its own stage control: 30,919 cells, 4,838 flops, core +993) | 31,293 | 4,901 | 76 | core +366 |
 | acquisition: map dump and its record builder (acq_dump) | 18,505 | 2,336 | 0 | core +1,257 |
 | acquisition: engine registers (acq_regs) | 21,120 | 2,965 | 0 | core +1,223 |
 
