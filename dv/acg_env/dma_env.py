@@ -64,6 +64,7 @@ class DmaTestBase(AcgTestBase):
         self.consume_rings = set()
         self.mem_errors_before = []
         self.consumer_task = None
+        self.consumer_stop = False
         self.wr_idx_reads = 0
 
     async def release_resets(self):
@@ -102,19 +103,28 @@ class DmaTestBase(AcgTestBase):
             self.error(f"ring {r}: RD_IDX write answered err")
 
     async def _consumer(self, period):
-        while True:
+        while not self.consumer_stop:
             for r in sorted(self.consume_rings):
+                if self.consumer_stop:
+                    break
                 await self.consume_once(r)
-            await self.cycles(period)
+            if not self.consumer_stop:
+                await self.cycles(period)
 
     def start_consumer(self, rings, period=40):
         self.consume_rings = set(rings)
         if self.consumer_task is None:
+            self.consumer_stop = False
             self.consumer_task = cocotb.start_soon(self._consumer(period))
 
-    def stop_consumer(self):
+    async def stop_consumer(self):
+        """Stop the consumer between two of its accesses: a register request is held until
+        ready (register port protocol), so the consumer is never cancelled with a request
+        open; it finishes the access in progress (and the RD_IDX write that follows its
+        WR_IDX read) and ends."""
         if self.consumer_task is not None:
-            self.consumer_task.cancel()
+            self.consumer_stop = True
+            await self.consumer_task
             self.consumer_task = None
 
     # ---- waiting -----------------------------------------------------------------------
@@ -155,7 +165,7 @@ class DmaTestBase(AcgTestBase):
 
     async def final_checks(self, rings, allow_loss=(), expect_no_drop=()):
         """After the DMA is idle: counters, WR_IDX, memory, events and accounting."""
-        self.stop_consumer()
+        await self.stop_consumer()
         for r in rings:
             sb = self.sb[r]
             cnt = await self.sw.counters(r)
