@@ -8,7 +8,8 @@ reader stalled (exactly DEPTH words accepted, then no more), drain (exactly DEPT
 then empty), one-word latency on an empty FIFO (2 to 3 read-clock edges, as documented),
 and a reset of both sides under traffic, one side first (overlapping resets, as
 documented), after which the FIFO is empty and the traffic that follows is again checked
-word for word.
+word for word; between the first reset and the release of both sides (one side in reset
+alone, where the chapter says words may be lost or repeated) reads are not checked.
 """
 
 import os
@@ -41,6 +42,10 @@ class Traffic:
         self.run_rd = False
         self.paused = False
         self.manual = False       # the test drives rd_ready itself
+        # A side is in reset without the other: words read then are neither checked nor
+        # counted (the common-cells chapter: a reset of one side alone may lose or repeat
+        # words).
+        self.one_side_reset = False
 
     async def writer(self, count):
         dut = self.dut
@@ -78,7 +83,7 @@ class Traffic:
             ready = bool(self.rng.random() < self.p_ready)
             dut.rd_ready.value = int(ready)
             await ReadOnly()
-            if not int(dut.rd_rst_n.value):
+            if not int(dut.rd_rst_n.value) or self.one_side_reset:
                 held = None
                 continue
             valid = int(dut.rd_valid.value)
@@ -240,6 +245,10 @@ async def body(dut):
             await RisingEdge(dut.wr_clk)
         a, b = (dut.wr_rst_n, dut.rd_rst_n) if first == "wr" else (dut.rd_rst_n, dut.wr_rst_n)
         await Timer(int(rng.integers(1, 2000)), unit="ps")
+        # From the first reset until both are released the sides are not reset together:
+        # what the reader sees there is left open by the chapter; the FIFO must be empty
+        # after the release and carry the following words in order.
+        tr.one_side_reset = True
         a.value = 0
         await Timer(int(rng.integers(3000, 9000)), unit="ps")
         b.value = 0
@@ -252,6 +261,8 @@ async def body(dut):
         a.value = 1
         await Timer(int(rng.integers(1000, 9000)), unit="ps")
         b.value = 1
+        await ReadOnly()
+        tr.one_side_reset = False
         for _ in range(6):
             await RisingEdge(dut.rd_clk)
         await ReadOnly()
