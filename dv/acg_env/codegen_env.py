@@ -309,15 +309,16 @@ class CodegenTestBase(AcgTestBase):
 
 
 def round_robin(channels, words_each, rng, min_len=8, max_len=48, adv_gap_prob=0.0,
-                gap_max=0):
+                gap_max=0, words_of=None):
     """Slots of random length (min_len .. max_len words) that visit the channels in turn
-    until each has been given words_each words (a slot may end early at a boundary, so a
-    channel then gets more slots)."""
+    until each has been given words_each words, or words_of(channel) words where that is
+    given (a slot may end early at a boundary, so a channel then gets more slots)."""
     slots = []
     given = {id(c): 0 for c in channels}
-    while any(given[id(c)] < words_each for c in channels):
+    want = {id(c): (words_each if words_of is None else words_of(c)) for c in channels}
+    while any(given[id(c)] < want[id(c)] for c in channels):
         for c in channels:
-            if given[id(c)] >= words_each:
+            if given[id(c)] >= want[id(c)]:
                 continue
             n = int(rng.integers(min_len, max_len + 1))
             gap = int(rng.integers(0, gap_max + 1)) if gap_max else 0

@@ -69,8 +69,21 @@ class CodegenShort(CodegenTestBase):
                               ep_chip=31, code_step=step)
             chans.append(self.channel(f"roll_r{r}", cfg, st))
         words = 160 if self.cfg_name == "main" else 200
+
+        # A channel with a reference code is given the words that advance its prompt over
+        # its whole code length (code_len chips at code_step / 2^32 chips a sample), so that
+        # at least the half that the check below asks for is compared whatever the drawn
+        # length: at 1/32 chip a sample (short0) the common word count covers only
+        # words * L / 32 chips. The factor 2 covers the words a slot ending at a boundary
+        # does not advance.
+        def words_of(ch):
+            if ch.ref_code is None:
+                return words
+            per_word = ch.state.code_step * self.L / (1 << 32)
+            return max(words, int(ch.cfg.code_len / per_word) + 1)
+
         await self.run_slots(round_robin(chans, words, rng, 3, 30, adv_gap_prob=0.15,
-                                         gap_max=3))
+                                         gap_max=3, words_of=words_of))
         want = set(range(self.L))
         if not want <= self.boundaries:
             self.error(f"epoch rollover positions seen {sorted(self.boundaries)}, "
