@@ -73,7 +73,9 @@ class SbufCancel(SbufTestBase):
             if not s.taken and r.rng.random() < 0.01:
                 self.n_early += 1
                 return True
-        elif r.offer is not None and r.rng.random() < 0.05:
+        elif r.offer is not None and r.rng.random() < 0.2:
+            # an offer with no stream open is taken within a cycle or two: at 0.05 a cycle
+            # some seeds saw only two such cancels, below the case's floor of three
             self.n_offer += 1
             return True
         elif self.idle_cancel and r.rng.random() < 0.005:
