@@ -39,6 +39,11 @@ class TrkRandom(TrkTestBase):
         first = int(sq["epoch"] == 0)
         if sq["cfg"] is None or rng.random() < 0.5:
             sq["cfg"] = rand_cfg(rng, self.F, self.NPROF)
+            if rng.random() < 0.1:
+                # CODE_STEP_NOM at a bound of the code step's range: any code-aid and DLL
+                # correction towards it is clamped (cover point code_step_clamp), which
+                # random words reach only by chance
+                sq["cfg"].code_step_nom = [1, MASK32][int(rng.integers(0, 2))]
         c = sq["cfg"]
         clamp = first and rng.random() < 0.25
         if clamp:
@@ -80,8 +85,14 @@ class TrkRandom(TrkTestBase):
 
     async def body(self):
         rng = self.rng
+        order3_p0 = None
         for p in range(self.NPROF):
             prof = rand_profile(rng)
+            if p == 0:
+                order3_p0 = prof.order3
+            elif p == 1:
+                # both loop-filter orders among the profiles (cover points order2, order3)
+                prof.order3 = 1 - order3_p0
             if p == self.NPROF - 1:
                 # shifts of 24 .. 31: the 64-bit states saturate within a few epochs
                 prof.bank = [rand_bank(rng, "big") for _ in range(2)]
