@@ -126,9 +126,11 @@ two ``acg_clock_gate`` cells fed from ``clk_i`` side by side; ``test_en_i`` forc
   release, as the unit gates are (power chapter), so the registers and checks on this clock
   have an edge with their reset values.
 * Datapath clock (``clk_dp``, gate ``u_cg_dp``): stages 2 to 5 (``acg_lane_wipe``, the COS/SIN
-  and stage-4 registers of ``acg_lane_mix``, ``acg_lane_acc``); its gate cell is enabled in
-  cycle k exactly when a word entered stage 1 in one of the cycles k - 6 .. k - 3, so each word
-  gets the four edges that register it in stages 2 to 5.
+  and stage-4 registers of ``acg_lane_mix``, ``acg_lane_acc``); out of reset its gate cell is
+  enabled in cycle k exactly when a word entered stage 1 in one of the cycles k - 6 .. k - 3,
+  so each word gets the four edges that register it in stages 2 to 5. The reset-hold register
+  also keeps this gate open during reset and in the cycle after the release, so the stage
+  valids on this clock have an edge with their reset values.
 
 No transfer is lost to the context gate: every input the lane's registers take (grant,
 context request acceptance and beats, stream command acceptance, sample words, write-back and

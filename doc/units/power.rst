@@ -105,7 +105,9 @@ passes the edge that ends cycle k when its enable register is high in cycle k (t
 captured in the low phase: the gate's latency of one cycle), so the enable register is set
 one cycle ahead of the data, from the word's position in the free-running stage-1 tracking
 register: high in cycle k exactly when a word entered stage 1 in one of the cycles k - 6 ..
-k - 3. The stage-5 context transfers travel with the words (the accumulators load the
+k - 3. Like the context gate below, the gate is also open during the lane's reset and in the
+cycle after its release (the lane's reset-hold register), so the gated stages' valids have
+an edge with their reset values before the lane idles. The stage-5 context transfers travel with the words (the accumulators load the
 active context's values at a slot's first word; the write-back register reads the stage-5
 register in the cycle after the slot's last edge, from the held value), so no further term
 is needed. Assertions in the lane check that the gated stages' valids follow the tracking

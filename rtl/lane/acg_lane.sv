@@ -482,6 +482,19 @@ module acg_lane #(
   // stages 1 (C1) .. 5 the gated clock is stopped; test_en_i keeps it running.
   localparam int unsigned DP_LEAD = PIPE - 2;  // word positions C1 .. stage 4 tracked
 
+  logic rst_hold_q;  // in reset or in the cycle after its release
+
+  // Like the unit gates, both lane gates are open during reset and in the cycle after its
+  // release, so every register and check on the gated clocks has an edge with the reset
+  // values before the lane idles (a check's history never keeps a value from before reset).
+  always_ff @(posedge clk_lane or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rst_hold_q <= 1'b1;
+    end else begin
+      rst_hold_q <= 1'b0;
+    end
+  end
+
   logic [DP_LEAD-1:0] dp_pipe_q;  // a word entered stage 1 1 .. DP_LEAD cycles ago
   logic               dp_en_q;
   logic               clk_dp;
@@ -496,9 +509,16 @@ module acg_lane #(
     end
   end
 
+  // The stage valids are reset flops on this clock: with the gate closed through a reset
+  // held low from power-up, a simulation applies that reset only at a clock edge and would
+  // keep their initial values past the release.
+  logic dp_clk_en;
+
+  assign dp_clk_en = dp_en_q || rst_hold_q;
+
   acg_clock_gate u_cg_dp (
       .clk_i    (clk_i),
-      .en_i     (dp_en_q),
+      .en_i     (dp_clk_en),
       .test_en_i(test_en_i),
       .clk_o    (clk_dp)
   );
@@ -591,18 +611,6 @@ module acg_lane #(
   // of code-generator registers); its setup to the gate cell is a clock-gating check of one
   // cycle (make synth, unit lane).
   logic ctx_clk_en;
-  logic rst_hold_q;
-
-  // Like the unit gates, the context gate is open during reset and in the cycle after its
-  // release, so every register and check on the context clock has an edge with the reset
-  // values before the lane idles (a check's history never keeps a value from before reset).
-  always_ff @(posedge clk_lane or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rst_hold_q <= 1'b1;
-    end else begin
-      rst_hold_q <= 1'b0;
-    end
-  end
 
   assign ctx_clk_en = active_o || dp_en_q || grant_valid_i || rst_hold_q;
 
