@@ -124,6 +124,8 @@ module acg_lock #(
   logic                    avg_rd_en_cn0;
   ch_t                     avg_rd_addr_cn0;
   logic                    avg_wr_en;
+  logic                    avg_ram_rd_en;
+  logic                    avg_ram_wr_en;
   ch_t                     avg_wr_addr;
   acg_lock_avg_t           avg_wr_data;
   logic                    rb_req;
@@ -152,6 +154,13 @@ module acg_lock #(
   assign avg_rd_en = avg_rd_en_cn0 || (rb_gnt && rb_avg);
   assign avg_rd_addr = avg_rd_en_cn0 ? avg_rd_addr_cn0 : rb_chan;
 
+  // The average RAM's enables are held inactive while the reset is asserted, whatever the
+  // state of the flops that drive them: in simulation a reset that is low from the start,
+  // without an edge, reaches those flops only at their first clock edge, and the RAM (which
+  // has no reset) would see their initial values at that edge.
+  assign avg_ram_rd_en = avg_rd_en && rst_ni;
+  assign avg_ram_wr_en = avg_wr_en && rst_ni;
+
   acg_ram_1r1w #(
       .WORDS(ST_WORDS),
       .WIDTH(ST_W)
@@ -170,10 +179,10 @@ module acg_lock #(
       .WIDTH(AVG_W)
   ) u_avg_ram (
       .clk_i    (clk_i),
-      .wr_en_i  (avg_wr_en),
+      .wr_en_i  (avg_ram_wr_en),
       .wr_addr_i(AVG_AW'(avg_wr_addr)),
       .wr_data_i(avg_wr_data),
-      .rd_en_i  (avg_rd_en),
+      .rd_en_i  (avg_ram_rd_en),
       .rd_addr_i(AVG_AW'(avg_rd_addr)),
       .rd_data_o(avg_rd_data)
   );
