@@ -5,7 +5,9 @@ channels with equal deadline keys, stops and restarts with a new generation, and
 of a stale generation that must be ignored.
 
 Phase 1 takes a grant only when the model's candidate set has been unchanged for the whole
-decision window, so every decision is the exact EDF choice (counted as exact). Phase 2 adds
+decision window, so every decision is the exact EDF choice (counted as exact when the band's
+write index was also unchanged in the window; band 0's writer steps at most once in two
+windows in phase 1, at its drawn rate in phase 2). Phase 2 adds
 lanes that take grants late (random ready), so candidates pile up and decisions run
 back to back; each is checked within the decision window."""
 
@@ -33,7 +35,12 @@ class SchedEdf(SchedTestBase):
         def period(lo, hi):
             return int(rng.integers(lo, hi)) * max(34, self.D) // 34
 
-        self.set_writer(0, w=8 * 4000, period=period(24, 40))
+        # Phase 1 counts a decision as exact only if the band's write index stayed unchanged
+        # for the whole decision window, which a writer that steps more often than once a
+        # window never allows: band 0's drawn period (from 0.7 D) is used in phase 2, and
+        # phase 1 runs band 0 at no less than 2 D cycles a word.
+        p0 = period(24, 40)
+        self.set_writer(0, w=8 * 4000, period=max(p0, 2 * self.D))
         if nb > 1:
             self.set_writer(1, w=8 * 900, period=period(90, 140))
         nchan = min(self.nch, 24)
@@ -61,6 +68,7 @@ class SchedEdf(SchedTestBase):
         exact1 = self.exact_decisions
         # ----- phase 2: late takes, stops, restarts, stale write-backs
         self.take_when_settled = False
+        self.set_writer(0, period=p0)
         self.READY_PROB = 0.05
         stopped = []
         for _ in range(40):
