@@ -218,55 +218,73 @@ Missed targets and measured weaknesses
 - make coverage: no code is excluded yet (no verilator coverage_off region); default arms of
   full case statements and assertion helper logic are counted as line and branch points.
 
-- make test-seeds fails. ``make test-seeds N=20 JOBS=2`` (under ``nice -n 5``, the shared
-  machine at a load of 23 to 38; 47 min 24 s, 445 s of it the model builds; 18 randomized
-  cases of the smallest configuration, README) with the seeds 1056945671 99305598 2009586246
-  616473719 1830299792 2125955817 786020535 263061180 2011984227 1190665377 1317586826
-  1530939412 89487084 1881216173 37957971 1557138306 157705730 1036273319 1749429746
-  416687753: 39 failing (case, seed) pairs, every seed with at least one; the other 321 pairs
-  passed. One run each; none of the failures is in a file of the power controller or the
-  seed override, and none was fixed:
+- make test-seeds has not run as a whole since the fixes below. Last full run: ``make
+  test-seeds N=20 JOBS=2`` (under ``nice -n 5``, the shared machine at a load of 23 to 38;
+  47 min 24 s, 445 s of it the model builds; 18 randomized cases of the smallest
+  configuration, README) with the seeds 1056945671 99305598 2009586246 616473719 1830299792
+  2125955817 786020535 263061180 2011984227 1190665377 1317586826 1530939412 89487084
+  1881216173 37957971 1557138306 157705730 1036273319 1749429746 416687753: 39 failing
+  (case, seed) pairs, the other 321 passed. Once outside the target, the 14
+  main-configuration cases of the same unit modules (all but test_cc and regs_rw) with the
+  first six seeds: 10 of the 84 pairs failed. Every failing pair of both runs has since been
+  re-run alone after its fix (``ACG_SEED=<seed> nice -n 5 python3 -m pytest`` on its node id,
+  one run each), with the case's fixed seed (``make test``'s) on both configurations, and
+  passes; the whole target, and the pairs that passed before, were not re-run. The lane and
+  lock changes are in every acg_top model: regs_rw ran in the smallest configuration (fixed
+  seed and the three seeds below); no main-configuration acg_top case was run with them (no
+  such model was built). Causes and fixes:
 
-  - codegen_short: the case's own check that at least half of channel short0's reference
-    code chips were compared ("short0: only 25 to 27 reference chips checked"), no chip or
-    state mismatch reported; seeds 1056945671 99305598 2009586246 616473719 1830299792
-    2125955817 786020535 263061180 2011984227 1190665377 1530939412 89487084 1881216173
-    37957971 1557138306 157705730 1036273319 (17 of 20; not analysed further: the check
-    compares the chips seen with half of short0's drawn code length).
-  - trk_random: the case's cover goals ("cover point code_step_clamp not reached", seeds
-    1530939412 1881216173 157705730 1036273319 416687753; "cover point order3 not reached",
-    1190665377; "cover point order2 not reached", 1317586826), no result mismatch reported.
-  - sbuf_cancel: "too little coverage of the cancel points", seed 1317586826.
-  - test_cc fifo_async[4]: in its reset under traffic, a read on the side not yet reset
-    between the two sides' resets returns a word ahead ("read 4426, expected 4424") or changes
-    a stalled word ("rd_data changed ... 4424 -> 4427"); seeds 1056945671 99305598 1830299792
-    1530939412 37957971 157705730. The common-cells chapter says a reset of one side alone
-    may lose or repeat words, so the case checks a window that the chapter leaves open (the
-    fixed seed puts no read there); not changed (not a file of this work).
-  - lane_rollover: acg_lane's assertion a_dp_gate_mix (stage-4 valid out of step with the
-    datapath clock enable) at 19.7 ns, or a_dp_gate_sum (stage 3) at 22.1 ns, the first
-    cycles after the reset release, with the seed's random initial state; seeds 99305598
-    2009586246 263061180 1557138306. Not analysed.
-  - regs_rw (acg_top): the same lane assertions in lane 0 at 117.8 ns after the start (seeds
-    1190665377: a_dp_gate_mix, 1749429746: a_dp_gate_sum), and acg_ram_1r1w's a_no_same_addr
-    (a read of the address written in the same cycle) in the lock unit's u_avg_ram at 0.48 ns,
-    around the reset (seed 1530939412). Not analysed.
-  - dma_traffic: acg_reg_port_chk's a_req_hold in the DMA's register port (request withdrawn
-    or changed before ready) at 32.14 us, seed 1830299792. Not analysed.
-
-  Not in the set, so not run with new seeds: the main configuration's unit cases and every
-  top-level case but regs_rw (README). The set was cut before a seed's time was known; at the
-  measured 47 minutes the main configuration's unit cases of the same modules would likely
-  fit in the 90 minutes. Run once outside the target instead: the 14 main-configuration
-  cases of the same unit modules (all but test_cc and regs_rw) with the first six seeds of
-  the list (``ACG_SEED=<seed> python3 -m pytest`` on their node ids, two seeds at a time,
-  about 12 minutes): 10 of the 84 pairs failed. codegen_short main (seeds 99305598
-  1056945671 616473719 2009586246 1830299792: "short0: only 38 to 43 reference chips
-  checked"), lane_rollover main (99305598 2009586246: a_dp_gate_mix at 19.7 ns), dma_traffic
-  main (2125955817 1830299792: a_req_hold at 31.37 and 32.15 us) and sched_edf main
-  (616473719: "only 0 exact decisions in phase 1": none of the scheduler's decisions in the
-  case's first 60,000 cycles was compared exactly, against its floor of 100; no mismatch
-  reported). Not analysed.
+  - lane_rollover (small 99305598 2009586246 263061180 1557138306, main 99305598
+    2009586246) and regs_rw (small 1190665377 1749429746): a_dp_gate_mix / a_dp_gate_sum
+    just after the reset release. The lane testbench's reset is low from the start without
+    a falling edge (seen in a waveform of lane_rollover, seed 99305598; in acg_top a domain
+    reset whose synchronizer output starts low would do the same, not traced), so a
+    simulation applies the asynchronous reset only at a clock edge; the stage valids on the
+    lane's gated datapath clock, whose gate was closed during reset, kept their initial
+    values past the release. No flop was without reset and the check was
+    right: the datapath gate now stays open during reset and in the cycle after it, as the
+    power chapter asks of gates in reset and as the context gate already did (lane and
+    power chapters). All 16 lane cases (test_lane.py, both configurations) pass.
+  - regs_rw (small 1530939412): a_no_same_addr of the lock unit's u_avg_ram at 0.48 ns, the
+    first edge of the core clock, with the core reset asserted: the same missing reset edge
+    left the enables' flops (the C/N0 pipeline's valids and write enable) at their initial
+    values at that edge, and the RAM's check, which has no reset to be disabled by, saw
+    them (inferred from the failure time and the RTL; no waveform of acg_top was taken). The
+    lock unit now holds the average RAM's read and write enables inactive while its reset
+    is asserted; the 27 lock cases (test_lock.py, both configurations) pass. Other RAMs
+    whose enables come from reset flops may have the same exposure at a first edge in
+    reset; none of them failed in the runs above, they were not examined one by one, and
+    they were not changed.
+  - dma_traffic (small 1830299792, main 2125955817 1830299792): a_req_hold on the DMA's
+    register port. The test environment cancelled its software consumer while one of its
+    register accesses was waiting for ready, and the end-of-test reads then changed the
+    request; the consumer now stops between accesses. The 14 DMA cases (test_dma.py, both
+    configurations) pass.
+  - test_cc fifo_async[4] (1056945671 99305598 1830299792 1530939412 37957971 157705730):
+    the case checked reads while one side alone was in reset, which the common-cells
+    chapter leaves open ("a reset of one side alone may lose or repeat words"); it now
+    checks no read from the first reset until both sides are released, and still checks the
+    words before it, the empty FIFO after it and the words that follow. With the old check
+    seed 99305598 still failed ("read 4427, expected 4424").
+  - codegen_short (small: the 17 seeds of the run; main 99305598 1056945671 616473719
+    2009586246 1830299792): channel short0 advances 1/32 chip a sample, so the common word
+    count covered 25 (small) or 40 (main) chips, below the floor of half the drawn code
+    length; each channel with a reference code is now given the words for its whole code
+    length. The 12 codegen cases (test_codegen.py, both configurations) pass.
+  - trk_random (small 1530939412 1881216173 157705730 1036273319 416687753 1190665377
+    1317586826): code_step_clamp, order2 or order3 not reached by random draws; a tenth of
+    the drawn configurations now put CODE_STEP_NOM at 1 or 2^32 - 1, and profile 1 takes
+    the filter order that profile 0 did not.
+  - sbuf_cancel (small 1317586826): 2 cancels of an offer with no stream open against the
+    floor of 3 (the others: 43 waiting, 44 delivering, 16 with two streams, 112 streams
+    whole); such an offer is now cancelled with probability 0.2 a cycle instead of 0.05.
+  - sched_edf (main 616473719): band 0's writer period is drawn from 24/34 of the decision
+    window D upwards; a writer that steps more often than once a window leaves no decision
+    of its band with an unchanged write index for the window, which phase 1's exact count
+    requires. The drawn periods of this seed and the phase-1 decisions per band were not
+    measured (the case reported 57 exact decisions in all, 0 in phase 1). Band 0's writer
+    now steps at most once in two windows in phase 1 (its drawn rate in phase 2); the seed
+    then passes the floor of 100 (1,185 exact decisions in all).
 - make mutants has not run as a whole on this tree. Last full run (``MUT_JOBS=1 make
   mutants``, 1,265 s on the shared machine at a load of about 15, on an earlier tree): every
   unmutated case passed (25 distinct cases); 24 killed, 2 waived (m02, m03), 1 survived
