@@ -229,7 +229,11 @@ Missed targets and measured weaknesses
   first six seeds: 10 of the 84 pairs failed. Every failing pair of both runs has since been
   re-run alone after its fix (``ACG_SEED=<seed> nice -n 5 python3 -m pytest`` on its node id,
   one run each), with the case's fixed seed (``make test``'s) on both configurations, and
-  passes; the whole target, and the pairs that passed before, were not re-run. The lane and
+  passes. After all the fixes, eight of the 18 cases of the set (lane_rollover,
+  fifo_async[4], dma_traffic, sbuf_cancel, sched_edf, trk_random, regs_rw and codegen_short,
+  smallest configuration) were run with all 20 seeds, one seed at a time outside the
+  target: all 160 pairs pass. The whole target and the other ten cases with the new seeds
+  were not re-run. The lane and
   lock changes are in every acg_top model: regs_rw ran in the smallest configuration (fixed
   seed and the three seeds below); no main-configuration acg_top case was run with them (no
   such model was built). Causes and fixes:
