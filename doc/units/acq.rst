@@ -643,10 +643,9 @@ data block, the map dump ``acg_acq_dump`` and the registers ``acg_acq_regs``). R
 positive slack at 409.2 MHz: the section, the rotations, the code chain, the control, the data
 block, the trackers, the split search with its registered read request (core +411.8 ps, 77,923
 cells, over its 60,000-cell target) and the post-integrator whole (core +366.2 ps, 491,478
-cells, 1,216 macro tiles,
-with the per-section stage control; its section unit alone +366.2 ps, 31,524 cells), the map
-dump (core +1,257.1 ps, 18,505 cells) and the registers (core +1,222.5 ps, 21,120 cells).
-Figures in the README's Synthesis table and the known issues.
+cells, 1,216 macro tiles, with the per-section stage control; its section unit alone +366.2 ps,
+31,524 cells), the map dump (core +1,257.1 ps, 18,505 cells) and the registers (core +1,222.5
+ps, 21,120 cells). Figures in the README's Synthesis table and the known issues.
 
 Two-component handover (specified, not built)
 ---------------------------------------------
