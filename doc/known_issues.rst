@@ -880,19 +880,19 @@ Missed targets and measured weaknesses
   no final report, so no DRC, antenna, BC-corner or power figure. Not counted as laid out.
 - Layout (``make pnr UNIT=<unit> SYN_CFG=small``, stock OpenROAD flow on ASAP7, one unit at a
   time with ``PNR_CORES=2``): run to the end on the register block with the Q-Channel
-  controller (regs) and on the time base (timebase) only: every net routed, 0 router DRC and
-  0 antenna violations, no negative setup or hold slack at either corner (README, section
-  *Place and route*). Not run, for lack of time after those two runs: the sample buffer
-  (laid out in the sbuf harness; 10,386 cells inside ``acg_top`` after synthesis in ``make
-  synth SYN_CFG=small``), the job queue (jobq, 17,780), the lane with its code generator (76,566, above the 40,000 cells of a
+  controller (regs), on the time base (timebase) and on the sample buffer with snapshot
+  capture in its harness (sbuf, one RAM macro, a fixed 190 um core because the macro is taller
+  than the core sized by utilization) only: every net routed, 0 router DRC and 0 antenna
+  violations, no negative setup or hold slack at either corner (README, section *Place and
+  route*). Not run: the job queue (jobq, 17,780; its one run above did not finish), the lane with its code generator (76,566, above the 40,000 cells of a
   whole layout), the channel unit, the loop engine, the DMA, the front end, the lock unit,
   the acquisition engine's sections and control, and ``acg_top`` whole. The register block's
   detailed routing alone took 75 minutes on the shared machine.
 - Layout: the flow lists every RAM macro shape the ASAP7 wrappers may select
   (ADDITIONAL_LEFS, ADDITIONAL_LIBS in syn/config.mk) for every unit, not only the shapes
   the unit instantiates; the shape is chosen at elaboration from the wrapper parameters.
-  The macro placement settings (halo, placer) are not yet exercised: neither unit laid out
-  has a RAM macro.
+  The macro placement settings (halo, placer) are exercised on one macro only (the sample
+  buffer's fakeram7_2048x39).
 - Layout: the smallest configuration's synthesized netlist has not been run through a
   top-level test in Icarus, nor started from X to check that every control output is known
   after reset.

@@ -562,14 +562,17 @@ slack at either corner.
 | unit (UNIT) | cells | cell area (um2) | utilization | worst setup slack WC / BC (ps) | worst hold slack WC / BC (ps) | DRC | antenna | power WC / BC (mW) |
 |---|---|---|---|---|---|---|---|---|
 | register block with the Q-Channel controller (regs) | 4,692 | 725.3 | 43.9% | sample +9,374.9 / +9,588.6, core +1,473.2 / +1,735.1, bus +1,402.4 / +1,711.2, reset recovery +1,796.2 / +1,903.9, crossings +1,792.7 / +1,877.2 | sample +60.5 / +26.6, core +57.6 / +24.2, bus +57.5 / +26.1, reset removal +359.6 / +427.2 | 0 | 0 | 1.320 / 2.110 |
+| sample buffer with snapshot capture and its clock gate (sbuf; one fakeram7_2048x39, fixed 190 um core: syn/pnr.mk) | 14,882 | 5,448.8 | 15.5% | sample +9,260.0 / +9,519.4, core +1,014.1 / +1,619.6, reset recovery +1,634.1 / +1,824.2, crossings +1,524.7 / +2,026.3 | sample +68.3 / +30.5, core +56.0 / +5.3, reset removal +169.8 / +323.4 | 0 | 0 | 4.710 / 7.130 |
 | time base (timebase) | 1,339 | 172.2 | 46.5% | sample +9,336.5 / +9,577.1, reset recovery +9,576.8 / +9,668.3 | sample +66.6 / +30.2, reset removal +2,313.5 / +2,382.4 | 0 | 0 | 0.029 / 0.043 |
 
 Cells are those of the final layout (with the clock-tree, repair and tie cells, without
 fillers and taps). Power is the flow's estimate with its default switching activity. The
 register block's run took 85 minutes on a shared machine (75 of them detailed routing,
-3.4 GB peak), the time base's 18 minutes (1.3 GB peak).
+3.4 GB peak), the time base's 18 minutes (1.3 GB peak), the sample buffer's 2 h 53 min
+after synthesis (global routing 27 min, detailed routing 2 h 0 min, 6.2 GB peak), on a machine
+shared with other runs.
 
-Not yet laid out: the sample buffer, the job queue, the lane with its code
+Not yet laid out: the job queue, the lane with its code
 generator, the channel unit, the loop engine, the DMA, the front end, the lock unit and the
 acquisition engine's sections and control (doc/known_issues.rst); `acg_top` whole is above
 the requirements' 40,000 cells.
