@@ -209,9 +209,8 @@ tests through AXI4-Lite and the AXI4 memory model):
 - front-end interference mitigation per port (notch cascade of `fe_notches` adaptive complex
   notches between blanking and the mixer with block sign-LMS tracking, an N-point spectrum
   monitor with detector and automatic engage and release, wideband jamming indicator,
-  interference interrupt cause, spectrum dump onto ring 3): built and linted; what its unit
-  tests have run and what is not measured yet (the top-level interference targets) is in
-  doc/known_issues.rst;
+  interference interrupt cause, spectrum dump onto ring 3): built and tested (test_fe on both
+  configurations, test_top_intf); the figures below, and what misses, in doc/known_issues.rst;
 - a 100 kHz BPSK interferer 30 dB over its main lobe's noise (`make test`, test_fe fe_bpsk_mon,
   fe_bpsk_notch): detected in a main-lobe bin, notched bit-exact; main-lobe suppression by one
   notch (printed as FE_BPSK_NOTCH, no target): 19.3 dB main, 19.3 dB smallest;
@@ -226,8 +225,8 @@ tests through AXI4-Lite and the AXI4 memory model):
   `make test-long`, test_top_intf top_intf_cn0, printed as TOP_INTF_CN0, one run each, every
   epoch record bit-exact against the model): main clean 51.85 dB-Hz, tone with the notch
   56.10 dB-Hz (+4.25 dB: met as a loss of at most 3 dB, the check the case makes; an
-  estimate above the clean one is the estimator's scatter, known issues), tone without the notch 27.43 dB-Hz; smallest clean 51.00, with
-  the notch 42.64 (-8.36 dB, missed: the tone captures the 2-bit port quantizer before the
+  estimate above the clean one is the estimator's scatter, known issues), tone without the
+  notch 27.43 dB-Hz; smallest clean 51.00, with the notch 42.64 (-8.36 dB, missed: the tone captures the 2-bit port quantizer before the
   notch, doc/known_issues.rst), without the notch 0.00 (the estimator's floor);
 - sample buffer (banked band buffers, a read port for each lane, the acquisition reader and
   the snapshot reader, exact overrun check, read priorities with a guaranteed share for the
