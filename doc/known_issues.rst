@@ -819,13 +819,13 @@ Missed targets and measured weaknesses
   unit list; fixed, and the report above is from the same netlist read again).
 - Size, smallest configuration, missed after two rounds of reductions (target: at most
   250,000 cells for ``acg_top`` whole): ``make synth SYN_CFG=small SYN_CORES=2`` on the tree
-  with the scheduler storage, the code generator's shared logic, the split search and the
-  interference units, before the front end's monitor, detector and jamming-indicator
-  reductions: 707,838 cells (README table, per unit against the guide budgets). Over the guide
-  by the most: front end 127,103 (guide 25,000; the interference units, the polyphase filter
-  and its coefficient RAM in flops; the flow's synthesis of acg_fe alone after the monitor
-  reductions 86,745), acquisition engine 166,250 (90,000), loop engine 85,267 (30,000),
-  channel unit 66,572 (20,000), DMA 56,884 (25,000), lock unit 59,317 (20,000). Not built: the iterative
+  with the scheduler storage, the code generator's shared logic, the split search, the
+  interference units and the front end's monitor reductions: 667,565 cells (707,838 one step
+  earlier, before the front end's reductions; README table, per unit against the guide
+  budgets). Over the guide by the most: acquisition engine 168,431 (guide 90,000), front end
+  85,982 (25,000; the notch cascade, the polyphase filter and its coefficient RAM in flops),
+  loop engine 85,412 (30,000), channel unit 66,046 (20,000), lock unit 58,949 (20,000), DMA
+  56,884 (25,000), code generator 30,930 (12,000), job queue 19,231 (8,000). Not built: the iterative
   loop-engine and acquisition-control arithmetic for the smallest configuration's
   51,000-cycle channel epochs, and RAM macros for the front end's filter coefficients.
 - Size after the storage changes (``make synth SYN_CFG=small``, ``acg_top`` whole after

@@ -35,6 +35,8 @@ TOP_UNITS = [
     (r"g_fe\[\d+\]\.u_fe$", "fe"),
     (r"u_timebase$", "timebase"),
     (r"u_(sbuf|chan|sched|trk|lock|acq|jobq|dma|regs)$", None),
+    # modules kept as their own hierarchy inside a unit (the post-integrator's sections)
+    (r"u_acq\.\S+$", "acq"),
     (r"u_(smp|core)_demux$", "regs"),
     (r"u_rst_[a-z]+$", "common"),
     (r"u_snap$", "sbuf"),

@@ -416,31 +416,33 @@ whatever a run of the whole engine would share or remove across those boundaries
 is not timed whole.
 
 The smallest configuration whole (`make synth SYN_CFG=small SYN_CORES=2`, `acg_top` after
-synthesis, per-unit cells from the Yosys statistics; one run, 1 h 50 min on a shared machine),
-on the tree with the interference units in the front end and before the front end's monitor,
-detector and jamming-indicator reductions (those measured alone in the front-end table above:
-127,111 to 86,745 cells in the flow's synthesis of `acg_fe`), against the requirements'
-250,000 cells for the whole and the guide budget per unit (missed: doc/known_issues.rst):
+synthesis, per-unit cells from the Yosys statistics; one run, about 1 h 50 min on a shared
+machine), on the tree with the interference units and the front end's monitor, detector and
+jamming-indicator reductions, the post-integrator's per-section control and the lane's second
+clock gate (before the notch gradient change and the search's registered read request), against
+the requirements' 250,000 cells for the whole and the guide budget per unit (missed:
+doc/known_issues.rst). The same run one step earlier, before the front end's reductions, gave
+707,838 cells (front end 127,103).
 
 | unit | cells | flops | RAM macros | guide budget |
 |---|---|---|---|---|
-| acquisition engine | 166,250 | 17,774 | 40 | 90,000 |
-| front end (with the interference units) | 127,103 | 14,769 | 4 | 25,000 |
-| loop engine | 85,267 | 12,660 | 85 | 30,000 |
-| channel unit | 66,572 | 7,087 | 4 | 20,000 |
-| lock unit | 59,317 | 8,371 | 13 | 20,000 |
+| acquisition engine | 168,431 | 17,846 | 40 | 90,000 |
+| front end (with the interference units) | 85,982 | 8,521 | 7 | 25,000 |
+| loop engine | 85,412 | 12,660 | 85 | 30,000 |
+| channel unit | 66,046 | 7,087 | 4 | 20,000 |
+| lock unit | 58,949 | 8,371 | 13 | 20,000 |
 | DMA | 56,884 | 10,382 | 14 | 25,000 |
-| sample buffer with snapshot capture and the spectrum-dump merger | 36,330 | 5,895 | 1 | - |
-| lane | 32,865 | 4,387 | 0 | 20,000 |
+| sample buffer with snapshot capture and the spectrum-dump merger | 34,819 | 5,543 | 1 | - |
+| lane | 33,329 | 4,388 | 0 | 20,000 |
 | code generator | 30,930 | 2,617 | 0 | 12,000 |
-| job queue | 18,767 | 4,007 | 0 | 8,000 |
+| job queue | 19,231 | 4,007 | 0 | 8,000 |
 | scheduler | 17,677 | 2,528 | 0 | 10,000 |
-| register block | 5,498 | 1,177 | 0 | - |
+| register block | 5,497 | 1,177 | 0 | - |
 | core-domain power controller | 2,233 | 354 | 0 | - |
 | code RAM | 1,055 | 168 | 2 | - |
 | time base | 1,016 | 198 | 0 | - |
 | acg_top, reset synchronizers, clock gates | 74 | 7 | 0 | - |
-| whole | 707,838 | | | 250,000 |
+| whole | 667,565 | | | 250,000 |
 
 The earlier figures below are kept for the changes they measured.
 
