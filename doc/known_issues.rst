@@ -409,7 +409,10 @@ Missed targets and measured weaknesses
   finish within 60 minutes, so the aim is missed after the second attempt (not measured on
   two cores; the largest items stay the main whole-block model for top_trk_l5_e1, 489 s of
   its run, and the smallest configuration's handover and tracking cases of 3 to 6 minutes
-  each).
+  each). On the tree of this release's last changes (clean clone, ``env -i PATH="$PATH"
+  HOME= JOBS=7 bash .ci/run``, machine shared with a coverage run): 31 min 51 s, 119.3 CPU
+  minutes user and 4.4 system, 338 passed and 1 expected failure; still about 124 CPU
+  minutes, over what two workers can do in 60.
 - ``make gl`` (gate-level simulation of the smallest configuration), one run of its tests
   (dv/gl/test_gl.py, Icarus Verilog 13, 6 min 53 s) on the netlist of ``make synth
   SYN_CFG=small SYN_UNITS=top`` of the earlier tree (649,451 cells, the size line below; the

@@ -111,7 +111,9 @@ failed there and were corrected before the run below). With them corrected (clea
 `env -i PATH="$PATH" HOME= JOBS=7 bash .ci/run`, eight cores shared with a layout run): 32 min
 20 s, 121.7 CPU minutes user and 4.7 system, 313 passed and 3 expected failures. At about 126
 CPU minutes the command cannot finish within 60 minutes on two cores: the aim is missed (not
-measured on two cores).
+measured on two cores). On the tree of this release's last changes (clean clone, `env -i
+PATH="$PATH" HOME= JOBS=7 bash .ci/run`, the machine shared with a coverage run): 31 min 51 s,
+119.3 CPU minutes user and 4.4 system, 338 passed and 1 expected failure.
 
 Only `make test-full` runs (not CI):
 
