@@ -289,7 +289,10 @@ Missed targets and measured weaknesses
     measured (the case reported 57 exact decisions in all, 0 in phase 1). Band 0's writer
     now steps at most once in two windows in phase 1 (its drawn rate in phase 2); the seed
     then passes the floor of 100 (1,185 exact decisions in all).
-- make mutants has not run as a whole on this tree. Last full run (``MUT_JOBS=1 make
+- make mutants, run whole on this release's last tree (``MUT_JOBS=3 make mutants`` on a clean
+  clone, 559 s): 30 rows, 27 killed, 1 removed (m25), 2 waived (m02, m03), none surviving, no
+  error, every unmutated case (25) passed; PASS. So 29 faults are applied (m25's line is no
+  longer in the design) against the requirements' 30. The earlier state: Last full run (``MUT_JOBS=1 make
   mutants``, 1,265 s on the shared machine at a load of about 15, on an earlier tree): every
   unmutated case passed (25 distinct cases); 24 killed, 2 waived (m02, m03), 1 survived
   (m25), 3 errors: m05 and m06, whose drawn lines had moved and whose text is no longer

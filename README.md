@@ -181,7 +181,7 @@ Only `make test-full` runs (not CI):
   assertion the unit tests run. Properties, bounds and assumptions: doc/testplan.rst, "Formal
   proofs". Time measured by `make formal`: 13 proofs in 322 s (one proof at a time, on a
   shared 8-core machine), 240 s of it the register bridge; 768 s with a unit test running
-  beside it.
+  beside it; on this release's last tree 13 of 13 passed in 305 s.
 
 - `make coverage`: the cases of `make test-full` and `make perf-quick` on coverage models,
   then the per-unit line, branch and toggle table and the test plan's cover points
