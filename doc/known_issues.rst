@@ -178,14 +178,18 @@ Failing tests
 Missed targets and measured weaknesses
 --------------------------------------
 
-- make coverage: no run has completed, so no unit's line, branch or toggle figure and no
-  cover point's count is measured (the 90% line and branch target is unchecked on every unit).
-  The one coverage run started (the ci suite's unit files, smallest configuration first, two
-  workers) was stopped after 76 minutes in its build pass (31 of 33 models built) on a
-  machine at a load average of 35 to 65, with no case run.
-- make coverage: the coverage run started left out top_trk_l5_e1 (main configuration, the only
-  main whole-block case of the ci suite): its coverage model was still in verilation after 10
-  minutes.
+- make coverage fails. One run of ``make coverage COV_SUITE=ci JOBS=2`` (the cases of ``make
+  test`` only; the ``full`` suite of the target's default has not been run) on a clean clone of
+  this release's tree after the front end's timing and size changes, before the lane,
+  channel, acquisition, notch and test-seed changes: every unit but ``top``
+  at or above 90% line and branch (README table; lowest sched 93.6% line, 92.6% branch);
+  ``top`` 55.6% line (5 of 9): its four unhit lines are the address decode's constant
+  functions, now excluded in ``rtl/top/acg_top.sv`` with that reason and not re-measured.
+  Cover points: 108 of the test plan's 152 hit, 5 missed, 39 not written (below). Missed in
+  that suite: cp_ctx_switch_back_to_back, cp_close_credit_stall, cp_mem_rd_collision (lane
+  and code generator, test plan), cp_axi_slverr and cp_axi_decerr (they need a response of each kind on
+  every ring; test_dma and test_top_trk give them on some rings only). Toggle coverage is
+  reported, not a target: channel unit 87.2%, job queue 88.4%, top 87.2%.
 - Cover points not written as a cover property or covergroup (make coverage reports them as
   not written and fails), lane: cp_boundary_next_word_start, cp_slot_short,
   cp_two_lanes_same_band.

@@ -127,6 +127,9 @@ module acg_top #(
 
   typedef logic [N_SMP_TGT-1:0][REG_ADDR_W-1:0] smp_ranges_t;
 
+  // Coverage exclusion: the two functions below are constant functions, evaluated only at
+  // elaboration for the address-decode parameters; no simulation runs them.
+  // verilator coverage_off
   function automatic smp_ranges_t smp_bases();
     smp_ranges_t r;
     for (int unsigned p = 0; p < NP; p++) begin
@@ -143,6 +146,7 @@ module acg_top #(
     end
     return r;
   endfunction
+  // verilator coverage_on
 
   // ------------------------------------------------------------------------------------------
   // Reset synchronizers

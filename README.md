@@ -338,32 +338,35 @@ assertion sections or in `dv/sva/acg_cov_<module>.sv` (a cover module bound into
 module it observes; the runner adds these files to coverage builds only). Names that only a
 Python test environment counts are reported as not written.
 
+Measured by one run of `make coverage COV_SUITE=ci JOBS=2` (the cases of `make test` only,
+not `make test-full`: the main configuration's top-level cases but top_trk_l5_e1 and `make
+perf-quick` are left out) on a clean clone of this release's tree after the front end's timing and size changes, before
+the lane, channel, acquisition, notch and test-seed changes (build pass 41 min, 329 cases
+passed and 3 expected failures, on a shared 8-core machine); merged over both configurations:
+
 | unit | line | branch | toggle |
 |---|---|---|---|
-| acq | not measured | not measured | not measured |
-| chan | not measured | not measured | not measured |
-| codegen | not measured | not measured | not measured |
-| common | not measured | not measured | not measured |
-| dma | not measured | not measured | not measured |
-| fe | not measured | not measured | not measured |
-| jobq | not measured | not measured | not measured |
-| lane | not measured | not measured | not measured |
-| lock | not measured | not measured | not measured |
-| regs | not measured | not measured | not measured |
-| sbuf | not measured | not measured | not measured |
-| sched | not measured | not measured | not measured |
-| top | not measured | not measured | not measured |
-| trk | not measured | not measured | not measured |
+| acq | 95.5% (577/604) | 95.0% (812/855) | 93.4% |
+| chan | 97.6% (241/247) | 96.3% (388/403) | 87.2% |
+| codegen | 98.0% (148/151) | 97.5% (232/238) | 96.8% |
+| common | 93.8% (183/195) | 97.6% (249/255) | 97.0% |
+| dma | 94.8% (145/153) | 97.5% (194/199) | 98.3% |
+| fe | 95.9% (442/461) | 93.9% (612/652) | 97.8% |
+| jobq | 98.1% (155/158) | 97.6% (207/212) | 88.4% |
+| lane | 100.0% (116/116) | 100.0% (199/199) | 99.1% |
+| lock | 98.1% (151/154) | 98.3% (356/362) | 98.9% |
+| regs | 98.4% (179/182) | 97.5% (232/238) | 91.2% |
+| sbuf | 98.3% (236/240) | 97.5% (356/365) | 97.3% |
+| sched | 93.6% (103/110) | 92.6% (224/242) | 94.3% |
+| top | 55.6% (5/9) | 100.0% (2/2) | 87.2% |
+| trk | 97.7% (210/215) | 97.2% (279/287) | 99.4% |
 
-Not yet measured: no `make coverage` run has completed. One run of the `ci` suite's unit
-files on coverage models (`ACG_COVERAGE=1`, two workers, `nice`) was started on the shared
-8-core machine at a load average of 35 to 65; it was stopped after 76 minutes in its build
-pass, which had built 31 of the 33 models of test_cc and of the unit files on the smallest
-configuration (not the acquisition and sample-buffer testbenches), with no case run, so no
-data file exists and the table above has no figures. The cover modules were checked with Verilator
-(lint, both configurations, whole block and the acquisition testbench) and the runner's
-coverage option with one run of test_pwr (smallest configuration) before them.
-doc/known_issues.rst lists the cover points not yet written.
+Every unit but `top` is at or above 90% line and branch coverage on that suite; `top`'s four
+unhit lines are two constant functions of the address decode, evaluated at elaboration only,
+now excluded beside the code with that reason (not yet re-measured). Cover points: 152 in the
+test plan, 108 hit, 5 missed (cp_ctx_switch_back_to_back, cp_axi_slverr, cp_mem_rd_collision,
+cp_close_credit_stall, cp_axi_decerr), 39 not written as a cover property or covergroup
+(doc/known_issues.rst), so the target fails. No run of the `full` suite has completed.
 
 ## Synthesis
 
