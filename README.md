@@ -340,9 +340,10 @@ Python test environment counts are reported as not written.
 
 Measured by one run of `make coverage COV_SUITE=ci JOBS=2` (the cases of `make test` only,
 not `make test-full`: the main configuration's top-level cases but top_trk_l5_e1 and `make
-perf-quick` are left out) on a clean clone of this release's tree after the front end's timing and size changes, before
-the lane, channel, acquisition, notch and test-seed changes (build pass 41 min, 329 cases
-passed and 3 expected failures, on a shared 8-core machine); merged over both configurations:
+perf-quick` are left out) on a clean clone of this release's tree after the front end's
+timing and size changes, before the lane, channel, acquisition, notch and test-seed changes
+(build pass 41 min, 329 cases passed and 3 expected failures, on a shared 8-core machine);
+merged over both configurations:
 
 | unit | line | branch | toggle |
 |---|---|---|---|
