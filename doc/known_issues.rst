@@ -222,7 +222,10 @@ Missed targets and measured weaknesses
 - make coverage: no code is excluded yet (no verilator coverage_off region); default arms of
   full case statements and assertion helper logic are counted as line and branch points.
 
-- make test-seeds has not run as a whole since the fixes below. Last full run: ``make
+- make test-seeds passes on this release's last tree (``make test-seeds N=20 JOBS=5`` on a
+  clean clone, 523 s: 20 seeds x 18 cases, no failing pair), with the same 20 seeds as the
+  run below. Its set is narrow: the main configuration's unit cases and every top-level case
+  but regs_rw are not in it, and the signal model's noise seeds stay fixed. Earlier full run: ``make
   test-seeds N=20 JOBS=2`` (under ``nice -n 5``, the shared machine at a load of 23 to 38;
   47 min 24 s, 445 s of it the model builds; 18 randomized cases of the smallest
   configuration, README) with the seeds 1056945671 99305598 2009586246 616473719 1830299792

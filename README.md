@@ -145,8 +145,9 @@ Only `make test-full` runs (not CI):
   fixed. Measured (`make test-seeds N=20 JOBS=2` under `nice -n 5`, one run on the shared
   machine at a load of 23 to 38): 47 min 24 s, 445 s of it the model builds, 142 to 301 s a
   seed; 39 of the 360 (case, seed) pairs failed, every seed with at least one, so the target
-  failed (cases, seeds and failures in doc/known_issues.rst). Each of those pairs was fixed
-  and re-run alone and passes; the target has not run as a whole since.
+  failed (cases, seeds and failures in doc/known_issues.rst). Each of those pairs was fixed;
+  on this release's last tree (`make test-seeds N=20 JOBS=5`, clean clone, 523 s, 101 to 105 s
+  a seed) all 360 pairs passed and the target passed.
 - `make perf`: the long performance runs that `make test` does not collect (their files under
   dv/tests do not start with `test_`): `dv/tests/perf_top_load.py`, the top-level tracking
   capacity with 1 ms epochs (main: 64 channels at 20.46 Msps and 64 at 4.092 Msps; smallest:
