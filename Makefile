@@ -182,7 +182,7 @@ synth-unit-%:
 # the figures of syn/acg_pnr_report.py, which fails on a missing report or an unparsed line.
 # The flow works in build/pnr/<cfg>; PNR_CORES: threads per OpenROAD step.
 PNR_CFG   := $(if $(filter file,$(origin SYN_CFG)),small,$(SYN_CFG))
-PNR_CORES ?= 2
+PNR_CORES ?= 4
 PNR_WORK  := $(CURDIR)/build/pnr/$(PNR_CFG)
 pnr_dir    = $(PNR_WORK)/$(1)/asap7/acg_$(UNIT)_$(PNR_CFG)/base
 
