@@ -137,7 +137,23 @@ package acg_pkg;
     int unsigned acq_bins;           // Doppler bins of the mixer bank
     int unsigned acq_mem_kib;        // integration memory, KiB
     int unsigned dma_stage_beats;    // per-ring record staging, 128-bit beats
+    int unsigned dp_iter;            // datapath form per unit: bit DPI_<unit> set = iterative
   } acg_cfg_t;
+
+  // Datapath forms (bits of acg_cfg_t.dp_iter). A unit whose bit is clear builds its pipelined
+  // datapath (one update per few cycles, sized for the main configuration's 128 channels);
+  // a set bit builds the iterative form (one multiplier, one adder, one-iteration-a-cycle
+  // CORDIC and divider, sequenced per channel), for configurations whose channel count leaves
+  // the cycles. Both forms give the same results bit for bit. Each unit checks at elaboration
+  // that the iterative form's worst case (every channel of the configuration updating at once)
+  // stays within its stated latency bound (DP_ITER_BOUND core cycles).
+  localparam int unsigned DPI_TRK = 0;  // tracking-loop engine
+  localparam int unsigned DPI_LOCK = 1;  // lock, C/N0 and bit-sync unit
+  localparam int unsigned DPI_CHAN = 2;  // channel unit's propagation
+  localparam int unsigned DP_UNITS = 3;
+  // Epoch close to NCO write-back (requirements' target, architecture's tracking path): the
+  // bound every form's worst case must meet, in core cycles.
+  localparam int unsigned DP_ITER_BOUND = 1500;
 
   // Handset dual-band
   localparam acg_cfg_t ACG_CFG_MAIN = '{
@@ -159,7 +175,8 @@ package acg_pkg;
       acq_taps: 128,
       acq_bins: 8,
       acq_mem_kib: 256,
-      dma_stage_beats: 64
+      dma_stage_beats: 64,
+      dp_iter: 0
   };
 
   // Wearable L1
@@ -182,7 +199,8 @@ package acg_pkg;
       acq_taps: 64,
       acq_bins: 4,
       acq_mem_kib: 8,
-      dma_stage_beats: 16
+      dma_stage_beats: 16,
+      dp_iter: 0
   };
 
   function automatic bit is_pow2(int unsigned v);
@@ -205,6 +223,7 @@ package acg_pkg;
     ok &= (c.code_slots >= 1) && is_pow2(c.code_chips);
     ok &= (c.acq_sections >= 1) && (c.acq_taps >= 1) && (c.acq_bins >= 1);
     ok &= c.dma_stage_beats >= 16;
+    ok &= c.dp_iter < (1 << DP_UNITS);
     return ok;
   endfunction
 
