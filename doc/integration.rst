@@ -376,7 +376,46 @@ Every exception of the SDC and its reason:
    Functional mode: test mode is tied low in operation (scan timing is a separate mode,
    not constrained here).
 
-Measured figures and the paths that still fail are in the known-issues chapter.
+Measured per unit by ``make synth SYN_CFG=main SYN_UNITS=<unit>`` (one run each, on the
+tree of its time; the lane and acq_pi rows predate later changes of those units): cells after
+the floorplan stage, flops, RAM macro tiles and the worst setup slack per clock at the slow
+corner in ps (total negative slack 0 unless stated). The paths that fail and the sizes over
+their targets are in the known-issues chapter; the README gives the summary.
+
+==========  =======  ======  ======  ===================================================
+unit        cells    flops   macros  worst setup slack (ps)
+==========  =======  ======  ======  ===================================================
+fe          127,734  8,021   18      sample +7,584, core +1,723, crossings +2,165
+timebase    1,134    197     0       sample +9,387
+sbuf        67,611   8,171   32      sample +9,464, core +608, crossings +1,362,
+                                     gate enable +1,900
+lane        69,787   6,146   0       core +572, gate enables +1,531 and +2,286
+codegen     52,944   3,535   0       core -1.8 (total -4.0), inside the lane run
+code_ram    930      170     4       core +1,323
+chan        133,060  12,033  50      core +404
+sched       81,092   10,936  24      core +524
+trk         125,063  18,075  94      core +421
+lock        76,009   10,391  11      core +784
+jobq        11,225   2,064   2       core +1,140
+dma         61,953   10,490  14      core +1,493, bus +1,251, crossings +2,020,
+                                     gate enables +1,900 (core) and +1,945 (bus)
+regs        4,585    1,057   0       sample +9,544, core +1,697, bus +1,525,
+                                     crossings +1,855
+pwr_core    3,270    364     0       core +1,263
+acq_sec     9,103    247     0       core +1,178 (one of 16)
+acq_rot     22,816   800     0       core +932 (one of 16)
+acq_code    168,747  14,120  0       core +813
+acq_ctl     48,480   5,816   0       core +806
+acq_blk     10,783   2,293   0       core +1,162
+acq_ho      13,379   730     0       core +832
+acq_rd      33,815   2,689   0       core +593
+acq_peak    77,923   7,092   0       core +412
+acq_pi      491,478  78,477  1,216   core +366 (before the read bank was selected by the
+                                     caller)
+acq_pi_sec  31,293   4,901   76      core +366 (one of 16)
+acq_dump    18,505   2,336   0       core +1,257
+acq_regs    21,120   2,965   0       core +1,223
+==========  =======  ======  ======  ===================================================
 
 Layout
 ------
@@ -387,7 +426,7 @@ reports: floorplan, placement, clock-tree synthesis, global and detailed routing
 parasitic estimate. It reads the same ``syn/config.mk`` (its layout settings are in
 ``syn/pnr.mk``, which it includes) and the same ``syn/acg_top.sdc`` as ``make synth``: the
 three clocks at their stated periods and delays of 20% of the period on every port. The
-flow works in ``build/pnr/small``; ``PNR_CORES`` (default 2) sets the threads of each
+flow works in ``build/pnr/small``; ``PNR_CORES`` (default 4) sets the threads of each
 OpenROAD step. ``UNIT=top`` lays out ``acg_top`` whole.
 
 Layout settings and their reasons are in ``syn/pnr.mk``: core utilization 40%, placement
@@ -403,7 +442,7 @@ and the total power at each corner (the flow's default switching activity). The 
 on a missing report or an unparsed line, and exits non-zero when a slack is negative or a
 DRC or antenna violation remains. Netlists, layouts and logs stay in ``build/``.
 
-Measured figures per unit are in the README (section *Place and route*) and the units not yet
+Measured figures per unit are in the README (section *Measured results*) and the units not yet
 laid out are listed in the known-issues chapter.
 
 Status
