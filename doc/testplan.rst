@@ -578,8 +578,8 @@ it cannot parse, a unit with no points, a unit under 90% line or branch coverage
 point missed, or a cover point of this plan that no cover property or covergroup names, and
 when a test of the run fails. Exclusions are only of code that cannot be reached by design,
 each between ``verilator coverage_off`` and ``coverage_on`` with its reason beside it. The
-figures measured and the suite they came from are in the README (section Coverage); units
-under 90% and cover points missed or not written are in the known issues list.
+figures measured and the suite they came from are in the README (section Measured results);
+units under 90% and cover points missed or not written are in the known issues list.
 
 Formal proofs
 -------------

@@ -624,8 +624,8 @@ split search (scan half a word a cycle). Measured with it: one 64-block pass, ma
 CYC_JOB 25,733 for 24,576, 95.5%, SRCH_STALL 53 (smallest 94.0%, SRCH_STALL 24); 240 blocks
 (acq_meas_long) main 97.6% (smallest 95.9%); with the map dump (acq_map_full) main 93.6% with
 the verification and 93.2% without it, smallest 88.7% and 88.4%. The search of a word a cycle
-before it measured 92.8%, 96.0%, 97.9% and 94.2% (main). Synthesis: see the README and the
-known issues (acq_peak, target at most 60,000 cells).
+before it measured 92.8%, 96.0%, 97.9% and 94.2% (main). Synthesis: see the integration chapter
+and the known issues (acq_peak, target at most 60,000 cells).
 
 Top level (``test_top_acq``, case ``top_acq_busy``): one compute-bound job through the job
 queue's descriptor ring with its samples buffered first (64 blocks, GPS C/A code at a test
@@ -645,7 +645,7 @@ block, the trackers, the split search with its registered read request (core +41
 cells, over its 60,000-cell target) and the post-integrator whole (core +366.2 ps, 491,478
 cells, 1,216 macro tiles, with the per-section stage control; its section unit alone +366.2 ps,
 31,524 cells), the map dump (core +1,257.1 ps, 18,505 cells) and the registers (core +1,222.5
-ps, 21,120 cells). Figures in the README's Synthesis table and the known issues.
+ps, 21,120 cells). Figures in the integration chapter's Synthesis table and the known issues.
 
 Two-component handover (specified, not built)
 ---------------------------------------------

@@ -145,7 +145,7 @@ hold the gate open, and the end-of-slot code state and write-back are covered by
 slot's terms. The enable is an OR of lane registers, of ``mem_req_o`` (a compare of
 code-generator registers) and of the scheduler's grant register; it must settle within one
 cycle before the gate cell's clock-gating setup, a check of ``make synth`` for the lane unit
-(README, Synthesis).
+(integration chapter, Synthesis).
 
 ``active_o`` is high while the lane has a slot active, drained or granted (``busy_o``), an
 ended slot waiting for or in the write-back register (until its last beat and its close

@@ -132,7 +132,7 @@ context-load bound is that of the channel chapter. A lane idle between slots has
 on any of its registers. Timing: the enable is an OR of lane registers, ``mem_req_o`` (a
 compare of code-generator registers) and the scheduler's grant register, launched at the
 edge that starts cycle k and checked at the gate cell as a clock-gating setup check against
-the edge that ends it (``make synth SYN_CFG=main SYN_UNITS=lane``; README, Synthesis).
+the edge that ends it (``make synth SYN_CFG=main SYN_UNITS=lane``; integration chapter, Synthesis).
 
 Parked gating: the lane and code-generator clocks also stop while the scheduler is parked
 for a duty-cycle idle or a quiesce. ``acg_pwr_core`` drives ``lane_clk_en_o``, a flop, as an

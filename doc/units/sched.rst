@@ -427,7 +427,7 @@ Status
 
 Built (``rtl/sched``), wired into ``acg_top`` and tested by ``test_sched`` against the
 reference model (both configurations, every module, with the storage above); failing checks
-are listed in the known issues. Size and timing: README, Synthesis (scheduler row, ``make
+are listed in the known issues. Size and timing: integration chapter, Synthesis (sched row, ``make
 synth SYN_CFG=main SYN_UNITS=sched``) and doc/known_issues.rst.
 
 Clarifications
