@@ -72,6 +72,9 @@ snapshot record beats
 DMA staging drop counts          core          bus           gray-coded counts through ``acg_sync_2ff``
 DMA core-side busy level         core          bus           ``acg_sync_2ff``
 clock-gate enables (CG_EN)       bus           sample, core  ``acg_sync_2ff`` per bit
+DMA gate state ON                bus           core          ``acg_sync_2ff``
+DMA core activity (gate)         core          bus           ``acg_sync_2ff`` (free bus clock)
+DMA core-side gate enable        core          bus           ``acg_sync_2ff`` (CG_STATUS)
 quiesce request level            bus           core          ``acg_sync_2ff``
 quiesce done, work pending       core          bus           ``acg_sync_2ff``
 QREQn                            SoC           bus           ``acg_sync_2ff``

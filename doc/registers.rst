@@ -76,7 +76,7 @@ Byte address      Contents                             Owner
 Global registers (0x00000 - 0x000FF)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Offsets 0x02C to 0x0FC in this block are unmapped and answer SLVERR.
+Offsets 0x030 to 0x0FC in this block are unmapped and answer SLVERR.
 
 ======= ============== ==== =============== ===================================================
 Address Name           Type Reset           Description
@@ -95,6 +95,7 @@ Address Name           Type Reset           Description
 0x00020 QCH_TMO        RW   0x0010_0000     [23:0] quiesce time limit in bus cycles
 0x00024 QCH_ACC_COUNT  RO   0x0000_0000     number of quiesce requests accepted
 0x00028 QCH_REQ_CYCLES RO   0x0000_0000     duration of the last quiesce request
+0x0002C CG_STATUS      RO   0x0000_0003     actual state of the DMA's clock gates
 ======= ============== ==== =============== ===================================================
 
 (*) with the block idle; bits 6, 9, 10 and 11 follow the block's state (see QCH_STATUS).
@@ -126,7 +127,12 @@ that domain after the register is written (the register is written before the wr
 response is returned).
 Software must gate a unit only while it is idle (no stream running, no job, no burst
 outstanding, no record on its way); gating a busy unit freezes it in place and is not a
-supported use. A lane is gated only while the scheduler is parked or no channel runs.
+supported use. A lane is gated only while the scheduler is parked or no channel runs. The DMA
+is the exception: a clear of CG_EN.DMA takes effect only once the DMA is idle (no record
+staged in the core domain, none in a crossing FIFO, no burst outstanding, no interrupt-
+coalescing timer running), and a record presented while the DMA's gates are closed opens them
+again and is written as usual, so CG_EN.DMA = 0 never loses or drops a record (chapter *Power
+control*, DMA gate). CG_STATUS shows the gates' actual state.
 
 Accesses to a gated unit: while a unit's CG_EN bit is 0 and test mode is low, every access to
 the unit's register range answers SLVERR (RDATA = 0, the write discarded), as an unmapped
@@ -151,9 +157,26 @@ Bits   Field     Domain Gated unit
                         configuration with one lane; the bit is still RW)
 [4]    ACQ       core   acquisition engine and job queue
 [5]    TRK       core   tracking-loop engine and lock unit
-[6]    DMA       bus    results DMA engine (bus side)
+[6]    DMA       bus    results DMA (bus side and core-side staging), closed only
+                        once the DMA is idle (see above)
 [31:7] -                reserved
 ====== ========= ====== ========================================================
+
+CG_STATUS fields (read only; writes are ignored and answer OKAY):
+
+====== =========== ==========================================================================
+Bits   Field       Meaning
+====== =========== ==========================================================================
+[0]    DMA_ON      1: the DMA's bus-side clock gate is open (its enable in the cycle of the
+                   read: CG_EN.DMA, or the DMA not yet idle, or woken by a record)
+[1]    DMA_CORE_ON 1: the DMA's core-side clock gate is open (its enable registered in the
+                   core domain and synchronized, 3 to 5 bus cycles old)
+[31:2] -           reserved, read 0
+====== =========== ==========================================================================
+
+Reset value 0x0000_0003. With CG_EN.DMA = 0 and the DMA idle both bits read 0 within about 10
+bus cycles; test mode opens the gates but does not change CG_STATUS (it shows the functional
+enables).
 
 QCH_STATUS fields (the Q-Channel device interface, see *Q-Channel* below):
 

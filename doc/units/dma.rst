@@ -119,6 +119,10 @@ stage_drop_o         out  logic [3:0]                       one-cycle pulse per 
                                                             record, one cycle after the record's
                                                             first beat (to the producer; ring 3:
                                                             snapshot capture's DROP count)
+core_busy_o          out  logic                             core-side activity (registered; for
+                                                            the clock gate, section 14)
+rec_valid_o          out  logic                             OR of the record ports' valid bits
+                                                            (combinational; for the clock gate)
 *Bus domain*
 clk_bus_i            in   logic                             bus clock (400 MHz)
 rst_bus_ni           in   logic                             bus reset, active low, asynchronous
@@ -140,6 +144,9 @@ full_drop_o          out  logic                             one-cycle pulse (reg
                                                             in RUN dropped a record at its
                                                             entry by the ring-full rule
                                                             (section 7; quiesce deny cause)
+cg_idle_o            out  logic                             idle_o's condition and no
+                                                            interrupt-coalescing timer running
+                                                            (registered; for the clock gate)
 ==================== ==== ================================= ====================================
 
 Both resets must be asserted together (they overlap at power-up and at every block reset);
@@ -461,6 +468,22 @@ collected and its buffer discarded.
 rings dropping in one cycle give one pulse. The Q-Channel device denies a quiesce request
 when it sees the pulse (chapter *Power control*): the record could not be written, so the
 block is not drained of it.
+
+Clock gate. The DMA's two clocks (``clk_bus_i`` and ``clk_core_i``) come from clock gates
+that the register block closes only once the DMA is idle and opens again for a record
+(chapter *Power control*, DMA gate), from three outputs:
+
+* ``rec_valid_o``: the OR of the four record ports' valid bits (combinational);
+* ``core_busy_o`` (core domain, registered): high in the cycle after a record port presented a
+  beat, and while the staging's ``busy`` condition holds on any ring (a beat staged, being
+  read or queued, a record open and accepted, a beat handed to the crossing within the last
+  DMA_HOLD_CYC = 8 cycles) or a staging drop event is pending (a ring's drop pulse, the merged
+  event's pulse, a remembered drop or the 8-cycle gap after the pulse);
+* ``cg_idle_o`` (bus domain, registered): ``idle_o``'s condition in the same cycle, and no
+  ring with PEND != 0 and IRQ_TMO != 0 (its interrupt-coalescing timer running).
+
+With its clocks stopped the DMA keeps every register and buffer; ``idle_o`` and ``cg_idle_o``
+hold the value they had (high) until the clocks run again.
 
 15. Registers
 -------------

@@ -27,7 +27,8 @@ LANE l  core     one per lane: correlator lane l with its code generator
 ACQ     core     two: the acquisition engine, the job queue
 TRK     core     one: the loop engine with the lock unit
 DMA     bus      two: the DMA's bus side (``clk_bus_i``) and its core-side record staging
-        and core (``clk_core_i``), both from the one bit
+        and core (``clk_core_i``), both from the one bit through the DMA gate controller,
+                 which closes them only once the DMA is idle (*DMA gate* below)
 ======= ======== ========================================================================
 
 Never gated: the register block (subordinate, decoders, bridges, interrupt controller,
@@ -35,15 +36,17 @@ Q-Channel device), the sample-domain and core-domain register decoders, the time
 channel unit, the scheduler, the memory-code RAM and the reset synchronizers.
 
 * Enable path: each CG_EN bit leaves the register block synchronized (``acg_sync_2ff``) into
-  the clock domain of its gate cells (the DMA bit twice: as the bus-domain flop for the bus
-  side, synchronized into the core domain for the staging). A write reaches the gate two to
-  three cycles of its domain after the register is written.
+  the clock domain of its gate cells; the DMA bit goes through the DMA gate controller
+  (*DMA gate* below), whose state ON is synchronized into the core domain for the staging. A
+  write reaches the gate two to three cycles of its domain after the register is written (a
+  clear of CG_EN.DMA once the DMA is idle).
 * Test mode: ``test_mode_i`` is the test enable of every gate cell and forces every gate open
   whatever CG_EN holds; the register block then also passes every access to the unit (below).
 * Use: software gates a unit only while it is idle (no stream, no job, no burst, no record on
-  its way). Gating a busy unit freezes it in place and is not a supported use (records
-  presented to a gated DMA are lost uncounted), except for the lanes: a lane may be gated at
-  any time. The scheduler takes the core-domain copy of the CG_EN lane bits (the same
+  its way). Gating a busy unit freezes it in place and is not a supported use, except for the
+  lanes and the DMA: a lane may be gated at any time, and CG_EN.DMA may be cleared at any time,
+  since the DMA's gates close only once the DMA is idle and open again for every record
+  (*DMA gate* below), so no record is lost to the DMA's gate. The scheduler takes the core-domain copy of the CG_EN lane bits (the same
   synchronizer outputs that drive the lane gate cells), forced to ones in test mode (every
   gate open) and registered once in ``acg_top`` (so no primary input reaches the scheduler's
   eligibility logic combinationally; the scheduler sees a CG_EN change one cycle after the
@@ -63,6 +66,63 @@ channel unit, the scheduler, the memory-code RAM and the reset synchronizers.
   of k; the gate passes the edge at the end of cycle k when its enable is high in cycle k, so
   a grant register loaded from an enabled lane is offered to a clocked lane (the grant's
   valid itself holds the gate open).
+
+DMA gate. A clear of CG_EN.DMA is a request to stop the DMA's clocks; it takes effect only
+once the DMA is idle, and no record is ever lost or dropped because of it. Records that
+producers present while the request is pending, or after the gates have closed, are staged,
+written and committed exactly as with CG_EN.DMA = 1 (the staging and ring-full drop rules of
+the chapter *Results DMA* are unchanged: a record is dropped only for lack of room, and then
+counted). The rule, built by the gate controller ``acg_dma_cg_ctrl`` in the register block
+(bus domain, free-running bus clock):
+
+* Idle, as the gate needs it: the DMA's ``cg_idle_o`` (bus domain, registered) is high when
+  ``idle_o``'s condition holds (no record staged or queued in the core domain, none in a
+  crossing FIFO, every ring's bus-side buffer empty and no burst outstanding, no W data
+  pending) and no interrupt-coalescing timer runs (no ring with PEND != 0 and IRQ_TMO != 0),
+  so that a pending threshold event is raised before the clock stops; and the DMA's core
+  activity ``core_busy_o`` (core domain, a flop of the DMA's gated core clock, carried to the
+  bus domain through ``acg_sync_2ff`` in the register block) is low. ``core_busy_o`` is high
+  in the cycle after any record port presented a beat, while a beat is staged, being read or
+  queued, a record is being stored, within DMA_HOLD_CYC = 8 cycles of a beat handed to the
+  crossing, and while a staging drop event is pending (its pulse and its 8-cycle gap, which
+  also covers the drop count's crossing).
+* Gate state ON (bus-domain flop, reset 1): set in every bus cycle in which CG_EN.DMA = 1 or
+  the synchronized core activity is high; cleared after QUIET = 4 consecutive bus cycles in
+  which CG_EN.DMA = 0, ``cg_idle_o`` is high and the synchronized core activity is low (the
+  margin covers the registered idle, the DMA's own synchronizer of the same level resolving
+  one cycle apart, and the ring events registered one cycle after the state they follow).
+* Bus-side gate enable: CG_EN.DMA or ON or the synchronized core activity (flops only). Core-
+  side gate enable: ON synchronized into the core domain (``acg_sync_2ff``, reset 1), or the
+  core reset hold (*Reset of gated units* below), or ``core_busy_o``, or the valid bit of any
+  record port (``rec_valid_o`` of the DMA: the OR of the four ports' valid bits, which leave
+  the producers' registers, settled in the gate's low phase).
+* So a record whose first beat arrives at a closed core-side gate in cycle k opens it in
+  cycle k (the gate passes the edge that ends cycle k, which takes the beat); ``core_busy_o``
+  holds it open from cycle k + 1 until the record has crossed; the synchronized activity
+  opens the bus-side gate 2 to 3 bus cycles after ``core_busy_o`` rises, and keeps it open
+  until the crossing's beats are visible there; the DMA then writes and commits the record
+  and both gates close QUIET cycles after it is idle again. Every beat of a record is taken
+  by the edge that ends its own cycle (its valid bit is an enable term), so beats separated
+  by idle cycles and records dropped at a full staging are handled as with a free clock.
+* While the gates are closed ``idle_o`` holds its last value, high (they closed with the DMA
+  idle); a record presented to closed gates lowers it within about 9 bus cycles of its first
+  beat (the activity flop, 2 to 3 cycles of each of the two synchronizers, the idle
+  register), inside the Q-Channel device's QCH_SETTLE of 16 bus cycles.
+* Timing with the DMA idle: the bus-side gate passes no edge from about QUIET + 1 = 5 bus
+  cycles after the CG_EN write, the core-side gate 2 to 3 core cycles later. A write of
+  CG_EN.DMA = 1 opens the bus-side gate for the edge that ends the cycle after the write, and
+  the core side 2 to 3 core cycles later.
+* State: CG_STATUS (register map) shows DMA_ON, the bus-side gate's enable in the cycle of the
+  read, and DMA_CORE_ON, the core-side gate's enable registered in the core domain and
+  synchronized into the bus domain (3 to 5 bus cycles old).
+* Register accesses follow the CG_EN.DMA bit, not the gate state: while CG_EN.DMA = 0 every
+  DMA register access answers SLVERR (below), also while the gates are still open or opened
+  by a record, so no access can be inside the DMA when its gate closes. Software reads the
+  DMA's registers (WR_IDX, DROP, DMA_STATUS) after writing CG_EN.DMA = 1.
+* Assertions: in the controller, the bus-side gate enable is never low while ``cg_idle_o`` is
+  low, the synchronized activity is high or CG_EN.DMA is 1, and ON falls only after QUIET
+  quiet cycles; in the register block (free core clock), the core-side enable is never low in
+  a cycle with a record beat presented or ``core_busy_o`` high.
 
 Register accesses to a gated unit. The register block answers, in the bus domain, every
 access whose address lies in the range of a unit whose CG_EN bit is 0 (and test mode low)
@@ -382,8 +442,13 @@ the core-domain ports named below, and ``acg_pwr_core`` sees only core-domain le
 Signal               Domain       Function
 ==================== ============ =============================================================
 cg_en_o              per bit      unit clock-gate enables (register map CG_EN), each on the
-                                  clock of its gate; ``cg_dma_core_o``: the DMA bit in the
-                                  core domain
+                                  clock of its gate; bit DMA and ``cg_dma_core_o``: the DMA's
+                                  bus-side and core-side gate enables (*DMA gate*)
+dma cg_idle_o        bus          DMA: idle and no interrupt-coalescing timer running
+dma core_busy_o      core -> bus  DMA: core-side activity (flop), synchronized in the
+                                  register block; also a core-side gate enable term
+dma rec_valid_o      core         DMA: OR of the record ports' valid bits (combinational),
+                                  a core-side gate enable term
 quiesce_core_o       bus -> core  level: quiesce requested (high from the entry into Q_REQUEST
                                   to the entry into Q_DENIED or Q_EXIT)
 quiesce_abort_o      bus -> core  level: QCH_CTRL.ABORT; with quiesce_core high the core
@@ -451,6 +516,10 @@ cp_quiesce_job_running              quiesce with a job running (deny or abort)
 cp_cg_gated_access                  register access to a gated unit answered SLVERR
 cp_duty_idle_resume                 resume after an idle gap with tracking continuing
 cp_lane_idle_gate                   lane datapath gated while idle
+cp_dma_gate_deferred                CG_EN.DMA cleared with records staged or in flight: the
+                                    DMA's gates stay open until it is idle, then close
+cp_dma_gate_wake                    a record presented to the DMA's closed gates opens them
+                                    and is written and committed
 =================================== =========================================================
 
 Status

@@ -19,6 +19,7 @@ acg_reg_demux.sv    register-port address decoder, N targets
 acg_irq_sync.sv     interrupt event crossing (per bit, four-phase handshake)
 acg_irq_ctrl.sv     interrupt controller with its registers
 acg_reg_cg_guard.sv SLVERR answer for accesses to clock-gated units
+acg_dma_cg_ctrl.sv  DMA gate controller: the DMA's clocks stop only once it is idle
 acg_qch_ctrl.sv     Q-Channel device state machine and quiesce sequence
 acg_regs_global.sv  global registers (ID, VERSION, CONFIG_ID, SCRATCH, CG_EN, Q-Channel
                     status, control, time limit and counters)
@@ -96,8 +97,12 @@ job_running_i        in     core         an acquisition job is running (synchron
 dma_quiesce_o        out    bus          drain request to the DMA (its ``quiesce_i``)
 dma_idle_i           in     bus          the DMA's ``idle_o``
 dma_full_drop_i      in     bus          the DMA's ``full_drop_o`` (deny cause RING_FULL)
-cg_en_o[CG_W]        out    per bit      clock-gate enables, bit map below
-cg_dma_core_o        out    core         the DMA enable synchronized into the core domain
+dma_cg_idle_i        in     bus          the DMA's ``cg_idle_o`` (idle, no coalescing timer)
+dma_core_busy_i      in     core         the DMA's ``core_busy_o`` (core-side activity, flop)
+dma_rec_valid_i      in     core         the DMA's ``rec_valid_o`` (a record beat presented)
+cg_en_o[CG_W]        out    per bit      clock-gate enables, bit map below (bit DMA: the
+                                         DMA's bus-side gate enable)
+cg_dma_core_o        out    core         the DMA's core-side gate enable
 ==================== ====== ============ ==========================================================
 
 The meaning of the quiesce levels and their rules are in the chapter *Power control*, section
@@ -223,11 +228,17 @@ Bit     Name          Clock    acg_sync_2ff
 3       CGB_LANE + 1  core     several may reach the gates one core cycle apart)
 4       CGB_ACQ       core
 5       CGB_TRK       core
-6       CGB_DMA       bus      none (same domain)
+6       CGB_DMA       bus      none (same domain); through ``acg_dma_cg_ctrl``
 ======= ============= ======== ======================================================
 
-The DMA bit is also synchronized into the core domain (``cg_dma_core_o``, reset value 1,
-``rst_core_ni``) for the gate of the DMA's record staging. The clock-gate cells themselves
+The DMA bit goes through the DMA gate controller ``acg_dma_cg_ctrl`` (bus domain, chapter
+*Power control*, DMA gate): its state ON closes the gates only once the DMA is idle. ON is
+synchronized into the core domain (``acg_sync_2ff``, reset value 1, ``rst_core_ni``) and ORed
+there with the core reset hold, the DMA's core activity ``dma_core_busy_i`` and its record
+valid ``dma_rec_valid_i`` into ``cg_dma_core_o``, the enable of the gate of the DMA's record
+staging; ``dma_core_busy_i`` is also synchronized into the bus domain (``acg_sync_2ff``) for
+the controller. CG_STATUS (global registers) shows the bus-side enable and the core-side
+enable, the latter registered in the core domain and synchronized back. The clock-gate cells themselves
 (``acg_clock_gate``, with test mode forcing them open) sit in ``acg_top`` (chapter *Power
 control*, section Clock gates).
 
