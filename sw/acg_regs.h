@@ -163,6 +163,15 @@
 #define ACG_GLB_QCH_REQ_CYCLES_CYCLES_SHIFT 0u
 #define ACG_GLB_QCH_REQ_CYCLES_CYCLES_MASK  0x00FFFFFFu
 
+/* Actual state of the DMA's clock gates: a clear of CG_EN.DMA takes effect once the DMA is
+ * idle, and a record opens the gates again (power chapter, DMA gate). */
+#define ACG_GLB_CG_STATUS                   0x02Cu /* RO */
+#define ACG_GLB_CG_STATUS_RESET             0x00000003u
+#define ACG_GLB_CG_STATUS_DMA_ON_SHIFT      0u
+#define ACG_GLB_CG_STATUS_DMA_ON_MASK       0x00000001u
+#define ACG_GLB_CG_STATUS_DMA_CORE_ON_SHIFT 1u
+#define ACG_GLB_CG_STATUS_DMA_CORE_ON_MASK  0x00000002u
+
 /* ======================================================================================
  * Bus domain: interrupt controller (0x00100)
  * The bit fields below are those of IRQ_STATUS, IRQ_ENABLE, IRQ_PENDING and IRQ_SET.

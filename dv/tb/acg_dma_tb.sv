@@ -144,6 +144,8 @@ module acg_dma_tb #(
       .rec_i            (rec),
       .rec_drop_evt_o   (rec_drop_evt),
       .stage_drop_o     (),
+      .rec_valid_o      (),
+      .core_busy_o      (),
       .clk_bus_i        (clk_bus_g),
       .rst_bus_ni       (rst_bus_n),
       .reg_req_i        (reg_req),
@@ -154,7 +156,8 @@ module acg_dma_tb #(
       .ring_err_evt_o   (ring_err_evt),
       .quiesce_i        (quiesce),
       .idle_o           (idle),
-      .full_drop_o      (full_drop)
+      .full_drop_o      (full_drop),
+      .cg_idle_o        ()
   );
 
   acg_tb_axi_wr_port u_axi_port (

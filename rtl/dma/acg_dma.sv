@@ -9,7 +9,9 @@
 // Handshakes: rec_i valid only (never back-pressured); register port (acg_pkg); AXI4 AW, W,
 //   B with valid held until ready. Events are one-cycle pulses in their own domain.
 // idle_o: registered; no record staged or in flight and no burst outstanding. full_drop_o:
-//   registered pulse, a ring in RUN dropped a record because the ring lacked room.
+//   registered pulse, a ring in RUN dropped a record because the ring lacked room. Clock
+//   gate: rec_valid_o (any record beat, combinational), core_busy_o (core activity,
+//   registered) and cg_idle_o (idle and no coalescing timer, registered), power chapter.
 module acg_dma #(
     parameter acg_pkg::acg_cfg_t                           CFG       = acg_pkg::ACG_CFG_MAIN,
     parameter type                                         axi_req_t = acg_pkg::acg_axi_req_t,
@@ -25,6 +27,9 @@ module acg_dma #(
     input  rec_t     [acg_pkg::DMA_RINGS-1:0] rec_i,
     output logic                              rec_drop_evt_o,
     output logic     [acg_pkg::DMA_RINGS-1:0] stage_drop_o,
+    // Core domain: clock-gate terms (record beat presented, core-side activity)
+    output logic                              rec_valid_o,
+    output logic                              core_busy_o,
     // Bus domain: clock and reset
     input  logic                              clk_bus_i,
     input  logic                              rst_bus_ni,
@@ -41,7 +46,9 @@ module acg_dma #(
     input  logic                              quiesce_i,
     output logic                              idle_o,
     // Bus domain: a ring in RUN dropped a record by the ring-full rule (one-cycle pulse)
-    output logic                              full_drop_o
+    output logic                              full_drop_o,
+    // Bus domain: idle for the clock gate (idle and no interrupt-coalescing timer running)
+    output logic                              cg_idle_o
 );
 
   import acg_dma_pkg::*;
@@ -61,6 +68,7 @@ module acg_dma #(
   dma_beat_t      [              RINGS-1:0]                          stage_beat;
   logic           [              RINGS-1:0][         DMA_DROP_W-1:0] drop_gray_core;
   logic                                                              core_busy;
+  logic                                                              core_cg_busy;
 
   // Bus domain
   logic           [              RINGS-1:0]                          xing_valid;
@@ -105,6 +113,8 @@ module acg_dma #(
   logic           [              RINGS-1:0]                          ring_full_drop;
   logic                                                              idle_now;
   logic           [              RINGS-1:0]                          ring_quiet;
+  logic           [              RINGS-1:0]                          ring_irq_wait;
+  logic                                                              cg_idle_q;
 
   // ------------------------------------------------------------------------------------------
   // Core domain staging
@@ -122,8 +132,19 @@ module acg_dma #(
       .drop_gray_o   (drop_gray_core),
       .rec_drop_evt_o(rec_drop_evt_o),
       .stage_drop_o  (stage_drop_o),
-      .busy_o        (core_busy)
+      .busy_o        (core_busy),
+      .cg_busy_o     (core_cg_busy)
   );
+
+  // Clock-gate terms of the core side (power chapter, DMA gate)
+  always_comb begin
+    rec_valid_o = 1'b0;
+    for (int unsigned r = 0; r < RINGS; r++) begin
+      rec_valid_o = rec_valid_o || rec_i[r].valid;
+    end
+  end
+
+  assign core_busy_o = core_cg_busy;
 
   // ------------------------------------------------------------------------------------------
   // Clock crossing: one asynchronous FIFO per ring, so a stalled ring holds up no other;
@@ -225,7 +246,8 @@ module acg_dma #(
         .full_drop_o      (ring_full_drop[r])
     );
 
-    assign ring_quiet[r] = !ring_stat[r].busy && !xing_valid[r];
+    assign ring_quiet[r]    = !ring_stat[r].busy && !xing_valid[r];
+    assign ring_irq_wait[r] = ring_stat[r].irq_wait;
   end
 
   // ------------------------------------------------------------------------------------------
@@ -329,6 +351,18 @@ module acg_dma #(
   end
 
   assign idle_o = idle_q;
+
+  // Idle for the clock gate: also no ring waiting on its interrupt-coalescing timer, whose
+  // event must not be held up by a stopped clock.
+  always_ff @(posedge clk_bus_i or negedge rst_bus_ni) begin
+    if (!rst_bus_ni) begin
+      cg_idle_q <= 1'b1;
+    end else begin
+      cg_idle_q <= idle_now && (ring_irq_wait == '0);
+    end
+  end
+
+  assign cg_idle_o = cg_idle_q;
 
   always_ff @(posedge clk_bus_i or negedge rst_bus_ni) begin
     if (!rst_bus_ni) begin

@@ -2,7 +2,9 @@
 // Function: one acg_dma_stage per ring; merges the rings' drop events into rec_drop_evt_o
 //   (one-cycle pulses at least DMA_EVT_GAP cycles apart, drops inside the gap merged into
 //   the next pulse); gives each ring's drop pulses to its producer (stage_drop_o); registers
-//   the OR of the rings' busy flags for the crossing.
+//   the OR of the rings' busy flags for the crossing, and the activity for the DMA's clock
+//   gate (cg_busy_o: a beat presented in the previous cycle, a ring busy, a drop event
+//   pending or in its gap).
 // Latency: a drop pulses rec_drop_evt_o two cycles after the record's first beat when no
 //   pulse was given in the previous DMA_EVT_GAP - 1 cycles.
 // Handshakes: rec_i valid only; stage_* valid/ready towards the asynchronous FIFOs.
@@ -25,7 +27,9 @@ module acg_dma_core #(
     // Per-ring drop pulse, one per dropped record, one cycle after its first beat
     output logic [acg_pkg::DMA_RINGS-1:0] stage_drop_o,
     // Any ring busy (registered, for the synchronizer)
-    output logic busy_o
+    output logic busy_o,
+    // Activity for the clock gate (registered): see the header
+    output logic cg_busy_o
 );
 
   import acg_dma_pkg::*;
@@ -44,6 +48,8 @@ module acg_dma_core #(
   logic                     evt_q;
   logic                     busy_q;
   logic                     fire;
+  logic                     rec_any;
+  logic                     cg_busy_q;
 
   for (genvar r = 0; r < RINGS; r++) begin : g_stage
     acg_dma_stage #(
@@ -92,6 +98,27 @@ module acg_dma_core #(
     end
   end
 
+  // Clock-gate activity: the beat presented in this cycle (taken at the edge that ends it,
+  // the gate having been opened by its valid bit) keeps the gate open in the next cycle, by
+  // which the staging's busy condition or its drop event holds it. A drop event holds it
+  // through its pulse and gap, so the drop count's crossing settles with the clock running.
+  always_comb begin
+    rec_any = 1'b0;
+    for (int unsigned r = 0; r < RINGS; r++) begin
+      rec_any = rec_any || rec_i[r].valid;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cg_busy_q <= 1'b0;
+    end else begin
+      cg_busy_q <= rec_any || (stage_busy != '0) || (drop_evt != '0) || pend_q || evt_q ||
+          (gap_q != '0);
+    end
+  end
+
+  assign cg_busy_o      = cg_busy_q;
   assign rec_drop_evt_o = evt_q;
   assign stage_drop_o   = drop_evt;
   assign busy_o         = busy_q;

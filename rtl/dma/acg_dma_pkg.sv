@@ -116,6 +116,9 @@ package acg_dma_pkg;
     logic [DMA_DROP_W-1:0]          drop_stage;
     logic [DMA_DROP_W-1:0]          drop_ring;
     logic [DMA_COMMIT_W-1:0]        commit;
+    // Interrupt-coalescing timer running (PEND != 0 with IRQ_TMO != 0): a threshold event
+    // may still come without a new commit, so the DMA's clock must keep running
+    logic                           irq_wait;
   } dma_ring_stat_t;
 
   // ------------------------------------------------------------------------------------------

@@ -533,6 +533,7 @@ module acg_dma_ring #(
     stat_o.drop_stage  = drop_stage_q;
     stat_o.drop_ring   = drop_ring_q;
     stat_o.commit      = commit_q;
+    stat_o.irq_wait    = (pend_q != '0) && (cfg_i.irq_tmo != '0);
   end
 
   // Ring-full drop: the entry drops a record in RUN only because the ring lacks room.

@@ -8,7 +8,8 @@
 //   dma_reg_req_o (0x01000-0x01FFF); other bus addresses answer SLVERR. acg_reg_cg_guard
 //   answers SLVERR for the ranges of clock-gated units. The clock-gate enables are
 //   synchronized into the domain of each gate (bit map in acg_regs_pkg), with a reset hold;
-//   the quiesce levels to and from the core domain are synchronized here.
+//   the DMA's gates close only once it is idle (acg_dma_cg_ctrl); the quiesce levels to and
+//   from the core domain are synchronized here.
 // Latency: a bus-domain register read gives RVALID 8 bus cycles after the AR handshake when
 //   idle (see the unit chapter for all paths).
 // Handshakes: AXI4-Lite; register ports as in acg_pkg on each clock. The sample and core
@@ -63,8 +64,13 @@ module acg_regs #(
     output logic                               dma_quiesce_o,
     input  logic                               dma_idle_i,
     input  logic                               dma_full_drop_i,
-    // Clock-gate enables, each bit on the clock of the gate it drives (acg_regs_pkg CGB_*),
-    // and the DMA bit on the core clock
+    // DMA clock gate: idle for the gate (clk_bus_i), core-side activity (a core-domain flop)
+    // and record valid (core domain, combinational from the producers' registers)
+    input  logic                               dma_cg_idle_i,
+    input  logic                               dma_core_busy_i,
+    input  logic                               dma_rec_valid_i,
+    // Clock-gate enables, each bit on the clock of the gate it drives (acg_regs_pkg CGB_*;
+    // bit CGB_DMA: the DMA's bus-side gate), and the DMA's core-side gate enable
     output logic      [acg_regs_pkg::CG_W-1:0] cg_en_o,
     output logic                               cg_dma_core_o
 );
@@ -144,6 +150,11 @@ module acg_regs #(
   logic                            core_up_bus;
   logic            [CG_HOLD_W-1:0] smp_hold_q;
   logic            [CG_HOLD_W-1:0] core_hold_q;
+  logic                            dma_bus_en;
+  logic                            dma_on;
+  logic                            dma_core_en_q;
+  logic                            dma_core_en_bus;
+  logic            [    CGS_W-1:0] cg_status;
 
   // ------------------------------------------------------------------------------------------
   // AXI4-Lite to register port, then the top-level decode by clock domain
@@ -263,7 +274,8 @@ module acg_regs #(
       .qch_abort_o (qch_abort),
       .qch_tmo_o   (qch_tmo),
       .cg_force_i  (cg_force),
-      .cg_en_o     (cg_en_bus)
+      .cg_en_o     (cg_en_bus),
+      .cg_status_i (cg_status)
   );
 
   acg_irq_ctrl #(
@@ -400,7 +412,7 @@ module acg_regs #(
   ) u_sync_cg_core (
       .clk_i (clk_core_i),
       .rst_ni(rst_core_ni),
-      .d_i   ({cg_en_bus[CGB_DMA], cg_en_bus[CGB_TRK:CGB_SBUF]}),
+      .d_i   ({dma_on, cg_en_bus[CGB_TRK:CGB_SBUF]}),
       .q_o   ({cg_dma_core, cg_core})
   );
 
@@ -408,10 +420,55 @@ module acg_regs #(
     cg_en_o                   = '0;
     cg_en_o[CGB_FE]           = cg_fe_smp || (smp_hold_q != '0);
     cg_en_o[CGB_TRK:CGB_SBUF] = cg_core | {CG_CORE_W{core_hold_q != '0}};
-    cg_en_o[CGB_DMA]          = cg_en_bus[CGB_DMA];
+    cg_en_o[CGB_DMA]          = dma_bus_en;
   end
 
-  assign cg_dma_core_o = cg_dma_core || (core_hold_q != '0);
+  // ------------------------------------------------------------------------------------------
+  // DMA clock gates (power chapter, DMA gate): CG_EN.DMA = 0 stops the DMA's clocks only once
+  // it is idle. The core-side gate also opens for a record beat in its own cycle (the valid
+  // bit leaves the producer's register and settles in the gate's low phase) and stays open
+  // while the DMA's core side is active, so no beat meets a stopped clock; the activity
+  // crosses to the controller, which opens the bus side for it.
+  // ------------------------------------------------------------------------------------------
+  acg_dma_cg_ctrl #(
+      .QUIET(DMA_CG_QUIET)
+  ) u_dma_cg (
+      .clk_i      (clk_bus_i),
+      .rst_ni     (rst_bus_ni),
+      .en_i       (cg_en_bus[CGB_DMA]),
+      .idle_i     (dma_cg_idle_i),
+      .core_busy_i(dma_core_busy_i),
+      .bus_en_o   (dma_bus_en),
+      .on_o       (dma_on)
+  );
+
+  assign cg_dma_core_o = cg_dma_core || (core_hold_q != '0) || dma_core_busy_i || dma_rec_valid_i;
+
+  // CG_STATUS: the bus-side enable as it is, the core-side enable registered on the free core
+  // clock and synchronized back.
+  always_ff @(posedge clk_core_i or negedge rst_core_ni) begin
+    if (!rst_core_ni) begin
+      dma_core_en_q <= 1'b1;
+    end else begin
+      dma_core_en_q <= cg_dma_core_o;
+    end
+  end
+
+  acg_sync_2ff #(
+      .WIDTH    (1),
+      .RESET_VAL(CG_STATUS_RESET[CGS_DMA_CORE_ON])
+  ) u_sync_cg_status (
+      .clk_i (clk_bus_i),
+      .rst_ni(rst_bus_ni),
+      .d_i   (dma_core_en_q),
+      .q_o   (dma_core_en_bus)
+  );
+
+  always_comb begin
+    cg_status                  = '0;
+    cg_status[CGS_DMA_ON]      = dma_bus_en;
+    cg_status[CGS_DMA_CORE_ON] = dma_core_en_bus;
+  end
 
   // Assertions
 `ifndef SYNTHESIS
@@ -437,6 +494,13 @@ module acg_regs #(
       .req_i (core_reg_req_o),
       .rsp_i (core_reg_rsp_i)
   );
+
+  // The DMA's core-side gate is open in every cycle with a record beat presented or the
+  // DMA's core side active (free core clock).
+  a_dma_core_gate_open :
+  assert property (@(posedge clk_core_i) disable iff (!rst_core_ni)
+      (dma_rec_valid_i || dma_core_busy_i) |-> cg_dma_core_o)
+  else $error("acg_regs: DMA core-side clock gate closed with a record beat or work");
 
   // DMA register port (bus domain)
   acg_reg_port_chk #(

@@ -2,7 +2,8 @@
 // Function: ID, VERSION and CONFIG_ID (constants from acg_pkg), SCRATCH (RW), CG_EN (RW,
 //   unit clock-gate enables, bus-domain flops; acg_regs synchronizes them into the gated
 //   domains; bits in cg_force_i are held at 1), QCH_CTRL and QCH_TMO (RW, to acg_qch_ctrl),
-//   QCH_STATUS, QCH_DENY_COUNT, QCH_ACC_COUNT, QCH_REQ_CYCLES (RO, from acg_qch_ctrl). Word
+//   QCH_STATUS, QCH_DENY_COUNT, QCH_ACC_COUNT, QCH_REQ_CYCLES (RO, from acg_qch_ctrl),
+//   CG_STATUS (RO, the DMA's gate enables from acg_regs). Word
 //   offsets are acg_regs_pkg::acg_greg_e. WSTRB is honoured per byte; writes to RO registers
 //   are ignored; unmapped offsets answer err = 1; addr[1:0] are ignored.
 // Latency: ready 1 cycle after valid; a write takes effect at the edge that raises ready.
@@ -26,7 +27,9 @@ module acg_regs_global #(
     output logic                          [acg_regs_pkg::QCH_TMO_W-1:0] qch_tmo_o,
     // Clock-gate enables (bus-domain register bits); cg_force_i holds bits at 1 (domain reset)
     input  logic                          [     acg_regs_pkg::CG_W-1:0] cg_force_i,
-    output logic                          [     acg_regs_pkg::CG_W-1:0] cg_en_o
+    output logic                          [     acg_regs_pkg::CG_W-1:0] cg_en_o,
+    // Clock-gate state (CG_STATUS, bus-domain levels)
+    input  logic                          [    acg_regs_pkg::CGS_W-1:0] cg_status_i
 );
 
   import acg_pkg::*;
@@ -80,7 +83,7 @@ module acg_regs_global #(
       unique case (word)
         GREG_ID, GREG_VERSION, GREG_CONFIG_ID, GREG_SCRATCH, GREG_CG_EN, GREG_QCH_STATUS,
             GREG_QCH_DENY_COUNT, GREG_QCH_CTRL, GREG_QCH_TMO, GREG_QCH_ACC_COUNT,
-            GREG_QCH_REQ_CYCLES:
+            GREG_QCH_REQ_CYCLES, GREG_CG_STATUS:
         mapped = 1'b1;
         default: mapped = 1'b0;
       endcase
@@ -169,6 +172,7 @@ module acg_regs_global #(
       GREG_QCH_TMO:        rd_value = data_t'(tmo_q);
       GREG_QCH_ACC_COUNT:  rd_value = acc_word;
       GREG_QCH_REQ_CYCLES: rd_value = cyc_word;
+      GREG_CG_STATUS:      rd_value = data_t'(cg_status_i);
       default:             rd_value = '0;
     endcase
   end

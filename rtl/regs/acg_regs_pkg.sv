@@ -37,7 +37,8 @@ package acg_regs_pkg;
     GREG_QCH_CTRL       = 6'h07,  // 0x01C RW
     GREG_QCH_TMO        = 6'h08,  // 0x020 RW
     GREG_QCH_ACC_COUNT  = 6'h09,  // 0x024 RO
-    GREG_QCH_REQ_CYCLES = 6'h0A   // 0x028 RO
+    GREG_QCH_REQ_CYCLES = 6'h0A,  // 0x028 RO
+    GREG_CG_STATUS      = 6'h0B   // 0x02C RO
   } acg_greg_e;
 
   // Interrupt controller word offsets
@@ -59,6 +60,13 @@ package acg_regs_pkg;
   localparam int unsigned CGB_TRK = CGB_ACQ + 1;  // core: loop engine and lock unit
   localparam int unsigned CGB_DMA = CGB_TRK + 1;  // bus domain: results DMA engine
   localparam int unsigned CG_W = CGB_DMA + 1;
+  // CG_STATUS bits: the DMA's bus-side and core-side gate enables (power chapter, DMA gate)
+  localparam int unsigned CGS_DMA_ON = 0;
+  localparam int unsigned CGS_DMA_CORE_ON = 1;
+  localparam int unsigned CGS_W = 2;
+  localparam logic [CGS_W-1:0] CG_STATUS_RESET = '1;
+  // Quiet bus cycles before the DMA's gates close (acg_dma_cg_ctrl)
+  localparam int unsigned DMA_CG_QUIET = 4;
   localparam logic [CG_W-1:0] CG_EN_RESET = '1;  // every unit clocked after reset
 
   // Bits of cg_en_o that are synchronized into the core domain

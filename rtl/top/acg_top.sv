@@ -198,6 +198,9 @@ module acg_top #(
   logic         [acg_regs_pkg::CG_W-1:0] cg_en;
   logic                                  cg_dma_core;
   logic                                  quiesce_abort;
+  logic                                  dma_cg_idle;
+  logic                                  dma_core_busy;
+  logic                                  dma_rec_valid;
 
   acg_regs #(
       .CFG       (CFG),
@@ -237,6 +240,9 @@ module acg_top #(
       .dma_quiesce_o  (dma_quiesce),
       .dma_idle_i     (dma_idle),
       .dma_full_drop_i(dma_full_drop),
+      .dma_cg_idle_i  (dma_cg_idle),
+      .dma_core_busy_i(dma_core_busy),
+      .dma_rec_valid_i(dma_rec_valid),
       .cg_en_o        (cg_en),
       .cg_dma_core_o  (cg_dma_core)
   );
@@ -943,6 +949,8 @@ module acg_top #(
       .rec_i            (rec),
       .rec_drop_evt_o   (rec_drop_evt),
       .stage_drop_o     (rec_stage_drop),
+      .rec_valid_o      (dma_rec_valid),
+      .core_busy_o      (dma_core_busy),
       .clk_bus_i        (clk_dma_bus_g),
       .rst_bus_ni       (rst_bus_n),
       .reg_req_i        (dma_reg_req),
@@ -953,7 +961,8 @@ module acg_top #(
       .ring_err_evt_o   (ring_err_evt),
       .quiesce_i        (dma_quiesce),
       .idle_o           (dma_idle),
-      .full_drop_o      (dma_full_drop)
+      .full_drop_o      (dma_full_drop),
+      .cg_idle_o        (dma_cg_idle)
   );
 
   always_comb begin : p_irq_evt_bus

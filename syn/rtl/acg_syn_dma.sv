@@ -19,6 +19,9 @@ module acg_syn_dma #(
     input  acg_pkg::acg_rec_beat_t [acg_pkg::DMA_RINGS-1:0] rec_i,
     output logic                                            rec_drop_evt_o,
     output logic                   [acg_pkg::DMA_RINGS-1:0] stage_drop_o,
+    // Core domain: clock-gate terms (acg_regs builds the enables from them in acg_top)
+    output logic                                            rec_valid_o,
+    output logic                                            core_busy_o,
     // Bus domain: clock, reset, clock-gate enable and test mode
     input  logic                                            clk_bus_i,
     input  logic                                            rst_bus_ni,
@@ -35,7 +38,8 @@ module acg_syn_dma #(
     output logic                   [acg_pkg::DMA_RINGS-1:0] ring_err_evt_o,
     input  logic                                            quiesce_i,
     output logic                                            idle_o,
-    output logic                                            full_drop_o
+    output logic                                            full_drop_o,
+    output logic                                            cg_idle_o
 );
 
   import acg_pkg::*;
@@ -70,6 +74,8 @@ module acg_syn_dma #(
       .rec_i            (rec_i),
       .rec_drop_evt_o   (rec_drop_evt_o),
       .stage_drop_o     (stage_drop_o),
+      .rec_valid_o      (rec_valid_o),
+      .core_busy_o      (core_busy_o),
       .clk_bus_i        (clk_dma_bus_g),
       .rst_bus_ni       (rst_bus_ni),
       .reg_req_i        (reg_req_i),
@@ -80,7 +86,8 @@ module acg_syn_dma #(
       .ring_err_evt_o   (ring_err_evt_o),
       .quiesce_i        (quiesce_i),
       .idle_o           (idle_o),
-      .full_drop_o      (full_drop_o)
+      .full_drop_o      (full_drop_o),
+      .cg_idle_o        (cg_idle_o)
   );
 
 endmodule

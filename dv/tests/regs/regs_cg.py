@@ -9,13 +9,16 @@ gated alone and then all together; in each setting the gate outputs in acg_top a
 just after each edge of their free clock: a gate whose bit is 0 delivers no clock pulse, the
 others one per cycle. Test mode with CG_EN = 0 opens every gate and passes every access. A reset of
 the core domain sets CG_EN bits [6:1] back to 1 and a reset of the sample domain bit 0;
-afterwards every unit answers with its reset values. Cover point: cp_cg_gated_access.
+afterwards every unit answers with its reset values. CG_STATUS (the DMA's gates' state) reads
+3 with CG_EN.DMA = 1 and 0 once the idle DMA's gates have closed with CG_EN.DMA = 0 (power
+chapter, DMA gate), also in test mode (it shows the functional enables). Cover point:
+cp_cg_gated_access.
 """
 
 import pyuvm
 from cocotb.triggers import RisingEdge, Timer
 
-from acg_env.regs_env import (A_CG_EN, A_DMA_INFO, A_SCRATCH, FE_BASE, FE_DECIM, FE_STRIDE,
+from acg_env.regs_env import (A_CG_EN, A_CG_STATUS, A_DMA_INFO, A_SCRATCH, FE_BASE, FE_DECIM, FE_STRIDE,
                               OKAY, SB_BASE, SB_CONFIG, SB_CONFIG_DOC, SLVERR, TB_BASE,
                               TB_TIME_LO, RegsTestBase)
 from acg_model import jobq as jm
@@ -72,6 +75,12 @@ class RegsCg(RegsTestBase):
                 self.error(f"{what}: gate {name}{'' if idx is None else f'[{idx}]'} high after "
                            f"{highs} of {n} edges of {clk}, expected {want}")
 
+    async def check_status(self, cg, what):
+        """CG_STATUS after the gates have settled: both DMA gates open with CG_EN.DMA = 1,
+        both closed with CG_EN.DMA = 0 (the DMA idle in this test)."""
+        await self.expect_read(A_CG_STATUS, 3 if (cg >> CGB_DMA) & 1 else 0,
+                               f"{what}: CG_STATUS")
+
     async def ungated_ok(self, what):
         """Never-gated units answer OKAY."""
         await self.expect_read(A_SCRATCH, 0x0C0C_A5A5, f"{what}: SCRATCH")
@@ -109,8 +118,10 @@ class RegsCg(RegsTestBase):
             gated += await self.check_gated(cg, regs, f"CG_EN 0x{cg:02x}")
             await self.ungated_ok(f"CG_EN 0x{cg:02x}")
             await self.check_clocks(cg, f"CG_EN 0x{cg:02x}")
+            await self.check_status(cg, f"CG_EN 0x{cg:02x}")
         await self.expect_write(A_CG_EN, 0, "CG_EN")
         await self.check_clocks(0, "CG_EN 0")
+        await self.check_status(0, "CG_EN 0")
         gated += await self.check_gated(0, regs, "CG_EN 0")
         await self.ungated_ok("CG_EN 0")
 
@@ -118,6 +129,7 @@ class RegsCg(RegsTestBase):
         self.dut.test_mode.value = 1
         await self.cycles(4)
         await self.check_clocks(CG_ALL, "test mode, CG_EN 0")
+        await self.check_status(0, "test mode, CG_EN 0")
         await self.check_gated(CG_ALL, regs, "test mode, CG_EN 0")
         self.dut.test_mode.value = 0
         await self.cycles(4)
@@ -126,6 +138,7 @@ class RegsCg(RegsTestBase):
         # clocked again: the writes to gated units changed nothing
         await self.expect_write(A_CG_EN, CG_ALL, "CG_EN")
         await self.check_clocks(CG_ALL, "CG_EN 0x7F")
+        await self.check_status(CG_ALL, "CG_EN 0x7F")
         await self.check_gated(CG_ALL, regs, "CG_EN 0x7F")
 
         # a domain reset sets its CG_EN bits back to 1

@@ -25,7 +25,7 @@ class RegsErrors(RegsTestBase):
 
     def unmapped(self):
         p = self.p
-        bus = [0x0002C, 0x000FC, 0x00114, 0x001FC, 0x00200, 0x00FFC, 0x01008, 0x01FFC,
+        bus = [0x00030, 0x000FC, 0x00114, 0x001FC, 0x00200, 0x00FFC, 0x01008, 0x01FFC,
                0x02000, 0x0FFFC]
         # front end: 0x054 .. 0x0B4 and 0x180 .. 0x1BF hold the interference registers (front-end
         # chapter, 12.2), so the probes are the first offsets after those ranges

@@ -2,15 +2,15 @@
 
 Expected values are those the register map and the unit chapters document: ID, VERSION,
 CONFIG_ID (computed here from its field table and compared with the documented constant),
-SCRATCH, CG_EN, QCH_STATUS, QCH_DENY_COUNT, QCH_CTRL, QCH_TMO, QCH_ACC_COUNT, QCH_REQ_CYCLES
-and the interrupt registers (bus domain); DMA_INFO
+SCRATCH, CG_EN, QCH_STATUS, QCH_DENY_COUNT, QCH_CTRL, QCH_TMO, QCH_ACC_COUNT, QCH_REQ_CYCLES,
+CG_STATUS and the interrupt registers (bus domain); DMA_INFO
 and DMA_STATUS; front-end port registers and the time base (sample domain); the sample
 buffer's SBUF_CONFIG, RD_BUSY and band TMAP (core domain).
 """
 
 import pyuvm
 
-from acg_env.regs_env import (A_CG_EN, A_CONFIG_ID, A_DMA_INFO, A_DMA_STATUS, A_ID,
+from acg_env.regs_env import (A_CG_EN, A_CG_STATUS, A_CONFIG_ID, A_DMA_INFO, A_DMA_STATUS, A_ID,
                               A_IRQ_ENABLE, A_IRQ_LINES, A_IRQ_PENDING, A_IRQ_SET,
                               A_IRQ_STATUS, A_QCH_ACC, A_QCH_CTRL, A_QCH_CYC,
                               A_QCH_DENY, A_QCH_STATUS, A_QCH_TMO, A_SCRATCH, A_VERSION,
@@ -36,7 +36,8 @@ class RegsReset(RegsTestBase):
                (A_CG_EN, 0x7F, "CG_EN"), (A_QCH_STATUS, 0x418, "QCH_STATUS"),
                (A_QCH_DENY, 0, "QCH_DENY_COUNT"), (A_QCH_CTRL, 0, "QCH_CTRL"),
                (A_QCH_TMO, 0x10_0000, "QCH_TMO"), (A_QCH_ACC, 0, "QCH_ACC_COUNT"),
-               (A_QCH_CYC, 0, "QCH_REQ_CYCLES"), (A_IRQ_STATUS, 0, "IRQ_STATUS"),
+               (A_QCH_CYC, 0, "QCH_REQ_CYCLES"), (A_CG_STATUS, 3, "CG_STATUS"),
+               (A_IRQ_STATUS, 0, "IRQ_STATUS"),
                (A_IRQ_ENABLE, 0, "IRQ_ENABLE"), (A_IRQ_PENDING, 0, "IRQ_PENDING"),
                (A_IRQ_SET, 0, "IRQ_SET"), (A_IRQ_LINES, 0, "IRQ_LINES")]
         stage = p["stage_beats"]
