@@ -7,6 +7,9 @@ AxiMemWrite is cocotbext-axi's AxiRamWrite (AW, W and B sinks/sources, byte memo
   back BVALID, each in a random p fraction of cycles (fixed seed);
 - several responses pending at once, released after a random delay (b_delay) and returned
   out of order across IDs but in order within one ID, as AXI4 allows;
+- per-ID response hold: hold_b(ids) keeps the responses of those IDs back (the other IDs go
+  on) until release_b() or unblock(), so that a ring's bursts stay outstanding by
+  construction;
 - a log of every burst (BurstLog: ID, address, beats, data, response) for scoreboards.
 The model checks what a subordinate may rely on: INCR or FIXED bursts no wider than the
 bus, no 4 KiB crossing, WLAST on the last beat. A violation is recorded in self.errors.
@@ -58,6 +61,7 @@ class AxiMemWrite(AxiRamWrite):
         self.errors = []
         self.b_delay = b_delay
         self._b_pending = {}        # awid -> list of [release_cycle, b object]
+        self._b_held = set()        # IDs whose responses are held back (hold_b)
         self._cycle = 0
         self._b_cr = None
         self._cycle_cr = None
@@ -92,6 +96,20 @@ class AxiMemWrite(AxiRamWrite):
 
     def unblock(self):
         self.set_backpressure(0.0, 0.0, 0.0)
+        self._b_held = set()
+
+    def hold_b(self, ids):
+        """Hold back the B responses of the given AXI IDs (the bursts stay outstanding; W is
+        still taken and written) until release_b() or unblock(); other IDs are not affected."""
+        self._b_held = set(self._b_held) | set(ids)
+
+    def release_b(self):
+        """Return the responses held by hold_b(), each once its delay has passed."""
+        self._b_held = set()
+
+    def held(self, awid):
+        """Responses of one ID formed and not yet handed to the B channel."""
+        return len(self._b_pending.get(awid, []))
 
     def resp_for(self, lo, hi):
         for r_lo, r_hi, resp in self.err_regions:
@@ -185,7 +203,8 @@ class AxiMemWrite(AxiRamWrite):
             await RisingEdge(self.clock)
             if self.b_channel.full():
                 continue
-            due = [i for i, q in self._b_pending.items() if q and q[0][0] <= self._cycle]
+            due = [i for i, q in self._b_pending.items()
+                   if q and q[0][0] <= self._cycle and i not in self._b_held]
             if not due:
                 continue
             awid = due[int(self.rng.integers(len(due)))]

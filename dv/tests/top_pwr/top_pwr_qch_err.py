@@ -3,11 +3,15 @@
 
 RF port 0 (decimation 4, 20.46 Msps) carries a short-code satellite tracked by one channel
 (ring 0: one 8-beat burst per record) and a GPS L1 C/A satellite searched by one acquisition
-job (ring 1: BURST.LEN 16 and the longest coalescing wait, so that the job's record stays
-staged). Ring 0 has an SLVERR region on its record ERR_REC. Once the job has finished (its
-record pending in ring 1) every B response is returned 40 bus cycles late, and from the AW
-of the first burst into the error region on every response is held; when ring-0 records are
-staged behind it, QREQn falls, and 200 bus cycles later the responses are released.
+job (ring 1: BURST.LEN 16 and the longest coalescing wait). The memory holds ring 1's B
+responses (AXI ID 1) from before the job starts, so the job's record is pending in ring 1 by
+construction on both configurations: staged in the coalescing wait where it is shorter than
+the burst length (smallest configuration, 9 beats), issued with its response held where it
+fills a whole burst (main, 16 beats). Ring 0 has an SLVERR region on its record ERR_REC. Once
+the job has finished every B response is returned 40 bus cycles late, and from the AW of the
+first burst into the error region on every response is held; when ring-0 records are staged
+behind it, QREQn falls, and 200 bus cycles later every response (ring 1's included) is
+released.
 Checked against the power and results DMA chapters:
 - ring 0 stops (STATUS STOP with ERR), logs ERR_LO / ERR_HI = the address of the first burst
   into the SLVERR region (bursts need not start on a record) with RESP = SLVERR, raises
@@ -42,6 +46,7 @@ from acg_model import top as tm
 from acg_model import trk as trkm
 
 CHAN = 4
+RING1_ID = 1  # AXI ID of ring 1
 ERR_REC = 48
 START = 64
 PRN = 7
@@ -73,13 +78,18 @@ class TopPwrQchErr(TopPwrAcqTestBase):
         err_addr = base + ERR_REC * 128
         self.mem.add_error_region(err_addr, err_addr + 128, RESP_SLVERR)
         await self.start_ring1()
+        # ring 1's bus side held: its record cannot be committed before the quiesce
+        self.mem.hold_b([RING1_ID])
         await self.start_short_run(run)
         await self.submit(0, words)
         await self.wait_finished(1, 200000)
         wr1 = await self.rd(RING1 + R_WR_IDX)
         if wr1:
             self.error(f"ring 1 WR_IDX 0x{wr1:x} before the quiesce: its record was not kept "
-                       f"staged, the case is not reached")
+                       f"pending, the case is not reached")
+        n_aw1 = sum(1 for aw in self.axi_mon.aw if aw[1] == RING1_ID)
+        self.logger.info(f"ring 1 before the quiesce: {n_aw1} bursts issued, "
+                         f"{self.mem.held(RING1_ID)} responses held")
         # every response 40 bus cycles late, so that the failing burst's response is still
         # outstanding when its AW is seen; from then on every response is held
         self.mem.b_delay = (40, 40)
