@@ -418,6 +418,12 @@ not by make test)
    the tracking units in a stream pause);
    ``top_pwr_cg_test_mode``: test mode with CG_EN = 0: every access passes, tracking
    bit-exact;
+   ``top_pwr_cg_dma``: CG_EN.DMA cleared with ring-0 bursts outstanding (responses held) and
+   records presented: both DMA gates stay open (every gated edge, CG_STATUS 3, DMA registers
+   SLVERR by the CG_EN bit) until the DMA is idle; with the bit still 0 the gates close
+   between records and every record opens them again; with the DMA idle CG_STATUS 0 and no
+   gated edge; then every epoch's record in ring 0, no drop, bit-exact against the model
+   (cp_dma_gate_deferred, cp_dma_gate_wake);
    ``top_pwr_reset_qch``, ``top_pwr_reset_duty``, ``top_pwr_reset_snap``: reset under
    traffic with a quiesce in progress, with the lanes parked in a duty-cycle gap and with a
    snapshot capture running; reset values, then a new run bit-exact (with a quiesce, the duty
@@ -527,7 +533,8 @@ The cover points of each unit are listed in its chapter. They are collected by:
 * test_regs: cp_qch_accept, cp_qch_deny_job, cp_qch_deny_ring_full, cp_qch_deny_timeout,
   cp_quiesce_job_running, cp_cg_gated_access. test_dma (dma_quiesce_err, DMA alone):
   cp_quiesce_errored_burst. test_top_pwr: cp_quiesce_errored_burst (top_pwr_qch_err),
-  cp_quiesce_job_running (top_pwr_qch_job), cp_duty_idle_resume (top_pwr_duty);
+  cp_quiesce_job_running (top_pwr_qch_job), cp_duty_idle_resume (top_pwr_duty),
+  cp_dma_gate_deferred and cp_dma_gate_wake (top_pwr_cg_dma);
   cp_lane_idle_gate is not collected.
 
 The DMA cover points (cp_axi_slverr: a SLVERR response stops its ring; cp_axi_decerr: the

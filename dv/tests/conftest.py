@@ -81,6 +81,7 @@ _LONG_CASES = (
     "test_top_pwr[top_pwr_duty-main]",
     "test_top_pwr[top_pwr_cg-main]",
     "test_top_pwr[top_pwr_cg_test_mode-main]",
+    "test_top_pwr[top_pwr_cg_dma-main]",
     "test_top_pwr[top_pwr_reset_qch-main]",
     "test_top_pwr[top_pwr_reset_duty-main]",
     "test_top_pwr[top_snap_host-main]",

@@ -29,6 +29,7 @@ MODULES = [
     ("top_pwr.top_pwr_duty", BOTH),
     ("top_pwr.top_pwr_cg", BOTH),
     ("top_pwr.top_pwr_cg_test_mode", BOTH),
+    ("top_pwr.top_pwr_cg_dma", BOTH),
     ("top_pwr.top_pwr_lane_skip", ["small"]),
     ("top_pwr.top_pwr_reset_qch", BOTH),
     ("top_pwr.top_pwr_reset_duty", BOTH),
