@@ -87,9 +87,12 @@ class TopPwrQchErr(TopPwrAcqTestBase):
         if wr1:
             self.error(f"ring 1 WR_IDX 0x{wr1:x} before the quiesce: its record was not kept "
                        f"pending, the case is not reached")
+        # pending either way: staged (no burst of ring 1 yet) or its burst issued with its
+        # response held
         n_aw1 = sum(1 for aw in self.axi_mon.aw if aw[1] == RING1_ID)
-        self.logger.info(f"ring 1 before the quiesce: {n_aw1} bursts issued, "
-                         f"{self.mem.held(RING1_ID)} responses held")
+        n_b1 = sum(1 for b in self.axi_mon.b if b[1] == RING1_ID)
+        if n_b1:
+            self.error(f"ring 1 before the quiesce: {n_b1} responses returned while held")
         # every response 40 bus cycles late, so that the failing burst's response is still
         # outstanding when its AW is seen; from then on every response is held
         self.mem.b_delay = (40, 40)
@@ -193,7 +196,9 @@ class TopPwrQchErr(TopPwrAcqTestBase):
         exp = run.expected(self.hw, gaps=gaps)
         self.check_records(exp, got, {CHAN: n_commit + 1}, gaps={CHAN: [n_commit]})
         self.check_resume_flags(got, gaps)
-        self.logger.info(f"TOP_PWR_MEAS qch_err {self.cfg_name}: accept {n_acc} bus cycles "
+        self.logger.info(f"TOP_PWR_MEAS qch_err {self.cfg_name}: ring 1's record pending "
+                         f"before QREQn low ({n_aw1} bursts issued, responses held); accept "
+                         f"{n_acc} bus cycles "
                          f"after QREQn low (B responses released 200 cycles after it); ring 0 "
                          f"COMMIT {commit} DROP 0x{drop:08x}, {lost} lost in failed bursts; "
                          f"{len(after)} records after the restart (gap G {g} from epoch "
