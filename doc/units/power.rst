@@ -534,7 +534,9 @@ propagation requests, quiesce core sequence, ``quiesce_done``, ``work_pending`` 
 port, the scheduler's boundary park and CHEV_PROP, and RESUME through the lane's close
 message; the lane idle gating, the parked gating of the lane and code-generator clocks
 (``lane_clk_en_o``), and the scheduler's skip of a lane whose CG_EN bit is 0 with the lane
-gate held open while the lane has work. Not built: per-channel clock gates.
+gate held open while the lane has work; the DMA gate controller (``acg_dma_cg_ctrl``: a clear
+of CG_EN.DMA closes the DMA's gates once it is idle, a record opens them again) with CG_STATUS.
+Not built: per-channel clock gates.
 
 Tested: the lane idle gating by ``lane_idle_gate`` (lane unit test, both configurations: the
 datapath clock's edges counted against the enable timing above, cycle by cycle, none while
@@ -548,4 +550,9 @@ test, both configurations) and ``top_pwr_lane_skip`` (top level, smallest config
 only lane gated while tracking, no grant, gate enable low in the window, records bit-exact
 after ungating). The release timing of the parked gating at the top level is covered only by
 ``top_pwr_duty`` and ``top_pwr_qch_track`` passing with the gate in place (a missed first
-edge would lose the first grant); no test measures it there.
+edge would lose the first grant); no test measures it there. The DMA gate by ``regs_cg``
+(both configurations: CG_STATUS 3 with CG_EN.DMA = 1 and 0 once the idle DMA's gates have
+closed, the gated DMA clocks stopped) and ``top_pwr_cg_dma`` (top level, both configurations:
+CG_EN.DMA cleared with ring-0 bursts outstanding and records presented, the gates open on every
+edge while the DMA is not idle, closes between records and a wake-up for each later record,
+no gated edge once idle, every record bit-exact against the model with no drop).
