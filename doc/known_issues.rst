@@ -112,10 +112,10 @@ Weaknesses
 - DMA, smallest: ring 0 alone with 16-beat bursts reaches 84.3% write-data utilization (99.2%
   with 8-beat bursts; ``make test`` dma_util), since a 16-beat staging takes a record only empty.
 - DMA synthesis timing not re-run since the bus-side buffer's head position became a
-  subtraction in front of the shared RAM's read-address multiplexer.
+  subtraction in front of the shared RAM's read-address multiplexer, nor since the DMA gate's
+  core-side enable gained the OR of the producers' record valid bits (power chapter, DMA gate).
 - Loop engine: the active-profile RAM reads unknown values until the first loop beat in a
   4-state simulator; no gate-level run has checked that the issue never uses them.
-- Records presented to a gated DMA are lost uncounted.
 - Lane: an idle stretch after a memory-code slot is covered by assertions, not by an edge count;
   the release of the parked lane gate is checked at unit level only (pwr_seq).
 - Lane: a 16-word slot can still cost one cycle with the channel unit's first beat two cycles
