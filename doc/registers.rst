@@ -458,20 +458,20 @@ Offset        Name         Type Reset      Description
 
 Power controller, core side (0x61000; the power chapter has the fields):
 
-============= ============ ==== =========== ============================================
-Offset        Name         Type Reset       Description
-============= ============ ==== =========== ============================================
-0x000         PWR_CTRL     RW   0           [0] EN, [15:8] R run epochs, [23:16] G idle
-                                            epochs
-0x004         PWR_REF      RW   0           [6:0] REF_CHAN, [9:8] REF_BAND
-0x008         PWR_REF_EPS  RW   0x0000_0FFC [23:0] EPOCH_SAMPLES of the reference channel
-0x00C         PWR_STATUS   RO/W1C 0         [2:0] PHASE, [3] PARKED, [4] QUIESCE,
-                                            [5] QUIESCE_DONE, [6] WORK_PENDING, [8] PROP_ERR
-                                            (W1C)
-0x010         PWR_GAP      RO   0           [15:0] G of the last propagation
-0x014         PWR_PERIODS  RO   0           idle periods completed (wraps)
-0x018         PWR_PROP_CNT RO   0           propagate requests of the last propagation
-============= ============ ==== =========== ============================================
+============= ============ ====== =========== ============================================
+Offset        Name         Type   Reset       Description
+============= ============ ====== =========== ============================================
+0x000         PWR_CTRL     RW     0           [0] EN, [15:8] R run epochs, [23:16] G idle
+                                              epochs
+0x004         PWR_REF      RW     0           [6:0] REF_CHAN, [9:8] REF_BAND
+0x008         PWR_REF_EPS  RW     0x0000_0FFC [23:0] EPOCH_SAMPLES of the reference channel
+0x00C         PWR_STATUS   RO/W1C 0           [2:0] PHASE, [3] PARKED, [4] QUIESCE,
+                                              [5] QUIESCE_DONE, [6] WORK_PENDING, [8] PROP_ERR
+                                              (W1C)
+0x010         PWR_GAP      RO     0           [15:0] G of the last propagation
+0x014         PWR_PERIODS  RO     0           idle periods completed (wraps)
+0x018         PWR_PROP_CNT RO     0           propagate requests of the last propagation
+============= ============ ====== =========== ============================================
 
 Acquisition engine and job queue (0x70000):
 

@@ -340,8 +340,7 @@ protocol checkers bound).
    the 1,500-cycle close-to-write-back bound checked per channel from the hierarchy, worst
    figure and close-window width printed (TOP_LOAD_CLOSE); the checks of top_load_full.
 
-``perf_top_load`` (built and run once on both configurations, both passed; run by ``make perf``,
-not by make test)
+``perf_top_load`` (``make perf``, not make test; run once on both configurations, both passed)
    tracking capacity with 1 ms epochs: main 64 L5 channels at 20.46 Msps and 64 C/A channels at
    4.092 Msps (smallest: 8 C/A channels), at least three records per channel, the checks of
    top_load_full (records bit-exact, no overrun, lane busy at most 50%, close to write-back,
