@@ -34,7 +34,14 @@ Modules
 ================== ==============================================================================
 Module             Function
 ================== ==============================================================================
-acg_lock           top: fixed-latency pipeline, state RAM, response
+acg_lock           top: request valid pipeline (fixed schedule), request register, state read
+                   with the FIRST reset and magnitudes (c1), request copies (c8, c16), shared
+                   squarers; connects the modules below
+acg_lock_state     lock state store: main state RAM and C/N0 average RAM, per-channel lock
+                   flags and "state written" bits, read ports shared with the register read-back
+acg_lock_det       phase-lock, false-lock and secondary-code detectors and their merge (c16)
+acg_lock_rsp       state word and lock-flag write-back (c23, c24), lock-change flag, response
+                   hops and response register (c96)
 acg_lock_pll       phase-lock low-pass filters, comparison, counters
 acg_lock_cn0       block sums, power ratio divider, mu accumulation, ratio divider, log table
 acg_lock_fll       false-lock window sum, scaling, threshold
@@ -102,10 +109,11 @@ BS_FAIL, when BS_EN is cleared, or when the channel leaves RUN. A bit-synchroniz
 takes ``NB * (BS_WIN + 1)`` epochs at least (1.02 s with the reset values), so eight contexts
 serve a cold start of 64 L1 C/A channels in about 8 s; software can stagger BS_EN.
 
-Lock state as built: the 512 bits of a channel are two ``acg_ram_1r1w`` words, a 467-bit
-main word (LI, LQ, the run counter, C/N0 block state, false-lock window, bit position,
-secondary history and counts, symbol state), read at the request and written at cycle 24, and
-a 45-bit C/N0 average word (MU_SUM, block count, CN0), read at cycle 30 and written at cycle
+Lock state as built (``acg_lock_state``): the 512 bits of a channel are two ``acg_ram_1r1w``
+words, a 467-bit main word (LI, LQ, the run counter, C/N0 block state, false-lock window, bit
+position, secondary history and counts, symbol state), read at the request and written at
+cycle 24 (assembled by ``acg_lock_rsp``), and a 45-bit C/N0 average word (MU_SUM, block count,
+CN0), read at cycle 30 and written at cycle
 74, so that each word has one read and one write per request. Field widths follow the value
 ranges of the formats chapter: LI and LQ stay below 2^39 (39 bits); WB holds at most 30 epochs
 before a block ends (36 bits); MU_SUM at most 127 values of NP <= M * 1024 (22 bits); C_OPT and
@@ -144,7 +152,8 @@ Offset Name           Type Reset       Fields
 ====== ============== ==== =========== ==========================================================
 
 The per-channel registers read the lock state RAM through its read port between requests
-(answered within 12 cycles). ``lock_evt_o`` pulses once per cycle in which any channel's bit
+(``acg_lock_state`` grants the port in a cycle without a pipeline read or write of that RAM;
+answered within 12 cycles). ``lock_evt_o`` pulses once per cycle in which any channel's bit
 in CHG_MASK is set (pulses at least 8 cycles apart, merged).
 
 Throughput and latency budget

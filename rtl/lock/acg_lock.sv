@@ -6,7 +6,7 @@
 //   formats chapter, writes the state back and answers. FIRST resets the channel's state
 //   before the update; OVERRUN (report only) changes nothing. Keeps PESS_LOCK per channel for
 //   the loop engine's bank selection, the change mask and the lock-change event, and the
-//   registers (acg_lock_regs).
+//   registers. State store in acg_lock_state, write-back and response in acg_lock_rsp.
 // Latency: lock_rsp_o exactly LOCK_LAT = 96 cycles after each request; fixed schedule in
 //   acg_lock_pkg (state read at 0, main word written at 24, average word read at 30 and
 //   written at 74, CN0 at 74).
@@ -43,50 +43,20 @@ module acg_lock #(
 
   localparam int unsigned CH_W = $clog2(NCH);
   localparam int unsigned NCTX = bs_ctx(CFG.num_chan);
-  localparam int unsigned RSP_HOPS = 9;  // c24 .. c95
-  localparam int unsigned CN0_OUT = C_CN0 + CN0_LAT;  // 74
-  localparam int unsigned CN0_HOPS = 2;  // c82 .. c97
-  // State RAM depths: NCH words are used; an array smaller than a RAM macro is padded in depth
-  // so that it maps onto one (acg_lock_pkg::ram_words).
-  localparam int unsigned ST_WORDS = ram_words(NCH, ST_W);
-  localparam int unsigned ST_AW = $clog2(ST_WORDS);
-  localparam int unsigned AVG_WORDS = ram_words(NCH, AVG_W);
-  localparam int unsigned AVG_AW = $clog2(AVG_WORDS);
+  localparam int unsigned CN0_OUT = C_CN0 + CN0_LAT;  // 74; CN0 hops c82 .. c97
 
   if (!cfg_ok(CFG)) begin : g_cfg_check
     $error("acg_lock: invalid configuration");
   end
-  // Each consumer reads its producer's registers within their 8-cycle hold window, and the
-  // last hops of the response fields and of CN0 hold the cycle before the response.
-  if ((C_PLL + PLL_LAT > C_MRG) || (C_MRG > C_PLL + PLL_LAT + 7) ||
-      (C_FL + FL_LAT > C_MRG) || (C_MRG > C_FL + FL_LAT + 7) ||
-      (C_SS + SS_LAT > C_MRG) || (C_MRG > C_SS + SS_LAT + 7) ||
-      (C_CN0 + CN0_EARLY_LAT > C_MRG) || (C_MRG > C_CN0 + CN0_EARLY_LAT + 7) ||
-      (C_PLL + PLL_LAT > C_BS) || (C_BS + 5 > C_REQ2 + 8) || (C_REQ2 + 8 != C_MRG) ||
+  // Each consumer reads its producer's registers within their 8-cycle hold window (the merge:
+  // acg_lock_det; the response hops: acg_lock_rsp).
+  if ((C_PLL + PLL_LAT > C_BS) || (C_BS + 5 > C_REQ2 + 8) || (C_REQ2 + 8 != C_MRG) ||
       (C_BS + BS_LAT != C_SYM) || (C_SYM + SYM_LAT > C_ASM) || (C_ASM > C_MRG + 8) ||
-      (C_WR != C_ASM + 1) || (C_BS + 3 - (C_CN0 + 2) >= LOCK_II) ||
-      (C_ASM + 8 * (RSP_HOPS - 1) + 1 > LOCK_LAT - 1) ||
-      (C_ASM + 8 * (RSP_HOPS - 1) + 8 < LOCK_LAT - 1) ||
-      (CN0_OUT + 7 + 8 * (CN0_HOPS - 1) + 1 > LOCK_LAT - 1) ||
-      (CN0_OUT + 7 + 8 * (CN0_HOPS - 1) + 8 < LOCK_LAT - 1)) begin : g_sched_check
+      (C_WR != C_ASM + 1) || (C_BS + 3 - (C_CN0 + 2) >= LOCK_II)) begin : g_sched_check
     $error("acg_lock: inconsistent schedule in acg_lock_pkg");
   end
 
   typedef logic [CH_W-1:0] ch_t;
-
-  // Lock flags of one channel: the five written with the main word, CN0_VALID beside them.
-  typedef struct packed {
-    logic opt;
-    logic pess;
-    logic bit_sync;
-    logic bs_fail;
-    logic sec_sync;
-  } lflags_t;
-
-  typedef struct packed {
-    lflags_t l;
-    logic    cn0_valid;
-  } flags_t;
 
   // ------------------------------------------------------------------------------------------
   // Request valid pipeline: v[c] is the request valid c cycles later.
@@ -110,99 +80,44 @@ module acg_lock #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Lock state RAMs and flags
+  // Lock state store (acg_lock_state) and its write port (acg_lock_rsp)
   // ------------------------------------------------------------------------------------------
-  logic                    st_rd_en;
-  ch_t                     st_rd_addr;
   acg_lock_st_t            st_rd_data;
-  logic                    st_wr_en_q;
-  ch_t                     st_wr_addr_q;
-  acg_lock_st_t            st_wr_data_q;
-  logic                    avg_rd_en;
-  ch_t                     avg_rd_addr;
+  logic                    st_ok;
+  logic                    st_wr_en;
+  ch_t                     st_wr_chan;
+  acg_lock_st_t            st_wr_data;
+  acg_lock_lflags_t        flg_wr;
+  logic                    chg_valid;
   acg_lock_avg_t           avg_rd_data;
   logic                    avg_rd_en_cn0;
   ch_t                     avg_rd_addr_cn0;
   logic                    avg_wr_en;
-  logic                    avg_ram_rd_en;
-  logic                    avg_ram_wr_en;
   ch_t                     avg_wr_addr;
   acg_lock_avg_t           avg_wr_data;
   logic                    rb_req;
   logic                    rb_avg;
   ch_t                     rb_chan;
   logic                    rb_gnt;
-  logic          [    7:0] rb_flags_q;
+  logic             [ 7:0] rb_flags;
   logic                    rb_search;
-  logic          [NCH-1:0] opt_q;
-  logic          [NCH-1:0] pess_q;
-  logic          [NCH-1:0] bsync_q;
-  logic          [NCH-1:0] bfail_q;
-  logic          [NCH-1:0] ssync_q;
-  logic          [NCH-1:0] cn0v_q;
-  // The state RAMs hold no value until a channel's first write: until then its state reads as
-  // the reset state (registers read 0, a request starts as after FIRST).
-  logic          [NCH-1:0] st_ok_q;
-
-  // Register reads use a read port in a cycle without a pipeline read or write of that RAM
-  // (a read of the address being written is not allowed).
-  assign rb_gnt = rb_req && (rb_avg ? (!avg_rd_en_cn0 && !avg_wr_en) :
-                                      (!lock_req_i.valid && !st_wr_en_q));
-
-  assign st_rd_en = lock_req_i.valid || (rb_gnt && !rb_avg);
-  assign st_rd_addr = lock_req_i.valid ? ch_t'(lock_req_i.chan) : rb_chan;
-  assign avg_rd_en = avg_rd_en_cn0 || (rb_gnt && rb_avg);
-  assign avg_rd_addr = avg_rd_en_cn0 ? avg_rd_addr_cn0 : rb_chan;
-
-  // The average RAM's enables are held inactive while the reset is asserted, whatever the
-  // state of the flops that drive them: in simulation a reset that is low from the start,
-  // without an edge, reaches those flops only at their first clock edge, and the RAM (which
-  // has no reset) would see their initial values at that edge.
-  assign avg_ram_rd_en = avg_rd_en && rst_ni;
-  assign avg_ram_wr_en = avg_wr_en && rst_ni;
-
-  acg_ram_1r1w #(
-      .WORDS(ST_WORDS),
-      .WIDTH(ST_W)
-  ) u_st_ram (
-      .clk_i    (clk_i),
-      .wr_en_i  (st_wr_en_q),
-      .wr_addr_i(ST_AW'(st_wr_addr_q)),
-      .wr_data_i(st_wr_data_q),
-      .rd_en_i  (st_rd_en),
-      .rd_addr_i(ST_AW'(st_rd_addr)),
-      .rd_data_o(st_rd_data)
-  );
-
-  acg_ram_1r1w #(
-      .WORDS(AVG_WORDS),
-      .WIDTH(AVG_W)
-  ) u_avg_ram (
-      .clk_i    (clk_i),
-      .wr_en_i  (avg_ram_wr_en),
-      .wr_addr_i(AVG_AW'(avg_wr_addr)),
-      .wr_data_i(avg_wr_data),
-      .rd_en_i  (avg_ram_rd_en),
-      .rd_addr_i(AVG_AW'(avg_rd_addr)),
-      .rd_data_o(avg_rd_data)
-  );
 
   // ------------------------------------------------------------------------------------------
   // c0 .. c1: request, state read, FIRST reset, magnitudes.
   //   req_q holds c1 .. c8; st_q, flg_q, abs and bs_align hold c2 .. c9.
   // ------------------------------------------------------------------------------------------
-  lock_req_t           req_q;
-  logic                unused_req;  // valid is v[0]; the other fields are read by the stages
-  ch_t                 chan1;
-  acg_lock_st_t        st_q;
-  flags_t              flg_q;
-  logic         [31:0] abs_i_q;
-  logic         [31:0] abs_q_q;
-  logic                bs_align_q;
-  logic                fresh;
-  logic                fresh_q;
-  flags_t              flg_rd;
-  logic         [ 4:0] bpos_inc;
+  lock_req_t               req_q;
+  logic                    unused_req;  // valid is v[0]; the other fields are read by the stages
+  ch_t                     chan1;
+  acg_lock_st_t            st_q;
+  acg_lock_flags_t         flg_q;
+  logic             [31:0] abs_i_q;
+  logic             [31:0] abs_q_q;
+  logic                    bs_align_q;
+  logic                    fresh;
+  logic                    fresh_q;
+  acg_lock_flags_t         flg_rd;
+  logic             [ 4:0] bpos_inc;
 
   always_ff @(posedge clk_i) begin
     if (v[0]) begin
@@ -212,13 +127,7 @@ module acg_lock #(
 
   assign chan1 = ch_t'(req_q.chan);
   assign unused_req = req_q.valid;
-  assign fresh = req_q.first || !st_ok_q[chan1];
-  assign flg_rd.l.opt = opt_q[chan1];
-  assign flg_rd.l.pess = pess_q[chan1];
-  assign flg_rd.l.bit_sync = bsync_q[chan1];
-  assign flg_rd.l.bs_fail = bfail_q[chan1];
-  assign flg_rd.l.sec_sync = ssync_q[chan1];
-  assign flg_rd.cn0_valid = cn0v_q[chan1];
+  assign fresh = req_q.first || !st_ok;
   assign bpos_inc = ((6'(st_rd_data.bit_pos) + 6'd1) >= 6'(req_q.prof.bs_epochs)) ? '0 :
       st_rd_data.bit_pos + 5'd1;
 
@@ -237,16 +146,9 @@ module acg_lock #(
   // ------------------------------------------------------------------------------------------
   // Phase lock (c2 .. c10), false lock (c2 .. c11), secondary code (c4 .. c9), C/N0 (c5 ..).
   // ------------------------------------------------------------------------------------------
-  acg_lock_pll_st_t            pll_st;
-  logic                        pll_opt;
-  logic                        pll_pess;
-  acg_lock_fl_st_t             fl_st;
-  logic                        fl_false;
-  logic             [    31:0] fl_corr;
-  acg_lock_ss_st_t             ss_st;
-  logic                        ss_sync;
-  logic                        ss_new;
-  logic                        ss_neg;
+  logic             [LF_W-9:0] pll_li_sh;
+  logic             [LF_W-9:0] pll_lq_sh;
+  acg_lock_mrg_t               mrg_q;
   acg_lock_cn0_st_t            cn0_st;
   logic                        cn0_sq_use;
   logic signed      [SI_W-1:0] cn0_sq_i;
@@ -264,62 +166,43 @@ module acg_lock #(
   logic                        cn0_valid_out;
   logic             [    15:0] cn0_out;
 
-  acg_lock_pll u_pll (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .valid_i (v[C_PLL]),
-      .update_i(!req_q.overrun),
-      .st_i    (st_q.pll),
-      .opt_i   (flg_q.l.opt),
-      .pess_i  (flg_q.l.pess),
-      .abs_i_i (abs_i_q),
-      .abs_q_i (abs_q_q),
-      .k1_i    (req_q.prof.k1),
-      .k2_i    (req_q.prof.k2),
-      .lo_i    (req_q.prof.lo),
-      .lp_i    (req_q.prof.lp),
-      .valid_o (unused_valid[0]),
-      .st_o    (pll_st),
-      .opt_o   (pll_opt),
-      .pess_o  (pll_pess)
-  );
-
-  acg_lock_fll u_fll (
+  acg_lock_det #(
+      .CFG(CFG)
+  ) u_det (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .valid_i     (v[C_FL]),
+      .pll_v_i     (v[C_PLL]),
+      .fl_v_i      (v[C_FL]),
+      .ss_v_i      (v[C_SS]),
+      .mrg_v_i     (v[C_MRG]),
       .update_i    (!req_q.overrun),
       .fl_en_i     (req_q.fl_en),
-      .st_i        (st_q.fl),
-      .code_corr_i (req_q.code_corr),
-      .log2n_i     (req_q.prof.fl_log2n),
-      .ratio_i     (req_q.prof.fl_ratio),
-      .thr_i       (req_q.prof.fl_thr),
-      .opt_i       (pll_opt),
-      .valid_o     (unused_valid[1]),
-      .st_o        (fl_st),
-      .false_lock_o(fl_false),
-      .fl_corr_o   (fl_corr)
-  );
-
-  acg_lock_ssync u_ssync (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .valid_i     (v[C_SS]),
-      .update_i    (!req_q.overrun),
       .sc_en_i     (req_q.sc_en),
-      .st_i        (st_q.ss),
-      .sec_sync_i  (flg_q.l.sec_sync),
       .neg_i       (req_q.i_p[31]),
+      .code_corr_i (req_q.code_corr),
       .sec_len_i   (req_q.sec_len),
       .sec_code_i  (req_q.sec_code),
+      .k1_i        (req_q.prof.k1),
+      .k2_i        (req_q.prof.k2),
+      .lo_i        (req_q.prof.lo),
+      .lp_i        (req_q.prof.lp),
+      .fl_log2n_i  (req_q.prof.fl_log2n),
+      .fl_ratio_i  (req_q.prof.fl_ratio),
+      .fl_thr_i    (req_q.prof.fl_thr),
       .sc_err_i    (req_q.prof.sc_err),
       .sc_confirm_i(req_q.prof.sc_confirm),
-      .valid_o     (unused_valid[2]),
-      .st_o        (ss_st),
-      .sec_sync_o  (ss_sync),
-      .sec_new_o   (ss_new),
-      .sec_neg_o   (ss_neg)
+      .pll_st_i    (st_q.pll),
+      .fl_st_i     (st_q.fl),
+      .ss_st_i     (st_q.ss),
+      .opt_i       (flg_q.l.opt),
+      .pess_i      (flg_q.l.pess),
+      .sec_sync_i  (flg_q.l.sec_sync),
+      .abs_i_i     (abs_i_q),
+      .abs_q_i     (abs_q_q),
+      .cn0_st_i    (cn0_st),
+      .li_sh_o     (pll_li_sh),
+      .lq_sh_o     (pll_lq_sh),
+      .mrg_o       (mrg_q)
   );
 
   acg_lock_cn0 #(
@@ -384,24 +267,10 @@ module acg_lock #(
     logic [3:0]       bs_max;
     logic [4:0]       sym_epochs;
     logic [4:0]       sym_shift;
-    flags_t           flg;
+    acg_lock_flags_t  flg;
     logic [4:0]       bit_pos;
     acg_lock_sym_st_t sym;
   } req2_t;
-
-  typedef struct packed {
-    acg_lock_pll_st_t pll;
-    logic             opt;
-    logic             pess;
-    acg_lock_fl_st_t  fl;
-    logic             false_lock;
-    logic [31:0]      fl_corr;
-    acg_lock_ss_st_t  ss;
-    logic             sec_sync;
-    logic             sec_new;
-    logic             sec_neg;
-    acg_lock_cn0_st_t cn0;
-  } mrg_t;
 
   // Fields of the third copy (symbols, state write, response).
   typedef struct packed {
@@ -414,13 +283,12 @@ module acg_lock #(
     logic [6:0]       sec_idx;
     logic [4:0]       sym_epochs;
     logic [4:0]       sym_shift;
-    flags_t           flg;
+    acg_lock_flags_t  flg;
     acg_lock_sym_st_t sym;
   } req3_t;
 
   req2_t req2_q;
   req3_t req3_q;
-  mrg_t  mrg_q;
 
   always_ff @(posedge clk_i) begin
     if (v[C_REQ2]) begin
@@ -460,17 +328,6 @@ module acg_lock #(
       req3_q.sym_shift  <= req2_q.sym_shift;
       req3_q.flg        <= req2_q.flg;
       req3_q.sym        <= req2_q.sym;
-      mrg_q.pll         <= pll_st;
-      mrg_q.opt         <= pll_opt;
-      mrg_q.pess        <= pll_pess;
-      mrg_q.fl          <= fl_st;
-      mrg_q.false_lock  <= fl_false;
-      mrg_q.fl_corr     <= fl_corr;
-      mrg_q.ss          <= ss_st;
-      mrg_q.sec_sync    <= ss_sync;
-      mrg_q.sec_new     <= ss_new;
-      mrg_q.sec_neg     <= ss_neg;
-      mrg_q.cn0         <= cn0_st;
     end
   end
 
@@ -505,8 +362,8 @@ module acg_lock #(
       .q_p_i       (req2_q.q_p),
       .abs_i_i     (req2_q.abs_i),
       .abs_q_i     (req2_q.abs_q),
-      .li_sh_i     (pll_st.li[LF_W-1:8]),
-      .lq_sh_i     (pll_st.lq[LF_W-1:8]),
+      .li_sh_i     (pll_li_sh),
+      .lq_sh_i     (pll_lq_sh),
       .nb_i        (req2_q.bs_epochs),
       .win_i       (req2_q.bs_win),
       .confirm_i   (req2_q.bs_confirm),
@@ -558,216 +415,90 @@ module acg_lock #(
   );
 
   // ------------------------------------------------------------------------------------------
-  // c23: state word, flags, change, response fields; c24: write.
+  // c23: state word, flags, change, response fields; c24: write; response at c96.
   // ------------------------------------------------------------------------------------------
-  typedef struct packed {
-    ch_t              chan;
-    logic [GEN_W-1:0] gen;
-    logic             opt;
-    logic             pess;
-    logic             false_lock;
-    logic [31:0]      fl_corr;
-    logic             bit_sync;
-    logic [4:0]       bit_pos;
-    logic             sec_sync;
-    logic             sec_new;
-    logic             sec_neg;
-    logic             sym_valid;
-    logic             sym_bit;
-    logic [15:0]      sym_soft;
-  } rsp_f_t;
-
-  acg_lock_st_t st_new;
-  lflags_t      flg_new;
-  logic         wr_en;
-  logic         changed;
-  rsp_f_t       rsp_in;
-  rsp_f_t       rsp_q    [RSP_HOPS];
-  lflags_t      flg_wr_q;
-  logic         chg_q;
+  logic [RSP_HOPS-1:0] rsp_hop_v;
+  logic [CN0_HOPS-1:0] cn0_hop_v;
 
   always_comb begin
-    st_new         = '0;
-    st_new.pll     = mrg_q.pll;
-    st_new.cn0     = mrg_q.cn0;
-    st_new.fl      = mrg_q.fl;
-    st_new.bit_pos = bs_pos;
-    st_new.ss      = mrg_q.ss;
-    st_new.sym     = sym_st;
-    // Bit synchronization discards the open C/N0 block; the next one starts at bit position 0.
-    if (bs_new) begin
-      st_new.cn0.pos = CN0_POS_WAIT;
-      st_new.cn0.si  = '0;
-      st_new.cn0.sq  = '0;
-      st_new.cn0.wb  = '0;
+    for (int h = 0; h < RSP_HOPS; h++) begin
+      rsp_hop_v[h] = v[C_ASM+8*h];
+    end
+    for (int h = 0; h < CN0_HOPS; h++) begin
+      cn0_hop_v[h] = v[CN0_OUT+7+8*h];
     end
   end
 
-  assign flg_new.opt       = mrg_q.opt;
-  assign flg_new.pess      = mrg_q.pess;
-  assign flg_new.bit_sync  = bs_sync;
-  assign flg_new.bs_fail   = bs_fail;
-  assign flg_new.sec_sync  = mrg_q.sec_sync;
-
-  // A FIRST request compares with the reset state (flg is 0 then). CN0_VALID, taken with the
-  // request, goes with the C/N0 result and is not a lock change.
-  assign wr_en             = req3_q.update || req3_q.first;
-  assign changed           = (flg_new != req3_q.flg.l) || mrg_q.false_lock;
-
-  assign rsp_in.chan       = req3_q.chan;
-  assign rsp_in.gen        = req3_q.gen;
-  assign rsp_in.opt        = mrg_q.opt;
-  assign rsp_in.pess       = mrg_q.pess;
-  assign rsp_in.false_lock = mrg_q.false_lock;
-  assign rsp_in.fl_corr    = mrg_q.fl_corr;
-  assign rsp_in.bit_sync   = bs_sync;
-  assign rsp_in.bit_pos    = bs_pos;
-  assign rsp_in.sec_sync   = mrg_q.sec_sync;
-  assign rsp_in.sec_new    = mrg_q.sec_new;
-  assign rsp_in.sec_neg    = mrg_q.sec_neg;
-  assign rsp_in.sym_valid  = sym_valid;
-  assign rsp_in.sym_bit    = sym_bit;
-  assign rsp_in.sym_soft   = sym_soft;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      st_wr_en_q <= 1'b0;
-      chg_q      <= 1'b0;
-    end else begin
-      st_wr_en_q <= v[C_ASM] && wr_en;
-      chg_q      <= v[C_ASM] && wr_en && changed;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (v[C_ASM]) begin
-      st_wr_addr_q <= req3_q.chan;
-      st_wr_data_q <= st_new;
-      flg_wr_q     <= flg_new;
-      rsp_q[0]     <= rsp_in;
-    end
-  end
-
-  for (genvar h = 1; h < RSP_HOPS; h++) begin : g_rsp_hop
-    always_ff @(posedge clk_i) begin
-      if (v[C_ASM+8*h]) begin
-        rsp_q[h] <= rsp_q[h-1];
-      end
-    end
-  end
-
-  // Lock flags: written at c24 (CN0_VALID with the average word at c74).
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      opt_q   <= '0;
-      pess_q  <= '0;
-      bsync_q <= '0;
-      bfail_q <= '0;
-      ssync_q <= '0;
-    end else if (st_wr_en_q) begin
-      opt_q[st_wr_addr_q]   <= flg_wr_q.opt;
-      pess_q[st_wr_addr_q]  <= flg_wr_q.pess;
-      bsync_q[st_wr_addr_q] <= flg_wr_q.bit_sync;
-      bfail_q[st_wr_addr_q] <= flg_wr_q.bs_fail;
-      ssync_q[st_wr_addr_q] <= flg_wr_q.sec_sync;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      st_ok_q <= '0;
-    end else if (st_wr_en_q) begin
-      st_ok_q[st_wr_addr_q] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cn0v_q <= '0;
-    end else if (avg_wr_en) begin
-      cn0v_q[avg_wr_addr] <= cn0_valid_out;
-    end
-  end
-
-  assign pess_lock_o = pess_q;
+  acg_lock_rsp #(
+      .CFG       (CFG),
+      .lock_rsp_t(lock_rsp_t)
+  ) u_rsp (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .hop_v_i    (rsp_hop_v),
+      .cn0_hop_v_i(cn0_hop_v),
+      .out_v_i    (v[LOCK_LAT-1]),
+      .chan_i     (req3_q.chan),
+      .gen_i      (req3_q.gen),
+      .first_i    (req3_q.first),
+      .update_i   (req3_q.update),
+      .flg_i      (req3_q.flg.l),
+      .mrg_i      (mrg_q),
+      .bit_sync_i (bs_sync),
+      .bs_fail_i  (bs_fail),
+      .bit_pos_i  (bs_pos),
+      .bs_new_i   (bs_new),
+      .sym_st_i   (sym_st),
+      .sym_valid_i(sym_valid),
+      .sym_bit_i  (sym_bit),
+      .sym_soft_i (sym_soft),
+      .cn0_valid_i(cn0_valid_out),
+      .cn0_i      (cn0_out),
+      .wr_en_o    (st_wr_en),
+      .wr_chan_o  (st_wr_chan),
+      .wr_data_o  (st_wr_data),
+      .wr_flg_o   (flg_wr),
+      .chg_valid_o(chg_valid),
+      .lock_rsp_o (lock_rsp_o)
+  );
 
   // ------------------------------------------------------------------------------------------
-  // Response: C/N0 hops (c82 .. c97) and the response register (valid at c96).
+  // Lock state store
   // ------------------------------------------------------------------------------------------
-  logic      [16:0] cn0_hop_q   [CN0_HOPS];
-  logic             rsp_valid_q;
-  lock_rsp_t        rsp_data_q;
-  rsp_f_t           rsp_last;
-
-  always_ff @(posedge clk_i) begin
-    if (v[CN0_OUT+7]) begin
-      cn0_hop_q[0] <= {cn0_valid_out, cn0_out};
-    end
-  end
-
-  for (genvar h = 1; h < CN0_HOPS; h++) begin : g_cn0_hop
-    always_ff @(posedge clk_i) begin
-      if (v[CN0_OUT+7+8*h]) begin
-        cn0_hop_q[h] <= cn0_hop_q[h-1];
-      end
-    end
-  end
-
-  assign rsp_last = rsp_q[RSP_HOPS-1];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_valid_q <= 1'b0;
-    end else begin
-      rsp_valid_q <= v[LOCK_LAT-1];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (v[LOCK_LAT-1]) begin
-      rsp_data_q            <= '0;
-      rsp_data_q.chan       <= CHAN_ID_W'(rsp_last.chan);
-      rsp_data_q.gen        <= rsp_last.gen;
-      rsp_data_q.opt_lock   <= rsp_last.opt;
-      rsp_data_q.pess_lock  <= rsp_last.pess;
-      rsp_data_q.false_lock <= rsp_last.false_lock;
-      rsp_data_q.fl_corr    <= rsp_last.fl_corr;
-      rsp_data_q.bit_sync   <= rsp_last.bit_sync;
-      rsp_data_q.bit_pos    <= rsp_last.bit_pos;
-      rsp_data_q.sec_sync   <= rsp_last.sec_sync;
-      rsp_data_q.sec_new    <= rsp_last.sec_new;
-      rsp_data_q.sec_neg    <= rsp_last.sec_neg;
-      rsp_data_q.cn0_valid  <= cn0_hop_q[CN0_HOPS-1][16];
-      rsp_data_q.cn0        <= cn0_hop_q[CN0_HOPS-1][15:0];
-      rsp_data_q.sym_valid  <= rsp_last.sym_valid;
-      rsp_data_q.sym_bit    <= rsp_last.sym_bit;
-      rsp_data_q.sym_soft   <= rsp_last.sym_soft;
-    end
-  end
-
-  always_comb begin
-    lock_rsp_o       = rsp_data_q;
-    lock_rsp_o.valid = rsp_valid_q;
-  end
+  acg_lock_state #(
+      .CFG(CFG)
+  ) u_state (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .rd_en_i      (lock_req_i.valid),
+      .rd_chan_i    (ch_t'(lock_req_i.chan)),
+      .rd_data_o    (st_rd_data),
+      .flg_chan_i   (chan1),
+      .flg_o        (flg_rd),
+      .st_ok_o      (st_ok),
+      .wr_en_i      (st_wr_en),
+      .wr_chan_i    (st_wr_chan),
+      .wr_data_i    (st_wr_data),
+      .wr_flg_i     (flg_wr),
+      .avg_rd_en_i  (avg_rd_en_cn0),
+      .avg_rd_addr_i(avg_rd_addr_cn0),
+      .avg_rd_data_o(avg_rd_data),
+      .avg_wr_en_i  (avg_wr_en),
+      .avg_wr_addr_i(avg_wr_addr),
+      .avg_wr_data_i(avg_wr_data),
+      .avg_wr_cn0v_i(cn0_valid_out),
+      .rb_req_i     (rb_req),
+      .rb_avg_i     (rb_avg),
+      .rb_chan_i    (rb_chan),
+      .rb_search_i  (rb_search),
+      .rb_gnt_o     (rb_gnt),
+      .rb_flags_o   (rb_flags),
+      .pess_lock_o  (pess_lock_o)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Registers
   // ------------------------------------------------------------------------------------------
-  always_ff @(posedge clk_i) begin
-    if (rb_gnt) begin
-      rb_flags_q <= {
-        st_ok_q[rb_chan],
-        cn0v_q[rb_chan],
-        ssync_q[rb_chan],
-        rb_search,
-        bfail_q[rb_chan],
-        bsync_q[rb_chan],
-        pess_q[rb_chan],
-        opt_q[rb_chan]
-      };
-    end
-  end
-
   acg_lock_regs #(
       .CFG      (CFG),
       .req_t    (req_t),
@@ -778,8 +509,8 @@ module acg_lock #(
       .rst_ni     (rst_ni),
       .reg_req_i  (reg_req_i),
       .reg_rsp_o  (reg_rsp_o),
-      .chg_valid_i(chg_q),
-      .chg_chan_i (st_wr_addr_q),
+      .chg_valid_i(chg_valid),
+      .chg_chan_i (st_wr_chan),
       .lock_evt_o (lock_evt_o),
       .bs_busy_i  (bs_busy),
       .rb_req_o   (rb_req),
@@ -788,7 +519,7 @@ module acg_lock #(
       .rb_gnt_i   (rb_gnt),
       .rb_st_i    (st_rd_data),
       .rb_avg_i   (avg_rd_data),
-      .rb_flags_i (rb_flags_q)
+      .rb_flags_i (rb_flags)
   );
 
   // Assertions
@@ -810,11 +541,6 @@ module acg_lock #(
   a_squarer_one_user :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(cn0_sq_use && bs_sq_use))
   else $error("acg_lock: shared squarers used by two stages in one cycle");
-
-  a_no_rd_wr_conflict :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(lock_req_i.valid && st_wr_en_q && (ch_t'(lock_req_i.chan) == st_wr_addr_q)))
-  else $error("acg_lock: state read of the channel being written");
 
   // One channel's requests are at least SAME_CH_GAP cycles apart, so every state write of a
   // request precedes the next state read of its channel and no bypass is needed.
@@ -841,25 +567,6 @@ module acg_lock #(
       ((cycle_q - last_req_q[ch_t'(lock_req_i.chan)]) >= 32'(SAME_CH_GAP)))
   else $error("acg_lock: requests of one channel closer than %0d cycles", SAME_CH_GAP);
 
-  // Cover points
-  cp_opt_lock_set :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      v[C_ASM] && wr_en && flg_new.opt && !req3_q.flg.l.opt);
-
-  cp_opt_lock_lost :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      v[C_ASM] && wr_en && !flg_new.opt && req3_q.flg.l.opt);
-
-  cp_pess_lock_set :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      v[C_ASM] && wr_en && flg_new.pess && !req3_q.flg.l.pess);
-
-  cp_pess_lock_lost :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      v[C_ASM] && wr_en && !flg_new.pess && req3_q.flg.l.pess);
-
-  cp_false_lock :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) v[C_ASM] && mrg_q.false_lock);
 `endif
 
 endmodule

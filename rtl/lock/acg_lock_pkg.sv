@@ -1,8 +1,8 @@
 // acg_lock_pkg: definitions local to the lock, C/N0 and bit-sync unit (doc/units/lock.rst).
 // Function: the fixed schedule of the unit's pipeline, the per-channel lock state words
-//   (main word and C/N0 average word), the bit-synchronization search context, the number of
-//   search contexts per configuration, the log2 table of the C/N0 estimator and small
-//   arithmetic helpers.
+//   (main word and C/N0 average word) and lock flags, the merged early detector results, the
+//   bit-synchronization search context, the number of search contexts per configuration, the
+//   log2 table of the C/N0 estimator and small arithmetic helpers.
 // Latency: none (package).
 // Handshakes: none.
 package acg_lock_pkg;
@@ -132,6 +132,41 @@ package acg_lock_pkg;
 
   localparam int unsigned ST_W = $bits(acg_lock_st_t);
   localparam int unsigned AVG_W = $bits(acg_lock_avg_t);
+
+  // Lock flags of one channel (flops beside the state RAM): the five written with the main word,
+  // and with them CN0_VALID, written with the C/N0 average word.
+  typedef struct packed {
+    logic opt;
+    logic pess;
+    logic bit_sync;
+    logic bs_fail;
+    logic sec_sync;
+  } acg_lock_lflags_t;
+
+  typedef struct packed {
+    acg_lock_lflags_t l;
+    logic             cn0_valid;
+  } acg_lock_flags_t;
+
+  // Early detector results of one request, merged at C_MRG (held C_MRG + 1 .. C_MRG + 8).
+  typedef struct packed {
+    acg_lock_pll_st_t pll;
+    logic             opt;
+    logic             pess;
+    acg_lock_fl_st_t  fl;
+    logic             false_lock;
+    logic [31:0]      fl_corr;
+    acg_lock_ss_st_t  ss;
+    logic             sec_sync;
+    logic             sec_new;
+    logic             sec_neg;
+    acg_lock_cn0_st_t cn0;
+  } acg_lock_mrg_t;
+
+  // Hop registers that carry the response fields (C_ASM + 1 .. LOCK_LAT - 1) and CN0 (from
+  // C_CN0 + CN0_LAT + 8) to the response register; each hop holds 8 cycles.
+  localparam int unsigned RSP_HOPS = 9;
+  localparam int unsigned CN0_HOPS = 2;
 
   // Bit-synchronization search context (flops, BS_CTX of them).
   typedef struct packed {

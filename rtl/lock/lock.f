@@ -6,5 +6,8 @@ rtl/lock/acg_lock_fll.sv
 rtl/lock/acg_lock_bsync.sv
 rtl/lock/acg_lock_ssync.sv
 rtl/lock/acg_lock_sym.sv
+rtl/lock/acg_lock_det.sv
 rtl/lock/acg_lock_regs.sv
+rtl/lock/acg_lock_state.sv
+rtl/lock/acg_lock_rsp.sv
 rtl/lock/acg_lock.sv
