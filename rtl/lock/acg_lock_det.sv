@@ -4,8 +4,8 @@
 //   false-frequency-lock detector on the updated OPT_LOCK (acg_lock_fll) and the secondary-code
 //   synchronization (acg_lock_ssync) on the channel's state, and merges their results with the
 //   C/N0 estimator's block state into one register at C_MRG.
-// Latency: phase-lock filter outputs (li_sh_o, lq_sh_o) at C_PLL + PLL_LAT, held 8 cycles; mrg_o one cycle
-//   after mrg_v_i (C_MRG), held until the next request's merge.
+// Latency: phase-lock filter outputs (li_sh_o, lq_sh_o) at C_PLL + PLL_LAT, held 8 cycles;
+//   mrg_o one cycle after mrg_v_i (C_MRG), held until the next request's merge.
 // Handshakes: valid only (pll_v_i at C_PLL, fl_v_i at C_FL, ss_v_i at C_SS, mrg_v_i at
 //   C_MRG); the request fields and state inputs are held from C_PLL to C_MRG - 1.
 module acg_lock_det #(
