@@ -162,7 +162,7 @@ module acg_lock #(
   logic             [SQ_W-1:0] sq_q;
   // The sub-units' valid outputs: the fixed schedule (v) times every stage; each sub-unit
   // checks its own schedule.
-  logic             [     6:0] unused_valid;
+  logic             [     3:0] unused_valid;
   logic                        cn0_valid_out;
   logic             [    15:0] cn0_out;
 
@@ -232,7 +232,7 @@ module acg_lock #(
       .sq_q_o       (cn0_sq_q),
       .sq_i_i       (sq_i),
       .sq_q_i       (sq_q),
-      .valid_e_o    (unused_valid[3]),
+      .valid_e_o    (unused_valid[0]),
       .st_o         (cn0_st),
       .avg_rd_en_o  (avg_rd_en_cn0),
       .avg_rd_addr_o(avg_rd_addr_cn0),
@@ -240,7 +240,7 @@ module acg_lock #(
       .avg_wr_en_o  (avg_wr_en),
       .avg_wr_addr_o(avg_wr_addr),
       .avg_wr_data_o(avg_wr_data),
-      .valid_o      (unused_valid[4]),
+      .valid_o      (unused_valid[1]),
       .cn0_valid_o  (cn0_valid_out),
       .cn0_o        (cn0_out)
   );
@@ -373,7 +373,7 @@ module acg_lock #(
       .sq_q_o      (bs_sq_q),
       .sq_i_i      (sq_i),
       .sq_q_i      (sq_q),
-      .valid_o     (unused_valid[5]),
+      .valid_o     (unused_valid[2]),
       .bit_sync_o  (bs_sync),
       .bs_fail_o   (bs_fail),
       .bit_pos_o   (bs_pos),
@@ -407,7 +407,7 @@ module acg_lock #(
       .sec_new_i  (mrg_q.sec_new),
       .sec_sync_i (mrg_q.sec_sync),
       .sec_idx_i  (req3_q.sec_idx),
-      .valid_o    (unused_valid[6]),
+      .valid_o    (unused_valid[3]),
       .st_o       (sym_st),
       .sym_valid_o(sym_valid),
       .sym_bit_o  (sym_bit),
