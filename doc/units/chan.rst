@@ -38,8 +38,13 @@ Modules
 ================== ==============================================================================
 Module             Function
 ================== ==============================================================================
-acg_chan           top: RAMs, engine configuration read sequencer, per-channel flags, event
-                   multiplexer, instances
+acg_chan           top: ownership arbiter, initialization sequencer and host access instances,
+                   the INIT length checks; connects them to the context path
+acg_chan_ctx       context path: state, configuration and NCO shadow RAMs (with the loop
+                   engine's write-back acceptance), port arbitration, loaders, write-back,
+                   propagation, event multiplexer to the scheduler
+acg_chan_flags     per-channel EP_START mirror, NCO shadow valid and shadow check flags
+acg_chan_cfg_rd    the loop engine's configuration read sequencer (active words 0, 1, 5, 6)
 acg_chan_arb       RAM port arbitration (Port arbitration, below): host priority and wait
                    count, load age, the four RAM ports' multiplexers
 acg_chan_own       ownership arbiter: per-channel owner, run state and generation; free pool
@@ -645,7 +650,10 @@ Readings chosen where the text above leaves a choice:
   ``acg_chan_ev_t``, ``acg_ho_req_t`` and ``acg_ho_rsp_t`` are in ``acg_pkg`` (shared with the
   lane, the scheduler and the loop engine); ``acg_chan_pkg`` keeps the unit's own types.
 * Modules. ``acg_chan_ld`` is one loader per lane; the loop engine's configuration reads are a
-  small sequencer in ``acg_chan``; the port arbitration is ``acg_chan_arb``.
+  small sequencer, ``acg_chan_cfg_rd``; the port arbitration is ``acg_chan_arb``; the RAMs,
+  the loaders, the write-back, the propagation and the event multiplexer are in the context
+  path ``acg_chan_ctx``, which ``acg_chan`` connects to the ownership arbiter, the
+  initialization sequencer and the host access.
 * Same-cycle rule. A CMD register access is answered in the cycle the arbiter applies it;
   UPD_PENDING is set at the end of that cycle. The boundary capture takes UPD_PENDING as
   registered at the start of its cycle, so an UPDATE answered in the capture cycle is applied at

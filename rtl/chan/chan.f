@@ -7,4 +7,7 @@ rtl/chan/acg_chan_wb.sv
 rtl/chan/acg_chan_regs.sv
 rtl/chan/acg_chan_prop.sv
 rtl/chan/acg_chan_arb.sv
+rtl/chan/acg_chan_flags.sv
+rtl/chan/acg_chan_cfg_rd.sv
+rtl/chan/acg_chan_ctx.sv
 rtl/chan/acg_chan.sv
