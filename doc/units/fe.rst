@@ -7,7 +7,7 @@ the unit testbench are written from this chapter, not from the RTL; where the RT
 chapter differ, the RTL is wrong.
 
 Both units run in the sample clock domain (81.84 MHz). The conditioner's output crosses into
-the core clock domain through an asynchronous FIFO inside ``acg_fe``.
+the core clock domain through an asynchronous FIFO inside ``acg_fe`` (``acg_fe_cdc``).
 
 Notation: ``>>>`` is an arithmetic (sign-preserving, flooring) right shift of a two's
 complement integer; ``floor`` rounds towards minus infinity; ``mod`` is the non-negative
@@ -49,6 +49,28 @@ Baseband Architectures, section 4.3.5): D = 4 gives 20.46 Msps (GPS L5 / Galileo
 2 samples per chip), D = 20 gives 4.092 Msps (GPS L1 C/A / Galileo E1, 4 samples per chip of
 1.023 Mcps). Every integer D from 4 to ``CFG.fe_max_decim`` (32 in both shipped
 configurations) is supported.
+
+Modules (``rtl/fe``, one ``acg_fe`` per port):
+
+================== ==============================================================================
+Module             Function
+================== ==============================================================================
+acg_fe             top: connects the modules below; update completion (GAIN and notch values)
+acg_fe_regs        register file: decode, control and status, counters, coefficient access
+acg_fe_unpack      input stage: unpack, stream counters, time tag capture, update snapshot
+acg_fe_blank       pulse blanking
+acg_fe_intf        interference detection and mitigation: notch cascade (acg_fe_notch,
+                   acg_fe_nctl), spectrum monitor (acg_fe_mon), detector (acg_fe_det), dump
+                   (acg_fe_dump), jamming indicator (acg_fe_jam), interference registers
+                   (acg_fe_iregs) and the interference event
+acg_fe_mix         IF translation
+acg_fe_fir         polyphase decimating FIR and its coefficient RAM
+acg_fe_requant     requantization
+acg_fe_agc         AGC histogram (input and output instances)
+acg_fe_pack        packing of eight samples with time tag, drop on a full FIFO
+acg_fe_cdc         crossing into the core domain: word and dump-beat asynchronous FIFOs,
+                   core-side output registers, registered drop event
+================== ==============================================================================
 
 2. Configuration dependence
 ---------------------------
@@ -632,9 +654,11 @@ The time tag captured at e0 is held in one register until the word's first outpu
 
 Each module ends with concurrent assertions (Verilator checks them in every test):
 
-* ``acg_fe``: ``word_ready_i`` is high whenever ``word_valid_o`` is high; the time tag
-  register is not captured again before the word that owns it has taken it, and a word
-  never starts without a captured tag.
+* ``acg_fe``: the time tag register is not captured again before the word that owns it has
+  taken it, and a word never starts without a captured tag.
+* ``acg_fe_cdc``: ``word_ready_i`` is high whenever ``word_valid_o`` is high; each core-side
+  output register holds its word or beat until it is taken.
+* ``acg_fe_intf``: the host and the dump never read the monitor's result RAM in one cycle.
 * ``acg_fe_regs``: ``ready`` only while the request is valid, for one cycle per access;
   coefficient accesses only while disabled; the access state is known.
 * ``acg_fe_unpack``: the branch row stays within 0 .. D-1 and D within its range while
@@ -1142,8 +1166,9 @@ spectrum dump) are the specification of the interference features; the reference
 (``dv/acg_model/fe_intf.py``) and their unit cases in ``dv/tests/fe/`` are written from them.
 Built to them: ``acg_fe_notch`` and ``acg_fe_nctl`` (notch cascade and its block control),
 ``acg_fe_mon`` and ``acg_fe_det`` (monitor and detector), ``acg_fe_jam``, ``acg_fe_iregs``
-(registers), ``acg_fe_dump`` with its crossing FIFO and, in rtl/sbuf, ``acg_sbuf_spec`` (the
-ring-3 merger). Lint (both configurations) and the elaboration check cover them.
+(registers), ``acg_fe_dump`` with its crossing FIFO (in ``acg_fe_cdc``), all inside
+``acg_fe_intf`` but the FIFO, and, in rtl/sbuf, ``acg_sbuf_spec`` (the ring-3 merger).
+Lint (both configurations) and the elaboration check cover them.
 Narrowband interference (``make test``, test_fe, both configurations): a 100 kHz BPSK carrier
 30 dB over the noise of its 200 kHz main lobe (``Bpsk`` of the signal model, checked against
 its definition by test_bpsk_generator); fe_bpsk_mon reads the spectrum through ``MON_BIN`` and

@@ -14,5 +14,7 @@ rtl/fe/acg_fe_jam.sv
 rtl/fe/acg_fe_mon.sv
 rtl/fe/acg_fe_det.sv
 rtl/fe/acg_fe_dump.sv
+rtl/fe/acg_fe_intf.sv
+rtl/fe/acg_fe_cdc.sv
 rtl/fe/acg_fe.sv
 rtl/fe/acg_timebase.sv
