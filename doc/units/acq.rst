@@ -61,9 +61,19 @@ Module               Function
 ==================== ===========================================================================
 acg_acq              top: datapath, post-integrator, search, control, registers
 acg_acq_dp           datapath wrapper: reader, data block, code registers, sections, bin mixers
-acg_acq_rd           input reader: read commands (64-word streams, cancelled at end), levels,
-                     coarse carrier removal, integrate and dump, requantization, compaction of
-                     up to 8 decimated samples a cycle into the block loader
+acg_acq_rd           input reader, 8 pipeline stages: read commands, code-rate NCO, coarse carrier
+                     removal, integrate and dump; up to 8 decimated samples a cycle, compacted,
+                     into the block loader
+acg_acq_rd_cmd       (in acg_acq_rd) read-command sequencer: pass state, 64-word streams (shorter
+                     near the pass end, from a bound of the samples still needed), at most two
+                     open, cancelled at every pass end; the reader's wait for the writer
+acg_acq_rd_nco       (in acg_acq_rd) code-rate NCO, stages 0 to 2: dumps (one at most per input
+                     sample), their ranks in the word, block count and the next block's theta1,
+                     the pass end with its end state, overrun of a needed word
+acg_acq_rd_car       (in acg_acq_rd) coarse carrier removal, stages 0 to 2: sample levels,
+                     carrier phase, the 64-entry COS/SIN table, mixing
+acg_acq_rd_iad       (in acg_acq_rd) integrate and dump, stages 3 to 7: prefix sums in the word,
+                     sums across words, requantization, compaction, output register
 acg_acq_blk          double-buffered data block (N complex 4-bit samples) with the block's
                      ``theta1``; swaps when the computing block ends and the next one is full
 acg_acq_code         S code feeders (``acg_code_feed``), the code holding registers (N replica
@@ -139,6 +149,10 @@ Internal interfaces (``rtl/acq/acg_acq_pkg.sv``):
 * Map dump to control: ``dump_busy`` and the dump's pass buffer ``dump_pbuf`` (no pass is
   issued into it while busy; into no buffer while busy with shared banks); to the registers:
   ``dump_busy`` and ``dump_done`` (one cycle, with the dump's JOB_ID and PASS).
+* Inside the input reader: a word in stage 2 (``acg_acq_rd_tag_t``, from ``acg_acq_rd_nco`` to
+  ``acg_acq_rd_iad``: its dumps, their ranks, the block end and the next block's theta1),
+  beside the carrier-removed samples of ``acg_acq_rd_car``; every stage moves with the output
+  register's ``adv`` (no valid/ready between the parts).
 
 Control
 -------

@@ -2,7 +2,8 @@
 // Function: widths of the correlator and post-integrator values (formats chapter, section
 //   Acquisition engine), the pass command from the control to the datapath, the
 //   post-integrator stream from the datapath, and the search's entry type with its key order
-//   and result form (shared by the peak-list inserter and the group and job bests).
+//   and result form (shared by the peak-list inserter and the group and job bests); inside
+//   the input reader its stage-2 word tag.
 // Latency: none (package).
 // Handshakes: acg_acq_pass_t valid/ready (ready only while the datapath is idle);
 //   acg_acq_pi_t valid only, N consecutive valid cycles per block, a block starting only in
@@ -57,6 +58,34 @@ package acg_acq_pkg;
     logic [SIDX_W-1:0] next_sidx;  // input sample after the last dump
     logic [NCO_W-1:0]  res;        // residue after the last dump
   } acg_acq_rd_end_t;
+
+  // Inside the input reader (acg_acq_rd): a word of SMP_PER_WORD input samples after its
+  // carrier removal, with its dumps, from the code-rate NCO to the integrate and dump. The
+  // mixed samples travel beside it as logic signed [SMP_PER_WORD][2][Y_W] ([.][0] I, [1] Q).
+  localparam int unsigned RD_RK_W = $clog2(SMP_PER_WORD);  // rank of a dump within a word
+
+  typedef struct packed {
+    logic [SMP_PER_WORD-1:0]              dump;   // the sample ends a decimated sample
+    logic [SMP_PER_WORD-1:0][RD_RK_W-1:0] rank;   // of each dump within the word, from 0
+    logic                                 bnd;    // a block ends in the word
+    logic [NCO_W-1:0]                     theta;  // theta1 of the next block
+  } acg_acq_rd_tag_t;
+
+  // x k modulo 2^w for k = 0 .. 8 with one adder at most (the reader's multiples of its pass
+  // words, formed at the pass start).
+  function automatic logic [NCO_W+2:0] rd_mul_small(logic [NCO_W+2:0] x, int unsigned k);
+    unique case (k)
+      0:       return '0;
+      1:       return x;
+      2:       return x << 1;
+      3:       return (x << 1) + x;
+      4:       return x << 2;
+      5:       return (x << 2) + x;
+      6:       return (x << 2) + (x << 1);
+      7:       return (x << 3) - x;
+      default: return x << 3;
+    endcase
+  endfunction
 
   // Post-integrator stream control, datapath -> post-integrator (valid only). The rotated
   // values travel beside it as logic signed [S][B][2][R_W] ([.][.][0] I, [1] Q).

@@ -1,6 +1,10 @@
 // Group-correlator acquisition engine. Needs rtl/common/common.f and the code-generator
 // package and feeder (rtl/codegen/codegen.f) before it.
 rtl/acq/acg_acq_pkg.sv
+rtl/acq/acg_acq_rd_cmd.sv
+rtl/acq/acg_acq_rd_nco.sv
+rtl/acq/acg_acq_rd_car.sv
+rtl/acq/acg_acq_rd_iad.sv
 rtl/acq/acg_acq_rd.sv
 rtl/acq/acg_acq_blk.sv
 rtl/acq/acg_acq_code.sv
