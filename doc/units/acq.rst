@@ -105,8 +105,16 @@ acg_acq_dump         map dump of one search pass: reads one section's words, fou
                      the read port
 acg_acq_map          map-dump records: 1 + B beats per four words
 acg_acq_ho           three handover trackers (epoch start of the candidate phases)
-acg_acq_ctl          job acceptance and settings latch, job sequence, verification dwell,
-                     handover selection, result, cycle counters, abort and overrun
+acg_acq_ctl          control: job latch, job set-up, pass sequencing, final computations, job
+                     sequencer, handover selection and result
+acg_acq_jlat         (in acg_acq_ctl) job latch: the descriptor, its start sample and the
+                     settings registers the job reads, latched at acceptance; the job's peak list
+                     settings in the search command
+acg_acq_jseq         (in acg_acq_ctl) job sequencer: the job state (``acg_acq_jst_e``), the
+                     verification dwell's steps, abort and overrun to the drain, STATUS
+acg_acq_hosel        (in acg_acq_ctl) handover selection: tracker start and stop, the wait for
+                     the trackers, the winner's tracker values, HO_VALID
+acg_acq_res          (in acg_acq_ctl) result record, cycle counters, status outputs
 acg_acq_pseq         (in acg_acq_ctl) pass and search sequencing: pass buffers, the pass
                      bookkeeping, the search passes' window and carrier recurrences, the pass
                      and search commands
@@ -153,21 +161,24 @@ Internal interfaces (``rtl/acq/acg_acq_pkg.sv``):
   ``acg_acq_rd_iad``: its dumps, their ranks, the block end and the next block's theta1),
   beside the carrier-removed samples of ``acg_acq_rd_car``; every stage moves with the output
   register's ``adv`` (no valid/ready between the parts).
+* Inside the control: the job state (``acg_acq_jst_e``) of ``acg_acq_jseq``, decoded by the
+  other parts.
 
 Control
 -------
 
-Job start. ``acg_acq_ctl`` takes a job while idle and latches START_SIDX (for START all ones
-the writer's ``wr_sidx`` of the job's band in the accepting cycle). The job checks take two
-cycles (``acg_acq_jset``); a refused job gives its STATUS 7 result in the next cycle without
-any read command. Then ``N mod LC`` and ``G N mod LC`` are formed by restoring subtraction (7
-cycles main, 3 smallest), and MP mod LC is counted (``N mod LC`` added once per block of a pass, one block a
-cycle, with a conditional subtraction) while the first pass runs. Beside them, for every code
-group g, the quotients ``N div LC`` and ``G N div LC`` modulo SL_g (the group's SEC_LEN, 1
-without SEC_EN) come from the restoring steps' quotient bits (one conditional subtraction of
-SL_g per step and group), and ``floor(MP / LC) mod SL_g`` from the MP count's wraps (one per
-block and group): S small reductions each, no divide. The secondary check (SEC_START_g >=
-SL_g for a group g < NG, STATUS 7) is one of the job checks.
+Job start. ``acg_acq_ctl`` takes a job while idle and latches (``acg_acq_jlat``) START_SIDX
+(for START all ones the writer's ``wr_sidx`` of the job's band in the accepting cycle). The
+job checks take two cycles (``acg_acq_jset``); a refused job gives its STATUS 7 result in the
+next cycle without any read command. Then ``N mod LC`` and ``G N mod LC`` are formed by
+restoring subtraction (7 cycles main, 3 smallest), and MP mod LC is counted (``N mod LC``
+added once per block of a pass, one block a cycle, with a conditional subtraction) while the
+first pass runs. Beside them, for every code group g, the quotients ``N div LC`` and
+``G N div LC`` modulo SL_g (the group's SEC_LEN, 1 without SEC_EN) come from the restoring
+steps' quotient bits (one conditional subtraction of SL_g per step and group), and
+``floor(MP / LC) mod SL_g`` from the MP count's wraps (one per block and group): S small
+reductions each, no divide. The secondary check (SEC_START_g >= SL_g for a group g < NG,
+STATUS 7) is one of the job checks.
 
 Passes. Pass p (``p = d NW + w``) uses pass buffer ``P0 xor (p mod 2)``, where ``P0`` is the
 buffer after the previous job's last search pass (0 after reset), so a job starts in the buffer

@@ -3,7 +3,7 @@
 //   Acquisition engine), the pass command from the control to the datapath, the
 //   post-integrator stream from the datapath, and the search's entry type with its key order
 //   and result form (shared by the peak-list inserter and the group and job bests); inside
-//   the input reader its stage-2 word tag.
+//   the input reader its stage-2 word tag, inside the control its job state.
 // Latency: none (package).
 // Handshakes: acg_acq_pass_t valid/ready (ready only while the datapath is idle);
 //   acg_acq_pi_t valid only, N consecutive valid cycles per block, a block starting only in
@@ -98,6 +98,28 @@ package acg_acq_pkg;
     logic                        nc_last;    // last coherent interval of the pass
     logic                        pbuf;       // pass buffer
   } acg_acq_pi_t;
+
+  // Job state of the acquisition control (acg_acq_jseq), read by the control's other parts.
+  typedef enum logic [4:0] {
+    ACQ_J_IDLE    = 5'd0,   // no job
+    ACQ_J_CHECK   = 5'd1,   // descriptor checks, derived sizes
+    ACQ_J_CHECK2  = 5'd2,   // pass count check
+    ACQ_J_MOD     = 5'd3,   // N mod LC and G N mod LC
+    ACQ_J_RUN     = 5'd4,   // search passes and their searches
+    ACQ_J_NOISE   = 5'd5,   // NOISE = SUM / CNT
+    ACQ_J_RATIO   = 5'd6,   // RATIO of the best entry
+    ACQ_J_DECIDE  = 5'd7,   // detection
+    ACQ_J_VPREP   = 5'd8,   // verification start phases
+    ACQ_J_VRUN    = 5'd9,   // verification pass and its search
+    ACQ_J_VRATIO  = 5'd10,  // RATIO of the verification winner
+    ACQ_J_VDECIDE = 5'd11,  // confirmation
+    ACQ_J_HOWAIT  = 5'd12,  // trackers reach the writer index, HO_STEP product
+    ACQ_J_HOSEL   = 5'd13,  // winner's tracker
+    ACQ_J_HOCHK   = 5'd14,  // handover values still in the buffer
+    ACQ_J_DRAIN   = 5'd15,  // abort or overrun: datapath, post-integrator and divider empty
+    ACQ_J_RESULT  = 5'd16,  // result, one cycle
+    ACQ_J_VWAIT   = 5'd17   // MP mod LC count done
+  } acg_acq_jst_e;
 
   // Search command, control -> post-integrator search (valid/ready).
   typedef struct packed {

@@ -28,6 +28,10 @@ rtl/acq/acg_acq_pcmd.sv
 rtl/acq/acg_acq_pseq.sv
 rtl/acq/acg_acq_fin.sv
 rtl/acq/acg_acq_ho.sv
+rtl/acq/acg_acq_jlat.sv
+rtl/acq/acg_acq_jseq.sv
+rtl/acq/acg_acq_hosel.sv
+rtl/acq/acg_acq_res.sv
 rtl/acq/acg_acq_ctl.sv
 rtl/acq/acg_acq_regs.sv
 rtl/acq/acg_acq.sv
