@@ -209,10 +209,11 @@ module acg_acq_jseq #(
 
   // Assertions
 `ifndef SYNTHESIS
-  a_job_accept_idle :
+  // An accepted job is checked in the next cycle; no second job is taken until it ends.
+  a_job_accept_check :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (job_valid_i && job_ready_o) |-> (state_q == ACQ_J_IDLE))
-  else $error("acg_acq_jseq: job accepted while busy");
+      (job_valid_i && job_ready_o) |=> ((state_q == ACQ_J_CHECK) && !job_ready_o))
+  else $error("acg_acq_jseq: accepted job not taken into CHECK");
 
   // Cover points
   cp_acq_overwritten :
