@@ -339,6 +339,173 @@ epoch rate capacity                                       409.2 M / 8 = 51.15 M 
 These are design figures; LAT_MAX and GAP_MIN are the registers through which the tests
 measure them.
 
+Datapath forms
+--------------
+
+The configuration selects the engine's datapath at elaboration: bit ``DPI_TRK`` of
+``CFG.dp_iter`` (``acg_pkg``) clear builds the pipelined form described above (one issue per
+8 cycles, sized for 128 channels); set, it builds the iterative form (generate blocks in
+``acg_trk``). The main configuration is pipelined; the smallest configuration (8 channels)
+is iterative. Both forms have the same ports, messages, registers, record contents and
+timing contract toward the other units (configuration read, lock request and response
+exactly LOCK_LAT = 96 cycles apart, NCO write-back, 8-beat records, ``busy_o``); only the
+issue interval and the latency inside the bound below differ. The reference model is the
+same for both: the iterative form computes every value with the same arithmetic, widths,
+rounding and iteration counts as the pipelined form (section *Bit-exactness* below).
+
+Structure of the iterative form
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Shared with the pipelined form (unchanged): close FIFOs and fetch (``acg_trk_in``), loop
+state RAM, profiles and registers (``acg_trk_regs``, ``acg_trk_prof``), the issue-stage
+selection of the message fields (finger selects, bank, FIRST start values) and the slot RAMs
+(``acg_trk_slots``, the same six words, written and read once per message in issue order).
+Replacing ``acg_trk_disc``, ``acg_trk_filt`` and ``acg_trk_out``:
+
+================== ==============================================================================
+Module             Function
+================== ==============================================================================
+acg_trk_iter       issue rule, frame counter and schedule decode (the per-message
+                   micro-sequence, one step a cycle), discriminator word RAM, lock request,
+                   join, write-back, loop state write, record beats
+acg_trk_iter_disc  normalization (one 33-bit negation unit, two OR registers, one leading-zero
+                   count, two right shifters), CORDIC inputs, ``acg_cordic_iter`` (one
+                   iteration a cycle) and ``acg_div_iter`` (one unit), discriminator outputs
+acg_trk_iter_alu   the shared arithmetic: one 17 x 17 signed multiplier (output registered),
+                   one left shifter for T(K, e), one adder of two halves (36-bit upper, 32-bit
+                   lower with the carry deferred one step, as the pipelined filters' split
+                   accumulators) with its accumulator, and the clamps (sat_64, sat_32)
+================== ==============================================================================
+
+Per message the engine runs one fixed micro-sequence of 195 steps (k = 0 .. 194 cycles after
+the issue), with no stall. A new message may issue every P = 96 cycles (the frame): the
+schedule is a modulo schedule in which the steps of one message at k, k + 96 and k + 192
+never use the same unit, so up to three messages overlap (the discriminators and filters of
+message n, the join and write-back of message n - 1 in the same frame, the last record beats
+of message n - 2). Issue rule: a complete fetch and a free slot, and either the frame
+counter at 0 (96 or 192 cycles after the previous issue) or at least K_DONE = 195 cycles
+since the previous issue (all earlier messages finished). An engine that has been idle for
+195 cycles therefore issues at once, as the pipelined form does.
+
+Schedule (k = cycles after the issue; each unit is used at most once per step; the
+modulo-96 uses of the adder, multiplier, shifter, negation unit, CORDIC and divider are
+checked at elaboration):
+
+========== ==========================================================================================
+k          Step
+========== ==========================================================================================
+0          issue: slot words written; discriminator word written (prompt, early and late sums, the
+           previous prompt or 0, FLL valid, FLL_FOLD, DLL_EN)
+1          discriminator word read (held until the next message's read)
+2 .. 5     magnitudes of I_E, Q_E, I_L, Q_L ORed (norm_24 group of early and late)
+6          early/late shift; magnitude of I_P (Costas x), ORed into the Costas and FLL groups
+7          CORDIC start: early (I_E, Q_E) >>> s_EL; Costas y = sign(I_P) Q_P
+8 .. 10    magnitudes of Q_P, I_P[n-1], Q_P[n-1] ORed; Costas shift at 9, FLL shift (norm_11) at 11
+12, 13     a, b, c, d = norm_11 values (right shifts)
+24         CORDIC: mE; start late (I_L, Q_L) >>> s_EL
+41         CORDIC: mL; start Costas (x, y) >>> s_C; adder: mE + mL (den, k = 41, 42), mE - mL
+           (num, k = 43, 44)
+45         divider start (num, den)
+46 .. 49   multiplier: a c, b d, a d, c b; adder: dot (47, 48), cross (49, 50); fold negation
+           of dot (49) and cross (51) when FLL_FOLD and dot < 0
+58         CORDIC: E_P (0 for a (0, 0) input); start FLL (dot, cross)
+62         code slot word read
+64         divider: D; multiplier T(KD2, dd) and (65) T(KD1, dd); adder: ci (64), + T(KD2) (66, not
+           under OVR_CODE, RESUME, OVERRUN), carry (67), ci_new = sat_64 and + T(KD1) (68), carry
+           (69)
+70         CODE_CORR (0 for RESUME and OVERRUN)
+71         lock request; code result slot word written
+75         CORDIC: E_F (0 without FLL valid or for a (0, 0) input)
+88         carrier slot word read
+89 .. 105  carrier filter: a_new (adder 90 .. 93, sat_64 at 94), v_mid (94 .. 100, sat_64 at
+           101), w and FW_loop (101 .. 104, at 105); multiplier T(KP3, ep) 89, T(KF2, ef) 90,
+           T(KP2, ep) 95, T(KF1, ef) 96, T(KP1, ep) 100
+106        carrier result slot word written
+166        output, carrier result and code result slot words read
+167        lock response joined (k = 71 + LOCK_LAT); FL_CORR taken
+168 .. 171 FW_next = sat_32(FW_loop + aid + FL_CORR) (or the RESUME, OVERRUN, override word)
+172 .. 174 fd = FW_next - IF_FW
+174 .. 176 v_new = sat_64(v_mid + (FL_CORR << 32))
+175 .. 182 (fd x CAR_AID) >>> 28 from four 17 x 17 partial products (multiplier 175 .. 178,
+           adder 177 .. 181)
+183 .. 186 CODE_STEP_next = clamp(CODE_STEP_NOM + caid + CODE_CORR) (or the RESUME, OVERRUN,
+           override word); latency registered
+186        finger-sum slot word read
+187        NCO write-back; loop state write (a, v, ci, previous prompt, valid); record beat 0
+187 .. 194 record beats 0 .. 7
+========== ==========================================================================================
+
+Cycles per update and the bound
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======================================================== ==========================================
+Quantity                                                 Iterative form (pipelined form)
+======================================================== ==========================================
+cycles per update (issue interval, GAP_MIN in a burst)   P = 96 (8)
+issue to lock request                                    71 (47)
+issue to NCO write-back                                  K_WB = 187 (150)
+issue to the last record beat                            194 (157)
+message acceptance to issue, idle engine                 at most 13, as the pipelined form
+epoch close to write-back, idle engine                   9 (lane) + 13 + 187 = 209 (172)
+all NCH channels close together                          9 + 13 + (NCH - 1) x 96 + 187; 881 for the
+                                                         8 channels of the smallest configuration
+cycles the configuration allows                          DP_ITER_BOUND = 1,500 (epoch close to NCO
+                                                         write-back, requirements' target); at
+                                                         1 ms epochs 409,200 cycles per epoch for
+                                                         NCH updates
+======================================================== ==========================================
+
+Elaboration check (``acg_trk``, iterative form): ``NCH x P + FIX <= DP_ITER_BOUND``, with
+FIX = 64 + K_WB - P = 155, where 64 cycles are allowed from the lane's epoch boundary word to
+the first issue (the lane's 9 cycles to the close message, the fetch's allocation and issue
+cycles and the configuration read, answered within 12 cycles without lane loads and measured
+at 20 with them, channel chapter). Smallest configuration: 8 x 96 + 155 = 923 <= 1,500. The
+check fails (``$error``) for 16 channels or more (1,691), so a configuration with more
+channels must use the pipelined form. The latency is also checked while the engine runs:
+a concurrent assertion in ``acg_trk_iter`` requires every message's acceptance-to-write-back
+time (the value LAT_LAST reports) to be at most DP_ITER_BOUND.
+
+Registers in the iterative form: TRK_INFO reports the form's figures, initiation interval
+96 and issue-to-write-back latency 187 ([11:4] = 0x60, [23:12] = 187); every other register
+and every record field is as in the pipelined form. GAP_MIN is 96 after a burst, and LAT_MAX
+of the all-channels burst of the smallest configuration is 13 + 7 x 96 + 187 = 872 at most
+(acceptance to write-back). The figures of this section are design figures computed from
+the schedule; what was run on the RTL is listed under *Clarifications*.
+
+For tests: the iterative form elaborates for any finger count and lane count of
+``acg_cfg_t`` and for up to 8 channels (NCH x 96 + 155 <= 1,500); a configuration of 16 or
+more channels with ``DPI_TRK`` set stops at elaboration by design. In a burst the write-backs
+and lock requests are 96 cycles apart; an isolated message has acceptance-to-write-back 13 +
+187 = 200 cycles at most once the engine has been idle for 195 cycles.
+
+Bit-exactness
+~~~~~~~~~~~~~
+
+The iterative form evaluates each quantity of the formats chapter with the same integer
+arithmetic as the pipelined form, so both give the same value for every input:
+
+* Normalization: the same OR of the magnitudes (exact 33-bit magnitudes), the same
+  leading-zero rule ``s = max(0, bitlen - (N - 1))`` and arithmetic right shifts (floor),
+  applied to the same groups (Costas after the fold; early and late together; the FLL's four
+  values).
+* CORDIC: ``acg_cordic_iter`` runs the algorithm of ``acg_cordic_vec`` one stage a cycle with
+  the same parameters (IN_W 24, ITER 16, PH_W 16, GUARD 2): the same pre-rotation, the same
+  arithmetic shifts of the same widths, the same arctangent table rounded at elaboration, 17
+  cycles from input to result. The (0, 0) rule and the order of the four inputs per message
+  do not change the results (each input is independent).
+* Divider: ``acg_div_iter`` with the parameters of the pipelined form (NUM_W 27, DEN_W 27,
+  Q_W 17, FRAC 15), one unit (interval 96), the same quotient and zero-denominator rule.
+* Filters and write-back: every product is the exact 17 x 17 signed product of the same
+  operands (e 17-bit, M 16-bit signed), shifted by S into 64 bits; every sum of 64-bit terms
+  is accumulated exactly (68 bits in the two halves with the deferred carry, at most eight
+  terms) and clamped once with sat_64, so the order of the terms does not matter; the
+  averaged terms use ``(x >>> 1) + (y >>> 1) + (x[0] & y[0])`` as the pipelined filters do;
+  32-bit sums are clamped with sat_32 on the same 34-bit values. The carrier aiding product
+  ``fd x CAR_AID`` (33 x 24 bits) is summed exactly from four partial products (fd split
+  16 / 17 bits, CAR_AID 12 / 12 bits) before the shift by 28, which equals the pipelined
+  form's two 33 x 12 products. Holds and overrides act by forcing the added terms to 0 (the
+  kept state then passes sat_64 unchanged) or by the same selections as the pipelined form.
+
 Assertions
 ----------
 
