@@ -18,6 +18,7 @@ rtl/common/acg_reg_port_chk.sv
 rtl/common/acg_reg_resp.sv
 rtl/common/acg_reg_bridge.sv
 rtl/common/acg_cordic_vec.sv
+rtl/common/acg_cordic_iter.sv
 rtl/common/acg_div_prep.sv
 rtl/common/acg_div_sat.sv
 rtl/common/acg_div.sv

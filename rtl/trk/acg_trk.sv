@@ -1,17 +1,20 @@
 // acg_trk: tracking-loop engine: Costas PLL, cross-dot FLL and normalized E - L DLL per epoch
 //   close, FLL-assisted carrier filter and carrier-aided code filter, host aiding and
 //   override, NCO write-back, lock-unit request and join, epoch records on ring 0.
-// Function: acg_trk_in fetches each close message (configuration, loop state); the issue
-//   stage starts one message at most every TRK_II = 8 cycles into a fixed-latency pipeline
-//   that never stalls (acg_trk_disc, acg_trk_filt, acg_trk_out). Per-message fields are
+// Function: acg_trk_in fetches each close message (configuration, loop state). The datapath
+//   form follows CFG.dp_iter[DPI_TRK]: pipelined (clear), the issue stage starts one message at
+//   most every TRK_II = 8 cycles into a fixed-latency pipeline that never stalls
+//   (acg_trk_disc, acg_trk_filt, acg_trk_out); iterative (set), acg_trk_iter runs one
+//   micro-sequence per message on shared units, one issue per ITER_P = 96 cycles at most. Per-message fields are
 //   written at issue into slot RAMs (acg_trk_slots) and read back at the fixed cycles of
 //   their users. The active profile of the next message is read one cycle before its issue.
 //   The loop state RAM is read at fetch and written at the write-back. A channel cannot be fetched
 //   again before its write-back (it is not scheduled again until then), so the state read never
 //   precedes the previous state write (asserted).
-// Latency (k = cycles after issue): lock request k = 47, lock response 143, NCO write-back
-//   and loop state write 150, record beats 150 .. 157. Acceptance to issue: fetch (one
-//   cycle to allocate, the configuration read, one cycle).
+// Latency (k = cycles after issue), pipelined: lock request k = 47, lock response 143, NCO
+//   write-back and loop state write 150, record beats 150 .. 157; iterative: 71, 167, 187,
+//   187 .. 194. Acceptance to issue: fetch (one cycle to allocate, the configuration read,
+//   one cycle).
 // Handshakes: close_* valid/ready per lane; cfg_rd_* valid/ready, beats valid only;
 //   nco_wb_o, lock_req_o, rec_o valid only; lock_rsp_i valid only, exactly LOCK_LAT cycles
 //   after each request (checked when LOCK_PRESENT); acg_pkg register port. busy_o (a flop):
@@ -71,6 +74,8 @@ module acg_trk #(
   // The state RAM is padded in depth to a RAM macro when smaller (acg_trk_pkg::ram_words).
   localparam int unsigned STATE_WORDS = ram_words(NCH, STATE_W);
   localparam int unsigned STATE_AW = $clog2(STATE_WORDS);
+  // Datapath form: iterative when the configuration sets its bit
+  localparam bit ITER = CFG.dp_iter[DPI_TRK];
 
   if (!acg_pkg::cfg_ok(CFG)) begin : g_cfg_check
     $error("acg_trk: invalid configuration");
@@ -82,8 +87,7 @@ module acg_trk #(
   acg_trk_fetch_t                         fetch;
   logic                      [       3:0] head_prof;
   logic                                   issue;
-  logic                      [       2:0] gap_q;
-  logic                      [  K_LAST:1] stg_q;
+  logic                                   eng_busy;
   logic                                   st_rd_en_fetch;
   logic                      [  CH_W-1:0] st_rd_addr_fetch;
   logic                                   st_rd_req_reg;
@@ -116,26 +120,9 @@ module acg_trk #(
   acg_trk_slot_code_t                     slot_code_wr;
   acg_trk_slot_out_t                      slot_out_wr;
 
-  // Slot RAM read data
-  acg_trk_slot_filt_t                     slot_filt_rd;
-  acg_trk_slot_code_t                     slot_code_rd;
-  acg_trk_slot_out_t                      slot_out_rd;
-  acg_trk_slot_acc_t                      slot_acc_rd;
-  acg_trk_slot_cf_t                       slot_cf_rd;
-  acg_trk_slot_cd_t                       slot_cd_rd;
-  logic                                   slot_free;
+  acg_trk_disc_word_t                     disc_wr;
 
-  // Pipeline units
-  logic signed               [      15:0] e_p;
-  logic signed               [      15:0] e_f;
-  logic                                   fll_valid;
-  logic                                   d_valid;
-  logic signed               [      16:0] d;
-  logic signed               [      16:0] d_loop;
-  logic                                   cf_wr;
-  acg_trk_slot_cf_t                       cf_wr_data;
-  logic                                   cd_wr;
-  acg_trk_slot_cd_t                       cd_wr_data;
+  // Datapath outputs
   logic                                   lat_valid;
   logic                      [      31:0] lat;
   logic                                   rec_done;
@@ -183,22 +170,6 @@ module acg_trk #(
       .stall_o       (stall),
       .busy_o        (in_busy)
   );
-
-  // ------------------------------------------------------------------------------------------
-  // Issue: a complete fetch, at least TRK_II cycles after the previous issue, with a free
-  // slot. From here the pipeline has fixed latency; stg_q[k] is high k cycles after an issue.
-  // ------------------------------------------------------------------------------------------
-  assign issue = fetch_ready && (gap_q == '0) && slot_free;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gap_q <= '0;
-      stg_q <= '0;
-    end else begin
-      gap_q <= issue ? 3'(TRK_II - 1) : ((gap_q != '0) ? gap_q - 3'd1 : gap_q);
-      stg_q <= {stg_q[K_LAST-1:1], issue};
-    end
-  end
 
   // ------------------------------------------------------------------------------------------
   // Issue-stage values: FIRST start values, bank, profile, finger selects.
@@ -324,39 +295,24 @@ module acg_trk #(
     slot_out_wr.carr_fw_host   = tcfg.carr_fw_host;
   end
 
-  // ------------------------------------------------------------------------------------------
-  // Slot RAMs: per-message fields from issue to their fixed read cycles
-  // ------------------------------------------------------------------------------------------
-  acg_trk_slots #(
-      .CFG(CFG)
-  ) u_slots (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .issue_i    (issue),
-      .slot_free_o(slot_free),
-      .filt_i     (slot_filt_wr),
-      .code_i     (slot_code_wr),
-      .out_i      (slot_out_wr),
-      .acc_i      (msg.acc[NF-1:0]),
-      .cf_wr_i    (cf_wr),
-      .cf_i       (cf_wr_data),
-      .cd_wr_i    (cd_wr),
-      .cd_i       (cd_wr_data),
-      .filt_rd_i  (stg_q[K_FILT_RD]),
-      .code_rd_i  (stg_q[K_CODE_RD]),
-      .out_rd_i   (stg_q[K_OUT_RD]),
-      .acc_rd_i   (stg_q[K_ACC_RD]),
-      .filt_o     (slot_filt_rd),
-      .code_o     (slot_code_rd),
-      .out_o      (slot_out_rd),
-      .acc_o      (slot_acc_rd),
-      .cf_o       (slot_cf_rd),
-      .cd_o       (slot_cd_rd)
-  );
+  // Discriminator inputs (the iterative form registers them at issue)
+  always_comb begin
+    disc_wr.i_p       = acc_i[0];
+    disc_wr.q_p       = acc_q[0];
+    disc_wr.i_e       = acc_i[1];
+    disc_wr.q_e       = acc_q[1];
+    disc_wr.i_l       = acc_i[2];
+    disc_wr.q_l       = acc_q[2];
+    disc_wr.prev_i    = prev_ok ? st.prev_i : '0;
+    disc_wr.prev_q    = prev_ok ? st.prev_q : '0;
+    disc_wr.fll_valid = tcfg.fll_en & prev_ok;
+    disc_wr.fll_fold  = tcfg.fll_fold;
+    disc_wr.dll_en    = tcfg.dll_en;
+  end
 
   // ------------------------------------------------------------------------------------------
   // Loop state RAM: the fetch has the read port first; the register readback takes free
-  // cycles. Written at the write-back (k = 150).
+  // cycles. Written at the write-back (k = 150 pipelined, 187 iterative).
   // ------------------------------------------------------------------------------------------
   assign st_rd_en   = st_rd_en_fetch | st_rd_req_reg;
   assign st_rd_addr = st_rd_en_fetch ? st_rd_addr_fetch : st_rd_addr_reg;
@@ -375,77 +331,213 @@ module acg_trk #(
   );
 
   // ------------------------------------------------------------------------------------------
-  // Discriminators, filters, output
+  // Datapath: pipelined form (CFG.dp_iter[DPI_TRK] clear) or iterative form (set)
   // ------------------------------------------------------------------------------------------
-  acg_trk_disc u_disc (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .valid_i    (issue),
-      .i_p_i      (acc_i[0]),
-      .q_p_i      (acc_q[0]),
-      .i_e_i      (acc_i[1]),
-      .q_e_i      (acc_q[1]),
-      .i_l_i      (acc_i[2]),
-      .q_l_i      (acc_q[2]),
-      .prev_i_i   (prev_ok ? st.prev_i : '0),
-      .prev_q_i   (prev_ok ? st.prev_q : '0),
-      .fll_valid_i(tcfg.fll_en & prev_ok),
-      .fll_fold_i (tcfg.fll_fold),
-      .dll_en_i   (tcfg.dll_en),
-      .e_p_o      (e_p),
-      .e_f_o      (e_f),
-      .fll_valid_o(fll_valid),
-      .d_valid_o  (d_valid),
-      .d_o        (d),
-      .d_loop_o   (d_loop)
-  );
+  if (!ITER) begin : g_pipe
+    logic               [     2:0] gap_q;
+    logic               [K_LAST:1] stg_q;
+    acg_trk_slot_filt_t            slot_filt_rd;
+    acg_trk_slot_code_t            slot_code_rd;
+    acg_trk_slot_out_t             slot_out_rd;
+    acg_trk_slot_acc_t             slot_acc_rd;
+    acg_trk_slot_cf_t              slot_cf_rd;
+    acg_trk_slot_cd_t              slot_cd_rd;
+    logic                          slot_free;
+    logic signed        [    15:0] e_p;
+    logic signed        [    15:0] e_f;
+    logic                          fll_valid;
+    logic                          d_valid;
+    logic signed        [    16:0] d;
+    logic signed        [    16:0] d_loop;
+    logic                          cf_wr;
+    acg_trk_slot_cf_t              cf_wr_data;
+    logic                          cd_wr;
+    acg_trk_slot_cd_t              cd_wr_data;
+    logic                          unused_disc_word;
 
-  acg_trk_filt #(
-      .lock_req_t(lock_req_t)
-  ) u_filt (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .cf_start_i (stg_q[K_FILT]),
-      .filt_i     (slot_filt_rd),
-      .e_p_i      (e_p),
-      .e_f_i      (e_f),
-      .fll_valid_i(fll_valid),
-      .cf_wr_o    (cf_wr),
-      .cf_o       (cf_wr_data),
-      .cd_start_i (stg_q[K_D]),
-      .d_i        (d),
-      .d_loop_i   (d_loop),
-      .code_i     (slot_code_rd),
-      .cd_wr_o    (cd_wr),
-      .cd_o       (cd_wr_data),
-      .lock_req_o (lock_req_o)
-  );
+    // The discriminator word is an input of the iterative form only.
+    assign unused_disc_word = ^disc_wr;
+    assign eng_busy         = |stg_q;
 
-  acg_trk_out #(
-      .CFG         (CFG),
-      .LOCK_PRESENT(LOCK_PRESENT),
-      .lock_rsp_t  (lock_rsp_t),
-      .nco_wb_t    (nco_wb_t),
-      .rec_beat_t  (rec_beat_t)
-  ) u_out (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .cycle_i     (cycle_q),
-      .join_i      (stg_q[K_JOIN]),
-      .out_i       (slot_out_rd),
-      .cf_i        (slot_cf_rd),
-      .cd_i        (slot_cd_rd),
-      .acc_i       (slot_acc_rd),
-      .lock_rsp_i  (lock_rsp_i),
-      .nco_wb_o    (nco_wb_o),
-      .st_wr_en_o  (st_wr_en),
-      .st_wr_addr_o(st_wr_addr),
-      .st_wr_data_o(st_wr_data),
-      .rec_o       (rec_o),
-      .lat_valid_o (lat_valid),
-      .lat_o       (lat),
-      .rec_done_o  (rec_done)
-  );
+    // ------------------------------------------------------------------------------------------
+    // Issue: a complete fetch, at least TRK_II cycles after the previous issue, with a free
+    // slot. From here the pipeline has fixed latency; stg_q[k] is high k cycles after an issue.
+    // ------------------------------------------------------------------------------------------
+    assign issue            = fetch_ready && (gap_q == '0) && slot_free;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        gap_q <= '0;
+        stg_q <= '0;
+      end else begin
+        gap_q <= issue ? 3'(TRK_II - 1) : ((gap_q != '0) ? gap_q - 3'd1 : gap_q);
+        stg_q <= {stg_q[K_LAST-1:1], issue};
+      end
+    end
+
+    // ------------------------------------------------------------------------------------------
+    // Slot RAMs: per-message fields from issue to their fixed read cycles
+    // ------------------------------------------------------------------------------------------
+    acg_trk_slots #(
+        .CFG(CFG)
+    ) u_slots (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .issue_i    (issue),
+        .slot_free_o(slot_free),
+        .filt_i     (slot_filt_wr),
+        .code_i     (slot_code_wr),
+        .out_i      (slot_out_wr),
+        .acc_i      (msg.acc[NF-1:0]),
+        .cf_wr_i    (cf_wr),
+        .cf_i       (cf_wr_data),
+        .cd_wr_i    (cd_wr),
+        .cd_i       (cd_wr_data),
+        .filt_rd_i  (stg_q[K_FILT_RD]),
+        .code_rd_i  (stg_q[K_CODE_RD]),
+        .out_rd_i   (stg_q[K_OUT_RD]),
+        .acc_rd_i   (stg_q[K_ACC_RD]),
+        .filt_o     (slot_filt_rd),
+        .code_o     (slot_code_rd),
+        .out_o      (slot_out_rd),
+        .acc_o      (slot_acc_rd),
+        .cf_o       (slot_cf_rd),
+        .cd_o       (slot_cd_rd)
+    );
+
+    // ------------------------------------------------------------------------------------------
+    // Discriminators, filters, output
+    // ------------------------------------------------------------------------------------------
+    acg_trk_disc u_disc (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .valid_i    (issue),
+        .i_p_i      (acc_i[0]),
+        .q_p_i      (acc_q[0]),
+        .i_e_i      (acc_i[1]),
+        .q_e_i      (acc_q[1]),
+        .i_l_i      (acc_i[2]),
+        .q_l_i      (acc_q[2]),
+        .prev_i_i   (prev_ok ? st.prev_i : '0),
+        .prev_q_i   (prev_ok ? st.prev_q : '0),
+        .fll_valid_i(tcfg.fll_en & prev_ok),
+        .fll_fold_i (tcfg.fll_fold),
+        .dll_en_i   (tcfg.dll_en),
+        .e_p_o      (e_p),
+        .e_f_o      (e_f),
+        .fll_valid_o(fll_valid),
+        .d_valid_o  (d_valid),
+        .d_o        (d),
+        .d_loop_o   (d_loop)
+    );
+
+    acg_trk_filt #(
+        .lock_req_t(lock_req_t)
+    ) u_filt (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .cf_start_i (stg_q[K_FILT]),
+        .filt_i     (slot_filt_rd),
+        .e_p_i      (e_p),
+        .e_f_i      (e_f),
+        .fll_valid_i(fll_valid),
+        .cf_wr_o    (cf_wr),
+        .cf_o       (cf_wr_data),
+        .cd_start_i (stg_q[K_D]),
+        .d_i        (d),
+        .d_loop_i   (d_loop),
+        .code_i     (slot_code_rd),
+        .cd_wr_o    (cd_wr),
+        .cd_o       (cd_wr_data),
+        .lock_req_o (lock_req_o)
+    );
+
+    acg_trk_out #(
+        .CFG         (CFG),
+        .LOCK_PRESENT(LOCK_PRESENT),
+        .lock_rsp_t  (lock_rsp_t),
+        .nco_wb_t    (nco_wb_t),
+        .rec_beat_t  (rec_beat_t)
+    ) u_out (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .cycle_i     (cycle_q),
+        .join_i      (stg_q[K_JOIN]),
+        .out_i       (slot_out_rd),
+        .cf_i        (slot_cf_rd),
+        .cd_i        (slot_cd_rd),
+        .acc_i       (slot_acc_rd),
+        .lock_rsp_i  (lock_rsp_i),
+        .nco_wb_o    (nco_wb_o),
+        .st_wr_en_o  (st_wr_en),
+        .st_wr_addr_o(st_wr_addr),
+        .st_wr_data_o(st_wr_data),
+        .rec_o       (rec_o),
+        .lat_valid_o (lat_valid),
+        .lat_o       (lat),
+        .rec_done_o  (rec_done)
+    );
+
+
+    // Assertions
+`ifndef SYNTHESIS
+    a_issue_spacing :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> (stg_q[TRK_II-1:1] == '0))
+    else $error("acg_trk: issues closer than the initiation interval");
+
+    a_d_schedule :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) d_valid == stg_q[K_D])
+    else $error("acg_trk: divider output off the schedule");
+
+    a_cf_schedule :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) cf_wr == stg_q[K_CF_WR])
+    else $error("acg_trk: carrier filter result off the schedule");
+
+    a_cd_schedule :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) cd_wr == stg_q[K_CD_WR])
+    else $error("acg_trk: code filter result off the schedule");
+
+    a_lock_req_schedule :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) lock_req_o.valid == stg_q[K_LOCK_REQ])
+    else $error("acg_trk: lock request off the schedule");
+
+    a_wb_schedule :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) nco_wb_o.valid == stg_q[K_WB])
+    else $error("acg_trk: write-back off the schedule");
+
+`endif
+  end else begin : g_iter
+    acg_trk_iter #(
+        .CFG         (CFG),
+        .LOCK_PRESENT(LOCK_PRESENT),
+        .lock_req_t  (lock_req_t),
+        .lock_rsp_t  (lock_rsp_t),
+        .nco_wb_t    (nco_wb_t),
+        .rec_beat_t  (rec_beat_t)
+    ) u_iter (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .cycle_i      (cycle_q),
+        .fetch_ready_i(fetch_ready),
+        .issue_o      (issue),
+        .filt_i       (slot_filt_wr),
+        .code_i       (slot_code_wr),
+        .out_i        (slot_out_wr),
+        .acc_i        (msg.acc[NF-1:0]),
+        .disc_i       (disc_wr),
+        .lock_req_o   (lock_req_o),
+        .lock_rsp_i   (lock_rsp_i),
+        .nco_wb_o     (nco_wb_o),
+        .st_wr_en_o   (st_wr_en),
+        .st_wr_addr_o (st_wr_addr),
+        .st_wr_data_o (st_wr_data),
+        .rec_o        (rec_o),
+        .lat_valid_o  (lat_valid),
+        .lat_o        (lat),
+        .rec_done_o   (rec_done),
+        .busy_o       (eng_busy)
+    );
+  end
 
   // ------------------------------------------------------------------------------------------
   // Registers and profiles
@@ -455,7 +547,9 @@ module acg_trk #(
       .req_t    (req_t),
       .rsp_t    (rsp_t),
       .BASE_ADDR(BASE_ADDR),
-      .NPROF    (NPROF)
+      .NPROF    (NPROF),
+      .INFO_II  (ITER ? ITER_P : TRK_II),
+      .INFO_WB  (ITER ? IK_WB : K_WB)
   ) u_regs (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -467,7 +561,7 @@ module acg_trk #(
       .st_rd_addr_o (st_rd_addr_reg),
       .st_rd_gnt_i  (~st_rd_en_fetch),
       .st_rd_data_i (st_rd_data),
-      .busy_i       (in_busy | (|stg_q)),
+      .busy_i       (in_busy | eng_busy),
       .fifo_nempty_i(fifo_nempty),
       .accept_i     (accept),
       .stall_i      (stall),
@@ -483,7 +577,7 @@ module acg_trk #(
     if (!rst_ni) begin
       busy_q <= 1'b0;
     end else begin
-      busy_q <= in_busy || (|stg_q) || (|fifo_nempty);
+      busy_q <= in_busy || eng_busy || (|fifo_nempty);
     end
   end
 
@@ -538,39 +632,16 @@ module acg_trk #(
       issue |-> (prof_sel_q == PIDX_W'(tcfg.profile)))
   else $error("acg_trk: profile read before the issue is not the message's profile");
 
-  a_issue_spacing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> (stg_q[TRK_II-1:1] == '0))
-  else $error("acg_trk: issues closer than the initiation interval");
-
-  a_d_schedule :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) d_valid == stg_q[K_D])
-  else $error("acg_trk: divider output off the schedule");
-
-  a_cf_schedule :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cf_wr == stg_q[K_CF_WR])
-  else $error("acg_trk: carrier filter result off the schedule");
-
-  a_cd_schedule :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cd_wr == stg_q[K_CD_WR])
-  else $error("acg_trk: code filter result off the schedule");
-
-  a_lock_req_schedule :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lock_req_o.valid == stg_q[K_LOCK_REQ])
-  else $error("acg_trk: lock request off the schedule");
-
-  a_wb_schedule :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) nco_wb_o.valid == stg_q[K_WB])
-  else $error("acg_trk: write-back off the schedule");
-
   a_record_beats :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rec_o.valid |-> (rec_o.last == (rec_beat_q == 4'(REC_BEATS - 1))))
   else $error("acg_trk: record without last on beat 7");
 
+  // Record beat 0 comes with the write-back (both forms).
   a_record_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (rec_o.valid && (rec_beat_q == '0)) |-> stg_q[K_WB])
-  else $error("acg_trk: record beat 0 off the schedule");
+      (rec_o.valid && (rec_beat_q == '0)) |-> nco_wb_o.valid)
+  else $error("acg_trk: record beat 0 off the write-back");
 
   a_record_contiguous :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (rec_beat_q != '0) |-> rec_o.valid)

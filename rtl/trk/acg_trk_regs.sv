@@ -14,6 +14,9 @@ module acg_trk_regs #(
     parameter  type                                         rsp_t     = acg_pkg::acg_reg_rsp_t,
     parameter  logic              [acg_pkg::REG_ADDR_W-1:0] BASE_ADDR = 20'h9_0000,
     parameter  int unsigned                                 NPROF     = 8,
+    // TRK_INFO figures of the datapath form: initiation interval, issue to write-back
+    parameter  int unsigned                                 INFO_II   = acg_trk_pkg::TRK_II,
+    parameter  int unsigned                                 INFO_WB   = acg_trk_pkg::K_WB,
     localparam int unsigned                                 NL        = CFG.num_lanes,
     localparam int unsigned                                 CH_W      = $clog2(CFG.num_chan),
     localparam int unsigned                                 PIDX_W    = $clog2(NPROF)
@@ -59,7 +62,7 @@ module acg_trk_regs #(
   localparam logic [7:0] G_GAP_MIN = 8'h18;
   localparam logic [7:0] G_STALL_CNT = 8'h1C;
   localparam logic [7:0] G_CNT_CLR = 8'h20;
-  localparam logic [31:0] TRK_INFO_VAL = {8'(LOCK_LAT), 12'(K_WB), 8'(TRK_II), 4'(NPROF)};
+  localparam logic [31:0] TRK_INFO_VAL = {8'(LOCK_LAT), 12'(INFO_WB), 8'(INFO_II), 4'(NPROF)};
 
   if (!acg_pkg::cfg_ok(CFG)) begin : g_cfg_check
     $error("acg_trk_regs: invalid configuration");

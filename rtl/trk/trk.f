@@ -7,4 +7,7 @@ rtl/trk/acg_trk_disc.sv
 rtl/trk/acg_trk_filt.sv
 rtl/trk/acg_trk_out.sv
 rtl/trk/acg_trk_slots.sv
+rtl/trk/acg_trk_iter_disc.sv
+rtl/trk/acg_trk_iter_alu.sv
+rtl/trk/acg_trk_iter.sv
 rtl/trk/acg_trk.sv
