@@ -120,7 +120,6 @@ module acg_trk #(
   acg_trk_slot_code_t                     slot_code_wr;
   acg_trk_slot_out_t                      slot_out_wr;
 
-  acg_trk_disc_word_t                     disc_wr;
 
   // Datapath outputs
   logic                                   lat_valid;
@@ -295,21 +294,6 @@ module acg_trk #(
     slot_out_wr.carr_fw_host   = tcfg.carr_fw_host;
   end
 
-  // Discriminator inputs (the iterative form registers them at issue)
-  always_comb begin
-    disc_wr.i_p       = acc_i[0];
-    disc_wr.q_p       = acc_q[0];
-    disc_wr.i_e       = acc_i[1];
-    disc_wr.q_e       = acc_q[1];
-    disc_wr.i_l       = acc_i[2];
-    disc_wr.q_l       = acc_q[2];
-    disc_wr.prev_i    = prev_ok ? st.prev_i : '0;
-    disc_wr.prev_q    = prev_ok ? st.prev_q : '0;
-    disc_wr.fll_valid = tcfg.fll_en & prev_ok;
-    disc_wr.fll_fold  = tcfg.fll_fold;
-    disc_wr.dll_en    = tcfg.dll_en;
-  end
-
   // ------------------------------------------------------------------------------------------
   // Loop state RAM: the fetch has the read port first; the register readback takes free
   // cycles. Written at the write-back (k = 150 pipelined, 187 iterative).
@@ -353,17 +337,14 @@ module acg_trk #(
     acg_trk_slot_cf_t              cf_wr_data;
     logic                          cd_wr;
     acg_trk_slot_cd_t              cd_wr_data;
-    logic                          unused_disc_word;
 
-    // The discriminator word is an input of the iterative form only.
-    assign unused_disc_word = ^disc_wr;
-    assign eng_busy         = |stg_q;
+    assign eng_busy = |stg_q;
 
     // ------------------------------------------------------------------------------------------
     // Issue: a complete fetch, at least TRK_II cycles after the previous issue, with a free
     // slot. From here the pipeline has fixed latency; stg_q[k] is high k cycles after an issue.
     // ------------------------------------------------------------------------------------------
-    assign issue            = fetch_ready && (gap_q == '0) && slot_free;
+    assign issue    = fetch_ready && (gap_q == '0) && slot_free;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -507,6 +488,23 @@ module acg_trk #(
 
 `endif
   end else begin : g_iter
+    acg_trk_disc_word_t disc_wr;
+
+    // Discriminator inputs (the iterative form registers them at issue)
+    always_comb begin
+      disc_wr.i_p       = acc_i[0];
+      disc_wr.q_p       = acc_q[0];
+      disc_wr.i_e       = acc_i[1];
+      disc_wr.q_e       = acc_q[1];
+      disc_wr.i_l       = acc_i[2];
+      disc_wr.q_l       = acc_q[2];
+      disc_wr.prev_i    = prev_ok ? st.prev_i : '0;
+      disc_wr.prev_q    = prev_ok ? st.prev_q : '0;
+      disc_wr.fll_valid = tcfg.fll_en & prev_ok;
+      disc_wr.fll_fold  = tcfg.fll_fold;
+      disc_wr.dll_en    = tcfg.dll_en;
+    end
+
     acg_trk_iter #(
         .CFG         (CFG),
         .LOCK_PRESENT(LOCK_PRESENT),
