@@ -14,7 +14,8 @@ SMALL = dict(num_ports=1, smp_bits=2, num_chan=8, num_fingers=4, num_lanes=1, la
              sbuf_words=2048, sbuf_banks=1, fe_taps_per_phase=8, fe_max_decim=32,
              fe_notches=1, fe_mon_points=64,
              code_slots=4, code_chips=4096, acq_sections=2, acq_taps=64, acq_bins=4,
-             acq_mem_kib=8, dma_stage_beats=16, dp_iter=0)
+             acq_mem_kib=8, dma_stage_beats=16,
+             dp_iter=1)  # bit DPI_TRK (0): the loop engine's iterative form
 
 CONFIGS = {"main": MAIN, "small": SMALL}
 

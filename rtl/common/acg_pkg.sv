@@ -200,7 +200,7 @@ package acg_pkg;
       acq_bins: 4,
       acq_mem_kib: 8,
       dma_stage_beats: 16,
-      dp_iter: 0
+      dp_iter: 1 << DPI_TRK
   };
 
   function automatic bit is_pow2(int unsigned v);
