@@ -6,8 +6,11 @@ and code loops in hardware, once per epoch: Costas phase discriminator (atan2 on
 CORDIC), cross-dot frequency discriminator, normalized early-minus-late envelope DLL, second-
 or third-order FLL-assisted carrier loop filter, carrier-aided code loop filter, host aiding
 and override. It writes the NCO words back to the channel, hands the prompt to the lock unit,
-joins the lock result and assembles the epoch record for the results DMA. It is one
-fixed-latency pipeline shared by all channels with an initiation interval of 8 cycles. The
+joins the lock result and assembles the epoch record for the results DMA. In its pipelined
+form (the main configuration) it is one fixed-latency pipeline shared by all channels with an
+initiation interval of 8 cycles; in its iterative form (the smallest configuration) one
+micro-sequence per message runs on shared units, one message every 96 cycles at most
+(section *Datapath forms*). The
 arithmetic is fixed in the chapter *Numeric formats and record layouts* (sections
 *Block normalization* to *NCO write-back rule*, and *Epoch record*).
 
@@ -193,8 +196,9 @@ Global registers at 0x91000:
 ====== ============== ==== =========== ==========================================================
 Offset Name           Type Reset       Fields
 ====== ============== ==== =========== ==========================================================
-0x000  TRK_INFO       RO   see fields  [3:0] NPROF, [11:4] initiation interval (8), [23:12]
-                                       issue-to-write-back latency (150), [31:24] LOCK_LAT (96)
+0x000  TRK_INFO       RO   see fields  [3:0] NPROF, [11:4] initiation interval (8; 96 in the
+                                       iterative form), [23:12] issue-to-write-back latency (150;
+                                       187 iterative), [31:24] LOCK_LAT (96)
 0x004  TRK_STATUS     RO   0           [0] a message in the pipeline, [2:1] close FIFOs not empty
 0x008  CLOSE_CNT      RO   0           epoch-close messages accepted (wraps)
 0x00C  REC_CNT        RO   0           records emitted (wraps)
@@ -365,9 +369,10 @@ Replacing ``acg_trk_disc``, ``acg_trk_filt`` and ``acg_trk_out``:
 ================== ==============================================================================
 Module             Function
 ================== ==============================================================================
-acg_trk_iter       issue rule, frame counter and schedule decode (the per-message
-                   micro-sequence, one step a cycle), discriminator word RAM, lock request,
-                   join, write-back, loop state write, record beats
+acg_trk_iter       issue rule, frame counter and step decode (the per-message micro-sequence
+                   ``acg_trk_pkg::iter_step``, one step a cycle, decoded one cycle ahead into a
+                   step register), discriminator word register, filter and write-back result
+                   registers, lock request, join, write-back, loop state write, record beats
 acg_trk_iter_disc  normalization (one 33-bit negation unit, two OR registers, one leading-zero
                    count, two right shifters), CORDIC inputs, ``acg_cordic_iter`` (one
                    iteration a cycle) and ``acg_div_iter`` (one unit), discriminator outputs
@@ -378,25 +383,29 @@ acg_trk_iter_alu   the shared arithmetic: one 17 x 17 signed multiplier (output 
 ================== ==============================================================================
 
 Per message the engine runs one fixed micro-sequence of 195 steps (k = 0 .. 194 cycles after
-the issue), with no stall. A new message may issue every P = 96 cycles (the frame): the
-schedule is a modulo schedule in which the steps of one message at k, k + 96 and k + 192
-never use the same unit, so up to three messages overlap (the discriminators and filters of
-message n, the join and write-back of message n - 1 in the same frame, the last record beats
-of message n - 2). Issue rule: a complete fetch and a free slot, and either the frame
-counter at 0 (96 or 192 cycles after the previous issue) or at least K_DONE = 195 cycles
-since the previous issue (all earlier messages finished). An engine that has been idle for
-195 cycles therefore issues at once, as the pipelined form does.
+the issue), with no stall. The micro-sequence is a constant function of k
+(``acg_trk_pkg::iter_step``: the operation of each unit in step k); the step register holds,
+for the next cycle, the union of the steps of the messages in flight. A new message may
+issue every P = 96 cycles (the frame): the schedule is a modulo schedule in which the steps
+of one message at k, k + 96 and k + 192 never use the same unit or write the same register,
+so up to three messages overlap (the discriminators and filters of message n, the join and
+write-back of message n - 1 in the same frame, the last record beats of message n - 2).
+``acg_trk_pkg::iter_sched_ok`` checks this at elaboration over every pair of steps a
+multiple of 96 apart. Values that live longer than one frame (filter results until the
+write-back, the message's output fields, the finger sums of the record) are in the slot
+RAMs, one word per message; every result register is read within 96 cycles of its write.
+Issue rule: a complete fetch and a free slot, and either the frame counter at 0 (96 or 192
+cycles after the previous issue) or at least K_DONE = 195 cycles since the previous issue
+(all earlier messages finished). An engine that has been idle for 195 cycles therefore
+issues at once, as the pipelined form does.
 
-Schedule (k = cycles after the issue; each unit is used at most once per step; the
-modulo-96 uses of the adder, multiplier, shifter, negation unit, CORDIC and divider are
-checked at elaboration):
+Schedule (k = cycles after the issue; each unit is used at most once per step):
 
 ========== ==========================================================================================
 k          Step
 ========== ==========================================================================================
-0          issue: slot words written; discriminator word written (prompt, early and late sums, the
-           previous prompt or 0, FLL valid, FLL_FOLD, DLL_EN)
-1          discriminator word read (held until the next message's read)
+0          issue: slot words written; discriminator word registered (prompt, early and late sums,
+           the previous prompt or 0, FLL valid, FLL_FOLD, DLL_EN; held to k = 96, used to k = 75)
 2 .. 5     magnitudes of I_E, Q_E, I_L, Q_L ORed (norm_24 group of early and late)
 6          early/late shift; magnitude of I_P (Costas x), ORed into the Costas and FLL groups
 7          CORDIC start: early (I_E, Q_E) >>> s_EL; Costas y = sign(I_P) Q_P
@@ -471,6 +480,10 @@ and every record field is as in the pipelined form. GAP_MIN is 96 after a burst,
 of the all-channels burst of the smallest configuration is 13 + 7 x 96 + 187 = 872 at most
 (acceptance to write-back). The figures of this section are design figures computed from
 the schedule; what was run on the RTL is listed under *Clarifications*.
+
+A record is counted (REC_CNT) at its last beat, k = 194: after an epoch close the channel's
+EPOCH_CNT is ahead of REC_CNT for up to 13 + 194 = 207 cycles with an idle engine (13 + 157
+= 170 in the pipelined form), and for longer while other messages are ahead in a burst.
 
 For tests: the iterative form elaborates for any finger count and lane count of
 ``acg_cfg_t`` and for up to 8 channels (NCH x 96 + 155 <= 1,500); a configuration of 16 or
@@ -547,7 +560,9 @@ Status
 
 Built (``rtl/trk``), wired into ``acg_top`` (ring 0 of the DMA) and tested by ``test_trk``
 against the reference model. At the top level the engine runs with the lock unit
-(``LOCK_PRESENT = 1``), which fills the lock-derived record fields (lock chapter).
+(``LOCK_PRESENT = 1``), which fills the lock-derived record fields (lock chapter). Both
+datapath forms are built; the main configuration uses the pipelined form, the smallest the
+iterative form (section *Datapath forms*).
 
 Clarifications
 --------------
@@ -647,6 +662,37 @@ Readings chosen where this chapter or the formats chapter leaves a choice; the R
   top_trk_l1ca and top_trk_lock in the smallest configuration, all passing with the figures
   of before (TRK_BURST: close to write-back 1,186 main and 225 smallest, acceptance to
   write-back of an idle engine 160 and 159). The other test_top_trk cases were not re-run.
+* Datapath forms, what was run (this tree, the smallest configuration with the iterative
+  form, the main configuration pipelined): ``make lint`` and ``make elab`` (both
+  configurations, passing); ``test_trk`` main, the six modules passing; ``test_trk`` small
+  (iterative form), every write-back, record beat, lock request and loop state readback
+  value equal to the model's in the six modules, and the six cases failing only on checks of
+  the pipelined schedule: write-back 103 cycles after the lock request (116 here), the
+  initiation interval at most 8 and the idle engine's acceptance to write-back at most 13 +
+  150 (trk_burst: 96 and 197), TRK_INFO 0x6009_6084 (0x600B_B604 here), trk_commit's issue
+  time derived from the lock request at k = 47, and trk_pullin's run limit of 200 cycles per
+  epoch of its four closed loops (four channels need 4 x 96 here). TRK_BURST small: worst
+  epoch close to write-back 876 cycles (engine 867 + lane 9; bound 1,500), idle engine 206
+  (acceptance to write-back 197), GAP_MIN 96, LAT_MAX 761. At the top level (small):
+  ``test_top_trk`` top_trk_l1ca, top_trk_lag_wrap, top_trk_lock, top_trk_shadow_same_cycle
+  and ``test_top_load`` top_load, top_load_close, top_load_init passing (epoch close to
+  write-back at most 196 cycles for one channel, LAT_MAX 623 in top_load_close);
+  top_trk_axi_err failing on REC_CNT read one record behind EPOCH_CNT (its reads follow an
+  epoch close by fewer cycles than the iterative form's close-to-last-record-beat time, see
+  *Datapath forms*). ``acg_cordic_iter`` was also compared with ``acg_cordic_vec`` on 11,764
+  random and edge-case vectors ((0, 0), -2^23, small values) in a stand-alone Verilator bench
+  that is not part of dv/: equal results. Main configuration at the top level:
+  test_top_trk top_trk_l5_e1 passing (epoch close to write-back at most 159 cycles).
+* Datapath forms, synthesis (ASAP7): ``make synth SYN_CFG=small SYN_UNITS=trk
+  SYN_STAGE=1_synth SYN_CORES=2``: 51,017 cells, 9,332 flops, 85 RAM macros, 15,151 um2
+  (85,540 cells, 12,700 flops, 19,732 um2 with the pipelined form, same command, this
+  machine); at the floorplan stage (``SYN_STAGE=2_1_floorplan``) core slack +518.2 ps, no
+  failing path. Of the 51,017 cells the units shared with the pipelined form take about
+  31,200 (register block with the loop profiles 17,400, close FIFOs and fetch 10,500, loop
+  state RAM 800, issue stage 2,500) and the slot RAMs 6,600; the iterative datapath
+  (acg_trk_iter 5,200, acg_trk_iter_alu 5,300, acg_trk_iter_disc 5,900) about 16,400 (the
+  split from one run of the same flow with these modules kept as hierarchy, 54,161 cells
+  in all, outside the make targets). The 30,000-cell budget of the smallest configuration's engine is not met.
 
 Two-component channels (specified, not built)
 ---------------------------------------------
