@@ -692,7 +692,18 @@ Readings chosen where this chapter or the formats chapter leaves a choice; the R
   state RAM 800, issue stage 2,500) and the slot RAMs 6,600; the iterative datapath
   (acg_trk_iter 5,200, acg_trk_iter_alu 5,300, acg_trk_iter_disc 5,900) about 16,400 (the
   split from one run of the same flow with these modules kept as hierarchy, 54,161 cells
-  in all, outside the make targets). The 30,000-cell budget of the smallest configuration's engine is not met.
+  in all, outside the make targets). The 30,000-cell budget of the smallest configuration's
+  engine is not met.
+  Main configuration (pipelined form), ``make synth SYN_CFG=main SYN_UNITS=trk
+  SYN_CORES=2``, floorplan stage, this tree against the tree before the datapath forms, one
+  run each on this machine: 111,438 against 111,161 cells after synthesis (25,946.3 against
+  25,908.6 um2), 120,810 against 120,533 cells after floorplan repair, 17,156 flops and 94
+  RAM macros in both, core slack +302.7 against +433.8 ps, no failing path in either. The
+  pipelined modules are unchanged; acg_trk holds them in a generate block now, and its
+  netlist differs by these figures.
+* Register header: ``test_regs`` regs_header (small) reads TRK_INFO 0x600B_B604 in the
+  iterative form against the header's reset value 0x6009_6084 (``sw/acg_regs.h``,
+  ACG_TRK_INFO_RESET_SMALL), its one mismatch.
 
 Two-component channels (specified, not built)
 ---------------------------------------------
