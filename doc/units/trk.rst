@@ -6,8 +6,11 @@ and code loops in hardware, once per epoch: Costas phase discriminator (atan2 on
 CORDIC), cross-dot frequency discriminator, normalized early-minus-late envelope DLL, second-
 or third-order FLL-assisted carrier loop filter, carrier-aided code loop filter, host aiding
 and override. It writes the NCO words back to the channel, hands the prompt to the lock unit,
-joins the lock result and assembles the epoch record for the results DMA. It is one
-fixed-latency pipeline shared by all channels with an initiation interval of 8 cycles. The
+joins the lock result and assembles the epoch record for the results DMA. In its pipelined
+form (the main configuration) it is one fixed-latency pipeline shared by all channels with an
+initiation interval of 8 cycles; in its iterative form (the smallest configuration) one
+micro-sequence per message runs on shared units, one message every 96 cycles at most
+(section *Datapath forms*). The
 arithmetic is fixed in the chapter *Numeric formats and record layouts* (sections
 *Block normalization* to *NCO write-back rule*, and *Epoch record*).
 
@@ -193,8 +196,9 @@ Global registers at 0x91000:
 ====== ============== ==== =========== ==========================================================
 Offset Name           Type Reset       Fields
 ====== ============== ==== =========== ==========================================================
-0x000  TRK_INFO       RO   see fields  [3:0] NPROF, [11:4] initiation interval (8), [23:12]
-                                       issue-to-write-back latency (150), [31:24] LOCK_LAT (96)
+0x000  TRK_INFO       RO   see fields  [3:0] NPROF, [11:4] initiation interval (8; 96 in the
+                                       iterative form), [23:12] issue-to-write-back latency (150;
+                                       187 iterative), [31:24] LOCK_LAT (96)
 0x004  TRK_STATUS     RO   0           [0] a message in the pipeline, [2:1] close FIFOs not empty
 0x008  CLOSE_CNT      RO   0           epoch-close messages accepted (wraps)
 0x00C  REC_CNT        RO   0           records emitted (wraps)
@@ -339,6 +343,182 @@ epoch rate capacity                                       409.2 M / 8 = 51.15 M 
 These are design figures; LAT_MAX and GAP_MIN are the registers through which the tests
 measure them.
 
+Datapath forms
+--------------
+
+The configuration selects the engine's datapath at elaboration: bit ``DPI_TRK`` of
+``CFG.dp_iter`` (``acg_pkg``) clear builds the pipelined form described above (one issue per
+8 cycles, sized for 128 channels); set, it builds the iterative form (generate blocks in
+``acg_trk``). The main configuration is pipelined; the smallest configuration (8 channels)
+is iterative. Both forms have the same ports, messages, registers, record contents and
+timing contract toward the other units (configuration read, lock request and response
+exactly LOCK_LAT = 96 cycles apart, NCO write-back, 8-beat records, ``busy_o``); only the
+issue interval and the latency inside the bound below differ. The reference model is the
+same for both: the iterative form computes every value with the same arithmetic, widths,
+rounding and iteration counts as the pipelined form (section *Bit-exactness* below).
+
+Structure of the iterative form
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Shared with the pipelined form (unchanged): close FIFOs and fetch (``acg_trk_in``), loop
+state RAM, profiles and registers (``acg_trk_regs``, ``acg_trk_prof``), the issue-stage
+selection of the message fields (finger selects, bank, FIRST start values) and the slot RAMs
+(``acg_trk_slots``, the same six words, written and read once per message in issue order).
+Replacing ``acg_trk_disc``, ``acg_trk_filt`` and ``acg_trk_out``:
+
+================== ==============================================================================
+Module             Function
+================== ==============================================================================
+acg_trk_iter       issue rule, frame counter and step decode (the per-message micro-sequence
+                   ``acg_trk_pkg::iter_step``, one step a cycle, decoded one cycle ahead into a
+                   step register), discriminator word register, filter and write-back result
+                   registers, lock request, join, write-back, loop state write, record beats
+acg_trk_iter_disc  normalization (one 33-bit negation unit, two OR registers, one leading-zero
+                   count, two right shifters), CORDIC inputs, ``acg_cordic_iter`` (one
+                   iteration a cycle) and ``acg_div_iter`` (one unit), discriminator outputs
+acg_trk_iter_alu   the shared arithmetic: one 17 x 17 signed multiplier (output registered),
+                   one left shifter for T(K, e), one adder of two halves (36-bit upper, 32-bit
+                   lower with the carry deferred one step, as the pipelined filters' split
+                   accumulators) with its accumulator, and the clamps (sat_64, sat_32)
+================== ==============================================================================
+
+Per message the engine runs one fixed micro-sequence of 195 steps (k = 0 .. 194 cycles after
+the issue), with no stall. The micro-sequence is a constant function of k
+(``acg_trk_pkg::iter_step``: the operation of each unit in step k); the step register holds,
+for the next cycle, the union of the steps of the messages in flight. A new message may
+issue every P = 96 cycles (the frame): the schedule is a modulo schedule in which the steps
+of one message at k, k + 96 and k + 192 never use the same unit or write the same register,
+so up to three messages overlap (the discriminators and filters of message n, the join and
+write-back of message n - 1 in the same frame, the last record beats of message n - 2).
+``acg_trk_pkg::iter_sched_ok`` checks this at elaboration over every pair of steps a
+multiple of 96 apart. Values that live longer than one frame (filter results until the
+write-back, the message's output fields, the finger sums of the record) are in the slot
+RAMs, one word per message; every result register is read within 96 cycles of its write.
+Issue rule: a complete fetch and a free slot, and either the frame counter at 0 (96 or 192
+cycles after the previous issue) or at least K_DONE = 195 cycles since the previous issue
+(all earlier messages finished). An engine that has been idle for 195 cycles therefore
+issues at once, as the pipelined form does.
+
+Schedule (k = cycles after the issue; each unit is used at most once per step):
+
+========== ==========================================================================================
+k          Step
+========== ==========================================================================================
+0          issue: slot words written; discriminator word registered (prompt, early and late sums,
+           the previous prompt or 0, FLL valid, FLL_FOLD, DLL_EN; held to k = 96, used to k = 75)
+2 .. 5     magnitudes of I_E, Q_E, I_L, Q_L ORed (norm_24 group of early and late)
+6          early/late shift; magnitude of I_P (Costas x), ORed into the Costas and FLL groups
+7          CORDIC start: early (I_E, Q_E) >>> s_EL; Costas y = sign(I_P) Q_P
+8 .. 10    magnitudes of Q_P, I_P[n-1], Q_P[n-1] ORed; Costas shift at 9, FLL shift (norm_11) at 11
+12, 13     a, b, c, d = norm_11 values (right shifts)
+24         CORDIC: mE; start late (I_L, Q_L) >>> s_EL
+41         CORDIC: mL; start Costas (x, y) >>> s_C; adder: mE + mL (den, k = 41, 42), mE - mL
+           (num, k = 43, 44)
+45         divider start (num, den)
+46 .. 49   multiplier: a c, b d, a d, c b; adder: dot (47, 48), cross (49, 50); fold negation
+           of dot (49) and cross (51) when FLL_FOLD and dot < 0
+58         CORDIC: E_P (0 for a (0, 0) input); start FLL (dot, cross)
+62         code slot word read
+64         divider: D; multiplier T(KD2, dd) and (65) T(KD1, dd); adder: ci (64), + T(KD2) (66, not
+           under OVR_CODE, RESUME, OVERRUN), carry (67), ci_new = sat_64 and + T(KD1) (68), carry
+           (69)
+70         CODE_CORR (0 for RESUME and OVERRUN)
+71         lock request; code result slot word written
+75         CORDIC: E_F (0 without FLL valid or for a (0, 0) input)
+88         carrier slot word read
+89 .. 105  carrier filter: a_new (adder 90 .. 93, sat_64 at 94), v_mid (94 .. 100, sat_64 at
+           101), w and FW_loop (101 .. 104, at 105); multiplier T(KP3, ep) 89, T(KF2, ef) 90,
+           T(KP2, ep) 95, T(KF1, ef) 96, T(KP1, ep) 100
+106        carrier result slot word written
+166        output, carrier result and code result slot words read
+167        lock response joined (k = 71 + LOCK_LAT); FL_CORR taken
+168 .. 171 FW_next = sat_32(FW_loop + aid + FL_CORR) (or the RESUME, OVERRUN, override word)
+172 .. 174 fd = FW_next - IF_FW
+174 .. 176 v_new = sat_64(v_mid + (FL_CORR << 32))
+175 .. 182 (fd x CAR_AID) >>> 28 from four 17 x 17 partial products (multiplier 175 .. 178,
+           adder 177 .. 181)
+183 .. 186 CODE_STEP_next = clamp(CODE_STEP_NOM + caid + CODE_CORR) (or the RESUME, OVERRUN,
+           override word); latency registered
+186        finger-sum slot word read
+187        NCO write-back; loop state write (a, v, ci, previous prompt, valid); record beat 0
+187 .. 194 record beats 0 .. 7
+========== ==========================================================================================
+
+Cycles per update and the bound
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======================================================== ==========================================
+Quantity                                                 Iterative form (pipelined form)
+======================================================== ==========================================
+cycles per update (issue interval, GAP_MIN in a burst)   P = 96 (8)
+issue to lock request                                    71 (47)
+issue to NCO write-back                                  K_WB = 187 (150)
+issue to the last record beat                            194 (157)
+message acceptance to issue, idle engine                 at most 13, as the pipelined form
+epoch close to write-back, idle engine                   9 (lane) + 13 + 187 = 209 (172)
+all NCH channels close together                          9 + 13 + (NCH - 1) x 96 + 187; 881 for the
+                                                         8 channels of the smallest configuration
+cycles the configuration allows                          DP_ITER_BOUND = 1,500 (epoch close to NCO
+                                                         write-back, requirements' target); at
+                                                         1 ms epochs 409,200 cycles per epoch for
+                                                         NCH updates
+======================================================== ==========================================
+
+Elaboration check (``acg_trk``, iterative form): ``NCH x P + FIX <= DP_ITER_BOUND``, with
+FIX = 64 + K_WB - P = 155, where 64 cycles are allowed from the lane's epoch boundary word to
+the first issue (the lane's 9 cycles to the close message, the fetch's allocation and issue
+cycles and the configuration read, answered within 12 cycles without lane loads and measured
+at 20 with them, channel chapter). Smallest configuration: 8 x 96 + 155 = 923 <= 1,500. The
+check fails (``$error``) for 16 channels or more (1,691), so a configuration with more
+channels must use the pipelined form. The latency is also checked while the engine runs:
+a concurrent assertion in ``acg_trk_iter`` requires every message's acceptance-to-write-back
+time (the value LAT_LAST reports) to be at most DP_ITER_BOUND.
+
+Registers in the iterative form: TRK_INFO reports the form's figures, initiation interval
+96 and issue-to-write-back latency 187 ([11:4] = 0x60, [23:12] = 187); every other register
+and every record field is as in the pipelined form. GAP_MIN is 96 after a burst, and LAT_MAX
+of the all-channels burst of the smallest configuration is 13 + 7 x 96 + 187 = 872 at most
+(acceptance to write-back). The figures of this section are design figures computed from
+the schedule; what was run on the RTL is listed under *Clarifications*.
+
+A record is counted (REC_CNT) at its last beat, k = 194: after an epoch close the channel's
+EPOCH_CNT is ahead of REC_CNT for up to 13 + 194 = 207 cycles with an idle engine (13 + 157
+= 170 in the pipelined form), and for longer while other messages are ahead in a burst.
+
+For tests: the iterative form elaborates for any finger count and lane count of
+``acg_cfg_t`` and for up to 8 channels (NCH x 96 + 155 <= 1,500); a configuration of 16 or
+more channels with ``DPI_TRK`` set stops at elaboration by design. In a burst the write-backs
+and lock requests are 96 cycles apart; an isolated message has acceptance-to-write-back 13 +
+187 = 200 cycles at most once the engine has been idle for 195 cycles.
+
+Bit-exactness
+~~~~~~~~~~~~~
+
+The iterative form evaluates each quantity of the formats chapter with the same integer
+arithmetic as the pipelined form, so both give the same value for every input:
+
+* Normalization: the same OR of the magnitudes (exact 33-bit magnitudes), the same
+  leading-zero rule ``s = max(0, bitlen - (N - 1))`` and arithmetic right shifts (floor),
+  applied to the same groups (Costas after the fold; early and late together; the FLL's four
+  values).
+* CORDIC: ``acg_cordic_iter`` runs the algorithm of ``acg_cordic_vec`` one stage a cycle with
+  the same parameters (IN_W 24, ITER 16, PH_W 16, GUARD 2): the same pre-rotation, the same
+  arithmetic shifts of the same widths, the same arctangent table rounded at elaboration, 17
+  cycles from input to result. The (0, 0) rule and the order of the four inputs per message
+  do not change the results (each input is independent).
+* Divider: ``acg_div_iter`` with the parameters of the pipelined form (NUM_W 27, DEN_W 27,
+  Q_W 17, FRAC 15), one unit (interval 96), the same quotient and zero-denominator rule.
+* Filters and write-back: every product is the exact 17 x 17 signed product of the same
+  operands (e 17-bit, M 16-bit signed), shifted by S into 64 bits; every sum of 64-bit terms
+  is accumulated exactly (68 bits in the two halves with the deferred carry, at most eight
+  terms) and clamped once with sat_64, so the order of the terms does not matter; the
+  averaged terms use ``(x >>> 1) + (y >>> 1) + (x[0] & y[0])`` as the pipelined filters do;
+  32-bit sums are clamped with sat_32 on the same 34-bit values. The carrier aiding product
+  ``fd x CAR_AID`` (33 x 24 bits) is summed exactly from four partial products (fd split
+  16 / 17 bits, CAR_AID 12 / 12 bits) before the shift by 28, which equals the pipelined
+  form's two 33 x 12 products. Holds and overrides act by forcing the added terms to 0 (the
+  kept state then passes sat_64 unchanged) or by the same selections as the pipelined form.
+
 Assertions
 ----------
 
@@ -380,7 +560,9 @@ Status
 
 Built (``rtl/trk``), wired into ``acg_top`` (ring 0 of the DMA) and tested by ``test_trk``
 against the reference model. At the top level the engine runs with the lock unit
-(``LOCK_PRESENT = 1``), which fills the lock-derived record fields (lock chapter).
+(``LOCK_PRESENT = 1``), which fills the lock-derived record fields (lock chapter). Both
+datapath forms are built; the main configuration uses the pipelined form, the smallest the
+iterative form (section *Datapath forms*).
 
 Clarifications
 --------------
@@ -480,6 +662,48 @@ Readings chosen where this chapter or the formats chapter leaves a choice; the R
   top_trk_l1ca and top_trk_lock in the smallest configuration, all passing with the figures
   of before (TRK_BURST: close to write-back 1,186 main and 225 smallest, acceptance to
   write-back of an idle engine 160 and 159). The other test_top_trk cases were not re-run.
+* Datapath forms, what was run (this tree, the smallest configuration with the iterative
+  form, the main configuration pipelined): ``make lint`` and ``make elab`` (both
+  configurations, passing); ``test_trk`` main, the six modules passing; ``test_trk`` small
+  (iterative form), every write-back, record beat, lock request and loop state readback
+  value equal to the model's in the six modules, and the six cases failing only on checks of
+  the pipelined schedule: write-back 103 cycles after the lock request (116 here), the
+  initiation interval at most 8 and the idle engine's acceptance to write-back at most 13 +
+  150 (trk_burst: 96 and 197), TRK_INFO 0x6009_6084 (0x600B_B604 here), trk_commit's issue
+  time derived from the lock request at k = 47, and trk_pullin's run limit of 200 cycles per
+  epoch of its four closed loops (four channels need 4 x 96 here). TRK_BURST small: worst
+  epoch close to write-back 876 cycles (engine 867 + lane 9; bound 1,500), idle engine 206
+  (acceptance to write-back 197), GAP_MIN 96, LAT_MAX 761. At the top level (small):
+  ``test_top_trk`` top_trk_l1ca, top_trk_lag_wrap, top_trk_lock, top_trk_shadow_same_cycle
+  and ``test_top_load`` top_load, top_load_close, top_load_init passing (epoch close to
+  write-back at most 196 cycles for one channel, LAT_MAX 623 in top_load_close);
+  top_trk_axi_err failing on REC_CNT read one record behind EPOCH_CNT (its reads follow an
+  epoch close by fewer cycles than the iterative form's close-to-last-record-beat time, see
+  *Datapath forms*). ``acg_cordic_iter`` was also compared with ``acg_cordic_vec`` on 11,764
+  random and edge-case vectors ((0, 0), -2^23, small values) in a stand-alone Verilator bench
+  that is not part of dv/: equal results. Main configuration at the top level:
+  test_top_trk top_trk_l5_e1 passing (epoch close to write-back at most 159 cycles).
+* Datapath forms, synthesis (ASAP7): ``make synth SYN_CFG=small SYN_UNITS=trk
+  SYN_STAGE=1_synth SYN_CORES=2``: 51,017 cells, 9,332 flops, 85 RAM macros, 15,151 um2
+  (85,540 cells, 12,700 flops, 19,732 um2 with the pipelined form, same command, this
+  machine); at the floorplan stage (``SYN_STAGE=2_1_floorplan``) core slack +518.2 ps, no
+  failing path. Of the 51,017 cells the units shared with the pipelined form take about
+  31,200 (register block with the loop profiles 17,400, close FIFOs and fetch 10,500, loop
+  state RAM 800, issue stage 2,500) and the slot RAMs 6,600; the iterative datapath
+  (acg_trk_iter 5,200, acg_trk_iter_alu 5,300, acg_trk_iter_disc 5,900) about 16,400 (the
+  split from one run of the same flow with these modules kept as hierarchy, 54,161 cells
+  in all, outside the make targets). The 30,000-cell budget of the smallest configuration's
+  engine is not met.
+  Main configuration (pipelined form), ``make synth SYN_CFG=main SYN_UNITS=trk
+  SYN_CORES=2``, floorplan stage, this tree against the tree before the datapath forms, one
+  run each on this machine: 111,438 against 111,161 cells after synthesis (25,946.3 against
+  25,908.6 um2), 120,810 against 120,533 cells after floorplan repair, 17,156 flops and 94
+  RAM macros in both, core slack +302.7 against +433.8 ps, no failing path in either. The
+  pipelined modules are unchanged; acg_trk holds them in a generate block now, and its
+  netlist differs by these figures.
+* Register header: ``test_regs`` regs_header (small) reads TRK_INFO 0x600B_B604 in the
+  iterative form against the header's reset value 0x6009_6084 (``sw/acg_regs.h``,
+  ACG_TRK_INFO_RESET_SMALL), its one mismatch.
 
 Two-component channels (specified, not built)
 ---------------------------------------------
