@@ -222,15 +222,56 @@ Unit tests
    whose lane_en_i is 0, the other lane serving every running channel, none with the only
    lane off
 
-``test_trk`` (built; configurations: main, small)
+``test_trk`` (built; configurations: main, small, main_trkiter, small_trkpipe)
    loop engine with close messages from the model: E_P, E_F, D, filter states, NCO words and
    records bit-exact for both orders, both banks, overrides, aiding, false-lock correction,
    secondary phase flip, first, overrun and resume messages; initiation interval and latency
-   measured (GAP_MIN at least 8, LAT under 300); 128 (8) channels closing together: every
-   write-back within 1,500 cycles of its close (cp_all_channels_close_together); a profile's
-   first COMMIT timed around the issue of a message that uses it: the reset values when the
-   commit's edge ends the issue cycle, the new set when the issue cycle starts at the edge or
-   later, at least one issue starting at the edge (trk_commit)
+   measured (pipelined form: GAP_MIN at least 8, LAT under 300); 128 (8) channels closing
+   together: every write-back within 1,500 cycles of its close
+   (cp_all_channels_close_together); a profile's first COMMIT timed around the issue of a
+   message that uses it: the reset values when the commit's edge ends the issue cycle, the
+   new set when the issue cycle starts at the edge or later, at least one issue starting at
+   the edge (trk_commit).
+
+   Datapath forms. Every module runs on the two shipped configurations, each with the form
+   its ``dp_iter`` selects, and on two test-only configurations of ``dv/tb/acg_tb_cfg_pkg.sv``
+   that build the other form (runner names main_trkiter and small_trkpipe; only test_trk
+   uses them): small_trkpipe is the smallest configuration with the pipelined form;
+   main_trkiter is the main configuration (8 fingers, 2 lanes, 4 ports) with the iterative
+   form and 8 channels instead of 128, because the iterative form's elaboration check
+   (loop-engine chapter, *Datapath forms*: NCH x 96 + 155 <= DP_ITER_BOUND) refuses 16
+   channels or more by design. The model reads each as the shipped configuration of its size
+   with those fields. The environment checks each form's schedule from that chapter on every
+   message (lock request to write-back 103 pipelined, 116 iterative; the records from the
+   write-back's cycle), trk_regs its TRK_INFO, trk_commit its issue point (lock request less
+   47 or 71), trk_burst its idle-engine latency (13 + 150 or 13 + 187) and, on the pipelined
+   form only, the architecture's initiation interval of 8 and latency under 300.
+   ``test_trk_cfg_mirror`` checks that the model's table has the dp_iter of acg_pkg.sv.
+
+   ``trk_close_all``: every channel offered in the same cycle (each lane its share back to
+   back), three rounds; each channel's epoch close to NCO write-back (with the lane's 9
+   cycles) and the cycles per update (gaps between consecutive write-backs, the round's span
+   per channel) printed beside DP_ITER_BOUND (TRK_CLOSE_ALL); fails above the bound.
+   ``trk_hazard``: stimulus that a stepwise datapath would get wrong: a channel's next close
+   offered in the cycle after its write-back (alone, then three channels), the pessimistic
+   lock changing in the lock response's cycle, a second channel's close offered 0 to past
+   the write-back cycles after a first one's (one cycle either side of its lock request and
+   write-back), and, under random back-to-back traffic, profile staging writes and COMMITs
+   of profiles in use (each message uses the whole set active at its issue), channel
+   override and aiding changes after a fetch, pessimistic lock toggles of idle channels and
+   the loop state readback of a channel before its lock request (cover points b2b_same_chan,
+   close_during_update, commit_mid_update, cfg_change_in_flight, readback_in_flight).
+   ``trk_rb_race``: the loop state readback aimed at the channel's write-back cycle (-6 to +6
+   cycles): each word that of before or after the update, no read of the state RAM address
+   written in the same cycle. ``trk_reset``: reset asserted mid-cycle three times under
+   traffic (between a lock request and its write-back, during a record, between a
+   configuration read and its lock request); no output of an earlier message after it,
+   global and profile registers at their reset values, then every channel from FIRST
+   bit-exact against a reset model. ``trk_corner``: the prompt over every pair of 13 extreme
+   components (0, +-1, +-3, +-(2^23 - 1), +-2^24, +-2^30, +-(2^31 - 1)), early and late from the
+   same set with the degenerate pairs forced (E = L = 0, one zero, E = L, opposite full
+   scale), consecutive extreme prompts for the FLL, saturation flags, full-scale unused
+   fingers; loops on, designed and full-range profiles.
 
 ``test_lock`` (built; configurations: main, small)
    lock unit with requests from the model: lock counters at the LO and LP thresholds, C/N0
@@ -338,7 +379,11 @@ protocol checkers bound).
    same sample, so all channels close each epoch in the same window through the real
    scheduler, lanes, loop engine and DMA (cp_all_channels_close_together at the top level);
    the 1,500-cycle close-to-write-back bound checked per channel from the hierarchy, worst
-   figure and close-window width printed (TOP_LOAD_CLOSE); the checks of top_load_full.
+   figure and close-window width printed (TOP_LOAD_CLOSE); the checks of top_load_full. The
+   line also names the loop engine's datapath form and prints its worst close to write-back
+   beside DP_ITER_BOUND and its cycles per update, the gaps between consecutive write-backs
+   whose second message was accepted by the first one's write-back (with the iterative form
+   the engine's issue interval; with the pipelined form the lane's close spacing).
 
 ``perf_top_load`` (built and run once on both configurations, both passed; run by ``make perf``,
 not by make test)
@@ -462,7 +507,12 @@ Figure                                     Target                        Measure
 ========================================== ============================= =====================
 lane busy, 64 x 20.46 + 64 x 4.092 Msps    at most 50% per lane          test_top_load, perf
 epoch close to NCO write-back              at most 1,500 cycles          test_trk, test_top_load
-loop engine initiation interval, latency   at most 8; under 300 cycles   test_trk
+close to write-back, all at once, per form at most 1,500 cycles          test_trk
+                                           (DP_ITER_BOUND); cycles per   (trk_close_all),
+                                           update printed                test_top_load
+                                                                         (top_load_close)
+loop engine initiation interval, latency   at most 8; under 300 cycles   test_trk (pipelined
+                                                                         form)
 handover to first prompt accumulation      one epoch plus 200 cycles     test_top_ho
 acquisition partial correlations           2,048 per core cycle          test_acq
 acquisition engine busy                    at least 90% of a job         test_acq, test_top_acq

@@ -97,6 +97,7 @@ class CloseWbByChan:
         self.open = {}
         self.closes = {}  # chan -> [close cycle]
         self.lat = {}  # chan -> [close-to-write-back cycles]
+        self.wbs = []  # (write-back cycle, channel, its close's cycle), in order
         self._task = cocotb.start_soon(self._run())
 
     async def _run(self):
@@ -114,7 +115,9 @@ class CloseWbByChan:
             if f["valid"]:
                 q = self.open.get(f["chan"])
                 if q:
-                    self.lat.setdefault(f["chan"], []).append(self.cycle - q.pop(0))
+                    t = q.pop(0)
+                    self.lat.setdefault(f["chan"], []).append(self.cycle - t)
+                    self.wbs.append((self.cycle, f["chan"], t))
 
     def worst(self):
         """(latency, channel, epoch index) of the largest close-to-write-back time."""
@@ -124,6 +127,12 @@ class CloseWbByChan:
                 if best is None or x > best[0]:
                     best = (x, c, e)
         return best
+
+    def update_gaps(self):
+        """Cycles between consecutive write-backs whose second message had closed (been
+        accepted by the loop engine) by the first one's write-back: the engine was busy with
+        it, so each gap is one update's share of the engine (its cycles per update)."""
+        return [b[0] - a[0] for a, b in zip(self.wbs, self.wbs[1:]) if b[2] <= a[0]]
 
     def windows(self, chans):
         """Per epoch index e (while every channel has one): the cycles from the first to the

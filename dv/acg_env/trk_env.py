@@ -25,7 +25,7 @@ the first failing messages, for a replay against the model).
 import json
 from dataclasses import asdict, dataclass
 
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from acg_env.env_base import PERIOD_CORE_PS, AcgTestBase, RegPortMaster
 from acg_model import cfg as acg_cfg
@@ -33,6 +33,21 @@ from acg_model import lock as lm
 from acg_model import trk as tm
 
 MASK32 = (1 << 32) - 1
+# Each datapath form's schedule as the loop-engine chapter states it, checked by the
+# environment on every message and by the timing cases: lock request to NCO write-back in
+# cycles (the lock response comes LOCK_LAT cycles after the request in both forms), issue to
+# lock request, whether the 8 record beats start in the write-back's cycle, TRK_INFO's
+# initiation interval and issue-to-write-back fields, and the largest acceptance to
+# write-back of a message on an idle engine. None: not stated (a check that needs it fails).
+SCHEDULE = {
+    "pipelined": dict(lreq_to_wb=tm.ISSUE_TO_WB - 47, issue_to_lreq=47, rec_at_wb=True,
+                      info_ii=tm.TRK_II, info_lat=tm.ISSUE_TO_WB,
+                      idle_acc_to_wb=13 + tm.ISSUE_TO_WB),
+    # issue to lock request 71, issue to write-back 187 with the record beats from it, issue
+    # interval 96, acceptance to issue at most 13 on an idle engine (section Datapath forms)
+    "iterative": dict(lreq_to_wb=187 - 71, issue_to_lreq=71, rec_at_wb=True, info_ii=96,
+                      info_lat=187, idle_acc_to_wb=13 + 187),
+}
 CLOSE_FIELDS = [("acc", 512), ("sat", 8), ("tag_sidx", 48), ("tag_cp_frac", 32),
                 ("tag_cp_idx", 14), ("tag_sec_idx", 7), ("tag_car_phase", 32),
                 ("car_fw", 32), ("code_step", 32), ("epoch_cnt", 32), ("chan", 7),
@@ -78,9 +93,20 @@ class TrkTestBase(AcgTestBase):
     CFG_RDY_PROB = 1.0
     CFG_GAP_PROB = 0.0
     PESS_FOLLOWS_RSP = False
+    # pess_lock_i of a channel takes its lock response's pess_lock in the response's cycle, as
+    # the lock unit's output does (the message in flight keeps the bank of its issue).
+    PESS_AT_RSP = False
+    # Probability per cycle that pess_lock_i of a channel with no message offered or in
+    # flight toggles (a message must read only its own channel's bit, at its issue).
+    PESS_IDLE_TOGGLE = 0.0
 
     def build_env(self):
         self.cfg_name, self.hw = acg_cfg.current()
+        # Datapath form of the loop engine (acg_cfg_t.dp_iter bit DPI_TRK): both forms give
+        # the same results; the schedule checks below differ (loop-engine chapter).
+        self.iterative = acg_cfg.trk_iterative(self.hw)
+        self.form = "iterative" if self.iterative else "pipelined"
+        self.sched = SCHEDULE[self.form]
         self.NL = self.hw["num_lanes"]
         self.NCH = self.hw["num_chan"]
         self.F = self.hw["num_fingers"]
@@ -215,7 +241,7 @@ class TrkTestBase(AcgTestBase):
                 if ch in self.inflight:
                     self.error(f"test bug: chan {ch} offered while in flight")
                 self.inflight[ch] = cl
-                if self.PESS_FOLLOWS_RSP:
+                if self.PESS_FOLLOWS_RSP or self.PESS_AT_RSP:
                     cl.pess = self.pess[ch]
                 else:
                     self.pess_set(ch, cl.pess)
@@ -234,6 +260,17 @@ class TrkTestBase(AcgTestBase):
                 getattr(d, f"close_{name}_i").value = v
         d.close_valid_i.value = sum(1 << lane for lane in range(self.NL)
                                     if self.lane_cur[lane] is not None)
+
+    def toggle_idle_pess(self):
+        """Toggle pess_lock_i of a random channel that no message of the test uses now (none
+        queued, offered or in flight)."""
+        if self.rng.random() >= self.PESS_IDLE_TOGGLE:
+            return
+        ch = int(self.rng.integers(0, self.NCH))
+        busy = ch in self.inflight or any(cl.msg["chan"] == ch for q in self.lane_q for cl in q)
+        if not busy:
+            self.pess_set(ch, 1 - self.pess[ch])
+            self.cov("pess_idle_toggle")
 
     def pess_set(self, ch, val):
         self.pess[ch] = int(val)
@@ -284,6 +321,10 @@ class TrkTestBase(AcgTestBase):
                 if r[0] != cyc:
                     self.error(f"test bug: lock response due at {r[0]} driven at {cyc}")
             self.drive_rsp(r)
+            if r is not None and self.PESS_AT_RSP:
+                self.pess_set(r[1], int(r[3]["pess_lock"]))
+            if self.PESS_IDLE_TOGGLE:
+                self.toggle_idle_pess()
             await ReadOnly()
             self.sample_lanes(cyc)
             if int(d.cfg_rd_valid_o.value) and cfg_rdy:
@@ -393,9 +434,12 @@ class TrkTestBase(AcgTestBase):
             if got[k] != exp[k]:
                 self.error(f"chan {ch} epoch {cl.msg['epoch_cnt']} write-back {k}: got "
                            f"0x{got[k]:x} expected 0x{exp[k]:x}", cl)
-        if cyc - cl.lreq_cycle != tm.ISSUE_TO_WB - 47:
+        want = self.sched["lreq_to_wb"]
+        if want is None:
+            self.error(f"{self.form} form: lock request to write-back not stated")
+        elif cyc - cl.lreq_cycle != want:
             self.error(f"chan {ch}: write-back {cyc - cl.lreq_cycle} cycles after the lock "
-                       f"request, expected {tm.ISSUE_TO_WB - 47}")
+                       f"request, expected {want} ({self.form} form)")
         if self.PESS_FOLLOWS_RSP:
             self.pess_pending.append((ch, int(cl.rsp["pess_lock"])))
         self.rec_exp.append((cl, cl.post.beats))
@@ -422,7 +466,8 @@ class TrkTestBase(AcgTestBase):
         cl, exp = self.rec_exp.pop(0)
         self.recs += 1
         # record beats 0 .. 7 in the write-back cycle and the 7 cycles after it
-        if self.rec_start != cl.wb_cycle or cyc != self.rec_start + tm.REC_BEATS - 1:
+        if self.sched["rec_at_wb"] and (self.rec_start != cl.wb_cycle or
+                                        cyc != self.rec_start + tm.REC_BEATS - 1):
             self.error(f"chan {cl.msg['chan']}: record beats in cycles {self.rec_start} .. "
                        f"{cyc}, write-back in cycle {cl.wb_cycle}", cl)
         if len(beats) != tm.REC_BEATS:
@@ -481,6 +526,42 @@ class TrkTestBase(AcgTestBase):
             self.cov("overrun_record")
         if m.get("resume"):
             self.cov("resume_record")
+
+    # ---------------------------------------------------------------- reset under traffic
+    async def reset_mid_cycle(self, cycles=5):
+        """Assert rst_ni asynchronously a quarter cycle after a rising edge (the cycle loop
+        must not be running), hold it 'cycles' cycles, release it on a falling edge. Every
+        expectation of the environment is dropped (messages offered, queued or in flight,
+        configuration beats, lock responses, records), the inputs go idle, and the model
+        starts again from its reset values (the profiles' active and staging sets; the loop
+        state of a channel is not defined after a reset until its FIRST message)."""
+        d = self.dut
+        await RisingEdge(d.clk_i)
+        await Timer(PERIOD_CORE_PS // 4, unit="ps")
+        d.rst_ni.value = 0
+        self.cycle += 1
+        for name, _ in CLOSE_FIELDS:
+            getattr(d, f"close_{name}_i").value = 0
+        d.close_valid_i.value = 0
+        d.cfg_rd_ready_i.value = 0
+        d.cfg_beat_valid_i.value = 0
+        self.drive_rsp(None)
+        self.lane_q = [[] for _ in range(self.NL)]
+        self.lane_cur = [None] * self.NL
+        self.inflight = {}
+        self.fetch_q = []
+        self.beat_q = []
+        self.rsp_q = []
+        self.rec_exp = []
+        self.rec_got = []
+        self.model = tm.TrkModel(self.NCH, self.F)
+        self.prof_alt = {}
+        self.last_tag = {}
+        for _ in range(cycles):
+            await RisingEdge(d.clk_i)
+            self.cycle += 1
+        await FallingEdge(d.clk_i)
+        d.rst_ni.value = 1
 
     # ---------------------------------------------------------------- closed loops
     def start_loop(self, sim, cfg_fn, epochs, lane=None, on_epoch=None):

@@ -32,6 +32,11 @@ ROOT = Path(__file__).resolve().parents[2]
 CONFIGS = {
     "main": "acg_pkg::ACG_CFG_MAIN",
     "small": "acg_pkg::ACG_CFG_SMALL",
+    # Test-only configurations of the loop engine's unit test (dv/tests/test_trk.py, which
+    # adds their package dv/tb/acg_tb_cfg_pkg.sv to its sources): a shipped configuration
+    # with only the loop engine's datapath form changed. No other testbench uses them.
+    "main_trkiter": "acg_tb_cfg_pkg::ACG_CFG_MAIN_TRK_ITER",
+    "small_trkpipe": "acg_tb_cfg_pkg::ACG_CFG_SMALL_TRK_PIPE",
 }
 
 VISIBILITY = ROOT / "dv" / "tb" / "acg_tb_public.vlt"

@@ -222,6 +222,7 @@ _FIGURE_TAGS = (
     "TOP_LOAD_CLOSE",
     "TOP_PERF_MEAS",
     "CHAN_LOAD_COMMIT",
+    "TRK_CLOSE_ALL",
 )
 
 

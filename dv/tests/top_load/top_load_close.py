@@ -11,12 +11,16 @@ channel through the hierarchy: every epoch close accepted by the loop engine is 
 that channel's NCO write-back within 1,500 core cycles (requirement), every channel having
 closes and write-backs; the closes of each epoch index over all channels are measured as one
 window (first to last close). Printed on the line TOP_LOAD_CLOSE: the worst close-to-write-
-back time with its channel and epoch, and the widest and narrowest close window.
+back time with its channel and epoch, and the widest and narrowest close window; the loop
+engine's datapath form (acg_cfg_t.dp_iter) with its worst close to write-back beside the bound
+DP_ITER_BOUND and its cycles per update (the gaps between consecutive write-backs while the
+next message waits: minimum, mean and maximum).
 """
 
 import pyuvm
 
 from acg_env.top_load_env import CloseWbByChan
+from acg_model import cfg as acg_cfg
 from top_load.top_load_case import LAT_MAX, TopLoadCase
 
 
@@ -56,7 +60,17 @@ class TopLoadClose(TopLoadCase):
             self.error("no epoch index closed by every channel")
             return ""
         per_chan = sorted(max(m.lat[c]) for c in chans)
-        return (f"; {len(chans)} channels closing together, "
+        gaps = m.update_gaps()
+        if not gaps:
+            self.error("no write-back with the next message waiting: cycles per update not "
+                       "measured")
+            return ""
+        form = "iterative" if acg_cfg.trk_iterative(self.cfg) else "pipelined"
+        return (f"; loop engine {form} form: worst epoch close to NCO write-back {worst[0]} "
+                f"beside the bound DP_ITER_BOUND {acg_cfg.DP_ITER_BOUND}, cycles per update "
+                f"(consecutive write-backs, the second message waiting) min {min(gaps)} mean "
+                f"{sum(gaps) / len(gaps):.2f} max {max(gaps)} over {len(gaps)}"
+                f"; {len(chans)} channels closing together, "
                 f"close windows (first to last close of an epoch over all channels) "
                 f"{min(win)} to {max(win)} core cycles over {len(win)} epochs; epoch close "
                 f"to NCO write-back per channel worst {worst[0]} cycles (channel {worst[1]}, "

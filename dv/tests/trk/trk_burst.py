@@ -6,7 +6,10 @@ lane's 9 cycles added), the acceptance-to-write-back latency of an idle engine (
 between consecutive write-backs and lock requests during the burst (target at most 8); checks
 LAT_MAX, LAT_LAST, GAP_MIN, STALL_CNT, CLOSE_CNT and REC_CNT, then clears the counters with
 CNT_CLR; checks TRK_STATUS 10 cycles into the burst. Every message is also checked bit-exact
-against the model. Prints TRK_BURST."""
+against the model. Prints TRK_BURST. The 300-cycle latency and the initiation interval of 8
+are the pipelined form's design figures and are checked on it only; both forms are held to
+the 1,500-cycle bound (DP_ITER_BOUND) and to their own idle-engine latency (trk_env.SCHEDULE,
+loop-engine chapter)."""
 
 import cocotb
 import pyuvm
@@ -14,6 +17,7 @@ from cocotb.triggers import ClockCycles
 
 from acg_env.trk_env import Close, TrkTestBase
 from acg_env.trk_stim import rand_cfg, rand_profile, rand_rsp, rand_sums, rint
+from acg_model import cfg as acg_cfg
 from acg_model import trk as tm
 
 MASK32 = (1 << 32) - 1
@@ -77,24 +81,33 @@ class TrkBurst(TrkTestBase):
         lr_gaps = [b - a for a, b in zip(lr, lr[1:])]
         lr_min = min(lr_gaps) if lr_gaps else 0
         worst = lat_close + LANE_CYCLES
-        if worst > 1500:
-            self.error(f"worst epoch close to write-back {worst} cycles > 1500")
-        if lat_idle > 13 + tm.ISSUE_TO_WB:
-            self.error(f"idle engine: acceptance to write-back {lat_idle} > 13 + 150 cycles")
-        if lat_idle_offer + LANE_CYCLES >= 300:
-            self.error(f"idle-engine latency {lat_idle_offer + LANE_CYCLES} >= 300")
-        if gap_mean > 8.0 or gap_min > 8 or lr_min > 8:
-            self.error(f"initiation interval: mean gap {gap_mean:.2f}, min {gap_min}, "
-                       f"lock requests min {lr_min} (target 8)")
-        if gap_min < 8 or lr_min < 8:
-            self.error(f"issues closer than 8 cycles: {gap_min} / {lr_min}")
+        if worst > acg_cfg.DP_ITER_BOUND:
+            self.error(f"worst epoch close to write-back {worst} cycles > "
+                       f"{acg_cfg.DP_ITER_BOUND}")
+        idle_max = self.sched["idle_acc_to_wb"]
+        if idle_max is None:
+            self.error(f"{self.form} form: idle-engine acceptance to write-back not stated")
+        elif lat_idle > idle_max:
+            self.error(f"idle engine: acceptance to write-back {lat_idle} > {idle_max} cycles "
+                       f"({self.form} form)")
+        if not self.iterative:
+            # The pipelined form's design figures (architecture, tracking path): latency under
+            # 300 cycles and an initiation interval of 8; the iterative form has the bound
+            # above and its own schedule instead (loop-engine chapter).
+            if lat_idle_offer + LANE_CYCLES >= 300:
+                self.error(f"idle-engine latency {lat_idle_offer + LANE_CYCLES} >= 300")
+            if gap_mean > 8.0 or gap_min > 8 or lr_min > 8:
+                self.error(f"initiation interval: mean gap {gap_mean:.2f}, min {gap_min}, "
+                           f"lock requests min {lr_min} (target 8)")
+            if gap_min < 8 or lr_min < 8:
+                self.error(f"issues closer than 8 cycles: {gap_min} / {lr_min}")
         lat_max = await self.rd(tm.GLB_BASE + tm.GLB_LAT_MAX)
         gap = await self.rd(tm.GLB_BASE + tm.GLB_GAP_MIN)
         stall = await self.rd(tm.GLB_BASE + tm.GLB_STALL_CNT)
         cnt = await self.rd(tm.GLB_BASE + tm.GLB_CLOSE_CNT)
         rec = await self.rd(tm.GLB_BASE + tm.GLB_REC_CNT)
         self.logger.info(
-            f"TRK_BURST cfg={self.cfg_name} channels={self.NCH} "
+            f"TRK_BURST cfg={self.cfg_name} form={self.form} channels={self.NCH} "
             f"worst_close_to_wb={worst} (engine {lat_close} + lane {LANE_CYCLES}; "
             f"target <= 1500) idle_latency={lat_idle_offer + LANE_CYCLES} (acceptance to wb "
             f"{lat_idle}; target < 300) II_min={gap_min} II_mean={gap_mean:.2f} "

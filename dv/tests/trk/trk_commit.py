@@ -5,7 +5,8 @@ effect one cycle before the message's issue, at the edge that ends the issue cyc
 cycle after it. The issue sees the active set as a combinational read in the issue cycle
 would (loop-engine chapter, Registers and Details fixed by the design): the new profile when
 the commit's edge is at or before the start of the issue cycle, else the reset values. The
-issue cycle is the lock request's cycle less 47 (the schedule of that chapter), the commit's
+issue cycle is the lock request's cycle less the form's issue-to-lock-request cycles (47 in the
+pipelined form; the schedules of that chapter, trk_env.SCHEDULE), the commit's
 edge the one that ends the write's first request cycle; the lock request's profile fields
 tell which set was used, and the rest of the message is checked bit-exact against the model
 with that set. The case fails if no issue lands in the cycle right after a first COMMIT."""
@@ -21,7 +22,6 @@ from acg_env.trk_stim import rand_cfg, rand_profile, rand_sums, rint
 from acg_model import trk as tm
 
 MASK32 = (1 << 32) - 1
-LREQ_K = 47  # lock request k cycles after the issue (loop-engine chapter, schedule)
 # Issue cycle start minus the commit's edge, in cycles, aimed for the profiles in turn:
 # 0 is the cycle right after the commit (new set), -1 the commit's own cycle (old set).
 AIMS = [0, -1, 0, 1]
@@ -89,7 +89,11 @@ class TrkCommitFirst(TrkTestBase):
         if ch not in self.lreq_t or ch not in self.used:
             self.error(f"chan {ch}: no lock request seen")
             return None
-        t_issue = self.lreq_t[ch] - LREQ_K * PERIOD_CORE_PS
+        k = self.sched["issue_to_lreq"]
+        if k is None:
+            self.error(f"{self.form} form: issue to lock request not stated")
+            return None
+        t_issue = self.lreq_t[ch] - k * PERIOD_CORE_PS
         if aim is None:
             return t_issue - t0
         old, new = self.prof_alt.pop(p), self.model.prof[p]

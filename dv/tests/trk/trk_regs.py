@@ -37,9 +37,13 @@ class TrkRegs(TrkTestBase):
         rng = self.rng
         g = tm.GLB_BASE
         info = await self.rd(g + tm.GLB_TRK_INFO)
-        exp = self.NPROF | tm.TRK_II << 4 | tm.ISSUE_TO_WB << 12 | tm.LOCK_LAT << 24
-        if info != exp:
-            self.error(f"TRK_INFO 0x{info:08x}, expected 0x{exp:08x}")
+        ii, lat = self.sched["info_ii"], self.sched["info_lat"]
+        if ii is None or lat is None:
+            self.error(f"{self.form} form: TRK_INFO fields not stated")
+        else:
+            exp = self.NPROF | ii << 4 | lat << 12 | tm.LOCK_LAT << 24
+            if info != exp:
+                self.error(f"TRK_INFO 0x{info:08x}, expected 0x{exp:08x} ({self.form} form)")
         for off, e in ((tm.GLB_TRK_STATUS, 0), (tm.GLB_CLOSE_CNT, 0), (tm.GLB_REC_CNT, 0),
                        (tm.GLB_LAT_LAST, 0), (tm.GLB_LAT_MAX, 0), (tm.GLB_GAP_MIN, MASK32),
                        (tm.GLB_STALL_CNT, 0)):
