@@ -13,14 +13,17 @@ bit-exact against the model:
    lane and on the other lane in turn.
 3. Host writes landing mid-update, under random traffic with back-to-back closes: profile
    staging writes (never used before COMMIT), COMMITs of profiles in use (each message uses
-   the whole set active at its issue: the set before the COMMIT only for a message accepted
-   by the time of the COMMIT), channel configuration changes (override, aiding words and
+   the whole set active at its issue, the issue taken from its lock request and the form's
+   schedule: either set within 2 cycles of the COMMIT), channel configuration changes (override, aiding words and
    enables, host words: a message uses the configuration read at its fetch), pessimistic lock
    toggles of channels without a message, and the loop state readback of a channel in flight
    before its lock request (each word that of before its update: no partial result is kept
    in the state RAM; the model's words of after it are also accepted).
-Cover points: b2b_same_chan, close_during_update (A's lock request and write-back both after
-B's offer), commit_mid_update, cfg_change_in_flight, readback_in_flight."""
+Cover points: b2b_same_chan, close_during_update (another channel's close offered between a
+message's acceptance and its lock request), commit_mid_update (a COMMIT written while a
+message of that profile waits for its lock request), commit_in_update (a message issued
+before a COMMIT and written back after it), commit_before_issue (accepted before a COMMIT,
+issued after it), cfg_change_in_flight, readback_in_flight, pess_idle_toggle."""
 
 import cocotb
 import pyuvm
@@ -31,9 +34,9 @@ from acg_model import trk as tm
 
 MASK32 = (1 << 32) - 1
 RB_NAMES = ["A_LO", "A_HI", "V_LO", "V_HI", "CI_LO", "CI_HI", "PREV_I", "PREV_Q"]
-REQUIRED = ["b2b_same_chan", "close_during_update", "commit_mid_update",
-            "cfg_change_in_flight", "readback_in_flight", "commit_race_old",
-            "commit_race_new", "pess_idle_toggle"]
+REQUIRED = ["b2b_same_chan", "close_during_update", "commit_mid_update", "commit_in_update",
+            "commit_before_issue", "cfg_change_in_flight", "readback_in_flight",
+            "pess_idle_toggle"]
 
 
 PROF_ATTR = {tm.PROF_PCTRL: "order3", tm.PROF_LOCK_K: "lock_k", tm.PROF_LOCK_L: "lock_l",
@@ -93,18 +96,33 @@ class TrkHazard(TrkTestBase):
 
     # ------------------------------------------------------------ commit tracking
     def take_lreq(self, cyc):
-        """A COMMIT of profile p at cycle t: a message accepted by t + 2 may use the set of
-        before it or the new one (whole); a message accepted later only the new one."""
+        """A COMMIT of profile p seen in cycle t (the write's last cycle): a message issued
+        (its lock request less the form's issue-to-lock-request cycles) more than 2 cycles
+        before t must have used the set of before it, one issued more than 2 cycles after t
+        the new set, one issued within 2 cycles of t either set, whole."""
         ch = int(self.dut.lreq_chan_o.value)
         cl = self.inflight.get(ch)
         self.prof_alt = {}
+        saved = None
         if cl is not None and cl.cfg is not None:
             p = self.model.prof_index(cl.cfg)
             if p in self.commit_log:
                 old, t = self.commit_log[p]
-                if cl.accept_cycle is not None and cl.accept_cycle <= t + 2:
+                issue = cyc - self.sched["issue_to_lreq"]
+                if issue < t - 2:
+                    saved = (p, self.model.prof[p])
+                    self.model.prof[p] = old
+                    if cyc + self.sched["lreq_to_wb"] > t:
+                        # the COMMIT landed between this message's issue and its write-back
+                        self.cov("commit_in_update")
+                elif issue <= t + 2:
                     self.prof_alt = {p: old}
+                elif cl.accept_cycle is not None and cl.accept_cycle <= t:
+                    # accepted before the COMMIT, issued after it
+                    self.cov("commit_before_issue")
         super().take_lreq(cyc)
+        if saved is not None:
+            self.model.prof[saved[0]] = saved[1]
         self.prof_alt = {}
 
     def take_wb(self, cyc):
