@@ -78,11 +78,12 @@ def test_trk_cfg_mirror():
 
 
 def _elaborate(cfg_const):
-    """Verilator elaboration (lint only, no -Wall) of the loop-engine testbench with a
-    configuration of dv/tb/acg_tb_cfg_pkg.sv; returns (return code, output)."""
+    """Verilator elaboration (lint only, lint and style warnings off, an elaboration $error
+    fatal) of the loop-engine testbench with a configuration of dv/tb/acg_tb_cfg_pkg.sv;
+    returns (return code, output)."""
     from acg_runner import sources  # noqa: PLC0415
     srcs = sources(*trk_sources("main_trkiter"))
-    cmd = ["verilator", "--lint-only", "-Wno-fatal", f"-I{ROOT / 'rtl' / 'common'}",
+    cmd = ["verilator", "--lint-only", "-Wno-lint", "-Wno-style", f"-I{ROOT / 'rtl' / 'common'}",
            "--top-module", "acg_trk_tb", f"-DACG_CFG=acg_tb_cfg_pkg::{cfg_const}"] + srcs
     res = subprocess.run(cmd, capture_output=True, text=True, cwd=ROOT, check=False)
     return res.returncode, res.stdout + res.stderr
