@@ -92,6 +92,8 @@ class TrkTestBase(AcgTestBase):
     WATCHDOG_CYCLES = 200000
     CFG_RDY_PROB = 1.0
     CFG_GAP_PROB = 0.0
+    # Cycles from a configuration read to its first beat: None for 1 to 4 at random.
+    CFG_DELAY = None
     PESS_FOLLOWS_RSP = False
     # pess_lock_i of a channel takes its lock response's pess_lock in the response's cycle, as
     # the lock unit's output does (the message in flight keeps the bank of its issue).
@@ -370,7 +372,7 @@ class TrkTestBase(AcgTestBase):
         cl = cands[0]
         self.fetch_q.remove(cl)
         cl.cfg = self.chan_cfg[ch].copy()
-        t = cyc + int(self.rng.integers(1, 5))
+        t = cyc + (self.CFG_DELAY if self.CFG_DELAY else int(self.rng.integers(1, 5)))
         if self.beat_q:
             t = max(t, self.beat_q[-1][0] + 1)
         beats = tm.cfg_beats(cl.cfg)

@@ -31,6 +31,9 @@ AIMS = [0, -1, 0, 1]
 class TrkCommitFirst(TrkTestBase):
     SEED = 4707
     WATCHDOG_CYCLES = 60000
+    # The configuration beats follow each read after the same delay, so that every message's
+    # offer-to-issue time is that of the first one (the commit is aimed from it).
+    CFG_DELAY = 2
 
     def message(self, ch, epoch, p):
         rng = self.rng

@@ -40,7 +40,7 @@ def bits_pattern(rng, n_bits):
 @pyuvm.test()
 class TrkPullin(TrkTestBase):
     SEED = 4303
-    WATCHDOG_CYCLES = 160000
+    WATCHDOG_CYCLES = 200000
     PESS_FOLLOWS_RSP = True
 
     async def body(self):
@@ -66,7 +66,9 @@ class TrkPullin(TrkTestBase):
                                 sidx0=int(rng.integers(0, 1 << 30)))
             sims[name] = sim
             self.start_loop(sim, lambda e, c=cfg: c, EPOCHS, lane=k % self.NL)
-        await self.run(limit=EPOCHS * 200)
+        # cycle limit per epoch of the four closed loops: the pipelined engine takes each
+        # epoch's four messages 8 cycles apart, the iterative one 96 cycles apart
+        await self.run(limit=EPOCHS * (4 * 96 + 40 if self.iterative else 200))
         n = {name: len(self.loops[s.chan]["closes"]) for name, s in sims.items()}
         if any(v != EPOCHS for v in n.values()):
             self.error(f"epochs closed {n}, expected {EPOCHS} each")
