@@ -16,14 +16,14 @@ SMALL = dict(num_ports=1, smp_bits=2, num_chan=8, num_fingers=4, num_lanes=1, la
              code_slots=4, code_chips=4096, acq_sections=2, acq_taps=64, acq_bins=4,
              acq_mem_kib=8, dma_stage_beats=16, dp_iter=0)
 
+CONFIGS = {"main": MAIN, "small": SMALL}
+
 # Bits of dp_iter (acg_pkg DPI_*): a set bit selects that unit's iterative datapath form.
 DPI_TRK = 0
 DPI_LOCK = 1
 DPI_CHAN = 2
 # Epoch close to NCO write-back bound of every datapath form (acg_pkg DP_ITER_BOUND).
 DP_ITER_BOUND = 1500
-
-CONFIGS = {"main": MAIN, "small": SMALL}
 
 # Test-only configurations of the loop engine's unit test (dv/tb/acg_tb_cfg_pkg.sv): a shipped
 # configuration with the loop engine's datapath form changed (and the channel count, where the

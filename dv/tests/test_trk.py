@@ -53,18 +53,23 @@ def test_trk(module, cfg):
 
 
 def _pkg_dp_iter(text, name):
+    """The dp_iter field of configuration 'name' in acg_pkg.sv: a constant expression of
+    numbers (plain or sized literals), the DPI_* bit names and the operators | & << ~ ( )."""
     m = re.search(rf"localparam\s+acg_cfg_t\s+{name}\s*=\s*'\{{(.*?)\}};", text, re.S)
     if m is None:
         raise AssertionError(f"acg_pkg.sv: {name} not found")
-    f = re.search(r"dp_iter\s*:\s*([^,\s]+)", m.group(1))
+    f = re.search(r"dp_iter\s*:\s*([^,}]+)", m.group(1))
     if f is None:
         raise AssertionError(f"acg_pkg.sv: {name} has no dp_iter field")
-    v = f.group(1)
-    num = re.fullmatch(r"(?:\d+'[bdh])?([0-9a-fA-F_]+)", v)
-    if num is None:
-        raise AssertionError(f"acg_pkg.sv: {name}.dp_iter = {v}: not a number")
-    base = {"b": 2, "h": 16}.get(v[v.index("'") + 1] if "'" in v else "d", 10)
-    return int(num.group(1).replace("_", ""), base)
+    expr = f.group(1).split("//")[0].strip()
+    bits = {"DPI_TRK": acg_cfg.DPI_TRK, "DPI_LOCK": acg_cfg.DPI_LOCK, "DPI_CHAN": acg_cfg.DPI_CHAN}
+    py = re.sub(r"\b(?:\d+)?'([bdh])([0-9a-fA-F_]+)",
+                lambda x: str(int(x.group(2).replace("_", ""),
+                                  {"b": 2, "d": 10, "h": 16}[x.group(1)])), expr)
+    py = re.sub(r"\b(DPI_[A-Z]+)\b", lambda x: str(bits[x.group(1)]), py)
+    if not re.fullmatch(r"[0-9\s|&<~()]+", py):
+        raise AssertionError(f"acg_pkg.sv: {name}.dp_iter = {expr}: not a constant of bits")
+    return eval(py, {"__builtins__": {}})  # noqa: S307 (digits and bit operators only)
 
 
 def test_trk_cfg_mirror():
