@@ -101,18 +101,29 @@ class TrkBurst(TrkTestBase):
                            f"lock requests min {lr_min} (target 8)")
             if gap_min < 8 or lr_min < 8:
                 self.error(f"issues closer than 8 cycles: {gap_min} / {lr_min}")
+        elif (gap_min, lr_min) != (self.sched["info_ii"], self.sched["info_ii"]):
+            # the iterative form: write-backs and lock requests of a burst one issue interval
+            # apart (loop-engine chapter, Datapath forms)
+            self.error(f"iterative form: write-backs {gap_min} and lock requests {lr_min} "
+                       f"cycles apart at least in the burst, expected {self.sched['info_ii']}")
         lat_max = await self.rd(tm.GLB_BASE + tm.GLB_LAT_MAX)
         gap = await self.rd(tm.GLB_BASE + tm.GLB_GAP_MIN)
         stall = await self.rd(tm.GLB_BASE + tm.GLB_STALL_CNT)
         cnt = await self.rd(tm.GLB_BASE + tm.GLB_CLOSE_CNT)
         rec = await self.rd(tm.GLB_BASE + tm.GLB_REC_CNT)
+        if self.iterative:
+            lat_t = f"acceptance to wb {lat_idle}, at most {idle_max} in the iterative form"
+            ii_t = f"iterative form: {self.sched['info_ii']}"
+        else:
+            lat_t = f"acceptance to wb {lat_idle}, at most {idle_max}; target < 300"
+            ii_t = "target <= 8"
         self.logger.info(
             f"TRK_BURST cfg={self.cfg_name} form={self.form} channels={self.NCH} "
             f"worst_close_to_wb={worst} (engine {lat_close} + lane {LANE_CYCLES}; "
-            f"target <= 1500) idle_latency={lat_idle_offer + LANE_CYCLES} (acceptance to wb "
-            f"{lat_idle}; target < 300) II_min={gap_min} II_mean={gap_mean:.2f} "
-            f"lock_req_gap_min={lr_min} (target <= 8) LAT_MAX={lat_max} GAP_MIN={gap} "
-            f"STALL_CNT={stall} (stalled cycles {self.stall_any}, lane-cycles {self.stall_sum})")
+            f"target <= {acg_cfg.DP_ITER_BOUND}) idle_latency={lat_idle_offer + LANE_CYCLES} "
+            f"({lat_t}) II_min={gap_min} II_mean={gap_mean:.2f} lock_req_gap_min={lr_min} "
+            f"({ii_t}) LAT_MAX={lat_max} GAP_MIN={gap} STALL_CNT={stall} (stalled cycles "
+            f"{self.stall_any}, lane-cycles {self.stall_sum})")
         if lat_max != lat_acc:
             self.error(f"LAT_MAX {lat_max}, measured acceptance to write-back {lat_acc}")
         if gap != gap_min:
