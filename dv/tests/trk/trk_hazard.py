@@ -21,7 +21,8 @@ bit-exact against the model:
    in the state RAM; the model's words of after it are also accepted).
 Cover points: b2b_same_chan, close_during_update (another channel's close offered between a
 message's acceptance and its lock request), commit_mid_update (a COMMIT written while a
-message of that profile waits for its lock request), commit_in_update (a message issued
+message of that profile waits for its lock request), commit_after_lreq (a COMMIT written
+between a message's lock request and its write-back), commit_in_update (a message issued
 before a COMMIT and written back after it), commit_before_issue (accepted before a COMMIT,
 issued after it), cfg_change_in_flight, readback_in_flight, pess_idle_toggle."""
 
@@ -35,8 +36,8 @@ from acg_model import trk as tm
 MASK32 = (1 << 32) - 1
 RB_NAMES = ["A_LO", "A_HI", "V_LO", "V_HI", "CI_LO", "CI_HI", "PREV_I", "PREV_Q"]
 REQUIRED = ["b2b_same_chan", "close_during_update", "commit_mid_update", "commit_in_update",
-            "commit_before_issue", "cfg_change_in_flight", "readback_in_flight",
-            "pess_idle_toggle"]
+            "commit_after_lreq", "commit_before_issue", "cfg_change_in_flight",
+            "readback_in_flight", "pess_idle_toggle"]
 
 
 PROF_ATTR = {tm.PROF_PCTRL: "order3", tm.PROF_LOCK_K: "lock_k", tm.PROF_LOCK_L: "lock_l",
@@ -231,14 +232,18 @@ class TrkHazard(TrkTestBase):
                     st.lock_k ^= 1 + int(rng.integers(0, 0xFFFF))
                     await self.wr(tm.TRK_BASE + tm.PROF_STRIDE * p + tm.PROF_LOCK_K, st.lock_k)
                     self.model.staging[p] = st
-                busy = [c for c in self.inflight.values() if c.cfg is not None and
-                        self.model.prof_index(c.cfg) == p and c.lreq_cycle is None]
                 old = self.model.prof[p].copy()
                 await self.wr(tm.TRK_BASE + tm.PROF_STRIDE * p + tm.PROF_COMMIT, 1)
                 self.model.commit(p)
                 self.commit_log[p] = (old, self.cycle)
-                if busy:
+                users = [c for c in self.inflight.values() if c.cfg is not None and
+                         self.model.prof_index(c.cfg) == p]
+                if any(c.lreq_cycle is None for c in users):
                     self.cov("commit_mid_update")
+                if any(c.lreq_cycle is not None for c in users):
+                    # after the lock request, before the write-back: the iterative form's
+                    # carrier filter still reads the coefficients then (k = 89 .. 100)
+                    self.cov("commit_after_lreq")
             elif kind < 0.85:
                 ch = int(rng.integers(0, self.NCH))
                 c = self.chan_cfg[ch].copy()
