@@ -260,7 +260,8 @@ Unit tests
    of profiles in use (each message uses the whole set active at its issue), channel
    override and aiding changes after a fetch, pessimistic lock toggles of idle channels and
    the loop state readback of a channel before its lock request (cover points b2b_same_chan,
-   close_during_update, commit_mid_update, cfg_change_in_flight, readback_in_flight).
+   close_during_update, commit_mid_update, commit_after_lreq, commit_in_update,
+   commit_before_issue, cfg_change_in_flight, readback_in_flight, pess_idle_toggle).
    ``trk_rb_race``: the loop state readback aimed at the channel's write-back cycle (-6 to +6
    cycles): each word that of before or after the update, no read of the state RAM address
    written in the same cycle. ``trk_reset``: reset asserted mid-cycle three times under
