@@ -6,7 +6,9 @@ set with the degenerate ones forced in turn (E = L = 0: the DLL's zero denominat
 them zero; E = L; full scale with opposite signs), consecutive epochs of a channel so that
 the FLL's cross and dot see extreme previous and present prompts, the saturation flags set
 in some epochs, and the unused fingers at full scale. Loops enabled (PLL, FLL, DLL), fold on
-and off, designed and full-range profiles (the 64-bit filter states saturate). Every
+and off, designed and full-range profiles; the last channel starts with 12 epochs of one
+full-scale prompt on a profile of the largest coefficients (its 64-bit filter states
+saturate). Every
 channel's loop state is read back at the end. Cover points: cordic_zero, costas_q_axis,
 dll_den_zero, prompt_full_scale, prompt_one_lsb, fll_extreme_pair, filter_saturation."""
 
@@ -25,6 +27,7 @@ VALS = [0, 1, -1, 3, -3, (1 << 23) - 1, -((1 << 23) - 1), 1 << 24, -(1 << 24), 1
 EL_FORCED = [([0, 0], [0, 0]), ([0, 0], [ACC_MAX, -ACC_MAX]), ([-ACC_MAX, ACC_MAX], [0, 0]),
              ([ACC_MAX, ACC_MAX], [ACC_MAX, ACC_MAX]), ([ACC_MAX, 0], [-ACC_MAX, 0]),
              ([1, 0], [0, 1]), ([0, -1], [0, 0])]
+SAT_EPOCHS = 12
 REQUIRED = ["cordic_zero", "costas_q_axis", "dll_den_zero", "prompt_full_scale",
             "prompt_one_lsb", "fll_extreme_pair", "filter_saturation"]
 
@@ -52,6 +55,11 @@ class TrkCorner(TrkTestBase):
         sq = self.seq[ch]
         c = rand_cfg(rng, self.F, self.NPROF)
         c.pll_en = c.fll_en = c.dll_en = 1
+        # one profile per channel, so that a channel on a full-range profile (odd profiles)
+        # saturates its filter states within a few epochs (cover point filter_saturation)
+        c.profile = ch % self.NPROF
+        if ch == self.NCH - 1 and self.sat_left:
+            c.ovr_carr = c.ovr_code = c.aid_en = 0
         c.ovr_carr = c.ovr_code = 0
         f = [int(x) for x in rng.permutation(self.F)[:3]]
         c.fsel_p, c.fsel_e, c.fsel_l = f
@@ -81,6 +89,14 @@ class TrkCorner(TrkTestBase):
         self.feed(ch)
 
     def feed(self, ch):
+        if ch == self.NCH - 1 and self.sat_left:
+            # the last channel first runs SAT_EPOCHS epochs of one full-scale prompt a
+            # sixteenth of a turn off and early at full scale with late at 0 (D = +1) on the
+            # saturating profile: its filter states reach the 64-bit limits
+            cl, _, _, _ = self.message(ch, [ACC_MAX, ACC_MAX >> 1], [ACC_MAX, 0], [0, 0])
+            self.sat_left -= 1
+            self.offer(cl, lane=ch % self.NL)
+            return
         if not self.todo:
             return
         k = 0
@@ -103,12 +119,16 @@ class TrkCorner(TrkTestBase):
             prof = rand_profile(rng)
             if p % 2:
                 prof.bank = [rand_bank(rng, "big") for _ in range(2)]
+            if p == (self.NCH - 1) % self.NPROF:
+                # the largest positive coefficient at the largest shift, both banks
+                prof.bank = [[(0x7FFF, 31)] * tm.NUM_COEF for _ in range(2)]
             await self.load_profile(p, prof)
+        self.sat_left = SAT_EPOCHS
         self.rsp_policy = lambda cl: rand_rsp(rng, cl)
         self.seq = {ch: dict(epoch=0, fw=0, sidx=rint(rng, 0, 1 << 40), prev=None)
                     for ch in range(self.NCH)}
         self.todo = self.build_list()
-        total = len(self.todo)
+        total = len(self.todo) + SAT_EPOCHS
         for ch in range(self.NCH):
             self.feed(ch)
         await self.run(limit=350000)
