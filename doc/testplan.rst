@@ -246,7 +246,10 @@ Unit tests
    write-back's cycle), trk_regs its TRK_INFO, trk_commit its issue point (lock request less
    47 or 71), trk_burst its idle-engine latency (13 + 150 or 13 + 187) and, on the pipelined
    form only, the architecture's initiation interval of 8 and latency under 300.
-   ``test_trk_cfg_mirror`` checks that the model's table has the dp_iter of acg_pkg.sv.
+   ``test_trk_cfg_mirror`` checks that the model's table has the dp_iter of acg_pkg.sv;
+   ``test_trk_iter_main_refused`` elaborates the iterative form at the main configuration's
+   128 channels (``ACG_CFG_MAIN_TRK_ITER_128``, never simulated) and expects the form's
+   DP_ITER_BOUND error, and main_trkiter's 8 channels to elaborate.
 
    ``trk_close_all``: every channel offered in the same cycle (each lane its share back to
    back), three rounds; each channel's epoch close to NCO write-back (with the lane's 9
