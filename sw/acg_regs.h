@@ -1583,7 +1583,7 @@
 
 #define ACG_TRK_INFO                  0x000u /* RO */
 #define ACG_TRK_INFO_RESET_MAIN       0x60096088u
-#define ACG_TRK_INFO_RESET_SMALL      0x60096084u
+#define ACG_TRK_INFO_RESET_SMALL      0x600BB604u /* iterative form: II 96, latency 187 */
 #define ACG_TRK_INFO_NPROF_SHIFT      0u
 #define ACG_TRK_INFO_NPROF_MASK       0x0000000Fu
 #define ACG_TRK_INFO_II_SHIFT         4u

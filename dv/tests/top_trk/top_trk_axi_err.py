@@ -88,12 +88,19 @@ class TopTrkAxiErr(TopTrkTestBase):
             self.error(f"IRQ_STATUS 0x{irq:08x} without RING_ERR of ring 0")
         if len(self.axi_mon.aw) != n_bursts:
             self.error("bursts issued by the stopped ring")
+        # Every closed epoch gives a record: REC_CNT reaches the EPOCH_CNT read first within
+        # the engine's close-to-record latency (a few hundred core cycles, a few register
+        # reads), and never passes the EPOCH_CNT read after it.
         cnt = await self.rd(tm.chan_addr(CHAN, tm.CH_EPOCH_CNT))
-        recs = await self.rd(tm.TRK_GLB + trkm.GLB_REC_CNT)
+        for _ in range(20):
+            recs = await self.rd(tm.TRK_GLB + trkm.GLB_REC_CNT)
+            if recs >= cnt:
+                break
+        cnt_after = await self.rd(tm.chan_addr(CHAN, tm.CH_EPOCH_CNT))
         drop = await self.rd(RING0 + R_DROP)
-        if not (cnt >= cnt_at_stop + 4 and recs == cnt and drop >> 16 >= 3):
-            self.error(f"after the stop: EPOCH_CNT {cnt} (at stop {cnt_at_stop}), REC_CNT "
-                       f"{recs}, DROP 0x{drop:08x}")
+        if not (cnt >= cnt_at_stop + 4 and cnt <= recs <= cnt_after and drop >> 16 >= 3):
+            self.error(f"after the stop: EPOCH_CNT {cnt} then {cnt_after} (at stop "
+                       f"{cnt_at_stop}), REC_CNT {recs}, DROP 0x{drop:08x}")
         got, _ = await self.read_ring0()
         self.check_records(exp, got, {CHAN: ERR_LO // 128})
         # Restart: the ring resumes at WR_IDX; later epochs follow.
