@@ -152,9 +152,11 @@ export WC_LIB_FILES  = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # RAM macros: every shape the ASAP7 RAM wrappers may choose (acg_asap7_pkg), single-port
-# fakeram7 and one-read one-write fakeregfile.
+# fakeram7 and fakeram, one-read one-write fakeregfile.
 ACG_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \
              fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39 \
+             fakeram_256x128 fakeram_256x64 fakeram_32x46 fakeram_512x8 fakeram_64x20 \
+             fakeram_64x22 \
              fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach m,$(ACG_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(ACG_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)

@@ -26,8 +26,8 @@ module acg_ram_1r1w_asap7 #(
 );
 
   localparam int unsigned SHAPE = acg_asap7_pkg::rf_choose(WORDS, WIDTH);
-  localparam int unsigned M_WORDS = acg_asap7_pkg::RF_WORDS[SHAPE];
-  localparam int unsigned M_BITS = acg_asap7_pkg::RF_BITS[SHAPE];
+  localparam int unsigned M_WORDS = acg_asap7_pkg::RF[SHAPE].words;
+  localparam int unsigned M_BITS = acg_asap7_pkg::RF[SHAPE].bits;
   localparam int unsigned M_ADDR_W = $clog2(M_WORDS);
   localparam int unsigned BANKS = acg_asap7_pkg::ceil_div(WORDS, M_WORDS);
   localparam int unsigned SLICES = acg_asap7_pkg::ceil_div(WIDTH, M_BITS);

@@ -1,5 +1,5 @@
 // acg_ram_1r1w_asap7_tile: one ASAP7 fakeregfile macro, selected by SHAPE.
-// Function: instantiates the macro of acg_asap7_pkg::RF_WORDS/RF_BITS[SHAPE] and connects
+// Function: instantiates the macro of acg_asap7_pkg::RF[SHAPE] and connects
 //   its pins (wclk, wen_in, waddr_in, wdata_in, wmask_in; rclk, ren_in, raddr_in,
 //   rdata_out), all active high; both clock pins take clk_i.
 // Latency: rdata_out one cycle after a read (ren_in high); undefined after a cycle without
@@ -7,8 +7,8 @@
 // Handshakes: none.
 module acg_ram_1r1w_asap7_tile #(
     parameter  int unsigned SHAPE    = 0,
-    localparam int unsigned M_WORDS  = acg_asap7_pkg::RF_WORDS[SHAPE],
-    localparam int unsigned M_BITS   = acg_asap7_pkg::RF_BITS [SHAPE],
+    localparam int unsigned M_WORDS  = acg_asap7_pkg::RF[SHAPE].words,
+    localparam int unsigned M_BITS   = acg_asap7_pkg::RF[SHAPE].bits,
     localparam int unsigned M_ADDR_W = $clog2(M_WORDS)
 ) (
     // Clock

@@ -1,4 +1,5 @@
-// acg_ram_sp_asap7: WORDS x WIDTH single-port RAM built from ASAP7 fakeram7 macros.
+// acg_ram_sp_asap7: WORDS x WIDTH single-port RAM built from ASAP7 single-port macros
+//   (fakeram7_*, fakeram_*).
 // Function: the shape from acg_asap7_pkg::sp_choose is tiled as BANKS depth banks (upper
 //   address bits select the bank; only that bank is enabled) by SLICES width slices (the
 //   last slice padded). acg_ram_asap7_rd selects the read bank's outputs in the cycle after
@@ -24,8 +25,8 @@ module acg_ram_sp_asap7 #(
 );
 
   localparam int unsigned SHAPE = acg_asap7_pkg::sp_choose(WORDS, WIDTH);
-  localparam int unsigned M_WORDS = acg_asap7_pkg::SP_WORDS[SHAPE];
-  localparam int unsigned M_BITS = acg_asap7_pkg::SP_BITS[SHAPE];
+  localparam int unsigned M_WORDS = acg_asap7_pkg::SP[SHAPE].words;
+  localparam int unsigned M_BITS = acg_asap7_pkg::SP[SHAPE].bits;
   localparam int unsigned M_ADDR_W = $clog2(M_WORDS);
   localparam int unsigned BANKS = acg_asap7_pkg::ceil_div(WORDS, M_WORDS);
   localparam int unsigned SLICES = acg_asap7_pkg::ceil_div(WIDTH, M_BITS);

@@ -1,13 +1,14 @@
-// acg_ram_sp_asap7_tile: one ASAP7 fakeram7 single-port macro, selected by SHAPE.
-// Function: instantiates the macro of acg_asap7_pkg::SP_WORDS/SP_BITS[SHAPE] and connects
+// acg_ram_sp_asap7_tile: one ASAP7 single-port macro (fakeram7_*, fakeram_*), selected by
+//   SHAPE.
+// Function: instantiates the macro of acg_asap7_pkg::SP[SHAPE] and connects
 //   its pins (clk, ce_in, we_in, addr_in, wd_in, rd_out), all active high.
 // Latency: rd_out one cycle after a read (ce_in high, we_in low); undefined after a write or
 //   an idle cycle.
 // Handshakes: none.
 module acg_ram_sp_asap7_tile #(
     parameter  int unsigned SHAPE    = 0,
-    localparam int unsigned M_WORDS  = acg_asap7_pkg::SP_WORDS[SHAPE],
-    localparam int unsigned M_BITS   = acg_asap7_pkg::SP_BITS [SHAPE],
+    localparam int unsigned M_WORDS  = acg_asap7_pkg::SP[SHAPE].words,
+    localparam int unsigned M_BITS   = acg_asap7_pkg::SP[SHAPE].bits,
     localparam int unsigned M_ADDR_W = $clog2(M_WORDS)
 ) (
     // Clock
@@ -104,6 +105,66 @@ module acg_ram_sp_asap7_tile #(
     end
     8: begin : g_2048x39
       fakeram7_2048x39 u_macro (
+          .clk    (clk_i),
+          .ce_in  (ce_i),
+          .we_in  (we_i),
+          .addr_in(addr_i),
+          .wd_in  (wdata_i),
+          .rd_out (rdata_o)
+      );
+    end
+    9: begin : g_fr_256x128
+      fakeram_256x128 u_macro (
+          .clk    (clk_i),
+          .ce_in  (ce_i),
+          .we_in  (we_i),
+          .addr_in(addr_i),
+          .wd_in  (wdata_i),
+          .rd_out (rdata_o)
+      );
+    end
+    10: begin : g_fr_256x64
+      fakeram_256x64 u_macro (
+          .clk    (clk_i),
+          .ce_in  (ce_i),
+          .we_in  (we_i),
+          .addr_in(addr_i),
+          .wd_in  (wdata_i),
+          .rd_out (rdata_o)
+      );
+    end
+    11: begin : g_fr_32x46
+      fakeram_32x46 u_macro (
+          .clk    (clk_i),
+          .ce_in  (ce_i),
+          .we_in  (we_i),
+          .addr_in(addr_i),
+          .wd_in  (wdata_i),
+          .rd_out (rdata_o)
+      );
+    end
+    12: begin : g_fr_512x8
+      fakeram_512x8 u_macro (
+          .clk    (clk_i),
+          .ce_in  (ce_i),
+          .we_in  (we_i),
+          .addr_in(addr_i),
+          .wd_in  (wdata_i),
+          .rd_out (rdata_o)
+      );
+    end
+    13: begin : g_fr_64x20
+      fakeram_64x20 u_macro (
+          .clk    (clk_i),
+          .ce_in  (ce_i),
+          .we_in  (we_i),
+          .addr_in(addr_i),
+          .wd_in  (wdata_i),
+          .rd_out (rdata_o)
+      );
+    end
+    14: begin : g_fr_64x22
+      fakeram_64x22 u_macro (
           .clk    (clk_i),
           .ce_in  (ce_i),
           .we_in  (we_i),

@@ -1,0 +1,27 @@
+// fakeram_512x8: simulation model of the ASAP7 fakeram_512x8 macro (512 words x 8 bits,
+//   single port, no write mask), with the macro's pin names.
+// Function and latency: as acg_asap7_sram_model (read data one cycle after the read,
+//   undefined after a write or an idle cycle). Simulation only, with ACG_ASAP7.
+// Handshakes: none.
+module fakeram_512x8 (
+    input  logic       clk,
+    input  logic       ce_in,
+    input  logic       we_in,
+    input  logic [8:0] addr_in,
+    input  logic [7:0] wd_in,
+    output logic [7:0] rd_out
+);
+
+  acg_asap7_sram_model #(
+      .WORDS(512),
+      .BITS (8)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule

@@ -1,0 +1,27 @@
+// fakeram_64x20: simulation model of the ASAP7 fakeram_64x20 macro (64 words x 20 bits,
+//   single port, no write mask), with the macro's pin names.
+// Function and latency: as acg_asap7_sram_model (read data one cycle after the read,
+//   undefined after a write or an idle cycle). Simulation only, with ACG_ASAP7.
+// Handshakes: none.
+module fakeram_64x20 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 5:0] addr_in,
+    input  logic [19:0] wd_in,
+    output logic [19:0] rd_out
+);
+
+  acg_asap7_sram_model #(
+      .WORDS(64),
+      .BITS (20)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule
