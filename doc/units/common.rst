@@ -330,14 +330,20 @@ Contents and read data are undefined until written and read. No wrapper has a re
 Without ``ACG_ASAP7`` the wrappers are a behavioral array (this is the simulation model and
 what the lint and elaboration flows see). With ``ACG_ASAP7`` an array of at most 4,096 bits
 stays a behavioral array (the layout flow turns it into flops); a larger array is built from
-ASAP7 macros by ``acg_ram_sp_asap7`` (fakeram7, single port, no write mask) or
+ASAP7 macros by ``acg_ram_sp_asap7`` (fakeram7 and fakeram, single port, no write mask) or
 ``acg_ram_1r1w_asap7`` (fakeregfile, one read and one write port, bit write mask tied to all
 ones for the used bits).
 
-Tile shape: at elaboration ``acg_asap7_pkg::sp_choose`` / ``rf_choose`` takes, over the shapes
-below, the one with the least total footprint including the 2 um placement halo on each side
-(``MACRO_PLACE_HALO``), ``ceil(WORDS / words) * ceil(WIDTH / bits) * (w + 4 um) * (h + 4 um)``;
-ties go to fewer tiles, then to the lower table index.
+Tile shape: at elaboration ``acg_asap7_pkg::sp_choose`` / ``rf_choose`` takes, over every
+shape of its kind in the table below, the one that tiles the array with the fewest macros,
+``ceil(WORDS / words) * ceil(WIDTH / bits)``; ties go to the fewest unused macro bits
+(``tiles * words * bits - WORDS * WIDTH``), then to the least footprint including the 2 um
+placement halo on each side (``MACRO_PLACE_HALO``, ``tiles * (w + 4 um) * (h + 4 um)``), then to
+the lower table index. The macro count decides first because every macro is placed on its own
+by the floorplan with its halo and power ring, pays its own periphery, and loads the wrapper's
+address, enable and write-data nets once more; a footprint rule would prefer many narrow
+tiles (64 x 28 for a 64 x 512 array: 19 tiles, against 2 of 64 x 256 for about 7% more
+footprint).
 
 ======================  =====  ====  ===================  ======
 macro                   words  bits  footprint (um)       kind
@@ -351,15 +357,35 @@ fakeram7_256x32         256    32    8.36 x 42.0          1RW
 fakeram7_256x34         256    34    8.93 x 42.0          1RW
 fakeram7_256x256        256    256   33.25 x 84.0         1RW
 fakeram7_2048x39        2048   39    20.33 x 166.6        1RW
+fakeram_256x128         256    128   16.72 x 84.0         1RW
+fakeram_256x64          256    64    16.72 x 42.0         1RW
+fakeram_32x46           32     46    6.08 x 11.2          1RW
+fakeram_512x8           512    8     4.18 x 42.0          1RW
+fakeram_64x20           64     20    5.32 x 11.2          1RW
+fakeram_64x22           64     22    5.89 x 11.2          1RW
 fakeregfile_32x46       32     46    6.08 x 16.8          1R1W
 fakeregfile_64x64       64     64    8.36 x 28.0          1R1W
 fakeregfile_128x64      128    64    8.36 x 33.6          1R1W
 ======================  =====  ====  ===================  ======
 
+The table holds every RAM macro of the platform (``$FLOW_HOME/platforms/asap7``, LEF and NLDM
+Liberty): the ``fakeram_*`` shapes have the pins, pin directions and timing arcs of the
+``fakeram7_*`` shapes (``clk``, ``ce_in``, ``we_in``, ``addr_in``, ``wd_in``, ``rd_out``; the same
+Liberty delay and setup tables), so one tile module serves both. A single-port RAM takes only
+single-port shapes and a one-read one-write RAM only the fakeregfile shapes (a single-port
+macro cannot serve a read and a write in one cycle). Under the rule, the small shapes
+(fakeram7_64x21, 64x25, 64x28, fakeram_32x46, 512x8, 64x20, 64x22) are never chosen for an
+array above the flop threshold: some larger shape holds such an array in no more tiles with
+fewer unused bits (found by evaluating a copy of the rule in Python over every array of 2 ..
+4,096 words and 1 .. 1,024 bits above 4,096 bits; the SystemVerilog functions themselves were
+checked on the shipped configurations' arrays, below). They stay in the table so that the rule
+sees every shape the platform offers.
+
 Tiling: ``BANKS = ceil(WORDS / words)`` depth banks selected by the address bits above the
-macro address (only the addressed bank is enabled: ``ce_in`` for fakeram7, ``wen_in`` and
-``ren_in`` for fakeregfile) and ``SLICES = ceil(WIDTH / bits)`` width slices side by side
-(the last slice padded: write data zero, fakeregfile mask zero, read bits unused). The bank
+macro address (only the addressed bank is enabled: ``ce_in`` for fakeram7 and fakeram,
+``wen_in`` and ``ren_in`` for fakeregfile) and ``SLICES = ceil(WIDTH / bits)`` width slices
+side by side (the last slice padded: write data zero, fakeregfile mask zero, read bits
+unused). A macro deeper than the array takes the array's address zero-extended. The bank
 index of a read is registered with the read and selects the bank outputs in the next cycle.
 The macros drive undefined data after a write or an idle cycle, so each mapped wrapper keeps
 a hold register of ``WIDTH`` bits: ``rdata_o`` is the selected macro output in the cycle after
@@ -367,37 +393,56 @@ a read and the hold register otherwise. Macro pins are active high (``ce_in``, `
 ``wen_in``, ``ren_in``, ``wmask_in`` bit = 1 writes); both fakeregfile clocks take ``clk_i``.
 Macro read latency is one cycle, as the wrapper's.
 
-Mapping of the shapes that the shipped configurations use, and of a few more for reference
-(computed by the choice above; the sample-buffer rows and 100 x 50 and 256 x 64 / 512 x 100
-were also checked with Yosys on the mapped netlist):
+Arrays of the shipped configurations and the macros built for them, as elaborated
+(``python3 syn/acg_ram_tiles.py --cfg main`` and ``--cfg small``: slang elaborates ``acg_top``
+with ``ACG_ASAP7`` and the script counts the macro instances under each wrapper). Count is the
+number of wrappers of that shape in the configuration; "flops" is an array of at most 4,096
+bits.
 
-=================================  ================  ===================  =====  ======  =====
-array (words x bits)               wrapper           macro                banks  slices  tiles
-=================================  ================  ===================  =====  ======  =====
-sample buffer main, per bank       ``acg_ram_sp``    fakeram7_2048x39     1      2       2
-(2048 x 64; 16 wrappers, 32 tiles)
-sample buffer small (2048 x 32)    ``acg_ram_sp``    fakeram7_2048x39     1      1       1
-4096 x 32                          ``acg_ram_sp``    fakeram7_2048x39     2      1       2
-8192 x 64                          ``acg_ram_sp``    fakeram7_2048x39     4      2       8
-1024 x 64                          ``acg_ram_sp``    fakeram7_128x64      8      1       8
-512 x 64                           ``acg_ram_sp``    fakeram7_128x64      4      1       4
-256 x 128                          ``acg_ram_sp``    fakeram7_128x64      2      2       4
-100 x 50                           ``acg_ram_sp``    fakeram7_128x64      1      1       1
-64 x 128                           ``acg_ram_sp``    fakeram7_64x28       1      5       5
-256 x 64                           ``acg_ram_1r1w``  fakeregfile_128x64   2      1       2
-128 x 128                          ``acg_ram_1r1w``  fakeregfile_128x64   1      2       2
-64 x 128                           ``acg_ram_1r1w``  fakeregfile_64x64    1      2       2
-512 x 100                          ``acg_ram_1r1w``  fakeregfile_128x64   4      2       8
-=================================  ================  ===================  =====  ======  =====
+========================  ============  =====  =======================  ============  =====  =======================
+array                     main          count  macros each              smallest      count  macros each
+                          words x bits                                  words x bits
+========================  ============  =====  =======================  ============  =====  =======================
+sample buffer bank        2048 x 65     16     2 x fakeram7_2048x39     2048 x 33     1      1 x fakeram7_2048x39
+memory-code RAM           4096 x 64     1      4 x fakeram7_2048x39     256 x 64      1      1 x fakeram_256x64
+front-end coefficients    32 x 192      4      3 x fakeregfile_64x64    32 x 96       1      flops
+front-end history         32 x 320      4      5 x fakeregfile_64x64    32 x 160      1      3 x fakeregfile_64x64
+front-end monitor         256 x 25..29  12     2 x fakeregfile_128x64   128 x 33      3      1 x fakeregfile_128x64
+channel state             1024 x 128    1      16 x fakeregfile_128x64  64 x 128      1      2 x fakeregfile_64x64
+channel configuration     2048 x 128    1      32 x fakeregfile_128x64  128 x 128     1      2 x fakeregfile_128x64
+channel NCO shadow        128 x 66      1      2 x fakeregfile_128x64   8 x 66        1      flops
+scheduler START/END/SE    128 x 48      12     1 x fakeregfile_128x64   no RAM
+scheduler EPS store       256 x 24      4      2 x fakeregfile_128x64   no RAM
+scheduler grant store     64 x 112      4      2 x fakeregfile_64x64    no RAM
+tracking message buffer   8 x 798       1      13 x fakeregfile_64x64   8 x 538       1      9 x fakeregfile_64x64
+tracking state buffer     16 x 257      1      5 x fakeregfile_64x64    16 x 257      1      5 x fakeregfile_64x64
+tracking beat buffers     64 x 128      3      2 x fakeregfile_64x64    64 x 128      3      2 x fakeregfile_64x64
+tracking slot: filter     20 x 332      1      6 x fakeregfile_64x64    16 x 332      1      6 x fakeregfile_64x64
+tracking slot: code       20 x 487      1      8 x fakeregfile_64x64    16 x 487      1      8 x fakeregfile_64x64
+tracking slot: output     20 x 466      1      8 x fakeregfile_64x64    16 x 466      1      8 x fakeregfile_64x64
+tracking slot: acc.       20 x 512      1      8 x fakeregfile_64x64    32 x 256      1      4 x fakeregfile_64x64
+tracking slot: CF         40 x 193      1      4 x fakeregfile_64x64    32 x 193      1      4 x fakeregfile_64x64
+tracking slot: CD         40 x 177      1      3 x fakeregfile_64x64    32 x 177      1      3 x fakeregfile_64x64
+loop state                128 x 257     1      5 x fakeregfile_128x64   16 x 257      1      5 x fakeregfile_64x64
+tracking active set       16 x 449      1      8 x fakeregfile_64x64    16 x 449      1      8 x fakeregfile_64x64
+lock state                128 x 467     1      8 x fakeregfile_128x64   16 x 467      1      8 x fakeregfile_64x64
+C/N0 average              128 x 45      1      1 x fakeregfile_128x64   128 x 45      1      1 x fakeregfile_128x64
+bit-sync history/energy   256 x 64      1      2 x fakeregfile_128x64   128 x 64      1      1 x fakeregfile_128x64
+integration memory bank   64 x 512      64     2 x fakeram7_64x256      64 x 256      4      1 x fakeram7_64x256
+job descriptors           256 x 32      1      2 x fakeregfile_128x64   64 x 32       1      flops
+DMA staging (per ring)    64 x 129      4      3 x fakeregfile_64x64    32 x 129      4      3 x fakeregfile_32x46
+DMA ring beat buffer      128 x 128     1      2 x fakeregfile_128x64   64 x 128      1      2 x fakeregfile_64x64
+macros, whole block                            399                                           106
+========================  ============  =====  =======================  ============  =====  =======================
 
-Files: ``rtl/common/tech/asap7/asap7.f`` (``acg_asap7_pkg``, the two mapping modules and their
-tile modules) is added after ``rtl/common/common.f`` when ``ACG_ASAP7`` is defined.
-``rtl/common/tech/asap7/models/models.f`` holds simulation models written for this project,
-with the macros' pin names and read latency (``fakeram7_*``, ``fakeregfile_*`` and the clock
-gate cell ``ICGx1_ASAP7_75t_R``); they drive undefined read data whenever the macro would, so
-a simulation with ``-DACG_ASAP7`` checks that the wrappers never rely on a held macro output.
-In the layout flow the macros come from the platform's LEF and Liberty and the models are not
-read (the flow reads the Liberty cells before the sources, so the macro and cell names
+Files: ``rtl/common/tech/asap7/asap7.f`` (``acg_asap7_pkg``, the two mapping modul  es and their
+tile modules) is added after ``rtl/common/common.f`` when ``ACG_ASAP7`` is defined  .
+``rtl/common/tech/asap7/models/models.f`` holds simulation models written for this   project,
+with the macros' pin names and read latency (``fakeram7_*``, ``fakeregfile_*`` and   the clock
+gate cell ``ICGx1_ASAP7_75t_R``); they drive undefined read data whenever the macr  o would, so
+a simulation with ``-DACG_ASAP7`` checks that the wrappers never rely on a held ma  cro output.
+In the layout flow the macros come from the platform's LEF and Liberty and the mod  els are not
+read (the flow reads the Liberty cells before the sources, so the macro and cell n  ames
 resolve). The platform's own Verilog macro views are not used.
 
 8. Clock gate ``acg_clock_gate``
@@ -526,4 +571,10 @@ asynchronous-reset flops and by ``disable iff`` of the assertions (a Verilator 5
 the assertions, not on the logic), and ``UNUSEDPARAM`` on package constants. Elaboration:
 ``yosys read_slang; proc; check -assert`` reports no problem on each synthesizable cell;
 the mapped RAM wrappers were elaborated against the platform Liberty views.
+The tiling rule with the 15 single-port shapes: ``acg_top`` with ``ACG_ASAP7`` and the macro
+models passes ``slang -Werror`` on both configurations, ``python3 syn/acg_ram_tiles.py`` lists
+the macros of both (table in section 7.2), and the RAM cases of ``dv/tests/test_cc.py``
+(``ACG_SUITE=full python3 -m pytest -p no:cacheprovider -q -n 1 dv/tests/test_cc.py -k ram``,
+single-port 2048 x 64, 2048 x 32 and 100 x 50, one-read one-write 64 x 128 and 512 x 100 on
+macros, 16 x 128 in flops) pass.
 The unit tests of these cells are ``dv/tests/test_cc.py``, written from this chapter.
