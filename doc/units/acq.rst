@@ -264,10 +264,12 @@ integration memory  per section: 2 pass buffers x taps      16 x 2 x 128 x 8 x 6
                     odd phases in separate banks so that
                     one read-modify-write a cycle is
                     sustained with single-port RAMs
-(organization)      proposed: one bank per section, phase   64 banks of 64 x 512    4 banks of
-                    parity and pass buffer                                          64 x 256 (both
-                                                                                    pass buffers in
-                                                                                    each bank)
+(organization)      built: per section one bank per phase   64 banks of 64 x 512,   4 banks of
+                    parity and (more than two sections)     each 2 fakeram7_64x256  64 x 256 (both
+                    pass buffer; a word is the B cells of   (128 macros)            pass buffers in
+                    one phase (section *Post-integrator*)                           each bank), each
+                                                                                    1 fakeram7_64x256
+                                                                                    (4 macros)
 data block          2 x taps x complex sample               flops                   flops
 code holding regs   sections x taps samples                 flops                   flops
 secondary codes     registers: S groups x 128 bits and      main 2,048 + 210 flops  256 + 14
@@ -333,20 +335,48 @@ section *Acquisition engine*, for the sums and the clamps).
   again N cycles later (the next block), and N > WR_LAT, so a read never precedes the write
   of the same cell: there is no forwarding path. ``pi_done`` comes the cycle after the write
   of the pass's last beat (7 cycles after it).
+* Memory. A word holds the B cells of one phase, cell b at [64 b +: 64] = {NC (32 bits), CQ,
+  CI (16 bits each)}: 512 bits (main, B = 8), 256 bits (smallest, B = 4). Each section has one
+  single-port bank (``acg_ram_sp``) per phase parity and, with more than two sections
+  (``split_pbuf``), per pass buffer: main 4 banks {pass buffer, parity} of N / 2 = 64 words,
+  word address j >> 1; smallest 2 banks (parity) of 64 words, word address {pass buffer,
+  j >> 1}. The RAM wrapper's rule (common-cells chapter, section *RAM wrappers*: fewest macros,
+  then fewest unused bits) builds a 64 x 512 bank from 2 fakeram7_64x256 side by side and a
+  64 x 256 bank from one, with no unused bit: 8 macros per section and 128 for the 16
+  sections (main), 2 per section and 4 in all (smallest); each bank's request, write enable
+  and address nets drive 2 macros (main). Figures: ``python3 syn/acg_ram_tiles.py --cfg main``
+  and ``--cfg small`` (elaboration), and ``make synth SYN_CFG=main SYN_UNITS=acq_pi_sec
+  SYN_CORES=2`` on this tiling (one section: 31,005 cells after synthesis, 4,901 flops,
+  8 macros, core worst setup slack +1,114.0 ps at the floorplan stage, slow corner; the worst
+  path runs from a bank wrapper's read flag through its read-hold multiplexer to the section's
+  search read data output).
+* The bank and word layout, the accesses per cycle and the pipeline are those of the earlier
+  64 x 28 tiling (19 macros per bank, 1,216 in all); only the wrapper's tiling changed, so the
+  2,048 partial correlations per cycle and the busy figures stay: ``test_acq`` (all 64 cases,
+  both configurations) passes, ``acq_meas`` main 2,048 per busy cycle, CYC_BUSY 8,192 of
+  CYC_JOB 8,946 (91.6%); ``test_top_acq_busy[main]`` 2,048 per busy cycle, CYC_BUSY 8,192 of
+  CYC_JOB 8,967 (91.4%, SRCH_STALL 54). These simulations use the behavioral RAMs; the cases
+  ``acq_ca``, ``acq_sat``, ``acq_meas``, ``acq_peaks`` and ``acq_map_full`` of ``test_acq`` also
+  pass in the smallest configuration on the mapped banks (``ACG_ASAP7`` with the macro models,
+  a run outside the test suite), and ``acq_ca``, ``acq_sat`` and ``acq_meas`` in the main
+  configuration (``acq_meas``: the same CYC_BUSY 8,192 of CYC_JOB 8,946). The
+  reorganizations that a poorly tiling word would need (coherent and non-coherent sums in
+  separate banks, packed bins, deeper and narrower banks) are not used: the 512-bit word
+  tiles exactly.
 * Stage control. Each section registers the beat control itself (valid, bank, word
   address, first and last flags) in its c0 register and carries it through its own stage
   registers; its bank requests, write enables, addresses, read-data select and datapath
   enables come from those registers. The sections share only the beat and the search read
   request (inputs with one load per section), so no register drives the macros of more than
-  one section (19 tiles of 64 x 28 per bank, main). Before, one set of stage registers in
-  ``acg_acq_pi`` decoded the requests and addresses for all sections and fanned out to the 16
-  sections' 1,216 macro tiles. The copy replaces the shared input register instead of following
-  it, so the pipeline keeps its latency (read at t + 1, write at t + 6) and its parity rule;
-  no cycle was added. The module is kept as its own hierarchy in synthesis (attribute
-  ``keep_hierarchy``): the sections' stage registers have the same inputs, and merged they
-  would again drive every section's macros (checked with a generic Yosys run of
-  ``acg_acq_pi``: with the attribute each request and address net drives 19 macro pins,
-  without it 304).
+  one section (2 macros per bank, 8 per section, main). One set of stage registers in
+  ``acg_acq_pi`` for all sections would fan its requests and addresses out to every section's
+  macros. The section's copy replaces the shared input register instead of following it, so
+  the pipeline keeps its latency (read at t + 1, write at t + 6) and its parity rule. The
+  module is kept as its own hierarchy in synthesis (attribute ``keep_hierarchy``): the
+  sections' stage registers have the same inputs, and merged they would again drive every
+  section's macros (checked with a generic Yosys run of ``acg_acq_pi`` on the earlier tiling of
+  19 macros of 64 x 28 per bank: with the attribute each request and address net drove 19
+  macro pins, without it 304).
 * ``acg_acq_pi`` keeps its own short copy of the stage valid, buffer and first and last beat
   of the pass for the clamp flags of each pass buffer (SAT from c2, NC_SAT from c5, cleared by
   the first beat of a pass into the buffer) and for ``pi_done``, and checks that no beat of a
