@@ -165,8 +165,8 @@ acquisition                 16 sections x 128 taps, 8      2 sections x 64 taps,
                             Doppler bins
 integration memory          256 KiB                        8 KiB
 DMA staging per ring        64 beats                       16 beats
-RAM macros (arrays above    many (Integration chapter)     eight
-4,096 bits)
+RAM macros (arrays above    399 (Integration chapter)      106 in 33 RAMs (the requirements
+4,096 bits)                                                name eight; known issues)
 =========================== ============================== ==============================
 
 Both configurations are shipped, linted, elaborated and tested; the main configuration is

@@ -142,53 +142,31 @@ RAM macros
 ----------
 
 Arrays larger than 4,096 bits map onto ASAP7 macros through the RAM wrappers when built with
-``ACG_ASAP7`` (chapter *Common cells*, section *RAM wrappers*); smaller arrays are flops. The
-table lists every array of the specification; the tile columns apply the common-cells
-chapter's choice rule (least footprint with halo) to each shape. Shapes of units not yet built
-are as their chapters propose and may change with the design.
+``ACG_ASAP7`` (chapter *Common cells*, section *RAM wrappers*: the tiling with the fewest macros,
+then the fewest unused bits); smaller arrays are flops. The common-cells chapter lists every
+RAM of both configurations with its shape and tiles; ``python3 syn/acg_ram_tiles.py --cfg
+main`` (or ``small``) prints that list from the elaborated design. Macros per unit, from that
+command on the current tree:
 
-Main configuration:
+================================ ======== ========
+Unit                             main     smallest
+================================ ======== ========
+front end (per port)             14       6
+sample buffer                    32       1
+memory-code RAM                  4        1
+channel unit                     50       4
+scheduler                        28       0
+loop engine                      74       66
+lock unit                        11       10
+acquisition (post-integrator)    128      4
+job queue                        2        0
+DMA                              14       14
+whole block                      399      106
+================================ ======== ========
 
-======================== ===== ============== ============= ========================= =========
-Array                    Count Words x bits   Wrapper       Macro tiles each          Built
-======================== ===== ============== ============= ========================= =========
-sample buffer bank       16    2048 x 65      acg_ram_sp    2 x fakeram7_2048x39      yes
-front-end coefficients   4     32 x 192       acg_ram_1r1w  5 x fakeregfile_32x46     yes
-front-end history        4     32 x 288       acg_ram_1r1w  7 x fakeregfile_32x46     yes
-DMA staging (per ring)   4     64 x 129       acg_ram_1r1w  3 x fakeregfile_64x64     yes
-memory-code RAM          1     4096 x 64      acg_ram_sp    4 x fakeram7_2048x39      no
-channel state            1     1024 x 128     acg_ram_1r1w  16 x fakeregfile_128x64   no
-channel configuration    1     2048 x 128     acg_ram_1r1w  32 x fakeregfile_128x64   no
-channel NCO shadow       1     128 x 68       acg_ram_1r1w  2 x fakeregfile_128x64    no
-loop state               1     128 x 257      acg_ram_1r1w  5 x fakeregfile_128x64    no
-lock state               1     128 x 512      acg_ram_1r1w  8 x fakeregfile_128x64    no
-bit-sync history         1     256 x 32       acg_ram_1r1w  2 x fakeregfile_128x64    no
-bit-sync energy          1     256 x 32       acg_ram_1r1w  2 x fakeregfile_128x64    no
-job descriptors          1     256 x 32       acg_ram_1r1w  2 x fakeregfile_128x64    no
-integration memory       64    64 x 512       acg_ram_sp    19 x fakeram7_64x28       no
-                                                            (proposed shape)
-======================== ===== ============== ============= ========================= =========
-
-Smallest configuration:
-
-======================== ===== ============== ============= ========================= =========
-Array                    Count Words x bits   Wrapper       Macro tiles each          Built
-======================== ===== ============== ============= ========================= =========
-sample buffer            1     2048 x 33      acg_ram_sp    1 x fakeram7_2048x39      yes
-front-end history        1     32 x 144       acg_ram_1r1w  4 x fakeregfile_32x46     yes
-memory-code RAM          1     256 x 64       acg_ram_sp    2 x fakeram7_128x64       no
-channel state and        1     192 x 128      acg_ram_1r1w  4 x fakeregfile_128x64    no
-configuration (shared)
-integration memory       4     64 x 256       acg_ram_sp    10 x fakeram7_64x28       no
-                                                            (proposed shape)
-======================== ===== ============== ============= ========================= =========
-
-That is eight RAM wrapper instances in the smallest configuration (front-end coefficients
-32 x 96, DMA staging 16 x 129, loop state, lock state, NCO shadow, bit-sync RAMs and job
-descriptors are flops). The front-end and DMA rows come from those units' chapters; every
-other row from this specification. The footprint rule maps the wide integration-memory
-shapes onto many narrow 64 x 28 tiles (about 2% less area than 64 x 256 tiles, at many more
-macros); the acquisition design should choose a shape that maps onto fewer tiles.
+The smallest configuration has 36 RAM wrapper instances, 33 of them built from macros (front-end
+coefficients 32 x 96, the channel NCO shadow 8 x 66 and the job descriptors 64 x 32 are flops),
+not the requirements' eight small RAMs (known issues).
 
 Instantiation
 -------------

@@ -13,8 +13,10 @@ Features not yet built
   reference model, not in the RTL, the software header or the driver.
 - The E5a-Q 100-chip secondary code is not typed into the model (a memory code stands in);
   SEC2_OFS = 0 is read from the interface specifications, not checked on a recorded signal.
-- Iterative datapath forms for the smallest configuration: ``dp_iter`` in the configuration
-  selects them for the loop engine, lock unit and channel propagation, but no unit reads it yet.
+- Iterative datapath forms: built for the loop engine only (``dp_iter`` bit DPI_TRK, set in the
+  smallest configuration); the lock unit's and the channel propagation's are not built.
+- The iterative loop engine refuses 16 channels or more at elaboration (96 cycles an update
+  against the 1,500-cycle bound), so its main-sized test (main_trkiter) runs 8 channels.
 - Snapshot capture has no error interrupt bit of its own (it shares SBUF_OVERRUN with every
   read port); a dropped snapshot record raises only the DMA's REC_DROP.
 - Sample buffer: no background share that grows when an acquisition or snapshot port lags its
@@ -67,8 +69,11 @@ Missed targets
   phase-lock multipliers remain (59,140 cells, ``make synth SYN_CFG=small SYN_UNITS=lock``).
 - Code generator, smallest: two memory readers with shifting 128-chip FIFOs, two banks'
   registers and the shared NCO remain (30,930 cells in the whole run above).
-- Loop engine, smallest: profile staging (NPROF x 449 bits), close FIFO, CORDIC, divider and
-  filter pipelines in flops (90,111 cells, ``make synth SYN_CFG=small SYN_UNITS=trk``).
+- Loop engine, smallest, iterative form: 51,017 cells against 30,000 (85,540 pipelined;
+  ``make synth SYN_CFG=small SYN_UNITS=trk SYN_STAGE=1_synth``); the register block with the
+  loop profiles (about 17,400) and the close FIFOs and fetch (about 10,500) are shared with main.
+- Smallest configuration RAMs: 33 RAMs on 106 macros (``python3 syn/acg_ram_tiles.py --cfg
+  small``), not the requirements' eight small RAMs; the smallest whole not synthesized since.
 - Scheduler, smallest: 48-bit sample indices and counters in flops (17,618 cells,
   ``make synth SYN_CFG=small SYN_UNITS=sched SYN_STAGE=1_synth``).
 - Acquisition search (acq_peak): 77,923 cells against at most 60,000, core +411.8 ps
@@ -107,8 +112,13 @@ Weaknesses
   pieces against 20% port delays (sbuf to acq_rd: +608.4 ps and from 488.8 ps, sum unknown).
 - Floorplan-stage timing has no parasitics and no high-fanout buffering; lock and scheduler
   show -2.0 ps hold at a RAM macro's data input before clock-tree synthesis (``make synth``).
-- Post-integrator: the search read request into the 16 sections, the caller's bank select
-  (4,096 loads) and the beat valid are estimated, not timed (``make synth`` acq_pi, earlier tree).
+- Acquisition engine whole, main (``make synth SYN_CFG=main SYN_UNITS=acq``): the first run with
+  the post-integrator on 128 macros was still in technology mapping after 2 h (895,313 generic
+  gates), so the search read request into the 16 sections, the bank select (4,096 loads) and
+  the beat valid into 3,072 registers still have no measured slack; the README keeps the sum of
+  unit runs. One section alone: 31,005 cells, 8 macros, core +1,114.0 ps (acq_pi_sec).
+- Layout of the units whose RAM macros changed with the fewest-macros tiling (loop engine, lock,
+  front end, memory-code RAM, post-integrator) not re-checked against syn/pnr.mk's core sizes.
 - DMA, smallest: ring 0 alone with 16-beat bursts reaches 84.3% write-data utilization (99.2%
   with 8-beat bursts; ``make test`` dma_util), since a 16-beat staging takes a record only empty.
 - DMA synthesis timing not re-run since the bus-side buffer's head position became a

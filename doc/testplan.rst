@@ -561,7 +561,8 @@ The cover points of each unit are listed in its chapter. They are collected by:
   cp_fll_fold, cp_costas_q_axis, cp_cordic_zero, cp_dll_den_zero, cp_bank_switch, cp_order2,
   cp_order3, cp_override_carr, cp_override_code, cp_aid_fw, cp_aid_dfw, cp_false_lock_applied,
   cp_sec_phase_flip, cp_code_step_clamp, cp_filter_saturation, cp_profile_commit_midrun,
-  cp_overrun_record.
+  cp_overrun_record; the iterative form (smallest configuration, main_trkiter):
+  cp_back_to_back (an issue one frame after the previous one), cp_three_in_flight.
 * test_lock (and test_top_lock): cp_opt_lock_set, cp_opt_lock_lost, cp_pess_lock_set,
   cp_pess_lock_lost, cp_cn0_floor, cp_cn0_ceiling, cp_cn0_block_realign, cp_false_lock,
   cp_bsync_found, cp_bsync_fail, cp_bsync_ctx_wait, cp_bsync_ctx_release_on_stop,

@@ -512,6 +512,16 @@ caller normalizes small vectors first (``acg_lzc``).
 
 Assertion: ``X`` is non-negative after every stage.
 
+``acg_cordic_iter`` is the same algorithm with one set of ``X``, ``Y``, ``Z`` registers: the
+start cycle registers the pre-rotation, the next ``ITER`` cycles one micro-rotation each, so its
+results equal ``acg_cordic_vec``'s with the same parameters bit for bit. Extra ports:
+``ready_o`` (no rotation running; a start is accepted also in the cycle of ``valid_o``).
+Latency ``ITER + 1`` cycles, one vector at a time; the results are held until the next start.
+Assertion: ``valid_i`` only with ``ready_o``. Used by the loop engine's iterative form; its
+equality with ``acg_cordic_vec`` was checked on 11,764 random and edge vectors in a stand-alone
+Verilator bench (not committed) and is checked in every test_trk case of the iterative form
+against the model.
+
 11. Dividers ``acg_div`` and ``acg_div_iter``
 --------------------------------------------
 

@@ -89,8 +89,8 @@ energy RAM      E[k] 32 bits}
 RAM depth. The RAM wrapper keeps an array of at most 4,096 bits in flops. In the smallest
 configuration each of the unit's arrays is below that size, so each is padded in depth to the
 smallest power-of-two multiple above it (``acg_lock_pkg::ram_words``) and maps onto a RAM
-macro; the padding words are never addressed. Smallest: main state word 16 x 467 (11 macros
-of 32 x 46), C/N0 average word 128 x 45 and history and energy 128 x 64 (one 128 x 64 macro
+macro; the padding words are never addressed. Smallest: main state word 16 x 467 (eight macros
+of 64 x 64), C/N0 average word 128 x 45 and history and energy 128 x 64 (one 128 x 64 macro
 each). Main: 128 x 467, 128 x 45 and 256 x 64, not padded. The C/N0 average RAM's read and
 write enables are held low while the unit's reset is asserted.
 
