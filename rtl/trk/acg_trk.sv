@@ -91,6 +91,7 @@ module acg_trk #(
   logic                                   st_rd_en_fetch;
   logic                      [  CH_W-1:0] st_rd_addr_fetch;
   logic                                   st_rd_req_reg;
+  logic                                   st_rd_gnt_reg;
   logic                      [  CH_W-1:0] st_rd_addr_reg;
   logic                                   st_rd_en;
   logic                      [  CH_W-1:0] st_rd_addr;
@@ -296,10 +297,14 @@ module acg_trk #(
 
   // ------------------------------------------------------------------------------------------
   // Loop state RAM: the fetch has the read port first; the register readback takes free
-  // cycles. Written at the write-back (k = 150 pipelined, 187 iterative).
+  // cycles. Written at the write-back (k = 150 pipelined, 187 iterative). A readback of the
+  // channel whose state is written in the same cycle is not granted (the RAM returns no
+  // defined word for a read of the address it writes); the register block retries it in the
+  // next cycle and reads the new word.
   // ------------------------------------------------------------------------------------------
-  assign st_rd_en   = st_rd_en_fetch | st_rd_req_reg;
-  assign st_rd_addr = st_rd_en_fetch ? st_rd_addr_fetch : st_rd_addr_reg;
+  assign st_rd_gnt_reg = !st_rd_en_fetch && !(st_wr_en && (st_wr_addr == st_rd_addr_reg));
+  assign st_rd_en      = st_rd_en_fetch || (st_rd_req_reg && st_rd_gnt_reg);
+  assign st_rd_addr    = st_rd_en_fetch ? st_rd_addr_fetch : st_rd_addr_reg;
 
   acg_ram_1r1w #(
       .WORDS(STATE_WORDS),
@@ -557,7 +562,7 @@ module acg_trk #(
       .prof_o       (prof),
       .st_rd_req_o  (st_rd_req_reg),
       .st_rd_addr_o (st_rd_addr_reg),
-      .st_rd_gnt_i  (~st_rd_en_fetch),
+      .st_rd_gnt_i  (st_rd_gnt_reg),
       .st_rd_data_i (st_rd_data),
       .busy_i       (in_busy | eng_busy),
       .fifo_nempty_i(fifo_nempty),
@@ -613,6 +618,11 @@ module acg_trk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       st_rd_en_fetch |-> !in_flight_q[st_rd_addr_fetch])
   else $error("acg_trk: channel fetched again before its write-back");
+
+  a_state_rd_wr_same :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (st_rd_en && st_wr_en) |-> (st_rd_addr != st_wr_addr))
+  else $error("acg_trk: loop state read of the channel written in the same cycle");
 
   // The profile read in the cycle before an issue is the issued message's profile.
   logic [PIDX_W-1:0] prof_sel_q;
