@@ -19,6 +19,7 @@ import fcntl
 import hashlib
 import os
 import re
+import resource
 import shutil
 import subprocess
 import sys
@@ -187,6 +188,17 @@ def sources(*lists):
     return _tb_shared(out)
 
 
+# CPU seconds (user and system) of the current case's build and simulation processes, from
+# the worker's rusage of its finished children: [("build" | "run", seconds)]. conftest.py
+# moves them into the case's report and lists the largest at the end of the run.
+CPU_LOG = []
+
+
+def _child_cpu():
+    r = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return r.ru_utime + r.ru_stime
+
+
 # Build-only pass (ACG_BUILD_ONLY=1, the first pass of `make test`): each case builds its
 # model and is skipped; a case whose model another worker is building skips at once, so the
 # workers build the distinct models side by side.
@@ -246,28 +258,46 @@ def run_tb(name, toplevel, srcs, test_module, cfg="main", seed=1, defines=None,
     reuse = run_seed() is not None and not BUILD_ONLY and (build_dir / toplevel).exists()
     build = (lambda **_: None) if reuse else runner.build
     # The lock covers the build only: concurrent runs of the same model share the binary.
+    cpu0 = _child_cpu()
     with _build_lock(build_dir, wait=not BUILD_ONLY) as locked:
         if not locked:
             pytest.skip("build-only pass: another worker builds this model")
-        build(
-            sources=srcs_all,
-            hdl_toplevel=toplevel,
-            includes=[str(ROOT / "rtl" / "common"), str(ROOT / "dv" / "sva")],
-            defines=defs,
-            parameters=params,
-            build_args=[
-                "--assert",
-                "--x-assign", "unique",
-                "--x-initial", "unique",
-                "-Wno-UNOPTFLAT",
-                "--build-jobs", "2",
-            ] + build_args,
-            build_dir=str(build_dir),
-            timescale=("1ps", "1ps"),
-            waves=bool(os.environ.get("WAVES")),
-        )
+        try:
+            _build(build, srcs_all, toplevel, defs, params, build_args, build_dir)
+        finally:
+            CPU_LOG.append(("build", _child_cpu() - cpu0))
     if BUILD_ONLY:
         pytest.skip("build-only pass: model built")
+    cpu0 = _child_cpu()
+    try:
+        _test(runner, name, cfg, seed, test_module, toplevel, testcase, plusargs, extra_env,
+              build_dir, run_dir)
+    finally:
+        CPU_LOG.append(("run", _child_cpu() - cpu0))
+
+
+def _build(build, srcs_all, toplevel, defs, params, build_args, build_dir):
+    build(
+        sources=srcs_all,
+        hdl_toplevel=toplevel,
+        includes=[str(ROOT / "rtl" / "common"), str(ROOT / "dv" / "sva")],
+        defines=defs,
+        parameters=params,
+        build_args=[
+            "--assert",
+            "--x-assign", "unique",
+            "--x-initial", "unique",
+            "-Wno-UNOPTFLAT",
+            "--build-jobs", "2",
+        ] + build_args,
+        build_dir=str(build_dir),
+        timescale=("1ps", "1ps"),
+        waves=bool(os.environ.get("WAVES")),
+    )
+
+
+def _test(runner, name, cfg, seed, test_module, toplevel, testcase, plusargs, extra_env,
+          build_dir, run_dir):
     # cocotb's runner hands the simulator the parent's sys.path as PYTHONPATH; conftest.py
     # puts dv/ and dv/tests on it.
     env = {"ACG_CFG": cfg}

@@ -225,9 +225,48 @@ _FIGURE_TAGS = (
 )
 
 
+@pytest.hookimpl(hookwrapper=True)
+def pytest_runtest_makereport(item, call):
+    """Worker side: the CPU seconds of the case's build and simulation processes
+    (acg_runner.CPU_LOG) go into its call report."""
+    outcome = yield
+    if call.when != "call":
+        return
+    import acg_runner
+    rep = outcome.get_result()
+    for what, sec in acg_runner.CPU_LOG:
+        rep.user_properties.append((f"acg_cpu_{what}", round(sec, 1)))
+    acg_runner.CPU_LOG.clear()
+
+
+# nodeid -> [build CPU s, run CPU s, wall s] of the cases that built or ran a model
+_CPU = {}
+_CPU_LIST = 25
+
+
+def _cpu_summary():
+    """The CPU time of the cases' build and simulation processes: totals and the largest."""
+    if not _CPU:
+        return []
+    build = sum(v[0] for v in _CPU.values())
+    run = sum(v[1] for v in _CPU.values())
+    out = [f"\nCPU time of the cases' build and simulation processes (user and system): "
+           f"builds {build / 60:.1f} min, runs {run / 60:.1f} min, {len(_CPU)} cases; the "
+           f"{min(_CPU_LIST, len(_CPU))} largest (build + run, CPU s; wall s):"]
+    for nid, (b, r, w) in sorted(_CPU.items(), key=lambda kv: -(kv[1][0] + kv[1][1]))[
+            :_CPU_LIST]:
+        out.append(f"  {b + r:8.1f}  (build {b:7.1f}, run {r:7.1f}; wall {w:7.1f})  "
+                   f"{nid.split('::')[-1]}")
+    return out
+
+
 def pytest_runtest_logreport(report):
     if report.when != "call":
         return
+    cpu = {k[len("acg_cpu_"):]: v for k, v in report.user_properties
+           if isinstance(k, str) and k.startswith("acg_cpu_")}
+    if cpu:
+        _CPU[report.nodeid] = [cpu.get("build", 0.0), cpu.get("run", 0.0), report.duration]
     for _, text in report.sections:
         for line in text.splitlines():
             if any(tag in line for tag in _FIGURE_TAGS):
@@ -244,6 +283,8 @@ def pytest_terminal_summary(terminalreporter):
 
 
 def pytest_unconfigure(config):
+    for line in _cpu_summary():
+        print(line)
     if _FIGURES:
         print("\nMeasured figures:")
         for line in sorted(set(_FIGURES)):
