@@ -8,7 +8,6 @@ and the expected cell phase of a satellite for a job on the front end's band sam
 import math
 
 import numpy as np
-from cocotb.triggers import RisingEdge
 
 from acg_env.top_trk_env import DMA_BASE, R_DROP, R_WR_IDX, TopTrkTestBase
 from acg_model import acq as am
@@ -148,8 +147,7 @@ class TopAcqTestBase(TopTrkTestBase):
             v = await self.rd(jm.GLB_BASE + jm.GLB_FINISHED)
             if v >= n:
                 return v
-            for _ in range(200):
-                await RisingEdge(self.dut.clk_bus)
+            await self.cycles("clk_bus", 200)
         self.error(f"JQ_FINISHED {v} after {limit} bus cycles, {n} expected")
         return v
 

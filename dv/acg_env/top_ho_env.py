@@ -16,6 +16,7 @@ slot from the next cycle on.
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from acg_env.smp_env import ClockTimes, now_ps, sleep_until_change, to_sample_point
 from acg_env.top_trk_env import DMA_BASE, TopTrkTestBase
 from acg_env.top_acq_env import split_records
 from acg_model import chan as chm
@@ -72,13 +73,17 @@ def template_writes(t, lane, trk):
 class HoProbe:
     """Core-clock probe: cycle of the engine's result, of the handover request's acceptance
     and answer, and, once a channel is named (watch), the cycle in which its first word
-    entered a lane."""
+    entered a lane. Cycles count the core clock's rising edges from the probe's start (the
+    attribute cycle: the count at the present time). Sampled in the read-only phase of each
+    edge while a result, a request, an answer or a slot swap is under way; otherwise asleep
+    until one of those signals changes."""
 
-    def __init__(self, dut, lanes):
+    def __init__(self, dut, lanes, test):
         self.dut = dut
         self.top = dut.u_top
         self.lanes = lanes
-        self.cycle = 0
+        self._clk = ClockTimes(test, "clk_core")
+        self._t_start = now_ps()
         self.res_cycles = []
         self.ho_acc_cycles = []
         self.ho_rsp = []  # (cycle, ok, chan, gen)
@@ -86,6 +91,10 @@ class HoProbe:
         self.swap_cycle = [None] * len(lanes)
         self.first_word = {}  # chan -> (cycle of its first word's entry, lane)
         self._task = cocotb.start_soon(self._run())
+
+    @property
+    def cycle(self):
+        return self._clk.edges(self._t_start, now_ps())
 
     @staticmethod
     def rsp_fields(v):
@@ -96,18 +105,24 @@ class HoProbe:
     async def _run(self):
         clk = self.dut.clk_core
         t = self.top
+        starts = [t.acq_res_valid, t.ho_valid, t.ho_rsp] + [ln.swap for ln in self.lanes]
+        await RisingEdge(clk)
+        await ReadOnly()
         while True:
-            await RisingEdge(clk)
-            await ReadOnly()
-            self.cycle += 1
+            cycle = self.cycle
+            active = False
             if int(t.acq_res_valid.value):
-                self.res_cycles.append(self.cycle)
-            if int(t.ho_valid.value) and int(t.ho_ready.value):
-                self.ho_acc_cycles.append(self.cycle)
+                active = True
+                self.res_cycles.append(cycle)
+            if int(t.ho_valid.value):
+                active = True
+                if int(t.ho_ready.value):
+                    self.ho_acc_cycles.append(cycle)
             r = self.rsp_fields(int(t.ho_rsp.value))
             if r["valid"]:
-                self.ho_rsp.append((self.cycle, r["ok"], r["chan"], r["gen"]))
-                self.ho_rsp_job.append((self.cycle, r["ok"], r["chan"], r["gen"], r["job_id"]))
+                active = True
+                self.ho_rsp.append((cycle, r["ok"], r["chan"], r["gen"]))
+                self.ho_rsp_job.append((cycle, r["ok"], r["chan"], r["gen"], r["job_id"]))
             for k, ln in enumerate(self.lanes):
                 # the channel of the slot that swapped in shows on act_chan a cycle later
                 if self.swap_cycle[k] is not None and int(ln.act_q.value):
@@ -115,8 +130,18 @@ class HoProbe:
                     if c not in self.first_word:
                         self.first_word[c] = (self.swap_cycle[k], k)
                     self.swap_cycle[k] = None
-                if int(ln.swap.value) and int(ln.adv.value):
-                    self.swap_cycle[k] = self.cycle
+                if int(ln.swap.value):
+                    active = True
+                    if int(ln.adv.value):
+                        self.swap_cycle[k] = cycle
+                if self.swap_cycle[k] is not None:
+                    active = True
+            if active:
+                await RisingEdge(clk)
+                await ReadOnly()
+            else:
+                await sleep_until_change(starts)
+                await to_sample_point(self._clk)
 
 
 class OwnProbe:
@@ -224,8 +249,7 @@ class TopHoTestBase(TopTrkTestBase):
             v = await self.rd(jm.desc_addr(entry, 15))
             if v & 3 == jm.DONE:
                 return v
-            for _ in range(200):
-                await RisingEdge(self.dut.clk_bus)
+            await self.cycles("clk_bus", 200)
         self.error(f"job in entry {entry} not done")
         return None
 
@@ -238,4 +262,4 @@ class TopHoTestBase(TopTrkTestBase):
             for n in ("adv", "swap", "act_q", "act_chan"):
                 if not hasattr(ln, n):
                     raise AssertionError(f"lane has no {n}: the latency probe cannot run")
-        self.ho_probe = HoProbe(self.dut, self.lanes)
+        self.ho_probe = HoProbe(self.dut, self.lanes, self)

@@ -17,6 +17,7 @@ first_in_flight), or to the next slot's first buffer word not yet valid (sb_data
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from acg_env.smp_env import ClockTimes, now_ps, sleep_until_change, to_sample_point
 from acg_env.top_trk_env import R_DROP, RING0, CloseToWbMonitor, TopTrkTestBase
 from acg_model import sched as schm
 from acg_model import top as tm
@@ -87,34 +88,51 @@ class LaneSlotMonitor:
 class CloseWbByChan:
     """Epoch close accepted by the loop engine (each lane's close_valid_o and close_ready_i) to
     the NCO write-back of the same channel (nco_wb_o), per channel: close cycles and
-    latencies in core cycles (the pairing of CloseToWbMonitor, kept by channel)."""
+    latencies in core cycles (the pairing of CloseToWbMonitor, kept by channel; sampled as
+    CloseToWbMonitor samples, asleep while no close is offered and no write-back is valid)."""
 
-    def __init__(self, dut, lanes, trk):
+    def __init__(self, dut, lanes, trk, test=None):
         self.dut = dut
         self.lanes = lanes
         self.trk = trk
-        self.cycle = 0
+        self._clk = ClockTimes(test, "clk_core")
+        self._t_start = now_ps()
         self.open = {}
         self.closes = {}  # chan -> [close cycle]
         self.lat = {}  # chan -> [close-to-write-back cycles]
         self._task = cocotb.start_soon(self._run())
 
+    @property
+    def cycle(self):
+        return self._clk.edges(self._t_start, now_ps())
+
     async def _run(self):
         clk = self.dut.clk_core
+        starts = [ln.close_valid_o for ln in self.lanes] + [self.trk.nco_wb_o]
+        await RisingEdge(clk)
+        await ReadOnly()
         while True:
-            await RisingEdge(clk)
-            await ReadOnly()
-            self.cycle += 1
+            cycle = self.cycle
+            active = False
             for ln in self.lanes:
-                if int(ln.close_valid_o.value) and int(ln.close_ready_i.value):
-                    c = CloseToWbMonitor.close_chan(int(ln.close_o.value), len(ln.close_o))
-                    self.open.setdefault(c, []).append(self.cycle)
-                    self.closes.setdefault(c, []).append(self.cycle)
+                if int(ln.close_valid_o.value):
+                    active = True
+                    if int(ln.close_ready_i.value):
+                        c = CloseToWbMonitor.close_chan(int(ln.close_o.value), len(ln.close_o))
+                        self.open.setdefault(c, []).append(cycle)
+                        self.closes.setdefault(c, []).append(cycle)
             f = CloseToWbMonitor.wb_fields(int(self.trk.nco_wb_o.value))
             if f["valid"]:
+                active = True
                 q = self.open.get(f["chan"])
                 if q:
-                    self.lat.setdefault(f["chan"], []).append(self.cycle - q.pop(0))
+                    self.lat.setdefault(f["chan"], []).append(cycle - q.pop(0))
+            if active:
+                await RisingEdge(clk)
+                await ReadOnly()
+            else:
+                await sleep_until_change(starts)
+                await to_sample_point(self._clk)
 
     def worst(self):
         """(latency, channel, epoch index) of the largest close-to-write-back time."""
@@ -236,8 +254,7 @@ class TopLoadTestBase(TopTrkTestBase):
         last = await self.rd(tm.TRK_GLB + trkm.GLB_CLOSE_CNT)
         waited = 0
         while waited < limit:
-            for _ in range(quiet):
-                await RisingEdge(self.dut.clk_core)
+            await self.cycles("clk_core", quiet)
             waited += quiet
             v = await self.rd(tm.TRK_GLB + trkm.GLB_CLOSE_CNT)
             if v == last:

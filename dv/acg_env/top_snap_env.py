@@ -70,8 +70,7 @@ class TopSnapTestBase(TopTrkTestBase):
             w = await self.widx(band)
             if w >= n:
                 return w
-            for _ in range(200):
-                await RisingEdge(self.dut.clk_bus)
+            await self.cycles("clk_bus", 200)
         self.error(f"band {band}: write index below {n}")
         return None
 
@@ -109,8 +108,7 @@ class TopSnapTestBase(TopTrkTestBase):
             st = await self.snap_rd(snm.SNAP_STATUS)
             if snm.status_state(st) == snm.ST_DONE:
                 return st
-            for _ in range(100):
-                await RisingEdge(self.dut.clk_bus)
+            await self.cycles("clk_bus", 100)
         self.error(f"capture not DONE (SNAP_STATUS 0x{st:08x})")
         return st
 
@@ -168,8 +166,7 @@ class TopSnapTestBase(TopTrkTestBase):
         t_rise = get_sim_time("ps")
         self.dut.time_capture.value = 1
         first = (t_rise - self.rf.mon.t0_ps) // PERIOD_SAMPLE_PS + 1
-        for _ in range(width):
-            await RisingEdge(self.dut.clk_smp)
+        await self.cycles("clk_smp", width)
         self.dut.time_capture.value = 0
         lo, hi = fem.time_capture_window(first)
         return lo - TOP_RESET_SYNC_EDGES, hi - TOP_RESET_SYNC_EDGES

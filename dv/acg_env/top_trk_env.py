@@ -12,11 +12,12 @@ They serve the measurements and the shadow-rule test; the records are checked fr
 """
 
 import cocotb
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import Event, FallingEdge, ReadOnly, RisingEdge, Timer
 
 from acg_agents.axi_lite import AxiLiteAgent
 from acg_agents.axi_mem import AxiMemWrite
-from acg_env.smp_env import TopSmpTestBase
+from acg_env.smp_env import (ClockTimes, TopSmpTestBase, now_ps, sleep_until_change,
+                             to_sample_point)
 from acg_model import top as tm
 from acg_model import trk as trkm
 
@@ -66,39 +67,122 @@ def tracking_wired(top):
     return probe(top, TRK_NAMES) is not None and probe(top, LANE_NAMES, l=0) is not None
 
 
+class _NotifyDict(dict):
+    """The memory's pending responses: setdefault (a new response) sets the event."""
+
+    def __init__(self, event):
+        super().__init__()
+        self.event = event
+
+    def setdefault(self, key, default=None):
+        self.event.set()
+        return super().setdefault(key, default)
+
+
+class TopAxiMem(AxiMemWrite):
+    """AxiMemWrite (dv/acg_agents/axi_mem.py) with its two per-cycle processes made cheap:
+    the bus-cycle count (rising edges since the reset release, from the clock's edge times)
+    and the response release, which sleeps while no response is pending and then looks at
+    every cycle as the base class does, from the edge after the response was formed. The
+    memory, its checks, error regions, back-pressure and response order are the base
+    class's."""
+
+    def __init__(self, dut, prefix, clock, reset, test, **kw):
+        self._clk_t = ClockTimes(test, "clk_bus")
+        self._t_cnt = None  # start of the count (reset release); None: stopped
+        self._cycle_base = 0
+        self._b_event = Event()
+        super().__init__(dut, prefix, clock, reset, **kw)
+        self._b_pending = _NotifyDict(self._b_event)
+
+    @property
+    def _cycle(self):
+        if self._t_cnt is None:
+            return self._cycle_base
+        return self._cycle_base + self._clk_t.edges(self._t_cnt, now_ps())
+
+    @_cycle.setter
+    def _cycle(self, v):
+        self._cycle_base = v
+        if self._t_cnt is not None:
+            self._t_cnt = now_ps()
+
+    def _handle_reset(self, state):
+        if state:
+            self._cycle_base = self._cycle
+            self._t_cnt = None
+        super()._handle_reset(state)
+        if state:
+            self._b_pending = _NotifyDict(self._b_event)
+
+    async def _count_cycles(self):
+        self._cycle_base = self._cycle
+        self._t_cnt = now_ps()
+
+    async def _process_b(self):
+        while True:
+            if not any(self._b_pending.values()):
+                self._b_event.clear()
+                await self._b_event.wait()
+            await RisingEdge(self.clock)
+            if self.b_channel.full():
+                continue
+            due = [i for i, q in self._b_pending.items() if q and q[0][0] <= self._cycle]
+            if not due:
+                continue
+            awid = due[int(self.rng.integers(len(due)))]
+            _, b = self._b_pending[awid].pop(0)
+            self.b_channel.send_nowait(b)
+
+
 class AxiWriteMonitor:
     """AXI4 write channels of the manager port (bus clock), sampled after the falling edge.
 
     Keeps every AW (cycle, id, addr, len), each W burst's first-valid and last-beat cycles
-    and beat count, and every B (cycle, id, resp)."""
+    and beat count, and every B (cycle, id, resp). Cycles are the bus clock's falling edges
+    from the monitor's start (the attribute cycle: the count at the present time). While
+    AWVALID, WVALID and BVALID are all low the monitor sleeps until one of them changes."""
 
-    def __init__(self, dut):
+    def __init__(self, dut, test):
         self.dut = dut
-        self.cycle = 0
+        self._clk = ClockTimes(test, "clk_bus")
+        self._t_start = now_ps()
         self.aw = []
         self.w_bursts = []  # (first_valid_cycle, last_cycle, beats)
         self.b = []
         self._cur = None
         self._task = cocotb.start_soon(self._run())
 
+    @property
+    def cycle(self):
+        return self._clk.edges(self._t_start, now_ps(), fall=True)
+
     async def _run(self):
         d = self.dut
+        starts = [d.m_axi_awvalid, d.m_axi_wvalid, d.m_axi_bvalid]
+        await FallingEdge(d.clk_bus)
         while True:
-            await FallingEdge(d.clk_bus)
-            self.cycle += 1
-            if int(d.m_axi_awvalid.value) and int(d.m_axi_awready.value):
-                self.aw.append((self.cycle, int(d.m_axi_awid.value), int(d.m_axi_awaddr.value),
-                                int(d.m_axi_awlen.value)))
+            cycle = self.cycle
+            awv = int(d.m_axi_awvalid.value)
             wv = int(d.m_axi_wvalid.value)
+            bv = int(d.m_axi_bvalid.value)
+            if awv and int(d.m_axi_awready.value):
+                self.aw.append((cycle, int(d.m_axi_awid.value), int(d.m_axi_awaddr.value),
+                                int(d.m_axi_awlen.value)))
             if wv and self._cur is None:
-                self._cur = [self.cycle, 0]
+                self._cur = [cycle, 0]
             if wv and int(d.m_axi_wready.value):
                 self._cur[1] += 1
                 if int(d.m_axi_wlast.value):
-                    self.w_bursts.append((self._cur[0], self.cycle, self._cur[1]))
+                    self.w_bursts.append((self._cur[0], cycle, self._cur[1]))
                     self._cur = None
-            if int(d.m_axi_bvalid.value) and int(d.m_axi_bready.value):
-                self.b.append((self.cycle, int(d.m_axi_bid.value), int(d.m_axi_bresp.value)))
+            if bv and int(d.m_axi_bready.value):
+                self.b.append((cycle, int(d.m_axi_bid.value), int(d.m_axi_bresp.value)))
+            if not (awv or wv or bv):
+                await sleep_until_change(starts)
+                if self._clk.is_edge(now_ps(), fall=True):
+                    continue
+            await FallingEdge(d.clk_bus)
 
     def utilization(self):
         """(beats, cycles, ratio): W beats over the cycles from each burst's first WVALID to
@@ -110,18 +194,25 @@ class AxiWriteMonitor:
 
 class CloseToWbMonitor:
     """Epoch close accepted by the loop engine (lane close_valid_o and close_ready_i) to the
-    NCO write-back of the same channel (loop engine nco_wb_o), in core cycles."""
+    NCO write-back of the same channel (loop engine nco_wb_o), in core cycles. Sampled in the
+    read-only phase after each core-clock edge while a close is offered or a write-back is
+    valid; otherwise asleep until close_valid_o or nco_wb_o changes."""
 
-    def __init__(self, dut, lanes, trk, num_chan):
+    def __init__(self, dut, lanes, trk, num_chan, test):
         self.dut = dut
         self.lanes = lanes
         self.trk = trk
-        self.cycle = 0
+        self._clk = ClockTimes(test, "clk_core")
+        self._t_start = now_ps()
         self.open = {}
         self.lat = []
         self.wb = []  # (cycle, chan, gen)
         self.nch = num_chan
         self._task = cocotb.start_soon(self._run())
+
+    @property
+    def cycle(self):
+        return self._clk.edges(self._t_start, now_ps())
 
     @staticmethod
     def close_chan(v, width):
@@ -141,20 +232,31 @@ class CloseToWbMonitor:
 
     async def _run(self):
         clk = self.dut.clk_core
+        starts = [ln.close_valid_o for ln in self.lanes] + [self.trk.nco_wb_o]
+        await RisingEdge(clk)
+        await ReadOnly()
         while True:
-            await RisingEdge(clk)
-            await ReadOnly()
-            self.cycle += 1
+            cycle = self.cycle
+            active = False
             for ln in self.lanes:
-                if int(ln.close_valid_o.value) and int(ln.close_ready_i.value):
-                    c = self.close_chan(int(ln.close_o.value), len(ln.close_o))
-                    self.open.setdefault(c, []).append(self.cycle)
+                if int(ln.close_valid_o.value):
+                    active = True
+                    if int(ln.close_ready_i.value):
+                        c = self.close_chan(int(ln.close_o.value), len(ln.close_o))
+                        self.open.setdefault(c, []).append(cycle)
             f = self.wb_fields(int(self.trk.nco_wb_o.value))
             if f["valid"]:
-                self.wb.append((self.cycle, f["chan"], f["gen"]))
+                active = True
+                self.wb.append((cycle, f["chan"], f["gen"]))
                 q = self.open.get(f["chan"])
                 if q:
-                    self.lat.append(self.cycle - q.pop(0))
+                    self.lat.append(cycle - q.pop(0))
+            if active:
+                await RisingEdge(clk)
+                await ReadOnly()
+            else:
+                await sleep_until_change(starts)
+                await to_sample_point(self._clk)
 
 
 class TopTrkTestBase(TopSmpTestBase):
@@ -192,9 +294,9 @@ class TopTrkTestBase(TopSmpTestBase):
     async def release_resets(self):
         await super().release_resets()
         # The memory sees a reset only on an edge: built after the release (as the DMA tests).
-        self.mem = AxiMemWrite(self.dut, "m_axi", self.dut.clk_bus, self.dut.rst_bus_n,
-                               seed=self.SEED + 7)
-        self.axi_mon = AxiWriteMonitor(self.dut)
+        self.mem = TopAxiMem(self.dut, "m_axi", self.dut.clk_bus, self.dut.rst_bus_n, self,
+                             seed=self.SEED + 7)
+        self.axi_mon = AxiWriteMonitor(self.dut, self)
         self.hw = dict(lane_smp=self.cfg["lane_smp"], num_fingers=self.cfg["num_fingers"],
                        smp_bits=self.cfg["smp_bits"])
 
@@ -230,7 +332,7 @@ class TopTrkTestBase(TopSmpTestBase):
         self.chan_h = probe(top, CHAN_NAMES)
         self.sched_h = probe(top, SCHED_NAMES)
         self.lat_mon = CloseToWbMonitor(self.dut, [x for x in self.lanes if x is not None],
-                                        self.trk_h, self.cfg["num_chan"])
+                                        self.trk_h, self.cfg["num_chan"], self)
 
     # ---- ring 0 ------------------------------------------------------------------------------
     async def ring_status(self):
@@ -244,8 +346,7 @@ class TopTrkTestBase(TopSmpTestBase):
             v = await self.rd(DMA_STATUS)
             if v & 1:
                 return True
-            for _ in range(50):
-                await RisingEdge(self.dut.clk_bus)
+            await self.cycles("clk_bus", 50)
         self.error("DMA not idle")
         return False
 
@@ -318,8 +419,7 @@ class TopTrkTestBase(TopSmpTestBase):
             v = await self.rd(tm.chan_addr(chan, tm.CH_EPOCH_CNT))
             if v >= n:
                 return v
-            for _ in range(500):
-                await RisingEdge(self.dut.clk_bus)
+            await self.cycles("clk_bus", 500)
         self.error(f"channel {chan}: EPOCH_CNT below {n}")
         return None
 

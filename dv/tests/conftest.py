@@ -19,6 +19,9 @@ for _p in (str(_DV), str(_DV / "tests")):
 # part of its test id, else from _DEFAULT_TIME by the kind of testbench. Only the order depends
 # on these figures; they were read off a full run's per-case times.
 _RUN_TIME = (
+    # make test's only main-configuration top-level case: its model is the largest
+    ("test_top_trk[top_trk_l5_e1-main]", 1800),
+    ("test_top_intf[top_intf_dump-small]", 120),
     ("test_top_trk[top_trk_axi_err-main]", 600),
     ("test_top_trk[", 900),
     ("test_top_intf[", 900),

@@ -86,8 +86,7 @@ class TopAcqAbort(TopAcqTestBase):
             n_abort = len(self.abort_seen)
             n_cmd = len(self.rd_cmds)
             hold_clr = cocotb.start_soon(self.wr(jm.GLB_BASE + jm.GLB_CTRL, 0))
-            for _ in range(delay):
-                await RisingEdge(self.dut.clk_bus)
+            await self.cycles("clk_bus", delay)
             await self.wr(jm.GLB_BASE + jm.GLB_ABORT, 1 | entry << 8)
             await hold_clr
             where = f"trial {t} (delay {delay})"
@@ -156,8 +155,7 @@ class TopAcqAbort(TopAcqTestBase):
         for _ in range(limit // 100):
             if await self.rd(jm.GLB_BASE + jm.GLB_FINISHED) >= n:
                 return True
-            for _ in range(100):
-                await RisingEdge(self.dut.clk_bus)
+            await self.cycles("clk_bus", 100)
         return False
 
     def check_aborted(self, got, job, where, allow_engine):

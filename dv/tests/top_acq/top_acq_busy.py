@@ -17,7 +17,6 @@ and the busy fraction CYC_BUSY / CYC_JOB, checked against 2,048 and 90% in the m
 configuration (the requirements' acquisition targets)."""
 
 import pyuvm
-from cocotb.triggers import RisingEdge
 
 from acg_env import top_trk_stim as stim
 from acg_env.acq_stim import bin_of, ca_job, fw_of, near_phase
@@ -101,8 +100,7 @@ class TopAcqBusy(TopAcqTestBase):
         await self.wr(*enable)
         self.send(0, sig)
         await self.drain_driver(40)
-        for _ in range(400):
-            await RisingEdge(self.dut.clk_core)
+        await self.cycles("clk_core", 400)
         self.check_sent(0, sig)
         words = desc_words(job, prio=1)
         await self.submit(0, words)

@@ -14,7 +14,6 @@ Prints TOP_ACQ_MEAS with the drop count and both busy fractions."""
 from dataclasses import replace
 
 import pyuvm
-from cocotb.triggers import RisingEdge
 
 from acg_env import top_trk_stim as stim
 from acg_env.acq_stim import ca_job, fw_of
@@ -74,8 +73,7 @@ class TopAcqMapFull(TopAcqTestBase):
         await self.wr(*enable)
         self.send(0, sig)
         await self.drain_driver(40)
-        for _ in range(400):
-            await RisingEdge(self.dut.clk_core)
+        await self.cycles("clk_core", 400)
         self.check_sent(0, sig)
         limit = 40 * COH[name] * N + 40000
         # job A, memory free
@@ -98,8 +96,7 @@ class TopAcqMapFull(TopAcqTestBase):
             done = (await self.rd(am.ACQ_BASE + am.ACQ_MAP_DONE)) & 0xFFFF
             if done >= 1:
                 break
-            for _ in range(200):
-                await RisingEdge(self.dut.clk_bus)
+            await self.cycles("clk_bus", 200)
         if done < 1:
             self.error(f"ACQ_MAP_DONE count {done}: job B's dump did not complete")
         drop_held = await self.rd(RING2 + R_DROP)

@@ -12,7 +12,6 @@ the list, the group bests, SRCH_STALL against ACQ_SRCH_STALL) must be bit-exact 
 engine and job-queue models. Prints TOP_ACQ_MEAS with the list."""
 
 import pyuvm
-from cocotb.triggers import RisingEdge
 
 from acg_env import top_trk_stim as stim
 from acg_env.acq_stim import ca_job, ca_l2, fw_of, near_phase
@@ -92,8 +91,7 @@ class TopAcqMulti(TopAcqTestBase):
         await self.wr(*enable)
         self.send(0, sig)
         await self.drain_driver(40)
-        for _ in range(400):
-            await RisingEdge(self.dut.clk_core)
+        await self.cycles("clk_core", 400)
         self.check_sent(0, sig)
         words = desc_words(job, prio=2)
         await self.submit(0, words)

@@ -17,7 +17,6 @@ Measurements (line TOP_ACQ_MEAS): CYC_BUSY / CYC_JOB and the partial correlation
 cycle of each record."""
 
 import pyuvm
-from cocotb.triggers import RisingEdge
 
 from acg_env import top_trk_stim as stim
 from acg_env.acq_stim import bin_of, ca_job, fw_of, near_phase
@@ -92,8 +91,7 @@ class TopAcqPeaks(TopAcqTestBase):
         await self.wr(*enable)
         self.send(0, sig)
         await self.drain_driver(40)
-        for _ in range(400):
-            await RisingEdge(self.dut.clk_core)
+        await self.cycles("clk_core", 400)
         self.check_sent(0, sig)
         words = {}
         for e, prio, job, _, _ in cases:

@@ -32,7 +32,6 @@ lane's 6 cycles to the accumulator), against one epoch of the channel plus 200 c
 
 from dataclasses import replace
 
-from cocotb.triggers import RisingEdge
 
 from acg_env import top_trk_stim as stim
 from acg_env.acq_stim import ca_job, fw_of, rq_for
@@ -175,8 +174,8 @@ class TopHoCase(TopHoTestBase):
         self.send(0, self.sig)
         if self.SUBMIT_AT is not None:
             # submit once the writer is well past the job's data (front-end delay included)
-            while self.ho_probe.cycle < t_en + self.SUBMIT_AT * CORE_PER_BAND:
-                await RisingEdge(self.dut.clk_core)
+            await self.cycles("clk_core",
+                              t_en + self.SUBMIT_AT * CORE_PER_BAND - self.ho_probe.cycle)
             await self.submit_job(ENTRY, self.words)
         # ---- the job, its record and the handover
         st = await self.wait_job_done(ENTRY)

@@ -27,7 +27,6 @@ plus 200 cycles.
 from dataclasses import replace
 
 import pyuvm
-from cocotb.triggers import RisingEdge
 
 from acg_env import top_trk_stim as stim
 from acg_env.acq_stim import ca_job, fw_of, rq_for
@@ -131,8 +130,7 @@ class TopHoMulti(TopHoCase):
         await self.wr(*enable)
         t_en = self.ho_probe.cycle
         self.send(0, self.sig)
-        while self.ho_probe.cycle < t_en + SUBMIT_AT * CORE_PER_BAND:
-            await RisingEdge(self.dut.clk_core)
+        await self.cycles("clk_core", t_en + SUBMIT_AT * CORE_PER_BAND - self.ho_probe.cycle)
         for k, w in enumerate(self.words):
             await self.submit_job(1 + k, w)
         for k in range(len(self.jobs)):

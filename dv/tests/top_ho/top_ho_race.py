@@ -175,8 +175,7 @@ class TopHoRace(TopHoCase):
             st = await self.rd(tm.chan_addr(c, tm.CH_STATUS))
             if tm.status_state(st) == state:
                 return st
-            for _ in range(20):
-                await RisingEdge(self.dut.clk_bus)
+            await self.cycles("clk_bus", 20)
         self.error(f"channel {c}: state {state} not reached (STATUS 0x{st:08x})")
         return st
 

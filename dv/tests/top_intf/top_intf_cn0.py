@@ -25,7 +25,6 @@ import math
 
 import numpy as np
 import pyuvm
-from cocotb.triggers import RisingEdge
 
 from acg_env import top_trk_stim as stim
 from acg_env.top_trk_env import TopTrkTestBase
@@ -122,8 +121,7 @@ class TopIntfCn0(TopTrkTestBase):
             st = await self.rd(base + fem.STATUS)
             if not st & fem.STATUS_APPLY_BUSY:
                 break
-            for _ in range(20):
-                await RisingEdge(self.dut.clk_bus)
+            await self.cycles("clk_bus", 20)
         else:
             self.error("APPLY_BUSY does not clear")
         return await self.rd(base + fem.APPLY_IDX)

@@ -13,7 +13,6 @@ bit-exact, which shows that the loop write-backs went on while the ring was stop
 """
 
 import pyuvm
-from cocotb.triggers import RisingEdge
 
 from acg_agents.axi_mem import RESP_SLVERR
 from acg_env import top_trk_stim as stim
@@ -63,8 +62,7 @@ class TopTrkAxiErr(TopTrkTestBase):
         for _ in range(6000):
             if int(self.dut.irq.value) >> 3 & 1:
                 break
-            for _ in range(50):
-                await RisingEdge(self.dut.clk_bus)
+            await self.cycles("clk_bus", 50)
         else:
             self.error("no ERROR interrupt")
         cnt_at_stop = await self.rd(tm.chan_addr(CHAN, tm.CH_EPOCH_CNT))

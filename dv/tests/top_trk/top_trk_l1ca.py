@@ -16,7 +16,6 @@ epoch close to NCO write-back latency, ring-0 write-data utilization with coales
 """
 
 import pyuvm
-from cocotb.triggers import RisingEdge
 
 from acg_env import top_trk_stim as stim
 from acg_env.top_trk_env import R_DROP, RING0, TopTrkTestBase
@@ -101,8 +100,7 @@ class TopTrkL1ca(TopTrkTestBase):
         before the next boundary capture, so the commit applies to the epoch after the one
         open (channel chapter, shadow rule)."""
         await self.wait_epoch_cnt(chan, epoch, limit=400000)
-        for _ in range(2000):
-            await RisingEdge(self.dut.clk_core)
+        await self.cycles("clk_core", 2000)
         v1 = await self.rd(tm.chan_addr(chan, tm.CH_EPOCH_CNT))
         for off, val in tm.shadow_writes(self.ch_setup.lane, trk_cfg):
             if off >= tm.CH_LOOP_CTRL:
