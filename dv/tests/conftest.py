@@ -245,6 +245,20 @@ def pytest_runtest_makereport(item, call):
 # nodeid -> [build CPU s, run CPU s, wall s] of the cases that built or ran a model
 _CPU = {}
 _CPU_LIST = 25
+# Each case's line is also appended to this file as the case ends (a run stopped early still
+# leaves its figures): build/cases_cpu_<suite>[_build].log, emptied at the start of a run.
+_CPU_LOG = []
+
+
+def pytest_sessionstart(session):
+    if hasattr(session.config, "workerinput"):
+        return  # a pytest-xdist worker: the controller writes the file
+    suite = os.environ.get("ACG_SUITE") or "ci"
+    tail = "_build" if os.environ.get("ACG_BUILD_ONLY") else ""
+    path = _DV.parent / "build" / f"cases_cpu_{suite}{tail}.log"
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.write_text("# build CPU s, run CPU s, wall s, outcome, case\n")
+    _CPU_LOG.append(path)
 
 
 def _cpu_summary():
@@ -270,6 +284,10 @@ def pytest_runtest_logreport(report):
            if isinstance(k, str) and k.startswith("acg_cpu_")}
     if cpu:
         _CPU[report.nodeid] = [cpu.get("build", 0.0), cpu.get("run", 0.0), report.duration]
+        if _CPU_LOG:
+            with open(_CPU_LOG[0], "a") as fh:
+                fh.write(f"{cpu.get('build', 0.0):.1f} {cpu.get('run', 0.0):.1f} "
+                         f"{report.duration:.1f} {report.outcome} {report.nodeid}\n")
     for _, text in report.sections:
         for line in text.splitlines():
             if any(tag in line for tag in _FIGURE_TAGS):
