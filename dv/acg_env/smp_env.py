@@ -50,8 +50,9 @@ class ClockTimes:
     def __init__(self, test, name):
         test = test or _CURRENT[-1]
         self.sig = getattr(test.dut, name)
-        self.period = test.CLOCKS[name]
-        self.t0 = test.clock_t0[name]
+        self.period = int(test.CLOCKS[name])
+        # integer ps: the cycle numbers derived from it are ints, as a per-cycle count's are
+        self.t0 = int(round(test.clock_t0[name]))
 
     def _index(self, t, fall):
         """Edges (rising, or falling with fall) at or before t, counted from the first."""

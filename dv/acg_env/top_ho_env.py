@@ -158,12 +158,13 @@ class OwnProbe:
     REQ_WRITE = 56
     RSP_READY = 33
 
-    def __init__(self, dut, num_chan):
+    def __init__(self, dut, num_chan, test=None):
         self.dut = dut
         self.chan = dut.u_top.u_chan
         self.own = dut.u_top.u_chan.u_own
         self.nch = num_chan
-        self.cycle = 0
+        self._clk = ClockTimes(test, "clk_core")
+        self._t_start = now_ps()
         self.port_cmds = []  # (cycle, chan, CMD value) at the unit's register port
         self._req_open = False
         self.arrivals = []  # (cycle, chan, cmd)
@@ -174,44 +175,62 @@ class OwnProbe:
         self._ho_pend = False
         self._task = cocotb.start_soon(self._run())
 
+    @property
+    def cycle(self):
+        """Core-clock rising edges from the probe's start to the present time."""
+        return self._clk.edges(self._t_start, now_ps())
+
     def chan_state(self, st, c):
         return (st >> (3 * c)) & 7
 
     async def _run(self):
+        # Sampled in the read-only phase of each edge while a register request, a host
+        # command or a handover request is valid; with all three low nothing is recorded and
+        # the probe's state is idle, so it sleeps until one of them changes.
         clk = self.dut.clk_core
         o = self.own
+        starts = [self.chan.reg_req_i, o.op_valid_i, o.ho_valid_i]
+        await RisingEdge(clk)
+        await ReadOnly()
         while True:
-            await RisingEdge(clk)
-            await ReadOnly()
-            self.cycle += 1
+            cycle = self.cycle
             rq = int(self.chan.reg_req_i.value)
+            active = False
             if (rq >> self.REQ_VALID) & 1:
+                active = True
                 if not self._req_open:
                     addr = (rq >> 36) & 0xFFFFF
                     off = addr - chm.WIN_BASE
                     if (rq >> self.REQ_WRITE) & 1 and 0 <= off < 0x100 * self.nch and \
                             off & 0xFF == 0:
-                        self.port_cmds.append((self.cycle, off >> 8, (rq >> 4) & 0xFFFF_FFFF))
+                        self.port_cmds.append((cycle, off >> 8, (rq >> 4) & 0xFFFF_FFFF))
                 self._req_open = not (int(self.chan.reg_rsp_o.value) >> self.RSP_READY) & 1
             else:
                 self._req_open = False
             if int(o.op_valid_i.value):
+                active = True
                 c = int(o.op_chan_i.value)
                 cmd = int(o.op_cmd_i.value)
                 if not self._pend:
-                    self.arrivals.append((self.cycle, c, cmd))
+                    self.arrivals.append((cycle, c, cmd))
                     self._pend = True
                 if int(o.op_done_o.value):
                     st = self.chan_state(int(o.st_o.value), c)
-                    self.applies.append((self.cycle, c, cmd, int(o.op_err_o.value), st))
+                    self.applies.append((cycle, c, cmd, int(o.op_err_o.value), st))
                     self._pend = False
             hv = int(o.ho_valid_i.value)
             if hv and not self._ho_pend:
-                self.ho_req.append(self.cycle)
+                self.ho_req.append(cycle)
             self._ho_pend = bool(hv)
             if hv and int(o.ho_ready_o.value):
-                self.ho_acc.append((self.cycle, int(o.st_o.value)))
+                self.ho_acc.append((cycle, int(o.st_o.value)))
                 self._ho_pend = False
+            if active or hv:
+                await RisingEdge(clk)
+                await ReadOnly()
+            else:
+                await sleep_until_change(starts)
+                await to_sample_point(self._clk)
 
 
 class TopHoTestBase(TopTrkTestBase):
