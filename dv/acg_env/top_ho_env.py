@@ -96,6 +96,15 @@ class HoProbe:
     def cycle(self):
         return self._clk.edges(self._t_start, now_ps())
 
+    async def wait_cycle(self, target):
+        """Return where a loop of 'while cycle < target: await RisingEdge(clk_core)' over a
+        per-cycle count returns: at the first edge after the one that makes the count reach
+        target (such a count is taken in the edge's read-only phase, after the loop's look
+        at it)."""
+        n = target - self.cycle
+        if n > 0:
+            await self._clk.cycles(n + 1)
+
     @staticmethod
     def rsp_fields(v):
         # acg_ho_rsp_t, most significant first: valid, ok, chan (7), gen (4), job_id (8)
@@ -179,6 +188,12 @@ class OwnProbe:
     def cycle(self):
         """Core-clock rising edges from the probe's start to the present time."""
         return self._clk.edges(self._t_start, now_ps())
+
+    async def wait_cycle(self, target):
+        """As HoProbe.wait_cycle."""
+        n = target - self.cycle
+        if n > 0:
+            await self._clk.cycles(n + 1)
 
     def chan_state(self, st, c):
         return (st >> (3 * c)) & 7

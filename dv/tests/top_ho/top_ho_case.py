@@ -174,8 +174,7 @@ class TopHoCase(TopHoTestBase):
         self.send(0, self.sig)
         if self.SUBMIT_AT is not None:
             # submit once the writer is well past the job's data (front-end delay included)
-            await self.cycles("clk_core",
-                              t_en + self.SUBMIT_AT * CORE_PER_BAND - self.ho_probe.cycle)
+            await self.ho_probe.wait_cycle(t_en + self.SUBMIT_AT * CORE_PER_BAND)
             await self.submit_job(ENTRY, self.words)
         # ---- the job, its record and the handover
         st = await self.wait_job_done(ENTRY)

@@ -130,7 +130,7 @@ class TopHoMulti(TopHoCase):
         await self.wr(*enable)
         t_en = self.ho_probe.cycle
         self.send(0, self.sig)
-        await self.cycles("clk_core", t_en + SUBMIT_AT * CORE_PER_BAND - self.ho_probe.cycle)
+        await self.ho_probe.wait_cycle(t_en + SUBMIT_AT * CORE_PER_BAND)
         for k, w in enumerate(self.words):
             await self.submit_job(1 + k, w)
         for k in range(len(self.jobs)):

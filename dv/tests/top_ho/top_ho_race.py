@@ -40,7 +40,6 @@ outcomes.
 from dataclasses import replace
 
 import pyuvm
-from cocotb.triggers import RisingEdge
 
 from acg_env.top_ho_env import (ACQ_CYC_BUSY, ACQ_CYC_JOB, ACQ_SRCH_STALL, JQ_GLB, OwnProbe,
                                 desc_words)
@@ -204,8 +203,7 @@ class TopHoRace(TopHoCase):
             target = t_sub + self.D - self.L + k
             if op.cycle >= target:
                 self.error(f"{scen} offset {k}: release issue cycle already passed")
-            while op.cycle < target:
-                await RisingEdge(self.dut.clk_core)
+            await op.wait_cycle(target)
             await self.wr(tm.chan_addr(r, tm.CH_CMD), tm.CMD_RELEASE)
         st = await self.wait_job_done(ENTRY)
         if st is None:
