@@ -12,7 +12,8 @@ Visibility: cocotb's runner marks every variable writable (--public-flat-rw), wh
 of the design's combinational logic into the model's input-combinational evaluation (a whole-
 block model then spends most of its time there). The models here are built without it, with
 dv/tb/acg_tb_public.vlt instead: the testbench modules' signals writable, the design's nets
-below them read-only (the environments probe them and never write them).
+below them read-only (the environments probe them and never write them); the whole-block
+testbench acg_tb_top reads only the modules its probes name (dv/tb/acg_tb_top_public.vlt).
 """
 
 import fcntl
@@ -36,6 +37,9 @@ CONFIGS = {
 }
 
 VISIBILITY = ROOT / "dv" / "tb" / "acg_tb_public.vlt"
+# The whole-block testbench reads only the modules its probes name (the file's header), which
+# leaves Verilator the rest of the design to optimize and much less C++ to compile.
+VISIBILITY_TOP = {"acg_tb_top": ROOT / "dv" / "tb" / "acg_tb_top_public.vlt"}
 
 # Coverage build (ACG_COVERAGE=1, make coverage): line (with the if/else and case arms as
 # points of their own), toggle and user (cover property, covergroup) points; the options
@@ -247,7 +251,8 @@ def run_tb(name, toplevel, srcs, test_module, cfg="main", seed=1, defines=None,
     srcs_all = sources(*srcs)
     if COVERAGE:
         srcs_all += _cover_binds(srcs_all)
-    build_args = list(build_args or []) + [str(VISIBILITY)] + (COVERAGE_ARGS if COVERAGE else [])
+    build_args = list(build_args or []) + [str(VISIBILITY_TOP.get(toplevel, VISIBILITY))] + \
+        (COVERAGE_ARGS if COVERAGE else [])
     key = _build_key(toplevel, srcs_all, defs, params, build_args)
     build_dir = ROOT / "build" / "sim" / "build" / f"{toplevel}_{cfg}_{key}"
     run_dir = ROOT / "build" / "sim" / "run" / re.sub(r"[^A-Za-z0-9_.-]", "_", f"{name}_{cfg}")
