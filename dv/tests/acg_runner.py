@@ -261,14 +261,17 @@ def run_tb(name, toplevel, srcs, test_module, cfg="main", seed=1, defines=None,
     # make test-seeds builds every model in its build-only pass; each seed's run then uses the
     # model as built instead of verilating it again for every case.
     reuse = run_seed() is not None and not BUILD_ONLY and (build_dir / toplevel).exists()
-    build = (lambda **_: None) if reuse else runner.build
+    build = runner.build
+    stamp = _stamp(key, srcs_all, build_args)
     # The lock covers the build only: concurrent runs of the same model share the binary.
     cpu0 = _child_cpu()
     with _build_lock(build_dir, wait=not BUILD_ONLY) as locked:
         if not locked:
             pytest.skip("build-only pass: another worker builds this model")
         try:
-            _build(build, srcs_all, toplevel, defs, params, build_args, build_dir)
+            if not reuse and not _up_to_date(build_dir, toplevel, stamp):
+                _build(build, srcs_all, toplevel, defs, params, build_args, build_dir)
+                (build_dir / STAMP).write_text(stamp)
         finally:
             CPU_LOG.append(("build", _child_cpu() - cpu0))
     if BUILD_ONLY:
@@ -279,6 +282,35 @@ def run_tb(name, toplevel, srcs, test_module, cfg="main", seed=1, defines=None,
               build_dir, run_dir)
     finally:
         CPU_LOG.append(("run", _child_cpu() - cpu0))
+
+
+# A model whose build inputs have not changed since its last build is not built again: the
+# build folder's stamp holds a hash of the build key, of every source, include folder file and
+# build-argument file with its modification time and size, of the Verilator executable's and
+# of WAVES. Verilator would find such a model up to date too, but only after reading every
+# source (about 1.5 CPU seconds a case, twice per case in make test).
+STAMP = ".acg_stamp"
+INCLUDE_DIRS = [ROOT / "rtl" / "common", ROOT / "dv" / "sva"]
+
+
+def _stamp(key, srcs_all, build_args):
+    files = [Path(f) for f in srcs_all]
+    files += [f for d in INCLUDE_DIRS for f in sorted(d.iterdir()) if f.is_file()]
+    files += [Path(a) for a in build_args if Path(a).is_file()]
+    verilator = shutil.which("verilator")
+    if verilator:
+        files.append(Path(verilator).resolve())
+    info = []
+    for f in files:
+        st = f.stat()
+        info.append((str(f), st.st_mtime_ns, st.st_size))
+    text = repr((key, info, os.environ.get("WAVES", ""), OPT_MAKE_VARS, COVERAGE))
+    return hashlib.sha1(text.encode()).hexdigest()
+
+
+def _up_to_date(build_dir, toplevel, stamp):
+    f = build_dir / STAMP
+    return (build_dir / toplevel).exists() and f.exists() and f.read_text() == stamp
 
 
 def _build(build, srcs_all, toplevel, defs, params, build_args, build_dir):
