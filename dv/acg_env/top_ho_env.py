@@ -16,6 +16,7 @@ slot from the next cycle on.
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from acg_env.smp_env import ClockTimes, now_ps, sleep_until_change, to_sample_point
 from acg_env.top_trk_env import DMA_BASE, TopTrkTestBase
 from acg_env.top_acq_env import split_records
 from acg_model import chan as chm
@@ -72,13 +73,17 @@ def template_writes(t, lane, trk):
 class HoProbe:
     """Core-clock probe: cycle of the engine's result, of the handover request's acceptance
     and answer, and, once a channel is named (watch), the cycle in which its first word
-    entered a lane."""
+    entered a lane. Cycles count the core clock's rising edges from the probe's start (the
+    attribute cycle: the count at the present time). Sampled in the read-only phase of each
+    edge while a result, a request, an answer or a slot swap is under way; otherwise asleep
+    until one of those signals changes."""
 
-    def __init__(self, dut, lanes):
+    def __init__(self, dut, lanes, test):
         self.dut = dut
         self.top = dut.u_top
         self.lanes = lanes
-        self.cycle = 0
+        self._clk = ClockTimes(test, "clk_core")
+        self._t_start = now_ps()
         self.res_cycles = []
         self.ho_acc_cycles = []
         self.ho_rsp = []  # (cycle, ok, chan, gen)
@@ -86,6 +91,19 @@ class HoProbe:
         self.swap_cycle = [None] * len(lanes)
         self.first_word = {}  # chan -> (cycle of its first word's entry, lane)
         self._task = cocotb.start_soon(self._run())
+
+    @property
+    def cycle(self):
+        return self._clk.edges(self._t_start, now_ps())
+
+    async def wait_cycle(self, target):
+        """Return where a loop of 'while cycle < target: await RisingEdge(clk_core)' over a
+        per-cycle count returns: at the first edge after the one that makes the count reach
+        target (such a count is taken in the edge's read-only phase, after the loop's look
+        at it)."""
+        n = target - self.cycle
+        if n > 0:
+            await self._clk.cycles(n + 1)
 
     @staticmethod
     def rsp_fields(v):
@@ -96,18 +114,24 @@ class HoProbe:
     async def _run(self):
         clk = self.dut.clk_core
         t = self.top
+        starts = [t.acq_res_valid, t.ho_valid, t.ho_rsp] + [ln.swap for ln in self.lanes]
+        await RisingEdge(clk)
+        await ReadOnly()
         while True:
-            await RisingEdge(clk)
-            await ReadOnly()
-            self.cycle += 1
+            cycle = self.cycle
+            active = False
             if int(t.acq_res_valid.value):
-                self.res_cycles.append(self.cycle)
-            if int(t.ho_valid.value) and int(t.ho_ready.value):
-                self.ho_acc_cycles.append(self.cycle)
+                active = True
+                self.res_cycles.append(cycle)
+            if int(t.ho_valid.value):
+                active = True
+                if int(t.ho_ready.value):
+                    self.ho_acc_cycles.append(cycle)
             r = self.rsp_fields(int(t.ho_rsp.value))
             if r["valid"]:
-                self.ho_rsp.append((self.cycle, r["ok"], r["chan"], r["gen"]))
-                self.ho_rsp_job.append((self.cycle, r["ok"], r["chan"], r["gen"], r["job_id"]))
+                active = True
+                self.ho_rsp.append((cycle, r["ok"], r["chan"], r["gen"]))
+                self.ho_rsp_job.append((cycle, r["ok"], r["chan"], r["gen"], r["job_id"]))
             for k, ln in enumerate(self.lanes):
                 # the channel of the slot that swapped in shows on act_chan a cycle later
                 if self.swap_cycle[k] is not None and int(ln.act_q.value):
@@ -115,8 +139,18 @@ class HoProbe:
                     if c not in self.first_word:
                         self.first_word[c] = (self.swap_cycle[k], k)
                     self.swap_cycle[k] = None
-                if int(ln.swap.value) and int(ln.adv.value):
-                    self.swap_cycle[k] = self.cycle
+                if int(ln.swap.value):
+                    active = True
+                    if int(ln.adv.value):
+                        self.swap_cycle[k] = cycle
+                if self.swap_cycle[k] is not None:
+                    active = True
+            if active:
+                await RisingEdge(clk)
+                await ReadOnly()
+            else:
+                await sleep_until_change(starts)
+                await to_sample_point(self._clk)
 
 
 class OwnProbe:
@@ -133,12 +167,13 @@ class OwnProbe:
     REQ_WRITE = 56
     RSP_READY = 33
 
-    def __init__(self, dut, num_chan):
+    def __init__(self, dut, num_chan, test=None):
         self.dut = dut
         self.chan = dut.u_top.u_chan
         self.own = dut.u_top.u_chan.u_own
         self.nch = num_chan
-        self.cycle = 0
+        self._clk = ClockTimes(test, "clk_core")
+        self._t_start = now_ps()
         self.port_cmds = []  # (cycle, chan, CMD value) at the unit's register port
         self._req_open = False
         self.arrivals = []  # (cycle, chan, cmd)
@@ -149,44 +184,68 @@ class OwnProbe:
         self._ho_pend = False
         self._task = cocotb.start_soon(self._run())
 
+    @property
+    def cycle(self):
+        """Core-clock rising edges from the probe's start to the present time."""
+        return self._clk.edges(self._t_start, now_ps())
+
+    async def wait_cycle(self, target):
+        """As HoProbe.wait_cycle."""
+        n = target - self.cycle
+        if n > 0:
+            await self._clk.cycles(n + 1)
+
     def chan_state(self, st, c):
         return (st >> (3 * c)) & 7
 
     async def _run(self):
+        # Sampled in the read-only phase of each edge while a register request, a host
+        # command or a handover request is valid; with all three low nothing is recorded and
+        # the probe's state is idle, so it sleeps until one of them changes.
         clk = self.dut.clk_core
         o = self.own
+        starts = [self.chan.reg_req_i, o.op_valid_i, o.ho_valid_i]
+        await RisingEdge(clk)
+        await ReadOnly()
         while True:
-            await RisingEdge(clk)
-            await ReadOnly()
-            self.cycle += 1
+            cycle = self.cycle
             rq = int(self.chan.reg_req_i.value)
+            active = False
             if (rq >> self.REQ_VALID) & 1:
+                active = True
                 if not self._req_open:
                     addr = (rq >> 36) & 0xFFFFF
                     off = addr - chm.WIN_BASE
                     if (rq >> self.REQ_WRITE) & 1 and 0 <= off < 0x100 * self.nch and \
                             off & 0xFF == 0:
-                        self.port_cmds.append((self.cycle, off >> 8, (rq >> 4) & 0xFFFF_FFFF))
+                        self.port_cmds.append((cycle, off >> 8, (rq >> 4) & 0xFFFF_FFFF))
                 self._req_open = not (int(self.chan.reg_rsp_o.value) >> self.RSP_READY) & 1
             else:
                 self._req_open = False
             if int(o.op_valid_i.value):
+                active = True
                 c = int(o.op_chan_i.value)
                 cmd = int(o.op_cmd_i.value)
                 if not self._pend:
-                    self.arrivals.append((self.cycle, c, cmd))
+                    self.arrivals.append((cycle, c, cmd))
                     self._pend = True
                 if int(o.op_done_o.value):
                     st = self.chan_state(int(o.st_o.value), c)
-                    self.applies.append((self.cycle, c, cmd, int(o.op_err_o.value), st))
+                    self.applies.append((cycle, c, cmd, int(o.op_err_o.value), st))
                     self._pend = False
             hv = int(o.ho_valid_i.value)
             if hv and not self._ho_pend:
-                self.ho_req.append(self.cycle)
+                self.ho_req.append(cycle)
             self._ho_pend = bool(hv)
             if hv and int(o.ho_ready_o.value):
-                self.ho_acc.append((self.cycle, int(o.st_o.value)))
+                self.ho_acc.append((cycle, int(o.st_o.value)))
                 self._ho_pend = False
+            if active or hv:
+                await RisingEdge(clk)
+                await ReadOnly()
+            else:
+                await sleep_until_change(starts)
+                await to_sample_point(self._clk)
 
 
 class TopHoTestBase(TopTrkTestBase):
@@ -224,8 +283,7 @@ class TopHoTestBase(TopTrkTestBase):
             v = await self.rd(jm.desc_addr(entry, 15))
             if v & 3 == jm.DONE:
                 return v
-            for _ in range(200):
-                await RisingEdge(self.dut.clk_bus)
+            await self.cycles("clk_bus", 200)
         self.error(f"job in entry {entry} not done")
         return None
 
@@ -238,4 +296,4 @@ class TopHoTestBase(TopTrkTestBase):
             for n in ("adv", "swap", "act_q", "act_chan"):
                 if not hasattr(ln, n):
                     raise AssertionError(f"lane has no {n}: the latency probe cannot run")
-        self.ho_probe = HoProbe(self.dut, self.lanes)
+        self.ho_probe = HoProbe(self.dut, self.lanes, self)

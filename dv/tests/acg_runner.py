@@ -12,13 +12,15 @@ Visibility: cocotb's runner marks every variable writable (--public-flat-rw), wh
 of the design's combinational logic into the model's input-combinational evaluation (a whole-
 block model then spends most of its time there). The models here are built without it, with
 dv/tb/acg_tb_public.vlt instead: the testbench modules' signals writable, the design's nets
-below them read-only (the environments probe them and never write them).
+below them read-only (the environments probe them and never write them); the whole-block
+testbench acg_tb_top reads only the modules its probes name (dv/tb/acg_tb_top_public.vlt).
 """
 
 import fcntl
 import hashlib
 import os
 import re
+import resource
 import shutil
 import subprocess
 import sys
@@ -40,6 +42,9 @@ CONFIGS = {
 }
 
 VISIBILITY = ROOT / "dv" / "tb" / "acg_tb_public.vlt"
+# The whole-block testbench reads only the modules its probes name (the file's header), which
+# leaves Verilator the rest of the design to optimize and much less C++ to compile.
+VISIBILITY_TOP = {"acg_tb_top": ROOT / "dv" / "tb" / "acg_tb_top_public.vlt"}
 
 # Coverage build (ACG_COVERAGE=1, make coverage): line (with the if/else and case arms as
 # points of their own), toggle and user (cover property, covergroup) points; the options
@@ -192,6 +197,17 @@ def sources(*lists):
     return _tb_shared(out)
 
 
+# CPU seconds (user and system) of the current case's build and simulation processes, from
+# the worker's rusage of its finished children: [("build" | "run", seconds)]. conftest.py
+# moves them into the case's report and lists the largest at the end of the run.
+CPU_LOG = []
+
+
+def _child_cpu():
+    r = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return r.ru_utime + r.ru_stime
+
+
 # Build-only pass (ACG_BUILD_ONLY=1, the first pass of `make test`): each case builds its
 # model and is skipped; a case whose model another worker is building skips at once, so the
 # workers build the distinct models side by side.
@@ -240,7 +256,8 @@ def run_tb(name, toplevel, srcs, test_module, cfg="main", seed=1, defines=None,
     srcs_all = sources(*srcs)
     if COVERAGE:
         srcs_all += _cover_binds(srcs_all)
-    build_args = list(build_args or []) + [str(VISIBILITY)] + (COVERAGE_ARGS if COVERAGE else [])
+    build_args = list(build_args or []) + [str(VISIBILITY_TOP.get(toplevel, VISIBILITY))] + \
+        (COVERAGE_ARGS if COVERAGE else [])
     key = _build_key(toplevel, srcs_all, defs, params, build_args)
     build_dir = ROOT / "build" / "sim" / "build" / f"{toplevel}_{cfg}_{key}"
     run_dir = ROOT / "build" / "sim" / "run" / re.sub(r"[^A-Za-z0-9_.-]", "_", f"{name}_{cfg}")
@@ -249,30 +266,80 @@ def run_tb(name, toplevel, srcs, test_module, cfg="main", seed=1, defines=None,
     # make test-seeds builds every model in its build-only pass; each seed's run then uses the
     # model as built instead of verilating it again for every case.
     reuse = run_seed() is not None and not BUILD_ONLY and (build_dir / toplevel).exists()
-    build = (lambda **_: None) if reuse else runner.build
+    build = runner.build
+    stamp = _stamp(key, srcs_all, build_args)
     # The lock covers the build only: concurrent runs of the same model share the binary.
+    cpu0 = _child_cpu()
     with _build_lock(build_dir, wait=not BUILD_ONLY) as locked:
         if not locked:
             pytest.skip("build-only pass: another worker builds this model")
-        build(
-            sources=srcs_all,
-            hdl_toplevel=toplevel,
-            includes=[str(ROOT / "rtl" / "common"), str(ROOT / "dv" / "sva")],
-            defines=defs,
-            parameters=params,
-            build_args=[
-                "--assert",
-                "--x-assign", "unique",
-                "--x-initial", "unique",
-                "-Wno-UNOPTFLAT",
-                "--build-jobs", "2",
-            ] + build_args,
-            build_dir=str(build_dir),
-            timescale=("1ps", "1ps"),
-            waves=bool(os.environ.get("WAVES")),
-        )
+        try:
+            if not reuse and not _up_to_date(build_dir, toplevel, stamp):
+                _build(build, srcs_all, toplevel, defs, params, build_args, build_dir)
+                (build_dir / STAMP).write_text(stamp)
+        finally:
+            CPU_LOG.append(("build", _child_cpu() - cpu0))
     if BUILD_ONLY:
         pytest.skip("build-only pass: model built")
+    cpu0 = _child_cpu()
+    try:
+        _test(runner, name, cfg, seed, test_module, toplevel, testcase, plusargs, extra_env,
+              build_dir, run_dir)
+    finally:
+        CPU_LOG.append(("run", _child_cpu() - cpu0))
+
+
+# A model whose build inputs have not changed since its last build is not built again: the
+# build folder's stamp holds a hash of the build key, of every source, include folder file and
+# build-argument file with its modification time and size, of the Verilator executable's and
+# of WAVES. Verilator would find such a model up to date too, but only after reading every
+# source (about 1.5 CPU seconds a case, twice per case in make test).
+STAMP = ".acg_stamp"
+INCLUDE_DIRS = [ROOT / "rtl" / "common", ROOT / "dv" / "sva"]
+
+
+def _stamp(key, srcs_all, build_args):
+    files = [Path(f) for f in srcs_all]
+    files += [f for d in INCLUDE_DIRS for f in sorted(d.iterdir()) if f.is_file()]
+    files += [Path(a) for a in build_args if Path(a).is_file()]
+    verilator = shutil.which("verilator")
+    if verilator:
+        files.append(Path(verilator).resolve())
+    info = []
+    for f in files:
+        st = f.stat()
+        info.append((str(f), st.st_mtime_ns, st.st_size))
+    text = repr((key, info, os.environ.get("WAVES", ""), OPT_MAKE_VARS, COVERAGE))
+    return hashlib.sha1(text.encode()).hexdigest()
+
+
+def _up_to_date(build_dir, toplevel, stamp):
+    f = build_dir / STAMP
+    return (build_dir / toplevel).exists() and f.exists() and f.read_text() == stamp
+
+
+def _build(build, srcs_all, toplevel, defs, params, build_args, build_dir):
+    build(
+        sources=srcs_all,
+        hdl_toplevel=toplevel,
+        includes=[str(ROOT / "rtl" / "common"), str(ROOT / "dv" / "sva")],
+        defines=defs,
+        parameters=params,
+        build_args=[
+            "--assert",
+            "--x-assign", "unique",
+            "--x-initial", "unique",
+            "-Wno-UNOPTFLAT",
+            "--build-jobs", "2",
+        ] + build_args,
+        build_dir=str(build_dir),
+        timescale=("1ps", "1ps"),
+        waves=bool(os.environ.get("WAVES")),
+    )
+
+
+def _test(runner, name, cfg, seed, test_module, toplevel, testcase, plusargs, extra_env,
+          build_dir, run_dir):
     # cocotb's runner hands the simulator the parent's sys.path as PYTHONPATH; conftest.py
     # puts dv/ and dv/tests on it.
     env = {"ACG_CFG": cfg}

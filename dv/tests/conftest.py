@@ -19,6 +19,9 @@ for _p in (str(_DV), str(_DV / "tests")):
 # part of its test id, else from _DEFAULT_TIME by the kind of testbench. Only the order depends
 # on these figures; they were read off a full run's per-case times.
 _RUN_TIME = (
+    # make test's only main-configuration top-level case: its model is the largest
+    ("test_top_trk[top_trk_l5_e1-main]", 1800),
+    ("test_top_intf[top_intf_dump-small]", 120),
     ("test_top_trk[top_trk_axi_err-main]", 600),
     ("test_top_trk[", 900),
     ("test_top_intf[", 900),
@@ -227,9 +230,66 @@ _FIGURE_TAGS = (
 )
 
 
+@pytest.hookimpl(hookwrapper=True)
+def pytest_runtest_makereport(item, call):
+    """Worker side: the CPU seconds of the case's build and simulation processes
+    (acg_runner.CPU_LOG) go into its call report."""
+    outcome = yield
+    if call.when != "call":
+        return
+    import acg_runner
+    rep = outcome.get_result()
+    for what, sec in acg_runner.CPU_LOG:
+        rep.user_properties.append((f"acg_cpu_{what}", round(sec, 1)))
+    acg_runner.CPU_LOG.clear()
+
+
+# nodeid -> [build CPU s, run CPU s, wall s] of the cases that built or ran a model
+_CPU = {}
+_CPU_LIST = 25
+# Each case's line is also appended to this file as the case ends (a run stopped early still
+# leaves its figures): build/cases_cpu_<suite>[_build].log, emptied at the start of a run.
+_CPU_LOG = []
+
+
+def pytest_sessionstart(session):
+    if hasattr(session.config, "workerinput"):
+        return  # a pytest-xdist worker: the controller writes the file
+    suite = os.environ.get("ACG_SUITE") or "ci"
+    tail = "_build" if os.environ.get("ACG_BUILD_ONLY") else ""
+    path = _DV.parent / "build" / f"cases_cpu_{suite}{tail}.log"
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.write_text("# build CPU s, run CPU s, wall s, outcome, case\n")
+    _CPU_LOG.append(path)
+
+
+def _cpu_summary():
+    """The CPU time of the cases' build and simulation processes: totals and the largest."""
+    if not _CPU:
+        return []
+    build = sum(v[0] for v in _CPU.values())
+    run = sum(v[1] for v in _CPU.values())
+    out = [f"\nCPU time of the cases' build and simulation processes (user and system): "
+           f"builds {build / 60:.1f} min, runs {run / 60:.1f} min, {len(_CPU)} cases; the "
+           f"{min(_CPU_LIST, len(_CPU))} largest (build + run, CPU s; wall s):"]
+    for nid, (b, r, w) in sorted(_CPU.items(), key=lambda kv: -(kv[1][0] + kv[1][1]))[
+            :_CPU_LIST]:
+        out.append(f"  {b + r:8.1f}  (build {b:7.1f}, run {r:7.1f}; wall {w:7.1f})  "
+                   f"{nid.split('::')[-1]}")
+    return out
+
+
 def pytest_runtest_logreport(report):
     if report.when != "call":
         return
+    cpu = {k[len("acg_cpu_"):]: v for k, v in report.user_properties
+           if isinstance(k, str) and k.startswith("acg_cpu_")}
+    if cpu:
+        _CPU[report.nodeid] = [cpu.get("build", 0.0), cpu.get("run", 0.0), report.duration]
+        if _CPU_LOG:
+            with open(_CPU_LOG[0], "a") as fh:
+                fh.write(f"{cpu.get('build', 0.0):.1f} {cpu.get('run', 0.0):.1f} "
+                         f"{report.duration:.1f} {report.outcome} {report.nodeid}\n")
     for _, text in report.sections:
         for line in text.splitlines():
             if any(tag in line for tag in _FIGURE_TAGS):
@@ -246,6 +306,8 @@ def pytest_terminal_summary(terminalreporter):
 
 
 def pytest_unconfigure(config):
+    for line in _cpu_summary():
+        print(line)
     if _FIGURES:
         print("\nMeasured figures:")
         for line in sorted(set(_FIGURES)):
