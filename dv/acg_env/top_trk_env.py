@@ -84,8 +84,8 @@ class TopAxiMem(AxiMemWrite):
     the bus-cycle count (rising edges since the reset release, from the clock's edge times)
     and the response release, which sleeps while no response is pending and then looks at
     every cycle as the base class does, from the edge after the response was formed. The
-    memory, its checks, error regions, back-pressure and response order are the base
-    class's."""
+    memory, its checks, error regions, back-pressure, per-ID response hold (hold_b) and
+    response order are the base class's."""
 
     def __init__(self, dut, prefix, clock, reset, test, **kw):
         self._clk_t = ClockTimes(test, "clk_bus")
@@ -127,7 +127,8 @@ class TopAxiMem(AxiMemWrite):
             await RisingEdge(self.clock)
             if self.b_channel.full():
                 continue
-            due = [i for i, q in self._b_pending.items() if q and q[0][0] <= self._cycle]
+            due = [i for i, q in self._b_pending.items()
+                   if q and q[0][0] <= self._cycle and i not in self._b_held]
             if not due:
                 continue
             awid = due[int(self.rng.integers(len(due)))]
