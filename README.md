@@ -10,8 +10,8 @@ over to a free channel in hardware, and writes epoch records, acquisition result
 maps and snapshots to memory through an AXI4 DMA. Software configures it through AXI4-Lite.
 
 **Release state: release 1.0 is not declared.** `make coverage` fails, the CI time on two
-cores misses its aim, the smallest configuration is 667,565 cells against 250,000, three units
-of the layout have run to the end, the gate-level reset check has not passed on a current
+cores is not yet measured on this tree's final state, the smallest configuration is 667,565 cells
+against 250,000 (earlier tree), four units of the layout have run to the end, the gate-level reset check has not passed on a current
 netlist and two-component channels are not built. Every open item: doc/known_issues.rst.
 
 ## Block diagram
@@ -43,12 +43,14 @@ Built, in `acg_top`, and tested against the reference model (unit and top-level 
 - correlator lanes, channel state with shadow updates at the epoch boundary, ownership and
   free pool, earliest-deadline scheduler with overrun detection;
 - tracking loops: Costas PLL with atan2 (CORDIC), cross-dot FLL, normalized early-minus-late
-  DLL, second- and third-order FLL-assisted filters, Doppler aiding and override;
+  DLL, second- and third-order FLL-assisted filters, Doppler aiding and override; a pipelined
+  datapath (main) or an iterative one on shared units (smallest), chosen by the configuration;
 - lock unit: optimistic and pessimistic phase lock, C/N0 from narrowband and wideband powers,
   false-frequency lock, energy-search bit synchronization, secondary-code sync, symbols;
 - acquisition: group-correlator sections (16 x 128 taps in main) grouped by code, Doppler bin
-  mixer bank, coherent and non-coherent post-integrator, distinct top-eight peak list, verification, map dump; job
-  queue with priorities and hardware handover through the channel ownership arbiter;
+  mixer bank, coherent and non-coherent post-integrator, distinct top-eight peak list,
+  verification, map dump; job queue with priorities and hardware handover through the channel
+  ownership arbiter;
 - results DMA: four rings, burst packing, interrupt coalescing, per-ring error stop;
 - registers with shadow banks, interrupts, Q-Channel quiesce, unit and lane clock gates,
   duty-cycled tracking idle with NCO phase propagation across the gap;
@@ -67,6 +69,8 @@ next release's scintillation, LEO Doppler-rate, matched-filter and vector-tracki
 | lanes x samples a cycle | 2 x 8 | 1 x 4 |
 | acquisition sections x taps, Doppler bins | 16 x 128, 8 | 2 x 64, 4 |
 | integration memory | 256 KiB | 8 KiB |
+| loop-engine datapath (`dp_iter`) | pipelined | iterative |
+| RAM macros (`python3 syn/acg_ram_tiles.py --cfg <cfg>`) | 399 | 106 (33 RAMs) |
 
 Both are in `rtl/common/acg_pkg.sv` (`ACG_CFG_MAIN`, `ACG_CFG_SMALL`); `acg_top` takes one
 configuration struct `CFG`, chosen at build time with `-DACG_CFG=acg_pkg::ACG_CFG_SMALL`.
@@ -80,7 +84,7 @@ Python 3.11 with cocotb 2.1.0, pyuvm 5.0.0, cocotbext-axi 0.1.28, NumPy, pytest 
 pytest-xdist 3.9.0.
 Packages: the testbench uses cocotb, pyuvm and cocotbext-axi as named in the requirements;
 each is served, none is replaced. CI runs `bash .ci/run` on a clean clone: it installs the
-Python packages and runs `make lint elab test`.
+Python packages and runs `make -j 5 lint elab test` (lint and elab beside the test builds).
 
 | make target | what it runs |
 |---|---|
