@@ -55,8 +55,9 @@ Missed targets
   cp_acq_list_full, cp_acq_list_short, cp_acq_list_zone, cp_acq_list_tie,
   cp_acq_zone_section, cp_acq_zone_pass_edge, cp_acq_zone_cfg, cp_acq_floor,
   cp_acq_srch_stall, cp_acq_floor_empty, cp_acq_sec_groups, cp_acq_meas3.
-- CI time: 31 min 51 s with ``JOBS=7`` on 8 shared cores, 119.3 + 4.4 CPU minutes (``bash
-  .ci/run``): two cores cannot meet the 60-minute aim; the 10-minute aim is missed.
+- CI time: the requirements' 10-minute aim is missed; on two cores 56 min 41 s, 91.1 CPU minutes
+  (``JOBS=2 taskset -c 0,1 bash .ci/run``) on a tree before this release's last merges, not
+  re-measured on two cores since.
 - Smallest configuration size: 667,565 cells against 250,000 (``make synth SYN_CFG=small``,
   earlier tree).
 - Over their guide budgets in that run: acquisition 168,431 (90,000), front end 85,982
@@ -80,9 +81,8 @@ Missed targets
   (``make synth SYN_CFG=main SYN_UNITS=acq_peak``); not built: candidate lanes of B / 2.
 - Code generator timing, main: -1.8 ps (total -4.0 ps) from the lane's sb_data_valid_i through
   the slot swap into CP_FRAC (``make synth SYN_CFG=main SYN_UNITS=lane``, earlier tree).
-- Layout incomplete (``make pnr UNIT=<unit> SYN_CFG=small``): only regs, timebase and sbuf run to
-  the end; the job queue not yet completed (an earlier run left after 3 h 55 min in detailed
-  routing).
+- Layout incomplete (``make pnr UNIT=<unit> SYN_CFG=small``): only regs, timebase, sbuf and jobq
+  run to the end.
 - Not laid out: lane with its code generator, channel unit, loop engine, lock unit, DMA, front
   end, acquisition sections and control.
 - Back-to-back slots at the top level: 1 / 2.56 / 9 idle cycles (min / mean / max, lane 0)
@@ -94,8 +94,9 @@ Missed targets
   12 cycles" holds only without loads: worst 20 cycles (``make test`` chan_load_commit main).
 - Power: a change of R, PWR_REF or PWR_REF_EPS takes effect as written, not at the next run
   phase as the power chapter states (read from the RTL; no test writes them during a period).
-- Mutants: 29 faults applied of 30 (m25's line was dead and deleted; its invariant is proved by
-  SymbiYosys, dv/mutants/m25.sby, not by eqy or mcy; ``make mutants``).
+- Mutants: m25's line was dead and deleted (its invariant proved by SymbiYosys, dv/mutants/m25.sby,
+  not by eqy or mcy); m31 stands for it. ``make mutants`` not re-run whole since the lock split
+  and the iterative loop engine (m11, m13, m23 and m31 run alone: killed).
 
 Weaknesses
 ----------

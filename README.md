@@ -9,10 +9,11 @@ searches with a 2,048-tap group-correlator acquisition engine whose confirmed pe
 over to a free channel in hardware, and writes epoch records, acquisition results, correlation
 maps and snapshots to memory through an AXI4 DMA. Software configures it through AXI4-Lite.
 
-**Release state: release 1.0 is not declared.** `make coverage` fails, the CI time on two
-cores is not yet measured on this tree's final state, the smallest configuration is 667,565 cells
-against 250,000 (earlier tree), four units of the layout have run to the end, the gate-level reset check has not passed on a current
-netlist and two-component channels are not built. Every open item: doc/known_issues.rst.
+**Release state: release 1.0 is not declared.** `make coverage` fails, the smallest
+configuration is 667,565 cells against 250,000 (earlier tree), four units have been laid out,
+the acquisition engine and `acg_top` are not timed whole, the gate-level reset check has not
+passed on a current netlist and two-component channels are not built. Every open item:
+doc/known_issues.rst.
 
 ## Block diagram
 
@@ -106,32 +107,34 @@ Python packages and runs `make -j 5 lint elab test` (lint and elab beside the te
 ## Measured results
 
 Targets are the requirements' (at the main configuration) unless marked. Each figure names
-the make target that measured it, one run each; "(earlier tree)" marks a run before later RTL
-changes of that part, "current" a run on the present RTL logic (since the runs of make test,
-mutants, formal and test-seeds only a configuration field that no unit reads yet was added).
+the make target that measured it, one run each. "Current" marks a run on this tree (the final
+`bash .ci/run` on a clean clone, or a run of the named case on the merged tree); "(earlier
+tree)" a run before later RTL changes of that part.
 
 | figure | target | main | smallest | make target |
 |---|---|---|---|---|
 | tracking capacity, 1 ms epochs: lane busy, overruns, records bit-exact | at most 50%, none, all | 24.42% and 24.46%, 0, 644 of 644 (earlier tree, 85 min) | 8 channels: 2.07%, 0, 41 of 41 (earlier tree, 48 min) | `make perf` |
-| the same load (smallest: 8 channels) with 32 us epochs: lane busy, overruns | at most 50%, none | 27.19% and 27.11%, 0 (earlier tree) | 3.26%, 0 (current) | `make test-long` / `make test` (test_top_load) |
+| the same load (smallest: 8 channels) with 32 us epochs: lane busy, overruns | at most 50%, none | 27.19% and 27.11%, 0 (earlier tree) | 3.26%, 0 (current) | `make test-long` / `make test` (top_load) |
 | acquisition, one-pass 64-block job: partial correlations per busy cycle, engine busy | 2,048, at least 90% | 2,048, 91.6% (current) | 128, 92.6% (current) | `make test` (test_acq acq_meas) |
-| the same job at the top level through the job queue | 2,048, at least 90% | 2,048, 91.4% (earlier tree) | 128, 91.7% (current) | `make test-long` / `make test` (top_acq_busy) |
-| epoch close to NCO write-back, all channels closing at once | at most 1,500 cycles | 1,186 (current) | 225 (current) | `make test` (test_trk trk_burst) |
-| epoch close to NCO write-back at the top level, under load / all closing together | at most 1,500 cycles | 189 / 254 (earlier tree) | 159 (current) / 159 (earlier tree) | `make test-long` / `make test` (test_top_load) |
-| handover, peak confirmation to first prompt accumulation (epoch 13,200 cycles) | one epoch + 200 cycles | 201 (earlier tree) | 183 (current) | `make test-long` / `make test` (top_ho_l1ca) |
+| the same job at the top level through the job queue | 2,048, at least 90% | 2,048, 91.4% (current) | 128, 91.7% (current) | `make test-long` / `make test` (top_acq_busy) |
+| post-integrator RAM macros | at most 256 (review target) | 128 (8 a section, fakeram7_64x256) | 4 | `python3 syn/acg_ram_tiles.py`, `make synth SYN_UNITS=acq_pi_sec` |
+| epoch close to NCO write-back, all channels closing at once | at most 1,500 cycles | 1,186, pipelined (current) | 876, iterative form (current) | `make test` (test_trk trk_burst) |
+| the same at the top level, all channels closing together / under load | at most 1,500 cycles | 254 (current) / 189 (earlier tree) | 623 / 283 (current) | `make test-long` / `make test` (top_load_close, top_load) |
+| handover, peak confirmation to first prompt accumulation (epoch 13,200 cycles) | one epoch + 200 cycles | 213 (tree before the last merges) | 183 (current) | `make test-long` / `make test` (top_ho_l1ca) |
 | epoch-record DMA write-data utilization, coalesced, ring 0 | at least 80% | 100.0% (current) | 84.3% with 16-beat bursts, 99.2% with 8 (current) | `make test` (test_dma dma_util) |
-| setup slack at 81.84 / 409.2 / 400 MHz, slow corner, floorplan stage, per unit | none negative | every unit run (on several trees) meets but the lane's code generator, -1.8 ps (total -4.0 ps; earlier tree); next worst acq_pi_sec +366.2 ps; `acg_top` not timed whole | - | `make synth SYN_CFG=main SYN_UNITS=<unit>` |
-| cells, `acg_top` whole | at most 250,000 (smallest) | not synthesized whole | 667,565 (earlier tree) | `make synth SYN_CFG=small` |
+| setup slack at 81.84 / 409.2 / 400 MHz, slow corner, floorplan stage, per unit | none negative | every unit run (on several trees) meets but the lane's code generator, -1.8 ps (total -4.0 ps; earlier tree); acq_pi_sec +1,114.0 ps (current), trk +302.7 ps (before the loop-state readback fix); the acquisition engine and `acg_top` not timed whole | - | `make synth SYN_CFG=main SYN_UNITS=<unit>` |
+| cells, `acg_top` whole | at most 250,000 (smallest) | not synthesized whole | 667,565 (earlier tree); loop engine alone 51,017 with the iterative form (guide 30,000; before the loop-state readback fix) | `make synth SYN_CFG=small` (SYN_UNITS=trk) |
 | layout, register block: cells, utilization, worst setup / hold slack, DRC, run time | all nets routed, 0 DRC, no negative slack at WC and BC | - | 4,692 cells, 43.9%; setup +1,402.4 ps (bus) WC / hold +24.2 ps (core) BC; 0 DRC, 0 antenna; 85 min (75 detailed routing), 3.4 GB (earlier tree) | `make pnr UNIT=regs` |
 | layout, time base | as above | - | 1,339 cells, 46.5%; sample +9,336.5 ps WC / hold +30.2 ps BC; 0 DRC, 0 antenna; 18 min, 1.3 GB (earlier tree) | `make pnr UNIT=timebase` |
 | layout, sample buffer with snapshot capture (one fakeram7_2048x39) | as above | - | 14,882 cells, 15.5% of a fixed 190 um core; core +1,014.1 ps WC / hold +5.3 ps BC; 0 DRC, 0 antenna; 2 h 53 min after synthesis (global routing 27 min, detailed 2 h 0 min), 6.2 GB (current) | `make pnr UNIT=sbuf` |
-| layout, job queue and the other units | as above | - | job queue not yet completed; lane, channel unit, loop engine, lock unit, DMA, front end and acquisition engine not run | `make pnr UNIT=<unit>` |
+| layout, job queue | as above | - | 19,044 cells, 41.7%; core +818.6 ps WC / hold +38.4 ps BC; 0 DRC, 0 antenna; 3.40 / 5.38 mW; 2 h 36 min from synthesis with `PNR_CORES=4` (global routing 21 min, detailed 1 h 56 min), 9.1 GB (current) | `make pnr UNIT=jobq` |
+| layout, the other units | as above | - | lane, channel unit, loop engine, lock unit, DMA, front end and acquisition engine not run | `make pnr UNIT=<unit>` |
 | coverage, merged over both configurations | 90% line and branch per unit, every cover point | fails: every unit at or above 90% but `top` 55.6% line (its unhit lines since excluded, not re-measured); next lowest sched 93.6% / 92.6%; 108 of 152 cover points hit, 5 missed, 39 not written (`COV_SUITE=ci`, earlier tree) | (merged) | `make coverage` |
-| mutants | 30 faults, no survivor, at most 2 waived | 27 killed, 1 removed (m25, dead line deleted), 2 waived, 0 survived: PASS, 559 s (current) | (smallest) | `make mutants` |
-| formal proofs | every proof passes | 13 of 13 (11 unbounded, DMA ring ordering bmc depth 15 and 10), 305 s (current) | - | `make formal` |
-| randomized cases with 20 new seeds | every (case, seed) passes | - | 360 of 360 pairs, 523 s with `JOBS=5` (current) | `make test-seeds N=20` |
+| mutants | 30 faults, no survivor, at most 2 waived | 27 killed, 1 removed (m25), 2 waived, 0 survived: PASS, 559 s (earlier tree); m31 (stands for m25), m11, m13, m23 killed (current) | (smallest) | `make mutants` (MUT_IDS for the part) |
+| formal proofs | every proof passes | 13 of 13 (11 unbounded, DMA ring ordering bmc depth 15 and 10), 305 s (earlier tree; dma_ring proofs re-run after the DMA gate change: pass) | - | `make formal` |
+| randomized cases with 20 new seeds | every (case, seed) passes | - | 360 of 360 pairs, 523 s with `JOBS=5` (earlier tree) | `make test-seeds N=20` |
 | gate-level netlist from X: control outputs known after reset, register access | pass | - | gl_reset failed (AXI4 WLAST unknown; now forced to 0, not re-simulated), gl_regs passed (earlier tree's netlist) | `make gl` |
-| CI command time | 10 minutes (requirements' aim); 60 on two cores (this repository's aim), 120 the CI's limit | 31 min 51 s with `JOBS=7` on 8 shared cores, 119.3 + 4.4 CPU minutes, 338 passed, 1 expected failure (current): two cores cannot finish in 60 (not measured there) | (both in one run) | `bash .ci/run` |
+| CI command time | 10 minutes (requirements' aim); 60 on two cores (this repository's aim), 120 the CI's limit | 14 min 37 s with `JOBS=7` on 8 cores, 84.1 + 2.9 CPU minutes, 373 passed, 1 expected failure (current); 56 min 41 s with `JOBS=2` on two cores, 91.1 CPU minutes, 338 passed (tree before the last merges) | (both in one run) | `bash .ci/run` |
 
 ## Place and route
 
@@ -143,8 +146,8 @@ macros placed by the flow's macro placer with a 2 um halo, routing on the platfo
 layers M2 to M7 with clocks from M4 (the flow's own ASAP7 design, gcd, overrides none of the
 layer or pin-access settings either), setup and hold at both corners (WC slow, BC fast), the
 clocks at their stated periods and 20% port delays. `PNR_CORES` (default 4) sets the threads
-of each OpenROAD step; the run times above were measured with `PNR_CORES=2` on a shared
-machine.
+of each OpenROAD step; the register block, time base and sample buffer ran with `PNR_CORES=2`,
+the job queue with 4, each on a machine shared with other builds (load 10 to 50 on 8 cores).
 
 ## Documentation
 
