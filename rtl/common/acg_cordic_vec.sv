@@ -35,48 +35,15 @@ module acg_cordic_vec #(
   // Datapath width: one bit for the negation of the most negative input, one for the gain
   // (K * sqrt(2) * 2^(IN_W-1) < 2^(IN_W+1)), GUARD fraction bits.
   localparam int unsigned DW = IN_W + 2 + GUARD;
-  localparam int unsigned MAX_ITER = 32;
+  localparam int unsigned MAX_ITER = acg_pkg::CORDIC_MAX_ITER;
 
   if ((IN_W < 2) || (ITER < 1) || (ITER > MAX_ITER) || (PH_W < 4) || (PH_W > 32))
   begin : g_param_check
     $error("acg_cordic_vec: need IN_W >= 2, 1 <= ITER <= 32, 4 <= PH_W <= 32");
   end
 
-  // atan(2^-i) / (2 * pi), a fraction of a full turn.
-  localparam real ATAN_TURNS[MAX_ITER] = '{
-      1.25000000000000000e-01,  // i = 0
-      7.37918088252166315e-02,  // i = 1
-      3.89895651886846620e-02,  // i = 2
-      1.97917120802827730e-02,  // i = 3
-      9.93426215277042057e-03,  // i = 4
-      4.97197391179463738e-03,  // i = 5
-      2.48659363947520678e-03,  // i = 6
-      1.24337269683486972e-03,  // i = 7
-      6.21695834357050264e-04,  // i = 8
-      3.10849102961685813e-04,  // i = 9
-      1.55424699705010194e-04,  // i = 10
-      7.77123683805657747e-05,  // i = 11
-      3.88561865062917087e-05,  // i = 12
-      1.94280935426469977e-05,  // i = 13
-      9.71404680751114176e-06,  // i = 14
-      4.85702340827902667e-06,  // i = 15
-      2.42851170470494510e-06,  // i = 16
-      1.21425585242315152e-06,  // i = 17
-      6.07127926220410630e-07,  // i = 18
-      3.03563963111309687e-07,  // i = 19
-      1.51781981555792884e-07,  // i = 20
-      7.58909907779137001e-08,  // i = 21
-      3.79454953889590073e-08,  // i = 22
-      1.89727476944797717e-08,  // i = 23
-      9.48637384723992058e-09,  // i = 24
-      4.74318692361996442e-09,  // i = 25
-      2.37159346180998263e-09,  // i = 26
-      1.18579673090499152e-09,  // i = 27
-      5.92898365452495760e-10,  // i = 28
-      2.96449182726247880e-10,  // i = 29
-      1.48224591363123940e-10,  // i = 30
-      7.41122956815619700e-11  // i = 31
-  };
+  // atan(2^-i) / (2 * pi), a fraction of a full turn (acg_pkg, shared by both CORDIC cells).
+  localparam real ATAN_TURNS[MAX_ITER] = acg_pkg::CORDIC_ATAN_TURNS;
 
   typedef logic signed [DW-1:0] dp_t;
   typedef logic signed [PH_W-1:0] ph_t;
