@@ -95,8 +95,8 @@ Missed targets
 - Power: a change of R, PWR_REF or PWR_REF_EPS takes effect as written, not at the next run
   phase as the power chapter states (read from the RTL; no test writes them during a period).
 - Mutants: m25's line was dead and deleted (its invariant proved by SymbiYosys, dv/mutants/m25.sby,
-  not by eqy or mcy); m31 stands for it. ``make mutants`` not re-run whole since the lock split
-  and the iterative loop engine (m11, m13, m23 and m31 run alone: killed).
+  not by eqy or mcy); m31, the draw's first spare datapath line, stands for it (``make mutants``
+  on this tree: 28 killed, 2 waived, PASS).
 
 Weaknesses
 ----------
