@@ -108,8 +108,9 @@ Python packages and runs `make -j 5 lint elab test` (lint and elab beside the te
 
 Targets are the requirements' (at the main configuration) unless marked. Each figure names
 the make target that measured it, one run each. "Current" marks a run on this tree (the final
-`bash .ci/run` on a clean clone, or a run of the named case on the merged tree); "(earlier
-tree)" a run before later RTL changes of that part.
+`bash .ci/run` on a clean clone, or a run of the named case on the merged tree; make mutants
+and make formal ran just before the CORDIC arctangent table moved into `acg_pkg`, a change
+without a logic difference); "(earlier tree)" a run before later RTL changes of that part.
 
 | figure | target | main | smallest | make target |
 |---|---|---|---|---|
