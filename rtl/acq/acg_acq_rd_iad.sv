@@ -61,7 +61,8 @@ module acg_acq_rd_iad #(
   assign kill = abort_i || ovr_i || start_i;
 
   // q(a) = ssat_4(s == 0 ? a : rhu(a, s)) with rhu(a, s) = ((a >>> (s - 1)) + 1) >>> 1; the
-  // shifted value is clamped to 5 bits first, which keeps the result.
+  // shifted value is clamped to 5 bits first, which keeps the result. A segment sum is
+  // requantized sign-extended to the accumulator width (the same value).
   function automatic z_t requant_acc(acc_t a, logic [3:0] s);
     acc_t              b;
     logic signed [5:0] c;
@@ -83,26 +84,6 @@ module acg_acq_rd_iad #(
     return z_t'(r);
   endfunction
 
-  function automatic z_t requant_seg(seg_t a, logic [3:0] s);
-    seg_t              b;
-    logic signed [5:0] c;
-    logic signed [5:0] r;
-    b = (s == 4'd0) ? a : (a >>> (s - 4'd1));
-    if (b > 15) begin
-      c = 6'sd15;
-    end else if (b < -16) begin
-      c = -6'sd16;
-    end else begin
-      c = 6'(b);
-    end
-    r = (s == 4'd0) ? c : ((c + 6'sd1) >>> 1);
-    if (r > 7) begin
-      r = 6'sd7;
-    end else if (r < -7) begin
-      r = -6'sd7;
-    end
-    return z_t'(r);
-  endfunction
 
   // ------------------------------------------------------------------------------------------
   // Stage 3: prefix sums of the mixed samples within the word
@@ -269,7 +250,7 @@ module acg_acq_rd_iad #(
     end
     for (int i = 0; i < W; i++) begin
       for (int c = 0; c < 2; c++) begin
-        z5[i][c] = first5_q[i] ? zf[c] : requant_seg(seg5_q[i][c], rq_shift_i);
+        z5[i][c] = first5_q[i] ? zf[c] : requant_acc(acc_t'(seg_t'(seg5_q[i][c])), rq_shift_i);
       end
     end
   end
