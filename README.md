@@ -135,7 +135,7 @@ without a logic difference); "(earlier tree)" a run before later RTL changes of 
 | formal proofs | every proof passes | 13 of 13 (11 unbounded, DMA ring ordering bmc depth 15 and 10), 422 s (current) | - | `make formal` |
 | randomized cases with 20 new seeds | every (case, seed) passes | - | 360 of 360 pairs, 523 s with `JOBS=5` (earlier tree) | `make test-seeds N=20` |
 | gate-level netlist from X: control outputs known after reset, register access | pass | - | gl_reset failed (AXI4 WLAST unknown; now forced to 0, not re-simulated), gl_regs passed (earlier tree's netlist) | `make gl` |
-| CI command time | 10 minutes (requirements' aim); 60 on two cores (this repository's aim), 120 the CI's limit | 15 min 31 s with `JOBS=8` on 8 cores, 97.2 + 3.2 CPU minutes, 373 passed, 1 expected failure (current; two cores not measured on this tree, whose CPU time is about 10% above the run below); 56 min 41 s with `JOBS=2` on two cores, 91.1 CPU minutes, 338 passed (tree before the last merges) | (both in one run) | `bash .ci/run` |
+| CI command time | 10 minutes (requirements' aim); 60 on two cores (this repository's aim), 120 the CI's limit | 14 min 16 s with `JOBS=8` on 8 cores, 89.6 + 2.8 CPU minutes, 373 passed, 1 expected failure (current; two cores not measured on this tree); 56 min 41 s with `JOBS=2` on two cores, 91.1 CPU minutes, 338 passed (tree before the last merges) | (both in one run) | `bash .ci/run` |
 
 ## Place and route
 
