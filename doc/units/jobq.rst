@@ -84,6 +84,7 @@ job_done_evt_o      out  1                              IRQB_JOB_DONE pulse
 job_err_evt_o       out  1                              IRQB_JOB_ERR pulse
 quiesce_i           in   1                              start no new job (power control)
 busy_o              out  1                              a job is running or a record pending
+pending_o           out  1                              some entry is PENDING (QACTIVE)
 reg_req_i           in   req_t                          register port, 0x78000 .. 0x7FFFF
 reg_rsp_o           out  rsp_t
 =================== ==== ============================== ==============================================
@@ -308,8 +309,8 @@ Status
 
 Built (``rtl/jobq``), lint-clean (Verilator -Wall, slang) and elaborated on both configurations,
 and wired into ``acg_top``: job, abort and result with the acquisition engine, handover with the
-channel unit, records on ring 1, JOB_DONE and JOB_ERR events; ``quiesce_i`` is tied low and
-``busy_o`` has no consumer until the power controller's quiesce sequence is built.
+channel unit, records on ring 1, JOB_DONE and JOB_ERR events; ``quiesce_i`` from the power
+controller's quiesce sequence, ``busy_o`` and ``pending_o`` into its ``work_pending``.
 ``test_jobq`` (model ``dv/acg_model/jobq.py``, the testbench playing the engine and the
 channel unit) passes on both configurations: start order by priority and age, job fields,
 cancel and abort, full ring and refused writes, records of every STATUS bit-exact, handover
@@ -337,8 +338,7 @@ Clarifications
 * DONE entries are free: the host need not release them before reuse; their STATUS keeps the
   last job's STATUS until the next submit starts and finishes a job.
 * TPL selects the channel unit's template TPL (mod the template count: 4 main, 2 smallest).
-* ``quiesce_i`` is in the core domain; until the power controller's quiesce sequence is built
-  ``acg_top`` ties it low.
+* ``quiesce_i`` is in the core domain, from the power controller (``acg_pwr_core``).
 
 Two-component handover (specified, not built)
 ---------------------------------------------

@@ -370,6 +370,9 @@ drain (``busy_o`` of the loop engine low: no message, lock request or record bea
 and neither the job queue nor the acquisition engine is busy (``busy_o`` of both low), and
 falls when ``quiesce_core`` falls or a job runs. With ``quiesce_abort`` high the job queue
 aborts its running job as a host abort would (status 5), so that ``quiesce_done`` can rise.
+``work_pending`` (a core flop) is the OR of the channels' RUN flags, both ``busy_o`` and the
+job queue's ``pending_o`` (an entry PENDING, also while JQ_CTRL.HOLD or a quiesce holds it):
+a pending job keeps QACTIVE high but does not hold off ``quiesce_done``.
 On exit the controller propagates every running channel across the measured gap and then
 releases ``park_i``.
 

@@ -199,6 +199,7 @@ class SbufBench(pyuvm.uvm_component):
             band_v = 0
             start_v = 0
             words_v = 0
+            cont_v = 0
             rdy = 0
             cc = 0
             for r in self.readers:
@@ -222,6 +223,7 @@ class SbufBench(pyuvm.uvm_component):
                     band_v |= (c.band & 3) << (BAND_W * r.port)
                     start_v |= (c.start & sbm.SIDX_MASK) << (SIDX_W * r.port)
                     words_v |= (c.words & 0xFFFF) << (LEN_W * r.port)
+                    cont_v |= (c.cont & 1) << r.port
                 if r.ready_fn is not None:
                     r.ready_now = 1 if r.ready_fn(cyc) else 0
                 else:
@@ -235,6 +237,7 @@ class SbufBench(pyuvm.uvm_component):
             put("cmd_band", band_v)
             put("cmd_start", start_v)
             put("cmd_words", words_v)
+            put("cmd_cont", cont_v)
             put("data_ready", rdy)
             put("cmd_cancel", cc)
             put("snap_en", self.snap_en)
@@ -313,7 +316,8 @@ class SbufBench(pyuvm.uvm_component):
                 if snap_cv and rdy_p:
                     r.streams.append(Stream(sbm.ReadCmd(int(d.snap_cmd_band.value),
                                                         int(d.snap_cmd_start.value),
-                                                        int(d.snap_cmd_words.value)), cyc))
+                                                        int(d.snap_cmd_words.value),
+                                                        int(d.snap_cmd_cont.value)), cyc))
             elif r.offer is not None and (cv >> p) & 1 and rdy_p:
                 r.streams.append(Stream(r.offer, cyc))
                 r.offer = None
@@ -397,7 +401,7 @@ class SbufTestBase(AcgTestBase):
     async def init_inputs(self):
         d = self.dut
         for name in ("wr_valid", "wr_smp", "wr_ttag", "wr_disc", "cmd_valid", "cmd_band",
-                     "cmd_start", "cmd_words", "cmd_cancel", "data_ready", "snap_en", "cap_valid",
+                     "cmd_start", "cmd_words", "cmd_cont", "cmd_cancel", "data_ready", "snap_en", "cap_valid",
                      "cap_time"):
             getattr(d, name).value = 0
         d.stage_ready.value = 1

@@ -160,6 +160,7 @@ class ReadCmd:
     band: int
     start: int
     words: int
+    cont: int = 0  # continuation: a segment start at 'start' itself ends the stream
 
 
 def check_stream(band, cmd, accept_cycle, taken, num_bands, cancelled=False):
@@ -186,7 +187,8 @@ def check_stream(band, cmd, accept_cycle, taken, num_bands, cancelled=False):
     must_by = None  # an overrun is required at or before this word
     if w_a - 8 * w0 > 8 * n:
         must_by = 0
-    d = band.seg_in(cmd.start, cmd.start + 8 * words - 1)
+    # A continuation also sees a segment that starts at its first sample (D = start).
+    d = band.seg_in(cmd.start - 1 if cmd.cont else cmd.start, cmd.start + 8 * words - 1)
     seg_word = None
     if d is not None:
         # word k spans D when start < D <= start + 8k + 7: k = ceil((D - start - 7) / 8)

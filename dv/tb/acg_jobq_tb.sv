@@ -130,6 +130,7 @@ module acg_jobq_tb #(
     input  logic                                 quiesce_i,
     input  logic                                 quiesce_abort_i,
     output logic                                 busy_o,
+    output logic                                 pending_o,
     // Register port
     input  logic                                 reg_valid,
     input  logic                                 reg_write,
@@ -259,6 +260,7 @@ module acg_jobq_tb #(
       .quiesce_i      (quiesce_i),
       .quiesce_abort_i(quiesce_abort_i),
       .busy_o         (busy_o),
+      .pending_o      (pending_o),
       .reg_req_i      (reg_req),
       .reg_rsp_o      (reg_rsp)
   );

@@ -43,6 +43,7 @@ module acg_pwr_tb #(
     input  logic                           trk_busy_i,
     output logic                           jobq_quiesce_o,
     input  logic                           jobq_busy_i,
+    input  logic                           jobq_pending_i,
     input  logic                           acq_busy_i,
     // Channel unit
     input  logic [                NCH-1:0] run_i,
@@ -117,6 +118,7 @@ module acg_pwr_tb #(
       .trk_busy_i    (trk_busy_i),
       .jobq_quiesce_o(jobq_quiesce_o),
       .jobq_busy_i   (jobq_busy_i),
+      .jobq_pending_i(jobq_pending_i),
       .acq_busy_i    (acq_busy_i),
       .run_i         (run_i),
       .prop_valid_o  (prop_valid_o),

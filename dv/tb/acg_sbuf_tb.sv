@@ -38,6 +38,7 @@ module acg_sbuf_tb #(
     input  logic [ NUM_RD*acg_pkg::PORT_ID_W-1:0] cmd_band,
     input  logic [    NUM_RD*acg_pkg::SIDX_W-1:0] cmd_start,
     input  logic [NUM_RD*acg_pkg::SBUF_LEN_W-1:0] cmd_words,
+    input  logic [                    NUM_RD-1:0] cmd_cont,
     input  logic [                    NUM_RD-1:0] cmd_cancel,
     output logic [                    NUM_RD-1:0] data_valid,
     input  logic [                    NUM_RD-1:0] data_ready,
@@ -66,6 +67,7 @@ module acg_sbuf_tb #(
     output logic [        acg_pkg::PORT_ID_W-1:0] snap_cmd_band,
     output logic [           acg_pkg::SIDX_W-1:0] snap_cmd_start,
     output logic [       acg_pkg::SBUF_LEN_W-1:0] snap_cmd_words,
+    output logic                                  snap_cmd_cont,
     // Snapshot capture: record beats presented to the staging (monitor)
     output logic                                  rec_valid,
     output logic                                  rec_last,
@@ -151,6 +153,7 @@ module acg_sbuf_tb #(
     assign cmd[r].band              = cmd_band[acg_pkg::PORT_ID_W*r+:acg_pkg::PORT_ID_W];
     assign cmd[r].start             = cmd_start[acg_pkg::SIDX_W*r+:acg_pkg::SIDX_W];
     assign cmd[r].words             = cmd_words[acg_pkg::SBUF_LEN_W*r+:acg_pkg::SBUF_LEN_W];
+    assign cmd[r].cont              = cmd_cont[r];
     assign data_smp[SMP_W*r+:SMP_W] = data[r].smp;
     assign data_overrun[r]          = data[r].overrun;
     assign data_last[r]             = data[r].last;
@@ -185,6 +188,7 @@ module acg_sbuf_tb #(
   assign snap_cmd_band  = snap_cmd.band;
   assign snap_cmd_start = snap_cmd.start;
   assign snap_cmd_words = snap_cmd.words;
+  assign snap_cmd_cont  = snap_cmd.cont;
   assign rec_valid      = rec.valid;
   assign rec_last       = rec.last;
   assign rec_data       = rec.data;

@@ -412,10 +412,15 @@ package acg_pkg;
   // zero and the stream ends with it (last = 1). A new command is accepted once the
   // previous stream has requested all its entries, while its last words are still being
   // delivered: the next stream's words follow the previous stream's last word.
+  // cont = 1 marks a continuation: the command goes on with the samples of a read that an
+  // earlier command of the same reader ended at 'start'. A segment that starts exactly at
+  // 'start' then lies inside the read and ends the stream with an overrun word 0; with
+  // cont = 0 a stream that starts at a segment base index is not affected.
   // ------------------------------------------------------------------------------------------
   localparam int unsigned SBUF_LEN_W = 16;  // words per read command
 
   typedef struct packed {
+    logic                  cont;   // continuation of the reader's previous command
     logic [PORT_ID_W-1:0]  band;
     logic [SIDX_W-1:0]     start;
     logic [SBUF_LEN_W-1:0] words;
@@ -492,6 +497,7 @@ package acg_pkg;
   } acg_slot_kind_e;
 
   typedef struct packed {
+    logic                  cont;   // the slot continues the channel's previous slot at start
     logic [CHAN_ID_W-1:0]  chan;
     logic [GEN_W-1:0]      gen;
     logic [PORT_ID_W-1:0]  band;

@@ -52,6 +52,7 @@ module acg_jobq #(
     input  logic                   quiesce_i,
     input  logic                   quiesce_abort_i,
     output logic                   busy_o,
+    output logic                   pending_o,
     // Register port (0x78000 .. 0x7FFFF)
     input  req_t                   reg_req_i,
     output rsp_t                   reg_rsp_o
@@ -290,7 +291,9 @@ module acg_jobq #(
       .rd_data_o(ram_rd_data)
   );
 
-  assign busy_o = run_busy;
+  assign busy_o    = run_busy;
+  // Some entry is PENDING (the count is a flop): work for QACTIVE even while none is started.
+  assign pending_o = (ent_npend != '0);
 
   // Assertions
 `ifndef SYNTHESIS

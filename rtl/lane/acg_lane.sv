@@ -99,6 +99,7 @@ module acg_lane #(
   logic                                                          nxt_ovr;
   logic                        [  PORT_ID_W-1:0]                 nxt_band;
   logic                        [     SIDX_W-1:0]                 nxt_start;
+  logic                                                          nxt_cont;
   logic                        [ SBUF_LEN_W-1:0]                 nxt_words;
   acg_lane_state_t                                               nxt_state;
   acg_lane_cfg_t                                                 nxt_cfg;
@@ -148,6 +149,7 @@ module acg_lane #(
       .nxt_ovr_o      (nxt_ovr),
       .nxt_band_o     (nxt_band),
       .nxt_start_o    (nxt_start),
+      .nxt_cont_o     (nxt_cont),
       .nxt_words_o    (nxt_words),
       .nxt_state_o    (nxt_state),
       .nxt_cfg_o      (nxt_cfg),
@@ -370,6 +372,7 @@ module acg_lane #(
   assign sb_cmd_o.band  = nxt_band;
   assign sb_cmd_o.start = nxt_start;
   assign sb_cmd_o.words = nxt_words;
+  assign sb_cmd_o.cont  = nxt_cont;
 
   assign busy_o         = act_q || drain_q || nxt_full;
   assign word_o         = adv;

@@ -34,6 +34,7 @@ module acg_lane_load #(
     output logic                     [     acg_pkg::GEN_W-1:0] nxt_gen_o,
     output logic                     [ acg_pkg::PORT_ID_W-1:0] nxt_band_o,
     output logic                     [    acg_pkg::SIDX_W-1:0] nxt_start_o,
+    output logic                                               nxt_cont_o,
     output logic                     [acg_pkg::SBUF_LEN_W-1:0] nxt_words_o,
     output acg_pkg::acg_lane_state_t                           nxt_state_o,
     output acg_pkg::acg_lane_cfg_t                             nxt_cfg_o,
@@ -205,6 +206,7 @@ module acg_lane_load #(
   assign nxt_gen_o = nxt_grant_q.gen;
   assign nxt_band_o = nxt_grant_q.band;
   assign nxt_start_o = nxt_grant_q.start;
+  assign nxt_cont_o = nxt_grant_q.cont;
   assign nxt_words_o = nxt_grant_q.words;
   assign nxt_state_o = acg_lane_state_t'(nxt_state_q);
   assign nxt_cfg_o = acg_lane_cfg_t'(nxt_cfg_q);

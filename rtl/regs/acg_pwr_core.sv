@@ -49,6 +49,7 @@ module acg_pwr_core #(
     // Job queue and acquisition engine
     output logic                               jobq_quiesce_o,
     input  logic                               jobq_busy_i,
+    input  logic                               jobq_pending_i,
     input  logic                               acq_busy_i,
     // Channel unit: channels in RUN, propagate requests
     input  logic                     [NCH-1:0] run_i,
@@ -467,7 +468,7 @@ module acg_pwr_core #(
       park_q         <= park_d;
       park_d1_q      <= park_q;
       q_done_q       <= (phase_q == PH_IDLE) && q_req && !jobq_busy_i && !acq_busy_i;
-      work_q         <= (|run_i) || jobq_busy_i || acq_busy_i;
+      work_q         <= (|run_i) || jobq_busy_i || jobq_pending_i || acq_busy_i;
       job_running_o  <= jobq_busy_i;
       jobq_quiesce_o <= q_req;
     end

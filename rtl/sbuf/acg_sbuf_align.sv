@@ -3,8 +3,9 @@
 //   samples start + 8k .. start + 8k + 7. With off = start mod 8 = 0 each entry is one
 //   output word; otherwise output k is samples off .. 7 of entry k and 0 .. off - 1 of entry
 //   k + 1, and the entry is held for the next output. An entry marked overwritten, or an
-//   entry after the first that carries the segment-start flag, gives an overrun word (zero
-//   samples, overrun = 1, last = 1) and ends the stream; later entries are discarded.
+//   entry after the first that carries the segment-start flag (the first too when ent_seg0_i:
+//   a continuation that starts at the segment base), gives an overrun word (zero samples,
+//   overrun = 1, last = 1) and ends the stream; later entries are discarded.
 //   Takes up to two consecutive entries a cycle: slot 0 the older, slot 1 (only with slot 0)
 //   the next; slot 1 is never the stream's first entry.
 // Latency: 0 cycles from ent_* to out_* (the entry registers are in the reader).
@@ -31,6 +32,7 @@ module acg_sbuf_align #(
     input  logic [1:0]             ent_valid_i,
     input  logic [1:0]             ent_ovr_i,
     input  logic                   ent_first_i,
+    input  logic                   ent_seg0_i,
     input  logic [1:0]             ent_last_i,
     input  logic [1:0][ RAM_W-1:0] ent_data_i,
     // Aligned words into the prefetch FIFO, slot 0 before slot 1
@@ -65,9 +67,10 @@ module acg_sbuf_align #(
     assign ent_seg[s] = ent_data_i[s][DATA_W];
   end
 
-  // Overwritten entry, or a segment start inside the stream (the first entry may start a
-  // segment: the stream then begins at or after the discontinuity). Slot 1 is never first.
-  assign ent_bad[0]    = ent_ovr_i[0] | (ent_seg[0] & ~ent_first_i);
+  // Overwritten entry, or a segment start inside the read (the first entry may start a
+  // segment: the stream then begins at or after the discontinuity, unless it continues an
+  // earlier command's read there). Slot 1 is never first.
+  assign ent_bad[0]    = ent_ovr_i[0] | (ent_seg[0] & (~ent_first_i | ent_seg0_i));
   assign ent_bad[1]    = ent_ovr_i[1] | ent_seg[1];
   // Slot 0 ends the stream: slot 1 of the same cycle is then discarded.
   assign ent_end0      = ent_bad[0] | ent_last_i[0];

@@ -30,6 +30,7 @@ module acg_sbuf_prefetch #(
     input  logic                                                  issue2_i,
     input  logic                                                  issue_ovr_i,
     input  logic                                                  first_i,
+    input  logic                                                  seg0_i,
     input  logic  [                   2:0]                        off_i,
     input  logic                                                  sid_i,
     input  logic  [                   1:0]                        last_i,
@@ -73,6 +74,7 @@ module acg_sbuf_prefetch #(
   logic [          1:0]             p1_valid_q;
   logic                             p1_ovr_q;
   logic                             p1_first_q;
+  logic                             p1_seg0_q;
   logic [          2:0]             p1_off_q;
   logic                             p1_sid_q;
   logic [          1:0]             p1_last_q;
@@ -82,6 +84,7 @@ module acg_sbuf_prefetch #(
   logic [          1:0]             p2_valid_q;
   logic                             p2_ovr_q;
   logic                             p2_first_q;
+  logic                             p2_seg0_q;
   logic [          2:0]             p2_off_q;
   logic                             p2_sid_q;
   logic [          1:0]             p2_last_q;
@@ -119,6 +122,7 @@ module acg_sbuf_prefetch #(
       p1_valid_q <= '0;
       p1_ovr_q   <= 1'b0;
       p1_first_q <= 1'b0;
+      p1_seg0_q  <= 1'b0;
       p1_off_q   <= '0;
       p1_sid_q   <= 1'b0;
       p1_last_q  <= '0;
@@ -129,6 +133,7 @@ module acg_sbuf_prefetch #(
       if (issue_i) begin
         p1_ovr_q   <= issue_ovr_i;
         p1_first_q <= first_i;
+        p1_seg0_q  <= seg0_i;
         p1_off_q   <= off_i;
         p1_sid_q   <= sid_i;
         p1_last_q  <= last_i;
@@ -157,6 +162,7 @@ module acg_sbuf_prefetch #(
       p2_valid_q <= '0;
       p2_ovr_q   <= 1'b0;
       p2_first_q <= 1'b0;
+      p2_seg0_q  <= 1'b0;
       p2_off_q   <= '0;
       p2_sid_q   <= 1'b0;
       p2_last_q  <= '0;
@@ -165,6 +171,7 @@ module acg_sbuf_prefetch #(
       if (p1_valid_q[0]) begin
         p2_ovr_q   <= p1_ovr_q;
         p2_first_q <= p1_first_q;
+        p2_seg0_q  <= p1_seg0_q;
         p2_off_q   <= p1_off_q;
         p2_sid_q   <= p1_sid_q;
         p2_last_q  <= p1_last_q;
@@ -198,6 +205,7 @@ module acg_sbuf_prefetch #(
       .ent_valid_i  (p2_valid_q),
       .ent_ovr_i    ({1'b0, p2_ovr_q}),
       .ent_first_i  (p2_first_q),
+      .ent_seg0_i   (p2_seg0_q),
       .ent_last_i   (p2_last_q),
       .ent_data_i   (p2_data_q),
       .out_valid_o  (al_valid),

@@ -100,6 +100,10 @@ module acg_sbuf_reader #(
   logic        [  PORT_ID_W-1:0] band_q;
   logic                          band_ok_q;
   logic        [            2:0] off_q;
+  // A continuation starting on a word boundary: a segment start at its first entry (at
+  // 'start' itself) ends the stream. Unaligned, the first entry's segment base lies before
+  // 'start', in the samples the previous command read.
+  logic                          seg0_q;
   logic        [     WIDX_W-1:0] w0_q;
   logic        [     ADDR_W-1:0] addr_q;
   logic        [     ADDR_W-1:0] addr1_q;
@@ -200,11 +204,13 @@ module acg_sbuf_reader #(
       band_q    <= '0;
       band_ok_q <= 1'b0;
       off_q     <= '0;
+      seg0_q    <= 1'b0;
       sid_q     <= 1'b0;
     end else if (cmd_take) begin
       band_q    <= cmd_i.band;
       band_ok_q <= (32'(cmd_i.band) < NP);
       off_q     <= cmd_i.start[2:0];
+      seg0_q    <= cmd_i.cont && (cmd_i.start[2:0] == 3'd0);
       sid_q     <= ~sid_q;
     end
   end
@@ -374,6 +380,7 @@ module acg_sbuf_reader #(
       .issue_ovr_i (issue_ovr),
       .first_i     (first_q),
       .off_i       (off_q),
+      .seg0_i      (seg0_q),
       .sid_i       (sid_q),
       .last_i      ({(left_q == LEFT_W'(2)), issue_ovr | (left_q == LEFT_W'(1))}),
       .band_i      (band_q),

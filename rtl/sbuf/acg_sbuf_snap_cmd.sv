@@ -1,7 +1,8 @@
 // acg_sbuf_snap_cmd: read-command sequencer of snapshot capture.
 // Function: command k of a capture reads the 30 words (or the rest) of data record k from
 //   the capture's start index; it is offered once the band's writer is past its last sample
-//   and held until accepted. A stop ends the sequence (an offered command is still held
+//   and held until accepted. Commands after the first are continuations (cont = 1), so a
+//   segment that starts at a command's first sample ends the capture. A stop ends the sequence (an offered command is still held
 //   until accepted). Counts the streams accepted and not yet ended by their last word.
 // Latency: load_i in cycle c (the header's first beat): the first command's word count and
 //   end index are registered by c + 2 and c + 3; a command is offered one cycle after a
@@ -55,6 +56,7 @@ module acg_sbuf_snap_cmd #(
   cs_state_e               cs_q;
   logic                    cmd_valid_q;
   logic      [ SIDX_W-1:0] cmd_start_q;
+  logic                    cmd_cont_q;
   logic      [   CW_W-1:0] cmd_words_q;
   logic      [ SIDX_W-1:0] cmd_end_q;
   logic      [WORDS_W-1:0] words_left_q;
@@ -102,9 +104,11 @@ module acg_sbuf_snap_cmd #(
     w_q <= wr_sidx_i;
     if (load_i) begin
       cmd_start_q  <= start_i;
+      cmd_cont_q   <= 1'b0;
       words_left_q <= {blocks_i, 1'b0};
     end else if (cmd_fire) begin
       cmd_start_q  <= cmd_start_q + REC_SAMPLES;
+      cmd_cont_q   <= 1'b1;
       words_left_q <= words_left_q - WORDS_W'(cmd_words_q);
     end
     if (cs_q == CS_WORDS) begin
@@ -121,6 +125,7 @@ module acg_sbuf_snap_cmd #(
     cmd_o.band  = band_i;
     cmd_o.start = cmd_start_q;
     cmd_o.words = SBUF_LEN_W'(cmd_words_q);
+    cmd_o.cont  = cmd_cont_q;
   end
 
   // Open streams: +1 per accepted command, -1 per last word (an overrun word is also last).

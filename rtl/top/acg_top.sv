@@ -799,6 +799,7 @@ module acg_top #(
   // Work-pending status of the engine and the queue (power controller)
   logic          acq_busy;
   logic          jobq_busy;
+  logic          jobq_pending;
   logic          jobq_quiesce;
 
   acg_acq #(
@@ -866,6 +867,7 @@ module acg_top #(
       .quiesce_i      (jobq_quiesce),
       .quiesce_abort_i(quiesce_abort),
       .busy_o         (jobq_busy),
+      .pending_o      (jobq_pending),
       .reg_req_i      (core_tgt_req[CT_JOBQ]),
       .reg_rsp_o      (core_tgt_rsp[CT_JOBQ])
   );
@@ -899,6 +901,7 @@ module acg_top #(
       .trk_busy_i    (trk_busy),
       .jobq_quiesce_o(jobq_quiesce),
       .jobq_busy_i   (jobq_busy),
+      .jobq_pending_i(jobq_pending),
       .acq_busy_i    (acq_busy),
       .run_i         (chan_run),
       .prop_valid_o  (prop_valid),
