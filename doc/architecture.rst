@@ -336,10 +336,9 @@ Interrupts are four level outputs from sticky status bits with enables and write
 Clock gates (wrapper cells) exist per unit and per lane; a channel that is not running is
 never loaded. The duty-cycled tracking idle parks the lanes for a programmed number of epochs
 and propagates every channel's NCO phases across the gap so tracking resumes without
-reacquisition. Q-Channel quiesce: in the present build every request is denied; the specified
-sequence starts no new job, lets every open epoch complete, parks the lanes, drains the DMA
-(an errored ring collects its responses and counts its pending records as dropped) and then
-accepts.
+reacquisition. Q-Channel quiesce: the sequence starts no new job, lets every open epoch
+complete, parks the lanes, drains the DMA (an errored ring collects its responses and counts
+its pending records as dropped) and then accepts.
 
 Status
 ------

@@ -764,7 +764,8 @@ and [63:32] (ACC_Q), odd f at [95:64] (ACC_I) and [127:96] (ACC_Q). Fingers at a
 
 An OVERRUN record carries the partial sums up to the point where the channel stopped; its
 loop fields (E_P, E_F, D_DLL, CODE_CORR, CAR_LOOP) are 0, CAR_FW_NEXT and CODE_STEP_NEXT
-repeat the epoch's words, and no loop state is updated.
+repeat the epoch's words, BANK is the bank selected for the epoch (no filter uses it), and no
+loop state is updated.
 
 
 Two-component epoch record (specified, not built)
@@ -1061,9 +1062,10 @@ start values are valid only if EPOCH_SIDX is still in the buffer (``wr_sidx - EP
 CFG.sbuf_words * 8`` with the writer's index at the result) and a period start has been seen;
 otherwise the result is STATUS 2 without handover values.
 The handover start values are those of the primary code: HO_SIDX is the start of a primary
-period and no secondary index is handed over, also with SEC_EN (the tracking channel starts
-with SEC_EN = 0 and finds the secondary phase by its secondary-code synchronization, section
-*Secondary-code synchronization*).
+period and no secondary index is handed over, also with SEC_EN (the tracking channel takes
+SEC_EN from its template, which software sets to 0 for a signal with a secondary code, and
+finds the secondary phase by its secondary-code synchronization, section *Secondary-code
+synchronization*).
 
 Overrun and waiting. A reader word that reports overrun (its samples were overwritten before
 they were read, or a discontinuity) ends the job with STATUS 6; nothing of the pass is
@@ -1077,7 +1079,8 @@ Correlation-map dump (MAP_DUMP). After each search pass the MAG values of all it
 ring 2 as records of ``1 + B`` beats, one record per section and four consecutive j (``j0 =
 4 i``): beat 0 [7:0] TYPE = 0x03, [11:8] LEN_M1 = B, [23:16] JOB_ID, [31:24] PASS, [35:32]
 section s, [47:40] j0, [63:48] ph of j0; beat ``1 + q * B / 4 + b / 4`` holds the MAG of
-(j0 + q, b) at bits ``[32 (b mod 4) +: 32]``. A record that finds ring 2's staging full is
+(j0 + q, b) at bits ``[32 (b mod 4) +: 32]``. A pass's records leave section by section
+(s = 0 first), j0 ascending within a section. A record that finds ring 2's staging full is
 dropped whole and counted by the DMA; the engine never waits for the dump.
 
 Acquisition result record
@@ -1096,10 +1099,13 @@ Beat 0:
 [15:12]     4     PEAKS: entries in the distinct peak list (0 .. 8)
 [23:16]     8     JOB_ID
 [27:24]     4     STATUS: 0 no detection, 1 detected not confirmed, 2 confirmed, 3 confirmed
-                  and handed over, 4 confirmed, handover failed (no free channel), 5 aborted
-                  by software, 6 samples overwritten before use, 7 descriptor error
-[28]        1     SAT: a coherent sum was clamped
-[29]        1     NC_SAT: a non-coherent sum was clamped
+                  and handed over, 4 confirmed, handover refused (no free channel, or
+                  HO_CTRL.HO_EN = 0), 5 aborted by software, 6 samples overwritten before
+                  use, 7 descriptor error
+[28]        1     SAT: a coherent sum of any pass of the job, the verification pass included,
+                  was clamped
+[29]        1     NC_SAT: a non-coherent sum of any pass of the job, the verification pass
+                  included, was clamped
 [31:30]     2     reserved
 [38:32]     7     HO_CHAN: channel of the handover (STATUS 3)
 [42:39]     4     HO_GEN: its generation

@@ -168,7 +168,8 @@ Control
 -------
 
 Job start. ``acg_acq_ctl`` takes a job while idle and latches (``acg_acq_jlat``) START_SIDX
-(for START all ones the writer's ``wr_sidx`` of the job's band in the accepting cycle). The
+(for START all ones the writer's ``wr_sidx`` of the job's band in the accepting cycle; with
+BAND at or above ``num_ports`` the STATUS 7 record's START_SIDX is then undefined). The
 job checks take two cycles (``acg_acq_jset``); a refused job gives its STATUS 7 result in the
 next cycle without any read command. Then ``N mod LC`` and ``G N mod LC`` are formed by
 restoring subtraction (7 cycles main, 3 smallest), and MP mod LC is counted (``N mod LC``
@@ -231,8 +232,11 @@ control ends by a datapath, post-integrator or divider event that always comes, 
 there is no time-out.
 
 Cycle counters. CYC_BUSY counts the job's cycles with ``pi.valid`` (BLOCKS x N for a finished
-job, asserted); CYC_WAIT the cycles with the reader's ``wait``; CYC_JOB the cycles after the
-accepting cycle up to the cycle before the result, less CYC_WAIT.
+job, asserted); CYC_WAIT the cycles with the reader's ``wait``, in which an open read stream
+past the port's first-word latency delivers no word while the reader has room for one:
+samples not yet written, or, with a single bank (smallest configuration), the bank serving
+the writer or another port; CYC_JOB the cycles after the accepting cycle up to the cycle
+before the result, less CYC_WAIT.
 
 Settings latched per job. ACQ_GRP_L2, ACQ_SEC_CODE (all groups), ACQ_SEC_CFG, ACQ_CAR_AID,
 ACQ_PEAK_CFG and ACQ_PEAK_FLOOR are latched in the cycle that accepts a job; the job's checks,
@@ -315,15 +319,23 @@ Throughput and busy budget
   products per core cycle (838 G products per second at 409.2 MHz), the target.
 * Busy: the engine is busy in a cycle in which the sections compute partial correlations of
   the job (including the verification dwell); the job's cycles run from its start to its
-  result. Cycles in which the reader waits for samples not yet written are counted separately
-  and excluded (a job whose samples are buffered runs compute-bound; a job that outruns the
-  writer is real-time bound and reports the wait). The target is at least 90%.
+  result. Cycles in which the reader waits for a word (CYC_WAIT, section *Control*) are
+  counted separately and excluded (a job whose samples are buffered runs compute-bound; a job
+  that outruns the writer is real-time bound and reports the wait). The target, at least 90%,
+  is for a one-pass job of 64 blocks or more with noise-like data whose code feeders start
+  within the C/A figure below.
 * Overheads that are not overlapped: the code feeders' start (fast-forward to the sweep's
   first phase: at most 1,283 cycles for a 10,230-chip code, 132 for C/A), the first chain
   preload (``acq_taps`` = 128 cycles), the pipeline fill (about 40 cycles) and the last pass's
   search (section *Peak search*: at least 2 N + S + 7 = 279 cycles, main, plus the cycles its
   candidates need). Block loads, later chain preloads, pass buffer clears and the searches of
   earlier passes overlap computation: one search per job is exposed, not one per pass.
+* A pass in which every cell is a candidate (all MAG equal, for example every decimated
+  sample 0 after RQ_SHIFT) adds its candidates' search time: each section entry takes a
+  cycle, so the scan takes S cycles a step, about N S = 2,048 a pass (main) instead of at least
+  2 N = 256, and about 16,409 when every candidate is also inserted (section *Peak search*).
+  A one-pass 64-block job of such data (acq_meas's job with RQ_SHIFT 15) is then about 77%
+  busy (an estimate from these counts, not measured).
 * Example, GPS C/A, SPC = 2 (2,046 phases in one pass of 2,048), 8 bins, 20 ms of data:
   40,920 compute cycles and about 570 overhead cycles: 98.6% busy. Example, GPS L5, SPC = 2,
   a 2,048-phase window per pass, 2 ms of data per pass, 10 passes: 409,200 compute cycles
@@ -571,7 +583,9 @@ Offset Name           Type Reset       Fields
                                        of the last finished job), [15:8] pass last issued,
                                        [23:16] JOB_ID (both 0 while idle)
 0x008  ACQ_CAR_AID    RW   174309      [23:0] CAR_AID for HO_STEP (formats chapter)
-0x010  ACQ_JOBS       RO   0           jobs finished (wraps)
+0x010  ACQ_JOBS       RO   0           jobs finished by the engine, STATUS 7 results and aborts
+                                       of a taken job included (wraps); jobs that ended in the
+                                       queue before the engine took them are not counted
 0x014  ACQ_CYC_BUSY   RO   0           CYC_BUSY of the last job
 0x018  ACQ_CYC_JOB    RO   0           CYC_JOB of the last job
 0x01C  ACQ_CYC_WAIT   RO   0           CYC_WAIT of the last job

@@ -226,7 +226,7 @@ Operations:
 =========== ===================== =========================================================
 Operation   Allowed in            Effect
 =========== ===================== =========================================================
-CLAIM       FREE                  owner host, IDLE; otherwise refused (err)
+CLAIM       FREE                  owner host, IDLE; otherwise refused (err; no sticky bit)
 RELEASE     IDLE, OVERRUN, RUN    IDLE/OVERRUN: FREE at once; RUN: STOPPING, then FREE;
                                   FREE: no effect, answered without error
 START       IDLE, OVERRUN         checks the shadow configuration; INIT: copy shadow to
@@ -427,7 +427,8 @@ Offset Name           Type Reset       Fields
 0x010  FREE_MASK0..3  RO   all free    bit i of word j: channel 32 j + i is FREE
 0x020  RUN_MASK0..3   RO   0           bit i of word j: channel 32 j + i is in RUN
 0x030  HO_COUNT       RO   0           handovers done (wraps)
-0x034  HO_FAIL        RO   0           handovers refused for want of a free channel (wraps)
+0x034  HO_FAIL        RO   0           handovers refused, for want of a free channel or with
+                                       HO_CTRL.HO_EN = 0 (wraps)
 0x100  TEMPLATE t     RW   as window   t < TPL at 0x100 + 0x100 t: offsets 0x40 .. 0xAC as the
                                        channel window's shadow fields
 ====== ============== ==== =========== =============================================================
@@ -521,10 +522,10 @@ Proposed shared types
 Error behaviour
 ---------------
 
-Refused operations answer err = 1 on the register port and set the sticky status bit; they
-change nothing. Stale-generation messages are dropped silently (counted nowhere; asserted
-never to touch a channel of another generation). A host access never waits more than 8
-cycles plus INIT and its own RAM access.
+Refused operations answer err = 1 on the register port and set the operation's sticky status
+bit, where it has one; they change nothing. Stale-generation messages are dropped silently
+(counted nowhere; asserted never to touch a channel of another generation). A host access
+never waits more than 8 cycles plus INIT and its own RAM access.
 
 Throughput and latency
 ----------------------

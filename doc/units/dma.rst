@@ -323,6 +323,10 @@ AW fields: AWID = ring; AWADDR = BASE + ISS (40 bits, beat aligned); AWLEN = len
 * With BUF_BEATS = 32 (main), one ring alone can keep W busy at one beat a cycle with 16-beat
   bursts (the next burst fills while the current one is sent); with BUF_BEATS = 16 (small)
   that holds by construction for bursts of up to 8 beats (measured figures: section 18).
+* Write-data utilization, the requirements' figure (at least 80% for coalesced epoch
+  records): the W beats over the bus cycles from the first to the last W beat while a ring's
+  producer presents records faster than the bus takes them, with AWREADY and WREADY high
+  (the measure of ``test_dma`` case ``dma_util``).
 
 10. Commit and ordering rule
 ----------------------------

@@ -51,7 +51,8 @@ Word   Name         Fields
                     DOP_PASSES
 10, 11 START        start sample index [31:0], [47:32]; all ones: the writer's index at start
 12     THRESH       [15:0] detection ratio (2^-8), [31:16] confirmation ratio (2^-8)
-13     CODE_STEP    the reader's code-rate NCO step (code NCO units, includes code Doppler)
+13     CODE_STEP    the reader's code-rate NCO step (code NCO units, includes code Doppler);
+                    0 is not allowed (the reader never dumps; the job runs until aborted)
 14     ACQ_CFG      [3:0] RQ_SHIFT (requantization shift, formats chapter); [4] SEC_EN,
                     [11:5] SEC_LEN (0 means 128), [18:12] SEC_START (secondary code of the
                     acquisition replica, formats chapter); [31:19] reserved
@@ -274,7 +275,8 @@ Offset Name           Type Reset       Fields
                                        raised, result not yet in), [5] HO_WAIT (handover request or
                                        answer outstanding), [11:8] ENTRY (running entry, with
                                        BUSY), [23:16] JOB_ID (of the running job once its CTRL word
-                                       has been read), [28:24] pending entries
+                                       has been read), [28:24] pending entries; ENTRY and JOB_ID
+                                       keep the last job's values while BUSY is 0
 0x00C  JQ_PENDING     RO   0           bit i: entry i is PENDING
 0x010  JQ_CANCEL      WO   -           write [0] = 1 with [11:8] = i: cancel pending entry i
 0x014  JQ_ABORT       WO   -           write [0] = 1 with [11:8] = i: abort the running job if it

@@ -271,7 +271,7 @@ acg_irq_ctrl: interrupt controller
 
 Registers (block at ``0x00100``, decode as for the global block): IRQ_STATUS (W1C),
 IRQ_ENABLE (RW), IRQ_PENDING (RO), IRQ_SET (W1S, reads 0), IRQ_LINES (RO). Only the defined
-bits (``IRQ_DEFINED_MASK`` = 0x0FFF_01F1) have flops.
+bits (``IRQ_DEFINED_MASK`` = 0xFFFF_01F1) have flops.
 
 Status update, every bus cycle::
 
