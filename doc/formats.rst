@@ -1069,8 +1069,9 @@ synchronization*).
 
 Overrun and waiting. A reader word that reports overrun (its samples were overwritten before
 they were read, or a discontinuity) ends the job with STATUS 6; nothing of the pass is
-reported. Samples not yet written are waited for; the cycles spent waiting are counted
-(CYC_WAIT) and excluded from the busy fraction.
+reported. Words not yet delivered (samples not yet written, or, with a single bank, the bank
+serving the writer or another port) are waited for; the cycles spent waiting are counted
+(CYC_WAIT, acquisition chapter, Control) and excluded from the busy fraction.
 
 Busy. CYC_BUSY counts the cycles in which the sections produce partial correlations of the
 job; CYC_JOB the cycles from the job's start to its result, less the CYC_WAIT cycles.

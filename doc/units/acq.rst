@@ -578,7 +578,7 @@ Registers
 Offset Name           Type Reset       Fields
 ====== ============== ==== =========== ==========================================================
 0x000  ACQ_INFO       RO   see fields  [4:0] S - 1, [15:8] log2 N, [19:16] B - 1
-0x004  ACQ_STATUS     RO   0           [0] BUSY, [1] WAIT (reader waits for the writer), [2]
+0x004  ACQ_STATUS     RO   0           [0] BUSY, [1] WAIT (reader waits for a word, CYC_WAIT), [2]
                                        SEARCH, [3] VERIFY, [4] MAP (a map dump runs, possibly
                                        of the last finished job), [15:8] pass last issued,
                                        [23:16] JOB_ID (both 0 while idle)

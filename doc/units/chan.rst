@@ -233,12 +233,13 @@ START       IDLE, OVERRUN         checks the shadow configuration; INIT: copy sh
                                   active, initialize the state flags; then RUN, GEN + 1,
                                   start event to the scheduler; refused (err, START_ERR)
                                   in other states or with an invalid configuration
-STOP        RUN                   STOPPING, then IDLE; in IDLE or OVERRUN no effect
+STOP        RUN                   STOPPING, then IDLE; in IDLE or OVERRUN no effect; FREE:
+                                  refused (err)
 UPDATE      RUN                   sets UPD_PENDING (commit at the next boundary, below);
             IDLE, OVERRUN         copies shadow to active at once (through INIT)
 handover    -                     lowest FREE channel: owner hardware, INIT from the
-                                  template and the request, RUN, GEN + 1; none free:
-                                  refused (result ok = 0)
+                                  template and the request, RUN, GEN + 1; none free, or
+                                  HO_CTRL.HO_EN = 0: refused (result ok = 0)
 =========== ===================== =========================================================
 
 Handover racing a host release: whichever the arbiter takes first wins and the other sees its

@@ -26,7 +26,8 @@ Function
   7.
 * Handover: a confirmed peak of a job with HO_EN becomes an ``acg_ho_req_t`` (channel
   chapter) with the job's template, band, code fields and the engine's start values; the
-  channel unit's answer goes into the record (status 3, or 4 with no free channel).
+  channel unit's answer goes into the record (status 3, or 4 when refused: no free channel,
+  or HO_CTRL.HO_EN = 0).
 
 Descriptor
 ----------

@@ -752,7 +752,7 @@ package acg_pkg;
     ACQ_ST_DETECTED  = 4'd1,  // detected, not confirmed
     ACQ_ST_CONFIRMED = 4'd2,  // confirmed
     ACQ_ST_HANDED    = 4'd3,  // confirmed and handed over (job queue)
-    ACQ_ST_HO_FAIL   = 4'd4,  // confirmed, no free channel (job queue)
+    ACQ_ST_HO_FAIL   = 4'd4,  // confirmed, handover refused (job queue)
     ACQ_ST_ABORTED   = 4'd5,  // aborted by software
     ACQ_ST_OVERRUN   = 4'd6,  // samples overwritten before use
     ACQ_ST_DESC_ERR  = 4'd7   // descriptor error, nothing read

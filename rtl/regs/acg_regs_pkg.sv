@@ -82,7 +82,7 @@ package acg_regs_pkg;
       (32'h1 << IRQB_JOB_DONE) | (32'h1 << IRQB_LOCK_CHANGE) |
       (32'h1 << IRQB_CHAN_OVERRUN) | (32'h1 << IRQB_SBUF_OVERRUN) |
       (32'h1 << IRQB_REC_DROP) | (32'h1 << IRQB_JOB_ERR);
-  // Bits that exist in IRQ_STATUS, IRQ_ENABLE, IRQ_PENDING and IRQ_SET (0x0FFF_01F1)
+  // Bits that exist in IRQ_STATUS, IRQ_ENABLE, IRQ_PENDING and IRQ_SET (0xFFFF_01F1)
   localparam logic [IRQ_SRC_W-1:0] IRQ_DEFINED_MASK = IRQ_BUS_MASK | IRQ_SMP_MASK | IRQ_CORE_MASK;
   localparam logic [IRQ_SRC_W-1:0] IRQ_RING_THRESH_MASK = 32'hF << IRQB_RING_THRESH;
 
