@@ -193,7 +193,12 @@ Unit tests
    against the other lane's commit load at every offset of a -20 .. +20-cycle window, with
    back-to-back host reads and an engine configuration read requested every cycle, every
    load's time against the 26-cycle bound and its beats, the engine reads' beats, the host
-   reads and the committed banks against ``acg_model.chan`` (CHAN_LOAD_COMMIT)
+   reads and the committed banks against ``acg_model.chan`` (CHAN_LOAD_COMMIT); module
+   chan_fingers: every finger offset 0x070 .. 0x08C of a claimed channel's window (shadow and,
+   after START, active bank) and of every template written and read: OKAY and the value for
+   f < ``num_fingers``, err with RDATA 0 and nothing written for the others (smallest
+   configuration), and the first load after START and after a handover from each template
+   carrying the model's bank (no refused finger word)
 
 ``test_chan`` module ``chan_prop`` (built; configurations: main, small)
    propagate requests of the power controller against the power chapter's formulas computed

@@ -429,7 +429,8 @@ Offset Name           Type Reset       Fields
 0x030  HO_COUNT       RO   0           handovers done (wraps)
 0x034  HO_FAIL        RO   0           handovers refused for want of a free channel (wraps)
 0x100  TEMPLATE t     RW   as window   t < TPL at 0x100 + 0x100 t: offsets 0x40 .. 0xAC as the
-                                       channel window's shadow fields
+                                       channel window's shadow fields (FINGER f only for
+                                       f < ``num_fingers``; other offsets answer err = 1)
 ====== ============== ==== =========== =============================================================
 
 Proposed shared types

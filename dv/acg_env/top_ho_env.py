@@ -64,10 +64,10 @@ def desc_words(job, prio=3, ho_en=1, tpl=0):
     return w
 
 
-def template_writes(t, lane, trk):
+def template_writes(t, lane, trk, num_fingers):
     """Template t through the channel unit's global block: the window's shadow offsets."""
     base = chm.GLOBAL_BASE + chm.G_TEMPLATE + 0x100 * t
-    return [(base + off, val) for off, val in tm.shadow_writes(lane, trk)]
+    return [(base + off, val) for off, val in tm.shadow_writes(lane, trk, num_fingers)]
 
 
 class HoProbe:

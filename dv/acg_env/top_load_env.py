@@ -218,7 +218,7 @@ class TopLoadTestBase(TopTrkTestBase):
         enables = [await self.program_port(bd.port) for bd in bands]
         for bd in bands:
             for ch in bd.chans:
-                await self.wr_list(tm.chan_start_writes(ch))
+                await self.wr_list(tm.chan_start_writes(ch, self.cfg["num_fingers"]))
         # Spot check of the channel windows: state and generation of every channel.
         for bd in bands:
             for ch in bd.chans:

@@ -316,7 +316,7 @@ class TopTrkTestBase(TopSmpTestBase):
         return enable
 
     async def start_channel(self, setup):
-        await self.wr_list(tm.chan_start_writes(setup))
+        await self.wr_list(tm.chan_start_writes(setup, self.cfg["num_fingers"]))
         st = await self.rd(tm.chan_addr(setup.chan, tm.CH_STATUS))
         if tm.status_state(st) != tm.ST_RUN or tm.status_gen(st) != setup.gen:
             self.error(f"channel {setup.chan} after START: STATUS 0x{st:08x} (expected RUN, "

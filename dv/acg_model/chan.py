@@ -98,6 +98,13 @@ def shadow_map():
 
 
 SHADOW = shadow_map()
+
+
+def listed_offsets(num_fingers):
+    """Shadow offsets the host window (and a template) lists for a configuration: FINGER f
+    only for f < num_fingers."""
+    return {off for off in SHADOW
+            if not 0x070 <= off <= 0x08C or (off - 0x070) // 4 < num_fingers}
 SHADOW_RESET = {0x044: 0x3FF, 0x048: 0x3FF, 0x04C: 0xFFC, 0x090: 0x70, 0x094: 0x4000_0000,
                 0x098: 0x0002_A8E5, 0x0AC: 0x4000_0000}
 
@@ -201,6 +208,7 @@ class ChanModel:
         self.tpl = 4 if self.nch >= 64 else 2
         self.ch = [Chan() for _ in range(self.nch)]
         self.templates = [bank_reset() for _ in range(self.tpl)]
+        self.listed = listed_offsets(hw["num_fingers"])
         self.ho_count = 0
         self.ho_fail = 0
 
@@ -301,12 +309,38 @@ class ChanModel:
 
     # ---------------------------------------------------------------- host window
     def shadow_write(self, c, off, val):
+        """Host write of a shadow offset; returns err. An offset not listed answers err and
+        writes nothing (no sticky bit)."""
         ch = self.ch[c]
+        if off not in self.listed:
+            return 1
         if ch.upd_pending:
             ch.sticky |= ST_SHADOW_ERR
             return 1
         ch.shadow = bank_write(ch.shadow, off, val)
         return 0
+
+    def shadow_read(self, c, off):
+        """Host read of a shadow offset: (rdata, err); the active bank with CTRL.RD_ACTIVE.
+        An offset not listed answers err with rdata 0."""
+        if off not in self.listed:
+            return 0, 1
+        ch = self.ch[c]
+        return bank_read(ch.active if ch.ctrl & 1 else ch.shadow, off), 0
+
+    def template_write(self, t, off, val):
+        """Write of template t at a window offset; returns err (an offset not listed: err,
+        nothing written)."""
+        if off not in self.listed:
+            return 1
+        self.templates[t] = bank_write(self.templates[t], off, val)
+        return 0
+
+    def template_read(self, t, off):
+        """Read of template t at a window offset: (rdata, err)."""
+        if off not in self.listed:
+            return 0, 1
+        return bank_read(self.templates[t], off), 0
 
     def status(self, c):
         ch = self.ch[c]

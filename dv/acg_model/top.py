@@ -172,8 +172,9 @@ class HostUpdate:
     epoch: int = None
 
 
-def shadow_writes(lane, trk):
-    """(offset, value) of the shadow bank 0x040 .. 0x0AC for a lane and loop configuration."""
+def shadow_writes(lane, trk, num_fingers):
+    """(offset, value) of the shadow bank 0x040 .. 0x0AC for a lane and loop configuration;
+    FINGER f for f < num_fingers only (the others are not listed: err)."""
     c = lane.code
     code_cfg = (lane.band | c.code_src << 2 | c.boc_en << 3 | c.sec_en << 4 | c.spacing << 5
                 | c.mem_slot << 8 | (c.sec_len & 0x7F) << 14)
@@ -183,7 +184,7 @@ def shadow_writes(lane, trk):
            (CH_L2_TAPS, c.l2_fb | c.l2_out << 16), (CH_L2_INIT, c.l2_init | c.l2_short << 16)]
     for k in range(4):
         out.append((CH_SEC_CODE + 4 * k, (c.sec_code >> (32 * k)) & MASK32))
-    for f in range(lanem.MAX_FINGERS):
+    for f in range(num_fingers):
         out.append((CH_FINGER + 4 * f, lanem.pack_finger(c.finger_taps(f))))
     out += [(CH_LOOP_CTRL, trkm.loop_ctrl(trk)), (CH_CODE_STEP_NOM, trk.code_step_nom & MASK32),
             (CH_CAR_AID, trk.car_aid & 0xFFFFFF), (CH_IF_FW, trk.if_fw & MASK32),
@@ -202,11 +203,11 @@ def state_writes(s):
             (CH_CAR_FW, s.car_fw & MASK32), (CH_CODE_STEP, s.code_step & MASK32)]
 
 
-def chan_start_writes(s):
+def chan_start_writes(s, num_fingers):
     """Register writes that claim, configure and start a channel: (address, value)."""
     c = s.chan
     out = [(chan_addr(c, CH_CMD), CMD_CLAIM)]
-    out += [(chan_addr(c, o), v) for o, v in shadow_writes(s.lane, s.trk)]
+    out += [(chan_addr(c, o), v) for o, v in shadow_writes(s.lane, s.trk, num_fingers)]
     out += [(chan_addr(c, o), v) for o, v in state_writes(s)]
     out.append((chan_addr(c, CH_CMD), CMD_START))
     return out
@@ -616,7 +617,7 @@ def self_check():
     eps = [abs(trkm.sgn(trkm.unpack_record(e.beats)["e_p"], 16)) for e in m1[-8:]]
     assert np.mean(eps) < 4096, eps
     # Register images
-    regs = dict(shadow_writes(lane, tc))
+    regs = dict(shadow_writes(lane, tc, hw["num_fingers"]))
     assert regs[CH_CODE_LEN] == 1023 and regs[CH_EPOCH_CHIPS] == 33
     assert regs[CH_LOOP_CTRL] == trkm.loop_ctrl(tc)
     assert (regs[CH_FINGER] & 0x7F) == (1 << 4 | 8)

@@ -21,6 +21,7 @@ CHAN_TESTS = [
     "chan_own",
     "chan_prop",
     "chan_load_commit",
+    "chan_fingers",
 ]
 
 

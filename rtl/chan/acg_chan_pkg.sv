@@ -70,10 +70,14 @@ package acg_chan_pkg;
     logic             split;
   } acg_cfg_field_t;
 
-  // off is the byte offset inside the window, 0x040 .. 0x0AC.
-  function automatic acg_cfg_field_t cfg_field(logic [7:0] off);
-    acg_cfg_field_t f;
-    f = '{hit: 1'b1, pos: '0, width: 6'd32, split: 1'b0};
+  // off is the byte offset inside the window, 0x040 .. 0x0AC. FINGER f (0x070 + 4 f) is a
+  // field only for f < num_fingers; the other finger offsets miss (err = 1, like any offset
+  // not listed), in the channel windows and in the templates alike.
+  function automatic acg_cfg_field_t cfg_field(logic [7:0] off, int unsigned num_fingers);
+    acg_cfg_field_t       f;
+    logic           [2:0] finger;
+    f      = '{hit: 1'b1, pos: '0, width: 6'd32, split: 1'b0};
+    finger = 3'(off[7:2] - 6'h1C);
     case (off)
       8'h40:                      f.width = 6'd21;
       8'h44: begin
@@ -95,7 +99,8 @@ package acg_chan_pkg;
       end
       8'h60, 8'h64, 8'h68, 8'h6C: f.pos = POS_W'(128 + 32 * int'(off[3:2]));
       8'h70, 8'h74, 8'h78, 8'h7C, 8'h80, 8'h84, 8'h88, 8'h8C: begin
-        f.pos   = POS_W'(384 + 28 * (int'(off) - 'h70) / 4);
+        f.hit   = (32'(finger) < num_fingers);
+        f.pos   = POS_W'(384 + 28 * int'(finger));
         f.width = 6'd28;
       end
       // LOOP_CTRL: bits [31:27] are reserved (read 0, writes ignored)

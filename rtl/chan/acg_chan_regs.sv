@@ -1,12 +1,12 @@
 // acg_chan_regs: host access of the channel unit (core domain).
 // Function: channel windows at BASE_ADDR + 0x100 c (CMD, CTRL, STATUS, EPOCH_CNT, LAST_TAG,
-//   the shadow configuration fields 0x040 .. 0x0AC and the state fields 0x0C0 .. 0x0DC) and
-//   the global block at BASE_ADDR + 0x8000 (CHAN_INFO, HO_CTRL, FREE_MASK, RUN_MASK, HO_COUNT,
-//   HO_FAIL, templates). RAM-backed fields are read, and written by read-modify-write of the
-//   one or two 128-bit words that hold them, through the unit's arbitrated RAM ports. Shadow
-//   writes are refused while UPD_PENDING (SHADOW_ERR) or in FREE; state writes outside IDLE
-//   and OVERRUN. Keeps the per-channel shadow check flags current. Unmapped offsets and
-//   windows of channels that do not exist answer err = 1.
+//   the shadow configuration fields 0x040 .. 0x0AC with FINGER f for f < num_fingers only,
+//   the state fields 0x0C0 .. 0x0DC) and the global block at BASE_ADDR + 0x8000 (CHAN_INFO,
+//   HO_CTRL, FREE_MASK, RUN_MASK, HO_COUNT, HO_FAIL, templates). RAM-backed fields are read,
+//   and written by read-modify-write of the one or two 128-bit words that hold them, through
+//   the unit's arbitrated RAM ports. Shadow writes are refused while UPD_PENDING (SHADOW_ERR)
+//   or in FREE; state writes outside IDLE and OVERRUN. Keeps the per-channel shadow check
+//   flags current. Unmapped offsets and windows of channels that do not exist answer err = 1.
 // Latency: flop registers 2 cycles; a RAM field 3 to 5 cycles plus the wait for the RAM port
 //   (acg_chan_arb: ahead of the loads after 6 waiting cycles, 3 with one lane); a command is
 //   answered in the cycle the ownership arbiter applies it. Accesses wait while the
@@ -180,7 +180,7 @@ module acg_chan_regs #(
   assign woff    = {reg_req_i.addr[7:2], 2'b00};
   assign goff    = {reg_req_i.addr[11:2], 2'b00};
   assign wr      = reg_req_i.write;
-  assign cfield  = cfg_field(in_glb ? goff[7:0] : woff);
+  assign cfield  = cfg_field(in_glb ? goff[7:0] : woff, CFG.num_fingers);
 
   for (genvar i = 0; i < 4; i++) begin : g_wmask
     assign wmask[8*i+:8] = {8{reg_req_i.wstrb[i]}};

@@ -42,34 +42,6 @@ class ChanOwn(ChanTestBase):
         if run_o != exp:
             self.error(f"{what}: run_o 0x{run_o:x}, expected 0x{exp:x}")
 
-    def ho_req(self, job):
-        rng = self.rng
-        return dict(job_id=job, tpl=int(rng.integers(0, self.model.tpl)), band=0,
-                    start=int(rng.integers(0, 1 << 40)), cp_frac=int(rng.integers(0, 1 << 32)),
-                    car_fw=int(rng.integers(0, 1 << 32)),
-                    code_step=int(rng.integers(1, 1 << 32)), code_src=0, boc_en=1,
-                    mem_slot=int(rng.integers(0, self.hw["code_slots"])), code_len=1023,
-                    l1_fb=0x204, l1_out=0x200, l1_init=0x3FF, l1_short=0, l2_fb=0x3A6,
-                    l2_out=0x22, l2_init=0x3FF, l2_short=0)
-
-    async def handover(self, req, at=0):
-        """Offer a handover request; returns (acceptance cycle, model result, response)."""
-        req = dict(req, at=at)
-        n_acc, n_rsp = len(self.ho_acc), len(self.ho_rsp)
-        self.ho_q.append(req)
-        await self.wait_until(lambda: len(self.ho_acc) > n_acc, what="handover acceptance")
-        await self.wait_until(lambda: len(self.ho_rsp) > n_rsp, limit=200,
-                              what="handover result")
-        t, _, res = self.ho_acc[n_acc]
-        rsp = self.ho_rsp[n_rsp][1] if len(self.ho_rsp) > n_rsp else None
-        ok, c, gen = res
-        if rsp is not None:
-            exp = dict(valid=1, ok=ok, chan=c if ok else rsp["chan"],
-                       gen=gen if ok else rsp["gen"], job_id=req["job_id"])
-            if rsp != exp:
-                self.error(f"handover result {rsp}, expected {exp}")
-        return t, res, rsp
-
     async def free_all(self, keep=()):
         """Release every channel not in keep (RUN ones stop through STOPPING: the scheduler
         reports idle)."""

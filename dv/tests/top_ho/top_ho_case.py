@@ -158,7 +158,7 @@ class TopHoCase(TopHoTestBase):
         await self.wr_list(tm.profile_writes(0, self.prof))
         cm = chm.ChanModel(cfg)
         for t, lane in ((TPL, self.tpl_lane), (0, self.tpl0_lane)):
-            for a, v in template_writes(t, lane, self.tpl_ch.trk):
+            for a, v in template_writes(t, lane, self.tpl_ch.trk, cfg["num_fingers"]):
                 await self.wr(a, v)
                 cm.templates[t] = chm.bank_write(cm.templates[t], a & 0xFF, v)
         await self.wr(tm.chan_addr(CLAIMED, tm.CH_CMD), tm.CMD_CLAIM)

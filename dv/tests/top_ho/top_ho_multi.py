@@ -120,7 +120,7 @@ class TopHoMulti(TopHoCase):
         await self.start_ring1()
         await self.wr_list(tm.profile_writes(0, self.prof))
         cm = chm.ChanModel(cfg)
-        for a, v in template_writes(TPL, self.tpl_lane, self.tpl_ch.trk):
+        for a, v in template_writes(TPL, self.tpl_lane, self.tpl_ch.trk, cfg["num_fingers"]):
             await self.wr(a, v)
             cm.templates[TPL] = chm.bank_write(cm.templates[TPL], a & 0xFF, v)
         await self.wr(tm.chan_addr(CLAIMED, tm.CH_CMD), tm.CMD_CLAIM)

@@ -77,7 +77,7 @@ class TopHoRace(TopHoCase):
         await self.wr_list(tm.profile_writes(0, self.prof))
         self.cm = chm.ChanModel(cfg)
         for t, lane in ((TPL, self.tpl_lane), (0, self.tpl0_lane)):
-            for a, v in template_writes(t, lane, self.tpl_ch.trk):
+            for a, v in template_writes(t, lane, self.tpl_ch.trk, cfg["num_fingers"]):
                 await self.wr(a, v)
                 self.cm.templates[t] = chm.bank_write(self.cm.templates[t], a & 0xFF, v)
         enable = await self.program_port(self.port)

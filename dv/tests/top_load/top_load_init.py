@@ -94,8 +94,8 @@ class TopLoadInit(TopHoMulti):
         while len(self.ho_probe.ho_rsp_job) < 1:
             await RisingEdge(self.dut.clk_core)
         c = CLAIMED
-        writes = [(tm.chan_addr(c, o), v) for o, v in tm.shadow_writes(self.tpl_lane,
-                                                                      self.tpl_ch.trk)]
+        writes = [(tm.chan_addr(c, o), v) for o, v in tm.shadow_writes(
+            self.tpl_lane, self.tpl_ch.trk, self.cfg["num_fingers"])]
         writes += [(tm.chan_addr(c, tm.CH_NEXT_SIDX_LO), FAR_SIDX & 0xFFFF_FFFF),
                    (tm.chan_addr(c, tm.CH_NEXT_SIDX_HI), FAR_SIDX >> 32)]
         for a, v in writes:

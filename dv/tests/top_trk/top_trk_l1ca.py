@@ -102,7 +102,7 @@ class TopTrkL1ca(TopTrkTestBase):
         await self.wait_epoch_cnt(chan, epoch, limit=400000)
         await self.cycles("clk_core", 2000)
         v1 = await self.rd(tm.chan_addr(chan, tm.CH_EPOCH_CNT))
-        for off, val in tm.shadow_writes(self.ch_setup.lane, trk_cfg):
+        for off, val in tm.shadow_writes(self.ch_setup.lane, trk_cfg, self.cfg["num_fingers"]):
             if off >= tm.CH_LOOP_CTRL:
                 await self.wr(tm.chan_addr(chan, off), val)
         await self.wr(tm.chan_addr(chan, tm.CH_CMD), tm.CMD_UPDATE)
