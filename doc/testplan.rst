@@ -715,17 +715,23 @@ fifo_async      occupancy 0 to DEPTH on both clocks (no  unbounded        two fr
                 the read count reaches it, with its
                 value, and unread until then
 reg_bridge      four-phase order of the request level;   unbounded        two free clocks with
-                exclusive access and sync levels; source                  a source period below
-                ready one cycle, only to a waiting                        two destination
-                request; error answers err = 1, rdata =                   periods (what
-                0; destination access held until ready;                   ALIVE_CYCLES = 4 is
-                access scoreboard from each idle point                    set for); two free
-                after a reset: at most one access in                      resets; requester
-                flight, each capture a new access, each                   holds its access
-                answer a new completion, the answer                       until ready;
-                carries the response of the access made                   responder answers
-                with the payload the requester still                      only a presented
-                presents                                                  access
+                exclusive access and sync levels; source                  at most two
+                ready one cycle, only to a waiting                        destination edges
+                request; error answers err = 1, rdata =                   between two source
+                0; destination access held until ready;                   edges (a destination
+                access scoreboard from each idle point                    clock up to twice
+                after a reset: at most one access in                      the source's, any
+                flight, each capture a new access, each                   amount slower: what
+                answer a new completion, the answer                       ALIVE_CYCLES = 4 is
+                carries the response of the access made                   set for; it covers
+                with the payload the requester still                      400 MHz into 409.2
+                presents                                                  MHz); two free
+                                                                          resets; requester
+                                                                          holds its access
+                                                                          until ready;
+                                                                          responder answers
+                                                                          only a presented
+                                                                          access
 chan_own        one owner per channel (none exactly when unbounded        host command held
                 FREE, legal owner, an owner change only                   until answered; the
                 through FREE); one operation a cycle                      initialization
@@ -777,17 +783,21 @@ dma_ring_wrap   the same                                 bmc depth 10     the sa
                                                                           bound
 =============== ======================================== ================ ====================
 
-Measured by ``make formal``: 13 proofs in 322 s, one proof at a time on a shared 8-core
-machine (register bridge 240 s, asynchronous FIFO 26 s, DMA ring 24 s and 8 s, channel
-arbiter 7 s, the others 1 to 3 s each); 768 s with a unit test running beside it.
+Measured: the register bridge proof by the target's command alone, twice, 433 s and 682 s
+(359 s and 421 s of CPU), on a shared 8-core machine with simulation builds running beside
+it (load average 10 to 14); the other twelve by ``make formal``, one proof at a time on the
+same machine (asynchronous FIFO 26 s, DMA ring 24 s and 8 s, channel arbiter 7 s, the others
+1 to 3 s each).
 
 Not proved: liveness (that every access is eventually answered; the round-robin bound is a
-count of grants taken by others, a safety property); the register bridge under clocks
-outside the stated ratio; the DMA ring beyond 15 cycles from reset (10 with software WR_IDX
-writes), in rings other than 4 KiB, or with the real W engine and AXI B path (the proof
-takes them as the model above); the DMA as a whole (four rings, staging, AW and W engines).
-The lane's close credit counter and the DMA's outstanding-burst counters other than the
-ring's own are not in a proof.
+count of grants taken by others, a safety property); the register bridge with more than two
+destination edges between two source edges (without the ratio assumption the proof fails on
+the one-access-in-flight check: ALIVE_CYCLES = 4 is not meant for such a ratio; the block's
+bridges run 400 MHz into 409.2 MHz and into 81.84 MHz); the DMA ring beyond 15 cycles from
+reset (10 with software WR_IDX writes), in rings other than 4 KiB, or with the real W engine
+and AXI B path (the proof takes them as the model above); the DMA as a whole (four rings,
+staging, AW and W engines). The lane's close credit counter and the DMA's outstanding-burst
+counters other than the ring's own are not in a proof.
 
 Mutants
 -------

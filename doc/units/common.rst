@@ -233,7 +233,8 @@ through ``acg_sync_2ff`` (reset value 0). Every destination reset, however short
 gives a low level of at least ``ALIVE_CYCLES`` destination cycles, which the source is
 certain to see when ``ALIVE_CYCLES`` destination periods exceed two source periods (the
 default 4 covers a source period up to twice the destination period; bus to core and bus to
-sample are both inside that).
+sample are both inside that). The formal proof of the bridge (test plan, Formal proofs)
+assumes that ratio as at most two destination edges between two source edges.
 
 While the source sees the alive level low it answers every access with ``err = 1`` and
 ``rdata = 0`` one cycle after ``valid`` (state ``S_DEAD``); an access waiting for its

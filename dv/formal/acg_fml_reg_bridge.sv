@@ -1,7 +1,8 @@
 // acg_fml_reg_bridge: formal harness of acg_reg_bridge (dv/formal/reg_bridge.sby).
-// Function: two free clocks (each solver step may raise or lower either clock) with a source
-//   period below two destination periods (the bound ALIVE_CYCLES = 4 is set for), and two
-//   free resets, both low in the first step. The requester keeps the register port rule: once
+// Function: two free clocks (each solver step may raise or lower either clock) with at most
+//   two destination edges between two source edges (a destination clock up to twice as fast
+//   as the source, any amount slower: the ratio ALIVE_CYCLES = 4 is set for), and two free
+//   resets, both low in the first step. The requester keeps the register port rule: once
 //   valid, it holds the same access until ready (while its side is out of reset). The
 //   responder answers only a presented access; its ready timing, rdata and err are free. The
 //   request type is narrowed to a few bits (the bridge moves it as a whole); the response is
@@ -65,8 +66,10 @@ module acg_fml_reg_bridge (
       .rst_ni(dst_rst_ni)
   );
 
-  // Clock ratio, as ALIVE_CYCLES = 4 requires: a source period below two destination
-  // periods, so at most one destination edge between two source edges. Counters of the
+  // Clock ratio, as ALIVE_CYCLES = 4 requires: at most two destination edges between two
+  // source edges (a destination edge in the step of a source edge counts after it). This
+  // covers the core-domain bridge, 400 MHz into 409.2 MHz, where two core edges fall
+  // between two bus edges about once in 43 bus cycles. Counters (modulo 4) of the
   // destination edges and of that count at the last source edge (formal only: solver
   // initial state zero); the destination clock may be any amount slower.
   logic [1:0] dst_edges_q = 2'd0;
@@ -81,7 +84,7 @@ module acg_fml_reg_bridge (
   end
 
   always_comb begin
-    m_clock_ratio : assume ((dst_edges_q - dst_edges_at_src_q) <= 2'd1);
+    m_clock_ratio : assume ((dst_edges_q - dst_edges_at_src_q) <= 2'd2);
   end
 
   // Requester: an access, once presented, is held unchanged until ready.

@@ -1,5 +1,5 @@
-# Register bridge, two free clocks (source period below two destination periods) and free
-# resets (multiclock): unbounded proof (abc pdr).
+# Register bridge, two free clocks (at most two destination edges between two source edges)
+# and free resets (multiclock): unbounded proof (abc pdr).
 [options]
 mode prove
 multiclock on

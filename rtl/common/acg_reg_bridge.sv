@@ -8,6 +8,7 @@
 // Latency: about 1 + 3 dst + (dst access) + 1 dst + 3 src + 1 src cycles to src_rsp_o.ready;
 //   the next access starts after ack_lvl_q has returned low (about 3 dst + 3 src more).
 // Handshakes: acg_pkg register port on both sides (valid held until the one-cycle ready).
+// Clocks: asynchronous; proved for at most two destination edges between two source edges.
 // Destination in reset: an alive level, low in reset and for ALIVE_CYCLES after it, crosses
 //   to the source; while it is low the source answers err = 1, rdata = 0 in 1 cycle, also
 //   for an access waiting for its acknowledge. Accesses wait 3 cycles after a source reset.
@@ -20,8 +21,9 @@
 module acg_reg_bridge #(
     parameter type         req_t        = acg_pkg::acg_reg_req_t,
     parameter type         rsp_t        = acg_pkg::acg_reg_rsp_t,
-    // Destination cycles from reset release to the alive level: must cover more than two
-    // source clock periods (4 covers a source period up to twice the destination period).
+    // Destination cycles from reset release to the alive level, so that the source sees the
+    // level low after any destination reset: 4 holds for at most two destination edges
+    // between two source edges (a destination clock up to twice the source's).
     parameter int unsigned ALIVE_CYCLES = 4
 ) (
     // Source domain: register port from the requester
@@ -367,9 +369,9 @@ module acg_reg_bridge #(
 
   // Assertions
   // Each property is one expression, so that the same text runs in simulation and in the
-  // formal proof (dv/formal/reg_bridge.sby: two free clocks, free resets). Checks that read
-  // the other domain's registers are assertion logic only; they compare values, never
-  // synchronize.
+  // formal proof (dv/formal/reg_bridge.sby: two free clocks with at most two destination
+  // edges between two source edges, free resets). Checks that read the other domain's
+  // registers are assertion logic only; they compare values, never synchronize.
 `ifndef SYNTHESIS
 `ifndef FORMAL
   // Both register ports keep the acg_pkg protocol on their own clocks (the checker's
