@@ -201,9 +201,10 @@ pnr:
 # run from dv/formal (the .sby file lists are relative to it). One line per proof: name, kind
 # (bmc depth N, or unbounded for mode prove), result, seconds.
 # Any result but PASS (FAIL, UNKNOWN: bound reached undecided, ERROR, TIMEOUT) fails the
-# target; a failure prints its counterexample trace or error. FORMAL_TIMEOUT: seconds a proof.
+# target; a failure prints its counterexample trace or error. FORMAL_TIMEOUT: seconds a proof
+# (the register-bridge proof took 433 to 682 s on a loaded machine; 1,800 leaves it margin).
 FORMAL_SBY     := $(sort $(wildcard dv/formal/*.sby))
-FORMAL_TIMEOUT ?= 900
+FORMAL_TIMEOUT ?= 1800
 
 formal:
 	@test -n "$(FORMAL_SBY)" || { echo "formal: no .sby file in dv/formal"; exit 1; }

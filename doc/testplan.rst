@@ -654,7 +654,7 @@ Formal proofs
 ``acg_fml_<cell>.sv`` beside it) and prints one line per proof: name, kind (``unbounded``
 for a proof in ``mode prove``, ``bmc depth N`` for a bounded one), result and seconds. Any
 result but PASS fails the target: a counterexample (its trace path is printed), an unbounded
-proof left undecided, a tool error, a missing file or a proof over ``FORMAL_TIMEOUT`` (900
+proof left undecided, a tool error, a missing file or a proof over ``FORMAL_TIMEOUT`` (1,800
 s). Every ``.sby`` script fails unless the design holds at least one assertion (so that
 dropped checks cannot pass). The proved properties are the assertions at the end of each
 cell, written as one-expression concurrent assertions (the form the proof flow takes: no
