@@ -119,17 +119,24 @@ Unit tests
    with tracking, CMD.APPLY changes at block floor(n0 / 32) + 2, the steady-state attenuation
    at the tone (printed, FE_NOTCH_ATT, target at least 30 dB); ``fe_notch_auto`` engage after
    ENG_CNT detecting groups at the tone's bin word, release REL_CNT groups after the tone
-   ends, a second notch never taking a claimed entry; ``fe_notch_sweep`` a tone swept at 100
-   kHz per millisecond over 0.4 ms, the worst attenuation over 1,024-sample windows (printed,
-   FE_NOTCH_SWEEP, target at least 20 dB); ``fe_notch_sat`` an input built against the notch's
-   impulse response to pass the 14-bit clamp (CNT_NSAT, NSAT; the 2-bit input cannot reach it),
-   with TH off and at the CORDIC's tie between quarter turns;
-   ``fe_mon_spectrum`` every bin of the result RAM through MON_IDX / MON_BIN, the detector
-   entries, two tones 1 MHz apart and three bins apart as the two strongest detected entries
-   (FE_MON); ``fe_jam`` a wideband noise burst flagged in the windows inside it and nowhere
-   else; ``fe_intf_irq`` INTF_CAUSE set whatever the mask, intf_evt pulses per unmasked event
-   cycle for masks 0, DETECT, ENGAGE and all, write-one-to-clear per bit; ``fe_spec_dump`` the
-   records of two dumps at the dump port against the formats chapter's layout. Model
+   ends, a second notch never taking a claimed entry; ``fe_notch_stat`` NOTCH_STAT read
+   several times a block through an engage and a release against the model's state of each
+   block (ENGC and RELC change with E and TH, a decision showing from the block after its
+   boundary), kept after a stream stop with ENGC 1 and with RELC 2 also across new host
+   values, the stream-start state (ENGC = RELC = 0) from the next enable before its first
+   sample; ``fe_notch_sweep`` a tone swept at 100 kHz per millisecond over 0.4 ms, the worst
+   attenuation over 1,024-sample windows (printed, FE_NOTCH_SWEEP, target at least 20 dB);
+   ``fe_notch_sat`` an input built against the notch's impulse response to pass the 14-bit
+   clamp (CNT_NSAT, NSAT; the 2-bit input cannot reach it), with TH off and at the CORDIC's
+   tie between quarter turns; ``fe_mon_spectrum`` every bin of the result RAM through
+   MON_IDX / MON_BIN, the detector entries; two tones 1 MHz apart and three bins apart: the
+   stronger tone's bin the strongest detected entry, the weaker one's the next detected entry
+   when the bins are at least two apart and no entry when they are adjacent (1 MHz: three bins
+   in the main configuration, adjacent bins in the smallest) (FE_MON); ``fe_jam`` a wideband
+   noise burst flagged in the windows inside it and nowhere else; ``fe_intf_irq`` INTF_CAUSE
+   set whatever the mask, intf_evt pulses per unmasked event cycle for masks 0, DETECT, ENGAGE
+   and all, write-one-to-clear per bit; ``fe_spec_dump`` the records of two dumps at the dump
+   port against the formats chapter's layout. Model
    self-check (``test_intf_model_self_check``): the CORDIC against the exponential, the
    transform against numpy.fft and a float transform within the chapter's stage bound, the
    notch's steady-state response against the analytic transfer function; the signal

@@ -842,7 +842,10 @@ TH is therefore always scheduled one block ahead (sections 16.6 and 17.7).
 Stream start (block 0): for each notch, TH = FREQ, PEND = 0, ENGC = RELC = 0, and E = 1 if
 MODE = FORCE, else 0, from the host registers (which the working copy follows while the port
 is disabled); the coefficient of block 0 is CS(FREQ) with the host K, also when the stream
-before ended with another TH.
+before ended with another TH. ``NOTCH_STAT``, ``NOTCH_THETA`` and ``INTF_STAT.ENGAGED`` show
+the current block's state: after a stream stop the state of the stream's last block, from the
+next stream start (``CTRL.EN`` written 1) this stream-start state, from each block boundary
+the new block's (section 12.2).
 
 16.6 Host control and updates
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -973,8 +976,10 @@ VALID = i < NUM, DETECTED, RATIO; entries i >= NUM read BIN 0, RATIO 0), ``DET_F
 They change together when a group completes and are set to 0 at stream start.
 
 Resolution: bins are 81.84 MHz / N apart (main 319.7 kHz, small 1.279 MHz). Two tones are
-reported as two entries when their peaks are separate local maxima, which needs them at least
-two bins apart: 1 MHz in the main configuration, not in the smallest (known issues).
+reported as two entries when their peaks are separate local maxima, which needs their bins at
+least two apart: of two adjacent bins at most one is a local maximum. Tones 1 MHz apart are
+3.1 bins apart in the main configuration; in the smallest they are 0.78 bin apart (1.5 and
+2.5 MHz fall in bins 1 and 2) and give at most one entry.
 
 17.5 Bin of a notch
 ~~~~~~~~~~~~~~~~~~~
@@ -1114,9 +1119,11 @@ write-one-to-clear). Clearing ``INTF_CAUSE`` does not clear IRQ_STATUS and the o
 round. A write of 1 to a cause bit in the cycle of a new event of that cause leaves it set.
 
 Status per port: ``INTF_STAT`` (ENGAGED: bit j = E of notch j in the current block; JAM_NOW;
-DUMP_BUSY; NOTCHES = NN; L), ``NOTCH_STAT_j`` (E, MODE in effect, ENGC, RELC, bin b),
-``NOTCH_THETA_j`` (TH of the current block), ``DET_*``, ``JAM_E``, ``JAM_REF``, ``CNT_NSAT``.
-"Current block" values change at block boundaries and are read without coherence.
+DUMP_BUSY; NOTCHES = NN; L), ``NOTCH_STAT_j`` (E, MODE in effect, ENGC, RELC and bin b of
+the current block: a decision made at block k_t shows from block k_t + 1, its counters with
+its E and TH), ``NOTCH_THETA_j`` (TH of the current block), ``DET_*``, ``JAM_E``, ``JAM_REF``,
+``CNT_NSAT``. "Current block" values change at block boundaries (and at the stream start,
+section 16.5) and are read without coherence.
 
 20. Spectrum dump
 -----------------

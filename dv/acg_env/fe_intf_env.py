@@ -132,17 +132,20 @@ class FeIntfTestBase(FeTestBase):
 
     # ---------------------------------------------------------------- one stream
     async def run_intf(self, st, dyn, sig, during=None, what="", settle=None,
-                       before_stop=None, counters=True):
-        """One stream: program, clear counters and causes, send, enable, run 'during' (gets
-        the enable edge, returns [(apply edge, FeDynamic)]), drain, wait 'settle' sample
-        cycles (the monitor finishes its last group), model the accepted samples, run
-        'before_stop' (gets the model result), disable, then check the words, counters and
-        the interference registers. Returns the model result."""
+                       before_stop=None, counters=True, at_start=None):
+        """One stream: program, clear counters and causes, enable, run 'at_start' (no sample
+        presented yet), send, run 'during' (gets the enable edge, returns [(apply edge,
+        FeDynamic)]), drain, wait 'settle' sample cycles (the monitor finishes its last
+        group), model the accepted samples, run 'before_stop' (gets the model result),
+        disable, then check the words, counters and the interference registers. Returns the
+        model result."""
         await self.program(st, dyn)
         await self.wr(fem.CMD, fem.CMD_CLR_CNT)
         await self.wr(fi.INTF_CAUSE, 0x1F)
         en_edge = await self.enable(st)
         t_en = self.fe_reg.last_ready_edge_ps
+        if at_start is not None:
+            await at_start()
         # sent after the enable: accepted sample m is sample m of 'sig'
         sent0 = len(self.rf.mon.cycles[0])
         self.send(sig)

@@ -460,12 +460,19 @@ def _decide(ns, cur, det, lg, n_points, events, n_evt):
             events.append((n_evt, CAUSE_ENGAGE))
 
 
-def notch_regs(res, j, lg):
-    """NOTCH_STAT_j and NOTCH_THETA_j of the last block of a stream."""
-    e, th, mode, engc, relc = res.blocks[-1][j]
-    stat = (e & 1) | ((mode & 3) << 2) | ((engc & 0xF) << 4) | ((relc & 0xF) << 8) \
+def notch_stat(state, lg):
+    """NOTCH_STAT of one notch's block state (e, th, mode, engc, relc), an entry of
+    CascadeResult.blocks[k]: E, MODE, ENGC, RELC and the bin b of that block."""
+    e, th, mode, engc, relc = state
+    return (e & 1) | ((mode & 3) << 2) | ((engc & 0xF) << 4) | ((relc & 0xF) << 8) \
         | ((notch_bin(th, lg) & 0x3FF) << 16)
-    return stat, th
+
+
+def notch_regs(res, j, lg):
+    """NOTCH_STAT_j and NOTCH_THETA_j of the last block of a stream: the values read while
+    that block runs and after the stream stop until the next stream start (section 12.2)."""
+    state = res.blocks[-1][j]
+    return notch_stat(state, lg), state[1]
 
 
 def engaged_mask(res):

@@ -28,6 +28,7 @@ FE_TESTS = [
     "fe.fe_intf_regs",
     "fe.fe_notch_host",
     "fe.fe_notch_auto",
+    "fe.fe_notch_stat",
     "fe.fe_notch_sweep",
     "fe.fe_notch_sat",
     "fe.fe_mon_spectrum",
@@ -40,16 +41,7 @@ FE_TESTS = [
 ]
 
 
-# Cases that fail on the present RTL, each listed in doc/known_issues.rst with its reason; they
-# run in every suite and are reported as expected failures so that they do not stop CI.
-KNOWN_FAILING = {
-    ("fe.fe_mon_spectrum", "small"): "two tones 1 MHz apart fall in one 1.279 MHz bin of the "
-                                     "64-point monitor (known issues)",
-}
-CASES = [pytest.param(m, c, id=f"{m}-{c}",
-                      marks=[pytest.mark.xfail(reason=KNOWN_FAILING[(m, c)], strict=False)]
-                      if (m, c) in KNOWN_FAILING else [])
-         for m in FE_TESTS for c in ("main", "small")]
+CASES = [pytest.param(m, c, id=f"{m}-{c}") for m in FE_TESTS for c in ("main", "small")]
 
 
 def fe_sources():

@@ -1,12 +1,14 @@
 // acg_fe_nctl: notch control of one front-end port (block state of the notch cascade).
 // Function: counts the 32-sample notch blocks at the cascade input; per notch holds the
-//   state of the current block (engaged, TH, mode, tracking, K, STEP) and computes the state
-//   of the next block after each boundary: the tracking step of the block before (its
-//   gradient sign times 2**STEP), the host update taken by CMD.APPLY (at block
-//   floor(n0 / 32) + 2), the monitor's automatic engage and release decision (hysteresis),
-//   then starts each notch's CORDIC for the next block's coefficient. While the port is
-//   disabled the next-block state follows the host registers (stream start state) and the
-//   coefficients are recomputed whenever the host frequency or K change.
+//   state of the current block (engaged, TH, mode, tracking, hysteresis counters, K, STEP)
+//   and computes the state of the next block after each boundary: the tracking step of the
+//   block before (its gradient sign times 2**STEP), the host update taken by CMD.APPLY (at
+//   block floor(n0 / 32) + 2), the monitor's automatic engage and release decision
+//   (hysteresis), then starts each notch's CORDIC for the next block's coefficient. While
+//   the port is disabled the next-block state follows the host registers (stream start
+//   state), the current-block state (the status) keeps the stopped stream's last block, and
+//   the coefficients are recomputed whenever the host frequency or K change; from the stream
+//   start to block 0 the status shows the stream start state.
 // Latency: the next state is computed NN + 2 or more cycles after a boundary (once every
 //   notch has reported its block sign), its coefficients 10 cycles later, in any case
 //   before the next boundary (a block lasts at least 32 cycles).
@@ -81,6 +83,8 @@ module acg_fe_nctl #(
     logic [PHASE_W-1:0] freq;   // host frequency in effect (FORCE reload test)
     logic               track;  // tracking enabled
     logic               kill;   // a load, release or OFF at this block: no step from before
+    logic [NHC_W-1:0]   engc;   // engage hysteresis count
+    logic [NHC_W-1:0]   relc;   // release hysteresis count
   } nst_t;
 
   nc_state_e                            state_q;
@@ -99,10 +103,6 @@ module acg_fe_nctl #(
   fe_ncfg_t                             ncfg_calc;
   logic      [     NM-1:0]              d_have_q;
   logic      [     NM-1:0][        1:0] d_q;
-  logic      [     NM-1:0][  NHC_W-1:0] engc_q;
-  logic      [     NM-1:0][  NHC_W-1:0] relc_q;
-  logic      [     NM-1:0][  NHC_W-1:0] engc_calc;
-  logic      [     NM-1:0][  NHC_W-1:0] relc_calc;
   logic                                 h_wait_q;
   logic                                 h_calc_q;
   logic                                 h_done_q;
@@ -259,8 +259,6 @@ module acg_fe_nctl #(
     logic [        1:0]              cand;
     calc      = cur_q;
     ncfg_calc = ncfg_cur_q;
-    engc_calc = engc_q;
-    relc_calc = relc_q;
     eng_evt   = 1'b0;
     rel_evt   = 1'b0;
     released  = '0;
@@ -302,8 +300,8 @@ module acg_fe_nctl #(
           end
         endcase
         if (snap_notch_i[j].mode != cur_q[j].mode) begin
-          engc_calc[j] = '0;
-          relc_calc[j] = '0;
+          calc[j].engc = '0;
+          calc[j].relc = '0;
         end
       end
     end
@@ -323,15 +321,15 @@ module acg_fe_nctl #(
             end
           end
           if (rj < ncfg_calc.rel_ratio) begin
-            relc_calc[j] = (relc_calc[j] == '1) ? relc_calc[j] : relc_calc[j] + NHC_W'(1);
+            calc[j].relc = (calc[j].relc == '1) ? calc[j].relc : calc[j].relc + NHC_W'(1);
           end else begin
-            relc_calc[j] = '0;
+            calc[j].relc = '0;
           end
-          if (relc_calc[j] >= ncfg_calc.rel_cnt) begin
+          if (calc[j].relc >= ncfg_calc.rel_cnt) begin
             calc[j].e    = 1'b0;
             calc[j].kill = 1'b1;
-            relc_calc[j] = '0;
-            engc_calc[j] = '0;
+            calc[j].relc = '0;
+            calc[j].engc = '0;
             released[j]  = 1'b1;
             rel_evt      = 1'b1;
           end
@@ -357,17 +355,17 @@ module acg_fe_nctl #(
           end
           if (found) begin
             taken[cand]  = 1'b1;
-            engc_calc[j] = (engc_calc[j] == '1) ? engc_calc[j] : engc_calc[j] + NHC_W'(1);
-            if (engc_calc[j] >= ncfg_calc.eng_cnt) begin
+            calc[j].engc = (calc[j].engc == '1) ? calc[j].engc : calc[j].engc + NHC_W'(1);
+            if (calc[j].engc >= ncfg_calc.eng_cnt) begin
               calc[j].e    = 1'b1;
               calc[j].th   = PHASE_W'(dec_bin_i[cand]) << (32 - L);
               calc[j].kill = 1'b1;
-              engc_calc[j] = '0;
-              relc_calc[j] = '0;
+              calc[j].engc = '0;
+              calc[j].relc = '0;
               eng_evt      = 1'b1;
             end
           end else begin
-            engc_calc[j] = '0;
+            calc[j].engc = '0;
           end
         end
       end
@@ -386,9 +384,14 @@ module acg_fe_nctl #(
     s.freq  = h.freq;
     s.track = h.track;
     s.kill  = 1'b1;
+    s.engc  = '0;
+    s.relc  = '0;
     return s;
   endfunction
 
+  // The current-block state is the status: held while disabled (the stopped stream's last
+  // block), loaded with the stream start state from the stream start until the first
+  // boundary (no computation runs before it, so next_q still holds that state there).
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_q       <= '0;
@@ -397,15 +400,11 @@ module acg_fe_nctl #(
       ncfg_cur_q  <= '0;
       ncfg_next_q <= '0;
       step_prev_q <= '0;
-      engc_q      <= '0;
-      relc_q      <= '0;
     end else if (!run_i) begin
       for (int unsigned j = 0; j < NM; j++) begin
         next_q[j] <= start_state(host_notch_i[j]);
       end
       ncfg_next_q <= host_ncfg_i;
-      engc_q      <= '0;
-      relc_q      <= '0;
     end else if (boundary) begin
       cur_q       <= next_q;
       prev_q      <= cur_q;
@@ -414,8 +413,8 @@ module acg_fe_nctl #(
     end else if (state_q == NC_CALC) begin
       next_q      <= calc;
       ncfg_next_q <= ncfg_calc;
-      engc_q      <= engc_calc;
-      relc_q      <= relc_calc;
+    end else if (first_blk_q) begin
+      cur_q <= next_q;
     end
   end
 
@@ -476,8 +475,8 @@ module acg_fe_nctl #(
       eng_o[j]   = (NN > 0) && cur_q[j].e;
       theta_o[j] = cur_q[j].th;
       mode_o[j]  = cur_q[j].mode;
-      engc_o[j]  = engc_q[j];
-      relc_o[j]  = relc_q[j];
+      engc_o[j]  = cur_q[j].engc;
+      relc_o[j]  = cur_q[j].relc;
       bin_o[j]   = bin_of(cur_q[j].th);
     end
   end
@@ -500,6 +499,15 @@ module acg_fe_nctl #(
   a_start_host_coef :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(run_i) |-> (cs_host_q || (NN == 0)))
   else $error("acg_fe_nctl: stream started without the coefficients of the host values");
+
+  // The status (the current-block state) changes only at a block boundary and, from the
+  // stream start to block 0, to the stream start state.
+  a_status_at_boundary :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!boundary && !(run_i && first_blk_q)) |=> $stable(
+      cur_q
+  ))
+  else $error("acg_fe_nctl: notch status changed inside a block or while disabled");
 
   a_state_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(state_q))

@@ -1,14 +1,15 @@
 """Spectrum monitor read through the register window and the strongest-bin report: the monitor
 averaging four captures a group (AVG = 2) at the shortest repetition interval, notches off;
-(1) two CW tones 1 MHz apart (1.5 and 2.5 MHz, 6 and 0 dB over the noise of the port
-band); (2) two tones three bins apart. After each stream every bin of the result RAM is read through MON_IDX
-and MON_BIN (answered in the third cycle) and compared with the model's P of the last group,
-and the detector registers (DET_STAT, DET_FLOOR, DET0 .. DET3) with the model's entries.
-Independently of the model: the strongest entry is the bin of the stronger tone
-(round(f N / 81.84 MHz)), the next entry the weaker one's, both detected. Tones 1 MHz apart
-are two bins apart only in the main configuration (319.7 kHz bins); in the smallest (1.279
-MHz bins) the requirement of two detections for them is checked and fails there (known
-issues), the second stream shows two detections at three bins."""
+(1) two CW tones 1 MHz apart (1.5 and 2.5 MHz, 6 and 0 dB over the noise of the port band);
+(2) two tones three bins apart. After each stream every bin of the result RAM is read through
+MON_IDX and MON_BIN (answered in the third cycle) and compared with the model's P of the last
+group, and the detector registers (DET_STAT, DET_FLOOR, DET0 .. DET3) with the model's entries.
+Independently of the model, from the tones' bins b = round(f N / 81.84 MHz) (front-end
+chapter, sections 17.2 and 17.4): the strongest entry is the stronger tone's bin, detected;
+tones at least two bins apart give the weaker one's bin as the next entry, detected; tones in
+adjacent bins (or one bin) give one local maximum, so the weaker tone's bin is no entry. Tones
+1 MHz apart are three bins apart in the main configuration (319.7 kHz bins) and adjacent bins
+1 and 2 in the smallest (1.279 MHz bins); three bins apart are resolved in both."""
 
 import pyuvm
 
@@ -53,15 +54,26 @@ class FeMonSpectrum(FeIntfTestBase):
                        f"{spec['got'][k]}, model {exp[k]}")
         b1 = int(round(f1 * self.npts / FS)) % self.npts
         b2 = int(round(f2 * self.npts / FS)) % self.npts
+        sep = min((b2 - b1) % self.npts, (b1 - b2) % self.npts)
         ent = g[-1].det["entries"]
         top = [(e[0], e[2], e[3]) for e in ent[:2]]
-        ok = len(ent) >= 2 and ent[0][0] == b1 and ent[1][0] == b2 and ent[0][3] and ent[1][3]
+        first = len(ent) >= 1 and ent[0][0] == b1 and ent[0][3]
+        if sep >= 2:
+            # separate local maxima: the weaker tone's bin is the next entry
+            ok = first and len(ent) >= 2 and ent[1][0] == b2 and ent[1][3]
+            want = f"bins {b1} and {b2} both detected"
+        elif sep == 1:
+            # of two adjacent bins at most one is a local maximum (section 17.4)
+            ok = first and all(e[0] != b2 for e in ent)
+            want = f"bin {b1} detected and bin {b2} next to it no entry"
+        else:
+            ok = first
+            want = f"bin {b1} of both tones detected"
         self.logger.info(f"FE_MON {what} cfg={self.cfg_name}: N {self.npts}, tones at bins {b1} "
-                         f"and {b2}; entries (bin, ratio/16, detected) {top}, floor "
-                         f"{g[-1].det['floor']}, {g[-1].det['ndet']} detected")
+                         f"and {b2} ({sep} apart); entries (bin, ratio/16, detected) {top}, "
+                         f"floor {g[-1].det['floor']}, {g[-1].det['ndet']} detected")
         if not ok:
-            self.error(f"{what}: strongest entries {top}, bins {b1} and {b2} both detected "
-                       "expected")
+            self.error(f"{what}: strongest entries {top}, {want} expected")
 
     async def body(self):
         await self.one(1.5e6, 2.5e6, "two tones 1 MHz apart")
