@@ -306,7 +306,14 @@ Unit tests
    least 90% on both configurations (acq_meas3). Aborts while computing, three cycles after
    the start and while the job waits for samples 2^20 ahead of the writer, each followed by
    a job checked bit-exact (acq_abort; the third hung the engine before the read port had a
-   cancel). The model's list is checked without a
+   cancel). An abort swept over -2 .. +4 cycles of the datapath's acceptance of the job's first
+   pass, one of them in the reader's start cycle (probed): STATUS 5, no read command from the
+   abort on, each followed by a job checked bit-exact (acq_abort_start). A band written as two
+   segments (the discontinuity bit on the word of X): one-pass reads with X the first sample of
+   the reader's second, third or fourth 64-word command, or inside its first, end with STATUS 6
+   as the model gives; a two-pass job starting at X is exact; every pass's first read command
+   has cont = 0 and every later one cont = 1, each continuing the previous one (acq_seg_cont).
+   The model's list is checked without a
    simulator against a slow evaluation of the list definition on noise jobs and hand-built
    MAG arrays (zone, ties, lag DL = 3, shrinking zone replacement, FLOOR, every cell a
    candidate), and its per-group secondary codes against per-cell loops
@@ -423,7 +430,11 @@ protocol checkers bound).
    2's staging is full: DROP.STAGE > 0, COMMIT + drops equal to the dump's records, the
    committed records exact and in order, the job's record exact and its busy fraction that of
    the same job without the dump. top_acq_abort: JQ_ABORT while the job queue reads the
-   descriptor out of its RAM (probed): a STATUS 5 record at once, no engine read command. The
+   descriptor out of its RAM (probed): a STATUS 5 record at once, no engine read command.
+   top_acq_abort_pass: JQ_ABORT timed from the probed cycles of the engine so that it reaches
+   the engine one cycle after the datapath accepts the job's first pass: a STATUS 5 record with
+   CYC_BUSY and BLOCKS 0, no engine read command from the abort on, then the same job's record
+   bit-exact (main in make test-long). The
    handover with its latency (cp_handover_latency) and the release race
    (cp_handover_vs_release) are test_top_ho's.
 

@@ -20,7 +20,12 @@ Function
   sample as fast as the engine computes, up to the writer; decimates to SPC samples per chip
   with a code-rate NCO (integrate-and-dump: same thesis, section 4.3.5, Figure 22); removes
   the pass's Doppler centre with a coarse carrier NCO; requantizes to the correlator's sample
-  width.
+  width. A pass is read as read commands of up to 64 words; every command of a pass after its
+  first is a continuation (``cont = 1``, ``acg_pkg``, sample-buffer read ports), so a segment
+  start at a later command's first sample ends the read with an overrun word as one inside a
+  command does, and the job ends with STATUS 6 wherever a discontinuity lies in the read. The
+  first command of each pass has ``cont = 0``: a pass that starts at a segment base is not
+  affected.
 * Data block register of 128 samples (``acq_taps`` in general), double-buffered, shared by all
   sections.
 * Code chain: one code holding register per section, fed by a code feeder
@@ -65,8 +70,9 @@ acg_acq_rd           input reader, 8 pipeline stages: read commands, code-rate N
                      removal, integrate and dump; up to 8 decimated samples a cycle, compacted,
                      into the block loader
 acg_acq_rd_cmd       (in acg_acq_rd) read-command sequencer: pass state, 64-word streams (shorter
-                     near the pass end, from a bound of the samples still needed), at most two
-                     open, cancelled at every pass end; the reader's wait for the writer
+                     near the pass end, from a bound of the samples still needed), every one
+                     after the pass's first a continuation, at most two open, cancelled at every
+                     pass end; the reader's wait for the writer
 acg_acq_rd_nco       (in acg_acq_rd) code-rate NCO, stages 0 to 2: dumps (one at most per input
                      sample), their ranks in the word, block count and the next block's theta1,
                      the pass end with its end state, overrun of a needed word
@@ -142,7 +148,8 @@ Internal interfaces (``rtl/acq/acg_acq_pkg.sv``):
 * Datapath result: ``pass_done`` (one cycle, after the pass's last partial correlation) with
   the reader's end state (next input sample and residue after the last dump), ``overrun``
   (one cycle: a word with overrun was read; the job ends with STATUS 6), ``wait`` (level:
-  the reader waits for the writer), ``abort`` input (flushes the datapath in a few cycles).
+  the reader waits for the writer), ``abort`` input (flushes the datapath in a few cycles; the
+  control never raises it together with a pass command, asserted in ``acg_acq_dp``).
 * Post-integrator stream (``acg_acq_pi_t`` plus the S x B rotated values, valid only): within
   a block valid is high on N consecutive cycles, j = 0 .. N - 1; a block starts only in a
   cycle in which the free-running parity toggle of ``acg_acq_dp`` is 0, so phase j is always
@@ -229,6 +236,20 @@ out has its ``pi_done``, the search is ready and the divider is empty, and gives
 6 result (the first cause wins; abort wins over an overrun in the same cycle). Every wait of the
 control ends by a datapath, post-integrator or divider event that always comes, or by an abort;
 there is no time-out.
+
+Start and abort in one cycle. An abort or overrun wins over any start that meets it in its
+cycle, in every part of the engine, so that nothing of the job runs on after its STATUS 5 or
+6 result:
+
+* the control issues no pass command and no search command in the cycle of an abort or
+  overrun event, and the search and the map dump take no command in an abort cycle;
+* the datapath registers the reader's start (one cycle after it accepts a pass), so an abort
+  in the cycle after the acceptance reaches the reader together with that start: the reader
+  then loads no pass (no part of it, ``acg_acq_rd``) and its read-command sequencer stays
+  idle; a pass start that waits in the sequencer's drain state is dropped by an abort as well
+  (asserted: after an abort the sequencer neither prepares nor reads a pass);
+* a final computation whose go meets an abort or overrun starts no division
+  (``acg_acq_fin``), so the drain does not wait for it.
 
 Cycle counters. CYC_BUSY counts the job's cycles with ``pi.valid`` (BLOCKS x N for a finished
 job, asserted); CYC_WAIT the cycles with the reader's ``wait``; CYC_JOB the cycles after the
@@ -629,7 +650,17 @@ staging full, settings written during a job; the engine with ``acg_sbuf``, ``acg
 and the DMA's ring-2 staging ``acg_dma_stage``, compared bit for bit with the model; the model
 self-checks of ``test_acq``, including a per-cell evaluation with the secondary code): all 18
 pass on both configurations with the map dump in ``acg_acq_dump``. The secondary-code test fails
-with the wipe-off removed from the RTL (checked once by hand, before the change). Measured
+with the wipe-off removed from the RTL (checked once by hand, before the change).
+
+Start and abort precedence and the reader's continuation commands (sections *Function* and
+*Control*): ``test_acq`` (26 modules) passes on both configurations, among them
+``acq_abort_start`` (an abort swept over the cycles around the first pass's acceptance, one in
+the reader's start cycle: its STATUS 5 record has CYC_JOB 29 main, 11 smallest; each followed
+by a job exact against the model) and ``acq_seg_cont`` (a segment start at the first sample of
+the reader's second, third and fourth read command and inside its first: STATUS 6; a two-pass
+job from the segment base exact; the continuation bit of every command). The smallest
+configuration's ``test_top_acq`` cases pass, ``top_acq_abort_pass`` among them (the host abort
+timed to the reader's start cycle, CYC_JOB 11, then a job's record bit-exact). Measured
 (compute-bound C/A pass, SPC 2, one window): main 2,048 partial
 correlations per busy cycle; 64 blocks: CYC_BUSY 8,192 of CYC_JOB 8,822, busy 92.9%; 240
 blocks (15 ms of 4.092 Msps data): 30,720 of 31,350, busy 98.0% (target at least 90%);

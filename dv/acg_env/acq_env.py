@@ -3,8 +3,10 @@ with flat job and result fields).
 
 AcqTestBase plays the engine's neighbours one core cycle at a time:
 - front end: queues of sample words per band, written into the sample buffer at a programmable
-  rate (words per cycle as a period); every word written is kept with its cycle in a
-  sample-buffer model (acg_model.sbuf.BandModel), which gives the writer's index W in any cycle;
+  rate (words per cycle as a period), a word optionally with the discontinuity bit (a new
+  segment starts at its first sample); every word written is kept with its cycle in a
+  sample-buffer model (acg_model.sbuf.BandModel), which gives the writer's index W and the
+  segment starts;
 - job queue: offers one job (valid/ready, fields stable until accepted), pulses abort_i on
   request, takes the result (valid only);
 - DMA ring 2: takes the correlation-map beats (valid only) and splits them into records; a
@@ -67,7 +69,7 @@ class JobRun:
     result_cycle: int = None
     res: dict = None
     map_beats: list = field(default_factory=list)  # (data, last)
-    rd_cmds: list = field(default_factory=list)  # (cycle, start, words)
+    rd_cmds: list = field(default_factory=list)  # (cycle, start, words, cont)
     overrun_words: int = 0
     abort_cycle: int = None
     map_last_cycle: int = None  # cycle of the last map beat seen
@@ -107,7 +109,9 @@ class AcqTestBase(AcgTestBase):
                       for _ in range(self.NP)]
         self.codes_i = [[] for _ in range(self.NP)]  # port codes written, per band
         self.codes_q = [[] for _ in range(self.NP)]
+        self.wr_disc_first = [[] for _ in range(self.NP)]  # per queued chunk: disc
         self.wr_queue = [[] for _ in range(self.NP)]  # 64-bit sample fields
+        self.wr_disc = [[] for _ in range(self.NP)]  # their discontinuity bits
         self.wr_period = [1] * self.NP  # one word every wr_period cycles
         self.wr_next = [0] * self.NP
         self.mem = {}  # memory-code slots loaded
@@ -180,16 +184,20 @@ class AcqTestBase(AcgTestBase):
             # writers
             wv = 0
             smp = 0
+            disc = 0
             for b in range(self.NP):
                 q = self.wr_queue[b]
                 if q and cyc >= self.wr_next[b]:
                     word = q.pop(0)
+                    db = self.wr_disc[b].pop(0)
                     wv |= 1 << b
                     smp |= word << (64 * b)
-                    self.bands[b].write(word, 0, 0, cyc)
+                    disc |= db << b
+                    self.bands[b].write(word, 0, db, cyc)
                     self.wr_next[b] = cyc + self.wr_period[b]
             if wv or wv_prev:
                 d.wr_valid_i.value = wv
+                d.wr_disc_i.value = disc
                 if wv:
                     d.wr_smp_i.value = smp
             wv_prev = wv
@@ -232,7 +240,8 @@ class AcqTestBase(AcgTestBase):
         cyc = self.cycle
         if int(d.sbcmd_valid_o.value) and int(d.sbcmd_ready_o.value):
             if run is not None:
-                run.rd_cmds.append((cyc, int(d.sbcmd_start_o.value), int(d.sbcmd_words_o.value)))
+                run.rd_cmds.append((cyc, int(d.sbcmd_start_o.value), int(d.sbcmd_words_o.value),
+                                    int(d.sbcmd_cont_o.value)))
         if int(d.sbdata_valid_o.value) and int(d.sbdata_ready_o.value) and \
                 int(d.sbdata_overrun_o.value) and run is not None:
             run.overrun_words += 1
@@ -315,19 +324,23 @@ class AcqTestBase(AcgTestBase):
         return out
 
     # ------------------------------------------------------------------ stimulus
-    def queue_samples(self, band, i_codes, q_codes):
-        """Queue port codes (4-bit component codes, a multiple of 8 samples) on a band."""
+    def queue_samples(self, band, i_codes, q_codes, disc=False):
+        """Queue port codes (4-bit component codes, a multiple of 8 samples) on a band; disc:
+        the first word carries the discontinuity bit (sample-buffer chapter, Segments: a new
+        segment starts at its first sample)."""
         i_codes = np.asarray(i_codes, dtype=np.int64)
         q_codes = np.asarray(q_codes, dtype=np.int64)
         assert len(i_codes) % SMP_PER_WORD == 0
         self.codes_i[band].append(i_codes)
         self.codes_q[band].append(q_codes)
+        self.wr_disc_first[band].append(bool(disc))
         by = iq_byte(i_codes, q_codes).reshape(-1, SMP_PER_WORD)
-        for row in by:
+        for n, row in enumerate(by):
             v = 0
             for k in range(SMP_PER_WORD):
                 v |= int(row[k]) << (8 * k)
             self.wr_queue[band].append(v)
+            self.wr_disc[band].append(int(bool(disc) and n == 0))
 
     def written(self, band):
         """Samples queued on a band so far (the band's index after the queue drains)."""
@@ -337,7 +350,18 @@ class AcqTestBase(AcgTestBase):
         """The model's view of a band: every sample queued, from index 0."""
         ci = np.concatenate(self.codes_i[band]) if self.codes_i[band] else np.zeros(0)
         cq = np.concatenate(self.codes_q[band]) if self.codes_q[band] else np.zeros(0)
-        return am.BandSamples(ci, cq, self.hw["smp_bits"])
+        return am.BandSamples(ci, cq, self.hw["smp_bits"], seg_starts=self.seg_starts(band))
+
+    def seg_starts(self, band):
+        """Segment base indices of a band: 0 and the first sample of every chunk queued with
+        disc (the sample buffer's segment rule on the words as queued)."""
+        out = [0]
+        n = 0
+        for k, a in enumerate(self.codes_i[band]):
+            if k and self.wr_disc_first[band][k]:
+                out.append(n)
+            n += len(a)
+        return out
 
     async def wait_written(self, band=None, extra=4):
         bands = range(self.NP) if band is None else [band]

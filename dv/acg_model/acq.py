@@ -8,6 +8,9 @@ integer arithmetic; NumPy arrays carry the per-sample and per-cell values.
 
 A job runs as in the formats chapter:
 - job checks (STATUS 7);
+- a pass whose read holds a segment start of the band after its first sample (a stream
+  discontinuity) ends the job with STATUS 6 (seg_in_read()); overwritten samples are a matter
+  of timing and are not modelled;
 - NW phase windows x DOP_PASSES Doppler passes over the same input samples from the start
   sample: levels, coarse carrier removal with the pass's carrier word, integrate and dump
   with the code-rate NCO (residue), requantization to -7 .. +7;
@@ -330,12 +333,14 @@ class AcqResult:
 
 class BandSamples:
     """Band-buffer samples as levels: sample index base + n is element n of the arrays made
-    from the port codes (4-bit component codes, decoded for the configuration's smp_bits)."""
+    from the port codes (4-bit component codes, decoded for the configuration's smp_bits).
+    seg_starts: the band's segment base indices (sample-buffer chapter, Segments)."""
 
-    def __init__(self, i_codes, q_codes, smp_bits, base=0):
+    def __init__(self, i_codes, q_codes, smp_bits, base=0, seg_starts=()):
         self.xi = level_from_code(np.asarray(i_codes), smp_bits).astype(np.int64)
         self.xq = level_from_code(np.asarray(q_codes), smp_bits).astype(np.int64)
         self.base = base
+        self.seg_starts = sorted(seg_starts)
 
     def end(self):
         return self.base + len(self.xi)
@@ -346,6 +351,23 @@ class BandSamples:
             raise ValueError(f"samples {start} .. {start + count - 1} not in the model's band "
                              f"({self.base} .. {self.end() - 1})")
         return self.xi[lo:lo + count], self.xq[lo:lo + count]
+
+
+def seg_in_read(band, start, n_read):
+    """A segment start inside a pass's read: the reader reads words of 8 samples from the
+    pass's first input sample 'start' up to the word of its last dump (n_read input samples),
+    and a word k spans a discontinuity when a segment starts at D with start < D <= start + 8 k
+    + 7 (sample-buffer chapter, Read ports, Discontinuity; the reader's later commands are
+    continuations, so this holds over the whole read). Such a word reports overrun, which
+    ends the job with STATUS 6 (formats chapter, Overrun and waiting). A read that starts at a
+    segment base is not affected. Returns the first such D or None."""
+    if band is None or n_read <= 0:
+        return None
+    last = start + 8 * ((n_read - 1) // 8) + 7
+    for d in getattr(band, "seg_starts", ()):
+        if start < d <= last:
+            return d
+    return None
 
 
 def check_job(job, hw, sec_cfg=None):
@@ -697,6 +719,15 @@ class AcqModel:
             return MASK32
         return min((mag * 256) // noise, MASK32)
 
+    def _ended(self, res, status):
+        """A job ended early (STATUS 6): only STATUS and START_SIDX are modelled (CYC_BUSY,
+        CYC_JOB and BLOCKS depend on timing), every other field 0."""
+        out = AcqResult()
+        out.sections = res.sections
+        out.status = status
+        out.start_sidx = res.start_sidx
+        return out
+
     def run_job(self, job, band, start_sidx=None):
         """Run a whole job on band samples 'band' (BandSamples). start_sidx: the job's first
         band sample (the descriptor's, or for start_now the writer's index that the engine
@@ -723,6 +754,8 @@ class AcqModel:
                 p = d * nw + w
                 po, n_read, res_end = self.run_pass(job, band, s0, 0, fw, list(range(ng)),
                                                     w * gn, 0, p, False, zcache)
+                if seg_in_read(band, s0, n_read) is not None:
+                    return self._ended(res, ST_OVERRUN)
                 res.passes.append(po)
                 res.sat |= po.sat
                 res.nc_sat |= po.nc_sat
@@ -775,6 +808,8 @@ class AcqModel:
         ph_v0 = best.phase - 1  # best.phase < LC <= 2^16 is the cell phase itself
         po, n_read_v, _ = self.run_pass(job, band, res.next_sidx, res.res_end, fw_v,
                                         [best.section], ph_v0, mp, pv, True)
+        if seg_in_read(band, res.next_sidx, n_read_v) is not None:
+            return self._ended(res, ST_OVERRUN)
         res.passes.append(po)
         res.sat |= po.sat
         res.nc_sat |= po.nc_sat

@@ -41,6 +41,7 @@ module acg_acq_tb #(
     output logic                           sbcmd_ready_o,
     output logic [                   47:0] sbcmd_start_o,
     output logic [                   15:0] sbcmd_words_o,
+    output logic                           sbcmd_cont_o,
     output logic                           sbdata_valid_o,
     output logic                           sbdata_ready_o,
     output logic                           sbdata_overrun_o,
@@ -250,6 +251,7 @@ module acg_acq_tb #(
   assign sbcmd_ready_o      = cmd_ready[ACQ_RD];
   assign sbcmd_start_o      = cmd[ACQ_RD].start;
   assign sbcmd_words_o      = cmd[ACQ_RD].words;
+  assign sbcmd_cont_o       = cmd[ACQ_RD].cont;
   assign sbdata_valid_o     = data_valid[ACQ_RD];
   assign sbdata_ready_o     = data_ready[ACQ_RD];
   assign sbdata_overrun_o   = data[ACQ_RD].overrun;

@@ -73,6 +73,7 @@ _LONG_CASES = (
     "test_top_acq_list[top_acq.top_acq_multi-main]",
     "test_top_acq_list[top_acq.top_acq_mapfull-main]",
     "test_top_acq_list[top_acq.top_acq_abort-main]",
+    "test_top_acq_list[top_acq.top_acq_abort_pass-main]",
     "test_top_smp[top_smp.top_smp_stream-main]",
     "test_top_smp[top_smp.top_smp_axil_reset-main]",
     # power control and snapshots

@@ -56,6 +56,8 @@ ACQ_TESTS = [
     "acq.acq_group_modes",
     "acq.acq_sec_groups",
     "acq.acq_meas3",
+    "acq.acq_abort_start",
+    "acq.acq_seg_cont",
 ]
 
 

@@ -7,8 +7,9 @@ record). Fixed seeds, random initial state, assertions on, cycle watchdog. The m
 their measurements on a line starting with TOP_ACQ_MEAS: top_acq_peaks two short search jobs,
 top_acq_multi several satellites each its own entry of the distinct peak list, top_acq_mapfull
 a map dump dropped at ring 2's full staging, top_acq_abort a host abort during the descriptor
-read-out, top_acq_busy the throughput and busy fraction of one compute-bound job whose samples are
-buffered (its own case, on the same model)."""
+read-out, top_acq_abort_pass a host abort that reaches the engine in the cycle after it accepts
+the job's first pass, top_acq_busy the throughput and busy fraction of one compute-bound job
+whose samples are buffered (its own case, on the same model)."""
 
 import sys
 from pathlib import Path
@@ -24,7 +25,8 @@ SOURCES = ["rtl/top/acg_top.f", "dv/sva/acg_axil_chk.sv", "dv/sva/acg_axi_wr_chk
 
 MODULES = ["top_acq.top_acq_peaks"]
 # one simulation each, on the same build
-LIST_MODULES = ["top_acq.top_acq_multi", "top_acq.top_acq_mapfull", "top_acq.top_acq_abort"]
+LIST_MODULES = ["top_acq.top_acq_multi", "top_acq.top_acq_mapfull", "top_acq.top_acq_abort",
+                "top_acq.top_acq_abort_pass"]
 BUSY_MODULES = ["top_acq.top_acq_busy"]
 
 # The model's NumPy runs inside the simulation: one BLAS thread.

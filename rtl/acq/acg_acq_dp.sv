@@ -163,6 +163,8 @@ module acg_acq_dp #(
     end
   end
 
+  // The reader's start is registered (one cycle after the acceptance): an abort in that
+  // cycle meets the start in the reader, which then loads no pass (acg_acq_rd).
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q    <= DP_IDLE;
@@ -395,6 +397,12 @@ module acg_acq_dp #(
       pass_i
   )))
   else $error("acg_acq_dp: pass command changed before it was accepted");
+
+  // The control offers no pass in a cycle of abort or overrun, so that no part (the code
+  // feeders included) starts a dropped pass.
+  a_accept_no_drop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !drop)
+  else $error("acg_acq_dp: pass accepted in the cycle of an abort or overrun");
 
   a_blk_parity :
   assert property (@(posedge clk_i) disable iff (!rst_ni) blk_o |-> !par_q)

@@ -18,8 +18,8 @@
 //   A detection MAG * 256 >= DET * NOISE holds exactly when RATIO >= DET (DET is an integer and
 //   RATIO saturates only above 2^32 - 1), so the control compares the ratios.
 // Latency: noise, ratio, vratio 35 cycles (divider); vprep 4; step 26.
-// Handshakes: a go input only while done_o; done_o falls the cycle after a go and rises when the
-//   step's outputs are valid. flush_i stops a step; busy_o stays high until the divider is empty.
+// Handshakes: a go only while done_o; done_o falls the cycle after a go and rises when the step's
+//   outputs are valid. flush_i stops a step, even at its go; busy_o is high while the divider runs.
 module acg_acq_fin #(
     parameter  acg_pkg::acg_cfg_t CFG   = acg_pkg::ACG_CFG_MAIN,
     parameter  type               job_t = acg_pkg::acg_acq_job_t,
@@ -108,7 +108,8 @@ module acg_acq_fin #(
   logic        [         31:0] ratio_v_q;
   logic                        unused_div;
 
-  assign div_go = noise_go_i || ratio_go_i || vratio_go_i;
+  // An abort or overrun in the cycle of a go starts no division (the drain would wait for it).
+  assign div_go = (noise_go_i || ratio_go_i || vratio_go_i) && !flush_i;
 
   always_comb begin
     div_num = '0;

@@ -9,7 +9,9 @@
 //   rest of that word is dropped, end_o takes the next input sample and the residue, and the
 //   port's open streams are cancelled (sb_cmd_cancel_o), also those waiting for samples not
 //   yet written. A word with overrun that the pass needs pulses ovr_o and drops the pass, as
-//   abort_i does; both cancel the streams the same way.
+//   abort_i does; both cancel the streams the same way. abort_i wins over start_i in the same
+//   cycle (the datapath's registered start meets an abort in the cycle after it accepts a
+//   pass): no part loads that pass. Read commands after a pass's first are continuations.
 // Latency: 8 pipeline stages from the read port to out_*; one word a cycle at most. start_i
 //   in cycle T loads the pass (fields stable from T to the pass end); commands from T + 2.
 // Handshakes: read port command and data valid/ready; out_valid_o/out_ready_i: the pipeline
@@ -72,6 +74,7 @@ module acg_acq_rd #(
 
   // Pipeline control between the parts: the read port's word taken into stage 0, the
   // pipeline's move (from the output register), the pass's end or drop
+  logic                                                   pass_start;
   logic                                                   take_pass;
   logic                                                   adv;
   logic                                                   flush;
@@ -86,6 +89,9 @@ module acg_acq_rd #(
   acg_acq_pkg::acg_acq_rd_tag_t                           tag;
   logic signed                  [    W-1:0][1:0][Y_W-1:0] mix_y;
 
+  // An abort in the start cycle drops the pass before any part loads it.
+  assign pass_start = start_i && !abort_i;
+
   // ------------------------------------------------------------------------------------------
   // Read commands and streams
   // ------------------------------------------------------------------------------------------
@@ -95,7 +101,7 @@ module acg_acq_rd #(
   ) u_cmd (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .start_i          (start_i),
+      .start_i          (pass_start),
       .band_i           (band_i),
       .sidx_i           (sidx_i),
       .ds_i             (ds_i),
@@ -124,7 +130,7 @@ module acg_acq_rd #(
   ) u_nco (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .start_i     (start_i),
+      .start_i     (pass_start),
       .sidx_i      (sidx_i),
       .res0_i      (res0_i),
       .ds_i        (ds_i),
@@ -150,7 +156,7 @@ module acg_acq_rd #(
       .CFG(CFG)
   ) u_car (
       .clk_i       (clk_i),
-      .start_i     (start_i),
+      .start_i     (pass_start),
       .fw_i        (fw_i),
       .word_valid_i(take_pass),
       .word_i      (sb_data_i.smp),
@@ -168,7 +174,7 @@ module acg_acq_rd #(
   ) u_iad (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .start_i    (start_i),
+      .start_i    (pass_start),
       .rq_shift_i (rq_shift_i),
       .abort_i    (abort_i),
       .ovr_i      (ovr_evt),

@@ -3,8 +3,12 @@
 //   end) and its read streams: commands of up to 64 words from the pass's first input sample
 //   (shorter near the pass end, from an upper bound of the samples still needed, found from
 //   the dumps still needed and DS), at most two streams open, the port's words taken while the
-//   pipeline moves. Every pass end or drop (flush_i) cancels the open streams and the pending
-//   command. A pass started while streams are open waits in the drain state for the port.
+//   pipeline moves. Every command of a pass after its first is a continuation (cont = 1), so
+//   that a segment start at its first sample ends the read; the first has cont = 0 (a pass may
+//   start at a segment base). Every pass end or drop (flush_i) cancels the open streams and
+//   the pending command. A pass started while streams are open waits in the drain state for
+//   the port. abort_i wins over start_i in the same cycle and over a pass waiting for the
+//   drain: the reader then reads no pass.
 // Latency: start_i in cycle T: the first command is raised in T + 2 (T + 1 is the length
 //   step), or after the drain; take_o in the cycle the port's word is taken.
 // Handshakes: read port command valid/ready (the command held until accepted or cancelled);
@@ -126,6 +130,8 @@ module acg_acq_rd_cmd #(
   logic [     SW_W-1:0] cmd_words_q;  // the pending command: length, first sample, band
   logic [   SIDX_W-1:0] cmd_start_q;
   logic [PORT_ID_W-1:0] cmd_band_q;
+  logic                 cmd_cont_q;  // and continuation
+  logic                 first_q;  // the pass has raised no command yet
 
   assign strm_busy = cmd_pend_q || (open_q != '0);
   assign sb_data_ready_o = (open_q != '0) && ((state_q == RD_DRAIN) ||
@@ -137,7 +143,7 @@ module acg_acq_rd_cmd #(
     state_d = state_q;
     unique case (state_q)
       RD_IDLE: begin
-        if (start_i) begin
+        if (start_i && !abort_i) begin
           state_d = strm_busy ? RD_DRAIN : RD_PREP;
         end
       end
@@ -151,7 +157,7 @@ module acg_acq_rd_cmd #(
       end
       RD_DRAIN: begin
         if (!strm_busy) begin
-          state_d = (run_pend_q || start_i) ? RD_PREP : RD_IDLE;
+          state_d = (!abort_i && (run_pend_q || start_i)) ? RD_PREP : RD_IDLE;
         end
       end
       default: state_d = RD_IDLE;
@@ -164,10 +170,10 @@ module acg_acq_rd_cmd #(
       run_pend_q <= 1'b0;
     end else begin
       state_q <= state_d;
-      if (start_i && (state_q != RD_IDLE || strm_busy)) begin
-        run_pend_q <= 1'b1;
-      end else if (abort_i || (state_d != RD_DRAIN)) begin
+      if (abort_i || (state_d != RD_DRAIN)) begin
         run_pend_q <= 1'b0;
+      end else if (start_i) begin
+        run_pend_q <= 1'b1;
       end
     end
   end
@@ -255,12 +261,26 @@ module acg_acq_rd_cmd #(
   end
 
   // The command is formed when it is raised and held in its own registers: a pass may end
-  // or be dropped and the next one start while it waits for the port.
+  // or be dropped and the next one start while it waits for the port. A command after the
+  // pass's first starts where the previous one ended, so it is a continuation: the port then
+  // also ends the read at a segment that starts at its first sample, which no command's own
+  // stream covers otherwise.
   always_ff @(posedge clk_i) begin
     if (cmd_raise) begin
       cmd_words_q <= words_now;
       cmd_start_q <= next_cmd_q;
       cmd_band_q  <= band_i;
+      cmd_cont_q  <= !first_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q <= 1'b1;
+    end else if (start_i) begin
+      first_q <= 1'b1;
+    end else if (cmd_raise) begin
+      first_q <= 1'b0;
     end
   end
 
@@ -284,6 +304,7 @@ module acg_acq_rd_cmd #(
 
   always_comb begin
     sb_cmd_o       = '0;
+    sb_cmd_o.cont  = cmd_cont_q;
     sb_cmd_o.band  = cmd_band_q;
     sb_cmd_o.start = cmd_start_q;
     sb_cmd_o.words = SBUF_LEN_W'(cmd_words_q);
@@ -311,6 +332,19 @@ module acg_acq_rd_cmd #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start_i |-> (state_q inside {RD_IDLE, RD_DRAIN}))
   else $error("acg_acq_rd_cmd: pass started while a pass is read");
+
+  // An abort drops the pass, also one started in the same cycle or waiting for the drain.
+  a_abort_no_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort_i |=> (!(state_q inside {RD_PREP, RD_RUN}) && !run_pend_q))
+  else $error("acg_acq_rd_cmd: pass read after an abort");
+
+  // Only the command at the pass's first sample is not a continuation (a pending command
+  // always belongs to the pass: every pass end or drop cancels it).
+  a_cont_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sb_cmd_valid_o |-> (sb_cmd_o.cont == (sb_cmd_o.start != sidx_i)))
+  else $error("acg_acq_rd_cmd: continuation bit wrong for the command's place in the pass");
 
   a_two_streams :
   assert property (@(posedge clk_i) disable iff (!rst_ni) open_q <= 2'd2)
