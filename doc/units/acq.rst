@@ -660,7 +660,9 @@ by a job exact against the model) and ``acq_seg_cont`` (a segment start at the f
 the reader's second, third and fourth read command and inside its first: STATUS 6; a two-pass
 job from the segment base exact; the continuation bit of every command). The smallest
 configuration's ``test_top_acq`` cases pass, ``top_acq_abort_pass`` among them (the host abort
-timed to the reader's start cycle, CYC_JOB 11, then a job's record bit-exact). Measured
+timed to the reader's start cycle, CYC_JOB 11, then a job's record bit-exact); in the main
+configuration ``top_acq_abort_pass`` (CYC_JOB 29) and ``top_acq_abort`` pass, the other main
+``test_top_acq`` cases were not run again. Measured
 (compute-bound C/A pass, SPC 2, one window): main 2,048 partial
 correlations per busy cycle; 64 blocks: CYC_BUSY 8,192 of CYC_JOB 8,822, busy 92.9%; 240
 blocks (15 ms of 4.092 Msps data): 30,720 of 31,350, busy 98.0% (target at least 90%);
