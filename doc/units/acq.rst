@@ -238,15 +238,16 @@ control ends by a datapath, post-integrator or divider event that always comes, 
 there is no time-out.
 
 Start and abort in one cycle. An abort or overrun wins over any start that meets it in its
-cycle, in every part of the engine, so that nothing of the job runs on after its STATUS 5 or
-6 result:
+cycle, in every part of the engine, so that the datapath, the reader and its read port, the
+search and the divider are idle by the STATUS 5 or 6 result (a map dump already running
+completes, section *Map dump*):
 
 * the control issues no pass command and no search command in the cycle of an abort or
   overrun event, and the search and the map dump take no command in an abort cycle;
 * the datapath registers the reader's start (one cycle after it accepts a pass), so an abort
-  in the cycle after the acceptance reaches the reader together with that start: the reader
-  then loads no pass (no part of it, ``acg_acq_rd``) and its read-command sequencer stays
-  idle; a pass start that waits in the sequencer's drain state is dropped by an abort as well
+  in the cycle after the acceptance reaches the reader together with that start: no part of
+  the reader (``acg_acq_rd``) then loads the pass and its read-command sequencer stays idle;
+  a pass start that waits in the sequencer's drain state is dropped by an abort as well
   (asserted: after an abort the sequencer neither prepares nor reads a pass);
 * a final computation whose go meets an abort or overrun starts no division
   (``acg_acq_fin``), so the drain does not wait for it.
