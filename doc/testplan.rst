@@ -139,10 +139,14 @@ Unit tests
 ``test_sbuf`` (built; configurations: main, small)
    sample buffer: random writer and random readers on all ports with random backpressure, every
    word checked against the model; a reader lagging at the wrap flagged overrun exactly as the
-   validity rule says; discontinuity; every port's read rate with all readers active against its
-   stated guarantee (lanes one word a cycle in the main configuration; the acquisition and
-   snapshot ports' minimum share, also while the lanes stream) and every lane at 0.98 words a
-   cycle or more with the writer idle and at one word every 160 cycles in both configurations.
+   validity rule says; discontinuity; continuation commands (sbuf_cont: start at a segment
+   start D with cont 0 and 1, D - 8k with both, unaligned cont = 1 starts around D, segment 0
+   at index 0; words and overrun word as the Discontinuity rule gives, RD_OVR_COUNT), and
+   random cont with commands aimed at segment starts in sbuf_random; every port's read rate
+   with all readers active against its stated guarantee (lanes one word a cycle in the main
+   configuration; the acquisition and snapshot ports' minimum share, also while the lanes
+   stream) and every lane at 0.98 words a cycle or more with the writer idle and at one word
+   every 160 cycles in both configurations.
    Read-port cancel (sbuf_cancel): cancels with only a command offered, before the first word,
    while a stream waits for samples that are never written, while words are delivered and with
    two streams open; the port idle in the next cycle, every word taken before the cancel a
@@ -154,7 +158,9 @@ Unit tests
    discontinuity and when the writer outruns the capture, with padding; ABORT while running
    and while armed; staging-full drops counted exactly; registers (reset, masks, unmapped,
    read-only); random captures under random traffic on every other port; reset in the middle
-   of a capture
+   of a capture; a segment start at a later command's first sample and inside a command
+   (sbuf_snap_cont: S = D - 240, - 480, - 720, - 248, - 245, - 232 stop at D with END = 1 and
+   the whole words before D, S = D completes; cont 0 on the first command, 1 on the others)
 
 ``test_dma`` (built; configurations: main, small)
    DMA: four rings at once, random AW/W/B backpressure, SLVERR and DECERR on one ring while the
@@ -207,9 +213,11 @@ Unit tests
    two duty-cycle periods (park at the R-th reference close, no request before B + G *
    REF_EPS, one request per running channel, release), a quiesce with a job running
    (QUIESCE_DONE only without a job, gap k + 1 measured on the write index), a quiesce
-   withdrawn before the park, PROP_ERR, work pending; the lane clock enable
-   ``lane_clk_en_o`` low only while parked, falling within 3 cycles of parked_i, rising with
-   the fall of park_o, not falling for a withdrawn quiesce (PWR_SEQ)
+   withdrawn before the park, PROP_ERR, work pending; with a job pending (pwr_pending):
+   work_pending_o one cycle after jobq_pending_i alone, held and random, WORK_PENDING, and a
+   quiesce reaching QUIESCE_DONE with a job pending but not with one running; the lane clock
+   enable ``lane_clk_en_o`` low only while parked, falling within 3 cycles of parked_i,
+   rising with the fall of park_o, not falling for a withdrawn quiesce (PWR_SEQ)
 
 ``test_sched`` (built; configurations: main, small)
    scheduler with a band-writer model and lane models: EDF order against a reference scheduler
@@ -317,7 +325,10 @@ Unit tests
    job queue with an engine model: priority and age order, refused writes, result records
    of 8 + ceil(S / 2) beats (random PEAKS with the entries above it 0, group bests, SRCH_STALL
    beyond the 15-bit record field: saturated, cp_jobq_stall_saturated), handover requests, no
-   free channel; JQ_STATUS under HOLD (HOLD, BUSY, pending count, reserved bits 0)
+   free channel; JQ_STATUS under HOLD (HOLD, BUSY, pending count, reserved bits 0);
+   ``pending_o`` in every cycle of every case against the model's pending set (within 2
+   cycles of a submit, cancel or start), and held under HOLD, behind a running job and under
+   quiesce_i, low with only a job running (jobq_pending)
 
 Top-level tests
 ---------------
@@ -449,6 +460,9 @@ protocol checkers bound).
    ``top_pwr_qch_job``: a running acquisition job: denied with QCH_ABORT = 0 (the job then
    completes bit-exact), accepted with the job aborted (STATUS 5) with QCH_ABORT = 1, a normal
    job after the exit (cp_quiesce_job_running);
+   ``top_pwr_qch_pending``: no channel, DMA idle: a job held by JQ_CTRL.HOLD and one submitted
+   in Q_STOPPED keep QACTIVE, QCH_STATUS.QACTIVE and PWR_STATUS.WORK_PENDING high while they
+   wait and run, up to the record in memory, then low; records bit-exact;
    ``top_pwr_qch_err``: SLVERR on ring 0 with its responses held back and records staged behind
    it when QREQn falls, ring 1's staged record drained and committed, the record accounting
    (committed, dropped, lost in the failed and later bursts), QACCEPTn, then restart and
@@ -480,7 +494,9 @@ protocol checkers bound).
    samples of the front-end model: ``top_snap_host`` (MODE SIDX in the buffer and ahead of
    the writer, MODE NOW), ``top_snap_trig`` (MODE TIME, MODE TCAP with positive and negative
    offsets, the strobe's CAP window), ``top_snap_stop`` (abort in ARMED and RUNNING, overrun
-   on a stream discontinuity inside the capture), ``top_snap_drop`` (records dropped at a
+   on a stream discontinuity inside the capture), ``top_snap_cont`` (a stream restart at X,
+   captures from X - 240, X - 480 and X - 248 stop at X with END = 1 and the samples before
+   X bit-exact, OVERRUN, SBUF_OVERRUN), ``top_snap_drop`` (records dropped at a
    full ring-3 staging, DROPS, SNAP_DROP and the DMA's DROP.STAGE).
    ``top_pwr_lane_skip`` (smallest configuration): the only lane gated by CG_EN while a
    channel tracks, no grant and the lane gate enable low through the window, records

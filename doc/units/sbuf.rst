@@ -136,7 +136,8 @@ wstat_o           out  ``acg_sbuf_wstat_t`` [NP-1:0]    write index and active f
 *Read ports*                                            one per read port
 cmd_valid_i       in   [NUM_RD-1:0]                     read command valid
 cmd_ready_o       out  [NUM_RD-1:0]                     read command accepted
-cmd_i             in   cmd_t [NUM_RD-1:0]               band, start sample index, words
+cmd_i             in   cmd_t [NUM_RD-1:0]               band, start sample index, words,
+                                                        continuation bit
 cmd_cancel_i      in   [NUM_RD-1:0]                     end every stream of the port at once
                                                         (section Read ports, Cancel)
 data_valid_o      out  [NUM_RD-1:0]                     aligned word valid
@@ -218,9 +219,11 @@ stored, and on the read port they are 0.
 Read ports
 ----------
 
-Protocol (as in ``acg_pkg``). A command (``acg_sbuf_cmd_t``: ``band``, ``start``,
+Protocol (as in ``acg_pkg``). A command (``acg_sbuf_cmd_t``: ``cont``, ``band``, ``start``,
 ``words``) opens a stream of ``words`` aligned words: word ``k`` holds samples
-``start + 8k .. start + 8k + 7`` of band ``band``, ``smp[0]`` first. ``last = 1`` marks the
+``start + 8k .. start + 8k + 7`` of band ``band``, ``smp[0]`` first. ``cont = 1`` marks a
+continuation: the command goes on with a read that an earlier command of the same reader
+ended at ``start``; it changes only the discontinuity rule (below). ``last = 1`` marks the
 final word of the stream. Both handshakes are valid/ready: a word or command moves in a cycle
 with valid and ready both high; ``cmd_valid_i`` and ``cmd_i`` must stay stable until accepted
 (asserted); ``data_valid_o`` and ``data_o`` stay stable until taken. ``words`` must be at
@@ -431,11 +434,13 @@ overwritten before it was read is ever returned with ``overrun = 0``.
 
 Discontinuity. If entry ``j >= 1`` has the segment-start flag (its first sample ``8w`` is a
 segment base index ``D`` with ``start < D``), output word ``k = j - u`` comes back with
-``overrun = 1``. In sample indices: output word ``k`` is overrun when a segment starts at an
-index ``D`` with ``start < D <= start + 8k + 7``. A stream that starts exactly at a segment
-base index, or after it, is not affected. The flag travels with the RAM data, so this rule
-does not depend on timing. Because the flag is only seen when the entry returns, the port
-may have requested up to five further entries; they are discarded.
+``overrun = 1``; with ``cont = 1`` and ``u = 0`` so does entry 0 (``D = start``): word 0.
+In sample indices: output word ``k`` is overrun when a segment starts at an index ``D`` with
+``start < D <= start + 8k + 7``, or with ``cont = 1`` at ``D = start``. A stream with
+``cont = 0`` that starts exactly at a segment base index, and any stream that starts after
+one, is not affected. The flag travels with the RAM data, so this rule does not depend on
+timing. Because the flag is only seen when the entry returns, the port may have requested up
+to five further entries; they are discarded.
 
 Overrun word. ``smp`` all zero (codes 0), ``overrun = 1``, ``last = 1``; it is the last word
 of the stream, which thus has ``k + 1`` words instead of ``words``. The port counts it in
@@ -647,13 +652,15 @@ Reading
 ~~~~~~~
 
 The capture reads ``2 * BLOCKS`` words as a sequence of read commands on the snapshot port:
-command ``k`` (k = 0, 1, ...) has ``start = S + 240 k`` and ``words = min(30, words left)``,
-so each command covers exactly the samples of data record ``k``. Command ``k`` is offered
-only when all its samples are written (``W >= start + 8 * words``, compared with a copy of
-``W`` registered in the previous cycle: ``W`` only grows, so the copy is a safe bound); the
-read port accepts it when it has fewer than two streams open; once offered it is held until
-accepted (read-port protocol). So every stream the unit opens ends without waiting for the
-writer, and an ABORT completes within the two open streams' reads.
+command ``k`` (k = 0, 1, ...) has ``start = S + 240 k``, ``words = min(30, words left)`` and
+``cont = 1`` for ``k >= 1``, so each command covers exactly the samples of data record ``k``
+and a segment start at a command's first sample stops the capture like any other after
+``S``. Command ``k`` is offered only when all its samples are written
+(``W >= start + 8 * words``, compared with a copy of ``W`` registered in the previous cycle:
+``W`` only grows, so the copy is a safe bound); the read port accepts it when it has fewer
+than two streams open; once offered it is held until accepted (read-port protocol). So every
+stream the unit opens ends without waiting for the writer, and an ABORT completes within the
+two open streams' reads.
 
 A capture whose start index is ahead of the writer waits (STATE ARMED) until the writer has
 written its first 240 samples (or all of them if fewer); a capture that starts on samples in

@@ -21,7 +21,13 @@ output is checked against the model (acg_model.jobq):
   up carry the group bests), bit-exact against the model's record (PEAKS, the list entries,
   SRCH_STALL saturated in beat 6, the group bests), starting one cycle after the answer (or
   after the result without a handover); JOB_DONE with the last beat, JOB_ERR with it for
-  STATUS 4 to 7.
+  STATUS 4 to 7;
+* pending_o (job queue chapter, Ports: some entry is PENDING) every cycle: high exactly while
+  the model holds a PENDING entry (submitted and neither started nor cancelled: also while
+  JQ_CTRL.HOLD or quiesce_i holds it and while another job runs). The port table gives no
+  latency, so a difference is allowed within PEND_TOL cycles of a change of the model's
+  pending set (a submit or cancel is placed at its register access, a start at the rise of
+  busy_o) and nowhere else.
 """
 
 import cocotb
@@ -54,6 +60,7 @@ RES_W = dict(status=4, sat=1, nc_sat=1, start_sidx=48, noise=32, best_fw=32, bes
 # res_srch_stall_i, res_bests_<field>_i with S entries packed like res_top_*)
 NEW_RES_W = dict(peaks=4, srch_stall=32)
 RAM_CLEAR_WAIT = 300  # cycles after reset release (RAM clear: 256 main, 64 smallest)
+PEND_TOL = 2  # cycles around a change of the pending set in which pending_o may differ
 
 
 class JobqTestBase(AcgTestBase):
@@ -88,6 +95,7 @@ class JobqTestBase(AcgTestBase):
         self.sub_to_offer = set()
         self.idle_sub = None
         self.status_plan = []     # engine STATUS of the next starts (else random)
+        self.pend_guard = 0       # host writes in progress that may change the pending set
         self.bfm_reset()
 
     def bfm_reset(self):
@@ -98,6 +106,9 @@ class JobqTestBase(AcgTestBase):
         self.rec_beats = []
         self.rec_exp = None       # (entry, beats, first cycle)
         self.ho_pending_rsp = None  # (cycle, rsp)
+        self.pend_prev = False    # the model's "some entry PENDING" in the last cycle
+        self.pend_changes = [self.cycle]  # recent cycles of a change (or a host command)
+        self.pend_mm = []         # (cycle, pending_o, model) differences not yet judged
 
     def cov(self, name):
         self.cover[name] = self.cover.get(name, 0) + 1
@@ -244,6 +255,7 @@ class JobqTestBase(AcgTestBase):
         if busy and not self.prev_busy:
             self.on_start(c)
         self.prev_busy = busy
+        self.check_pending(c)
         run = self.run
         if not busy and run is not None and not run.get("finished"):
             self.error(f"cycle {c}: busy_o low while entry {run['entry']} runs")
@@ -380,6 +392,39 @@ class JobqTestBase(AcgTestBase):
         # record beats and events
         self.check_record(c, rec_valid, rec_last, done_evt, err_evt)
 
+    def check_pending(self, c):
+        """pending_o against the model's pending set of this cycle (after this cycle's start),
+        a difference allowed only within PEND_TOL cycles of a change of that set."""
+        if not hasattr(self.dut, "pending_o"):
+            if not self.cover.get("no_pending_port"):
+                self.cov("no_pending_port")
+                self.error("the bench has no pending_o: the PENDING output cannot be checked")
+            return
+        got = int(self.dut.pending_o.value)
+        exp = bool(self.model.pending())
+        if exp != self.pend_prev or self.pend_guard:
+            self.pend_changes.append(c)
+        self.pend_prev = exp
+        if exp and got:
+            self.cov("pending_high")
+            if self.run is None:
+                self.cov("pending_high_idle")
+            else:
+                self.cov("pending_high_running")
+        if got != int(exp):
+            self.pend_mm.append((c, got, int(exp)))
+        keep = []
+        for m, g, e in self.pend_mm:
+            if c < m + PEND_TOL:
+                keep.append((m, g, e))
+            elif not any(m - PEND_TOL <= x <= m + PEND_TOL for x in self.pend_changes):
+                self.cov("pending_mismatch")
+                self.error(f"cycle {m}: pending_o {g}, expected {e} (pending entries "
+                           f"{self.model.pending()}, running "
+                           f"{None if self.run is None else self.run['entry']})")
+        self.pend_mm = keep
+        self.pend_changes = [x for x in self.pend_changes if x >= c - 2 * PEND_TOL - 1]
+
     def new_rsp(self, job_id):
         return dict(ok=int(self.rng.random() < self.HO_OK_PROB),
                     chan=int(self.rng.integers(0, self.NCH)),
@@ -468,7 +513,16 @@ class JobqTestBase(AcgTestBase):
 
     # ---------------------------------------------------------------- host side
     async def wr(self, addr, data, wstrb=0xF, exp_err=0):
-        err = await self.reg.write(addr, data, wstrb)
+        # a submit (CTRL with VALID) or a cancel changes the pending set at its register
+        # answer: pending_o is judged against the model only PEND_TOL cycles after it
+        guard = (addr == jm.GLB_BASE + jm.GLB_CANCEL
+                 or (jm.DESC_BASE <= addr < jm.GLB_BASE and addr % jm.DESC_STRIDE == 0
+                     and data & 1 and wstrb & 1))
+        self.pend_guard += int(guard)
+        try:
+            err = await self.reg.write(addr, data, wstrb)
+        finally:
+            self.pend_guard -= int(guard)
         if err != exp_err:
             self.error(f"register write 0x{addr:05x}: err {err}, expected {exp_err}")
         return err

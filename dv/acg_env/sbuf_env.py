@@ -401,8 +401,8 @@ class SbufTestBase(AcgTestBase):
     async def init_inputs(self):
         d = self.dut
         for name in ("wr_valid", "wr_smp", "wr_ttag", "wr_disc", "cmd_valid", "cmd_band",
-                     "cmd_start", "cmd_words", "cmd_cont", "cmd_cancel", "data_ready", "snap_en", "cap_valid",
-                     "cap_time"):
+                     "cmd_start", "cmd_words", "cmd_cont", "cmd_cancel", "data_ready",
+                     "snap_en", "cap_valid", "cap_time"):
             getattr(d, name).value = 0
         d.stage_ready.value = 1
         self.reg.idle()

@@ -21,6 +21,7 @@ JOBQ_TESTS = [
     "jobq.jobq_quiesce",
     "jobq.jobq_reset",
     "jobq.jobq_regerr",
+    "jobq.jobq_pending",
 ]
 
 

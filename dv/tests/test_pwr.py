@@ -2,7 +2,7 @@
 dv/tb/acg_pwr_tb.sv once and runs the cocotb module of dv/tests/pwr/ as its own pytest case
 (fixed seed, random initial state, assertions on). The sequencing is checked against the
 power chapter with the surrounding units played by the test; pwr_g changes PWR_CTRL.G during
-idles and in a run phase. The modules print their measured figures (lines PWR_SEQ, PWR_G)."""
+idles and in a run phase; pwr_pending checks work_pending and quiesce_done with a job pending. The modules print their measured figures (lines PWR_SEQ, PWR_G)."""
 
 import sys
 from pathlib import Path
@@ -17,6 +17,7 @@ from acg_runner import run_tb  # noqa: E402
 PWR_TESTS = [
     "pwr_seq",
     "pwr_g",
+    "pwr_pending",
 ]
 
 

@@ -17,6 +17,7 @@ SBUF_TESTS = [
     "sbuf.sbuf_cancel",
     "sbuf.sbuf_lag",
     "sbuf.sbuf_disc",
+    "sbuf.sbuf_cont",
     "sbuf.sbuf_rate",
     "sbuf.sbuf_regs",
     "sbuf.sbuf_b2b",
@@ -26,6 +27,7 @@ SBUF_TESTS = [
     "sbuf.sbuf_snap_drop",
     "sbuf.sbuf_snap_random",
     "sbuf.sbuf_snap_reset",
+    "sbuf.sbuf_snap_cont",
 ]
 
 

@@ -26,6 +26,7 @@ MODULES = [
     ("top_pwr.top_pwr_qch_job", BOTH),
     ("top_pwr.top_pwr_qch_err", BOTH),
     ("top_pwr.top_pwr_qch_deny", BOTH),
+    ("top_pwr.top_pwr_qch_pending", BOTH),
     ("top_pwr.top_pwr_duty", BOTH),
     ("top_pwr.top_pwr_cg", BOTH),
     ("top_pwr.top_pwr_cg_test_mode", BOTH),
@@ -37,6 +38,7 @@ MODULES = [
     ("top_pwr.top_snap_trig", BOTH),
     ("top_pwr.top_snap_stop", BOTH),
     ("top_pwr.top_snap_drop", BOTH),
+    ("top_pwr.top_snap_cont", BOTH),
     ("top_pwr.top_pwr_reset_snap", BOTH),
 ]
 # Failing cases kept in the suite, each with its line in doc/known_issues.rst (Failing tests).

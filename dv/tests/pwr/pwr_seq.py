@@ -73,8 +73,8 @@ class PwrSeq(AcgTestBase):
         d = self.dut
         self.reg.idle()
         for s in ("quiesce_req_i", "parked_i", "done_i", "wstat_i", "trk_busy_i",
-                  "jobq_busy_i", "jobq_pending_i", "acq_busy_i", "run_i", "prop_ready_i", "prop_busy_i",
-                  "prop_err_i"):
+                  "jobq_busy_i", "jobq_pending_i", "acq_busy_i", "run_i", "prop_ready_i",
+                  "prop_busy_i", "prop_err_i"):
             getattr(d, s).value = 0
 
     async def loop(self):

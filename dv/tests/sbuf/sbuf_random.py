@@ -2,8 +2,12 @@
 one-band configuration, bands that do not exist), random start offsets behind the writer,
 near it (waiting for samples), at the overwrite point and beyond it, random lengths and random
 data_ready backpressure, with the writer wrapping the buffer several times and occasional
-discontinuities. Every word of every stream is checked against the model's checker rules,
-the write index every cycle, the overrun event every cycle, and the registers at the end.
+discontinuities; random continuation bits (cont), with some commands started exactly at a
+segment start D or a few words before it (aligned or not), so that the checker sees the
+continuation rule (a segment at D = start ends a stream with cont = 1 at word 0, not one with
+cont = 0) under traffic. Every word of every stream is checked against the model's checker
+rules, the write index every cycle, the overrun event every cycle, and the registers at the
+end.
 """
 
 import pyuvm
@@ -51,14 +55,30 @@ class SbufRandom(SbufTestBase):
             start = max(0, w - 8 * words - int(rng.integers(0, 400)))
             if start + 8 * words > w:
                 words = max(1, (w - start) // 8)
+        cont = int(rng.random() < 0.5)
+        if band < np_ and rng.random() < 0.3:
+            # at or just before a segment start that is written and not near the overwrite
+            # point: start = D - 8k, or unaligned around D
+            segs = [x for x in b.bands[band].seg_starts
+                    if w - 8 * n + 1024 < x and x + 8 * 17 <= w]
+            if segs:
+                seg = int(rng.choice(segs))
+                words = int(rng.integers(1, 17))
+                start = seg - 8 * int(rng.integers(0, 4))
+                if rng.random() < 0.3:
+                    start += int(rng.integers(-7, 8))
+                start = max(0, start)
+                if start == seg and seg > 0:
+                    self.at_seg[cont] += 1
         r.ready_prob = float(rng.choice([1.0, 1.0, 0.8, 0.5, 0.2, 0.05]))
-        return sbm.ReadCmd(band, start, words), int(rng.integers(0, 6))
+        return sbm.ReadCmd(band, start, words, cont), int(rng.integers(0, 6))
 
     async def body(self):
         b = self.bench
         n = self.cfg["sbuf_words"]
         total = 3 * n + 500 if self.cfg_name == "small" else n + n // 2
         self.stop_gen = False
+        self.at_seg = [0, 0]  # commands with start = a discontinuity's segment start, by cont
         for band in range(b.np):
             disc = set(int(x) for x in self.rng.integers(n // 4, total, size=3))
             b.write_words(band, make_words(self.rng, total, 1000 + band, 160, disc))
@@ -79,6 +99,11 @@ class SbufRandom(SbufTestBase):
                          f"{b.wstat_checks} writer-status cycles checked")
         if streams < 40 or sum(ovr) < 3:
             self.error(f"too little coverage: {streams} streams, {sum(ovr)} overruns")
+        self.logger.info(f"commands starting at a discontinuity: {self.at_seg[0]} with "
+                         f"cont = 0, {self.at_seg[1]} with cont = 1")
+        if min(self.at_seg) < 1:
+            self.error(f"too little coverage: {self.at_seg} commands at a discontinuity "
+                       f"(cont 0, 1)")
         for band in range(b.np):
             await self.check_band_regs(band)
         mask = 0
