@@ -86,7 +86,8 @@ job_done_evt_o      out  1                              IRQB_JOB_DONE pulse
 job_err_evt_o       out  1                              IRQB_JOB_ERR pulse
 quiesce_i           in   1                              start no new job (power control)
 busy_o              out  1                              a job is running or a record pending
-pending_o           out  1                              some entry is PENDING (QACTIVE)
+pending_o           out  1                              some entry is PENDING (QACTIVE); the pending
+                                                        count's flop, changing with the entry states
 reg_req_i           in   req_t                          register port, 0x78000 .. 0x7FFFF
 reg_rsp_o           out  rsp_t
 =================== ==== ============================== ==============================================

@@ -257,9 +257,10 @@ module acg_acq_code
   end
 
   if (S < acg_acq_pkg::MAX_SEC) begin : g_unused_idx
+    localparam int unsigned MS = acg_acq_pkg::MAX_SEC;
     logic unused_idx;
-    assign unused_idx = ^{sec_i.idx[acg_acq_pkg::MAX_SEC-1:S], sec_i.grp[acg_acq_pkg::MAX_SEC-1:S],
-                          sec_i.len[acg_acq_pkg::MAX_SEC-1:S], sec_i.code[acg_acq_pkg::MAX_SEC-1:S]};
+    assign unused_idx = ^{sec_i.idx[MS-1:S], sec_i.grp[MS-1:S], sec_i.len[MS-1:S],
+                          sec_i.code[MS-1:S]};
   end
   if (S < 16) begin : g_unused_grp
     logic unused_grp;

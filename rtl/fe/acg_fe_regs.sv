@@ -7,8 +7,9 @@
 //   map are those of the front-end chapter of the specification.
 // Latency: a register access is answered (ready) in the cycle after the request is first
 //   seen; a coefficient access and a MON_BIN read in the third cycle; a CTRL write that
-//   enables the port waits until the notch coefficients of the host values are ready. Writes take effect at the edge that ends
-//   the cycle in which the request is first seen (coefficients one cycle later).
+//   enables the port waits until the notch coefficients of the host values are ready. Writes
+//   take effect at the edge that ends the cycle in which the request is first seen
+//   (coefficients one cycle later).
 // Handshakes: register port (acg_pkg protocol): request held until ready, ready one cycle,
 //   next request at the earliest in the cycle after ready.
 module acg_fe_regs #(

@@ -8,8 +8,9 @@
 //   free tracking channel from the channel unit. Host cancel of a pending job and abort of
 //   the running one through the global registers at 0x7F000: an abort before the engine has
 //   taken the job ends it in the queue at once (read-out stopped, no job offer, a STATUS 5
-//   record with the descriptor's START), later ones go to the engine as abort_o. quiesce_i holds new starts;
-//   with quiesce_abort_i also high the running job is aborted as by a host abort.
+//   record with the descriptor's START), later ones go to the engine as abort_o. quiesce_i
+//   holds new starts; with quiesce_abort_i also high the running job is aborted as by a host
+//   abort.
 // Latency: submit (applied in the cycle of its register answer) to start, no job running:
 //   tree latency + 1 cycles; start to job_valid_o 17 cycles; result to handover request 1
 //   cycle; answer (or result, without a handover) to the first record beat 1 cycle. See

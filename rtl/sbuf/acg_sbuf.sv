@@ -14,7 +14,8 @@
 //   in A + 7 (aligned start) or A + 8, then one word a cycle per port; with two or more
 //   banks a port may read two entries a cycle to refill its prefetch after a lost cycle.
 // Handshakes: wr_ready_o is always 1 (no back-pressure). Read commands and data are
-//   valid/ready (protocol in acg_pkg); cmd_cancel_i[r] ends every stream of port r. Register port as in acg_pkg, response registered.
+//   valid/ready (protocol in acg_pkg); cmd_cancel_i[r] ends every stream of port r. Register
+//   port as in acg_pkg, response registered.
 module acg_sbuf #(
     parameter  acg_pkg::acg_cfg_t                           CFG       = acg_pkg::ACG_CFG_MAIN,
     parameter  type                                         req_t     = acg_pkg::acg_reg_req_t,

@@ -218,8 +218,9 @@ module acg_sbuf_prefetch #(
 
   // Up to two aligned words a cycle, in order: the first goes to half wsel_q, the second to
   // the other half. A flush drops the aligned words of its cycle (the FIFO flush wins over
-  // its write) and starts both halves empty at half 0. Reading alternates between the halves from rsel_q, so the halves hold
-  // the stream's words alternately and their heads are the two oldest words.
+  // its write) and starts both halves empty at half 0. Reading alternates between the halves
+  // from rsel_q, so the halves hold the stream's words alternately and their heads are the two
+  // oldest words.
   for (genvar s = 0; s < 2; s++) begin : g_al_word
     assign al_word[s] = {al_data[s], al_overrun[s], al_last[s]};
   end

@@ -2,8 +2,9 @@
 // Function: command k of a capture reads the 30 words (or the rest) of data record k from
 //   the capture's start index; it is offered once the band's writer is past its last sample
 //   and held until accepted. Commands after the first are continuations (cont = 1), so a
-//   segment that starts at a command's first sample ends the capture. A stop ends the sequence (an offered command is still held
-//   until accepted). Counts the streams accepted and not yet ended by their last word.
+//   segment that starts at a command's first sample ends the capture. A stop ends the
+//   sequence (an offered command is still held until accepted). Counts the streams accepted
+//   and not yet ended by their last word.
 // Latency: load_i in cycle c (the header's first beat): the first command's word count and
 //   end index are registered by c + 2 and c + 3; a command is offered one cycle after a
 //   cycle with run_i high and the registered write index at or past its end, so at c + 4 at
