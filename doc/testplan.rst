@@ -174,12 +174,17 @@ Unit tests
    secondary code, L5 and E5a, every strobe shape, epoch rollover at each position
    (cp_epoch_rollover_pos[0..7], cp_boundary_next_word_start); back-to-back slots of different
    channels, idle cycles counted (design goal 0; cp_ctx_switch_back_to_back); overrun word and
-   overrun slot; saturation; close credit stall; RESUME copied into the close message and
-   cleared by the closing write-back (about half the channels start with RESUME set); lane
-   idle gating (lane_idle_gate, LANE_GATE; cp_lane_idle_gate): the gated datapath clock's
-   edges, counted through the gate output, against the power chapter's enable timing cycle by
-   cycle, none in an idle stretch, every edge in test mode, ``active_o`` high with every word
-   and low when idle, results bit-exact
+   overrun slot; an overrun word as the first word of a NORMAL slot, on a continuation
+   (cont = 1) and on a channel's first slot loaded with INIT_PENDING; the continuation and an
+   overrun slot each right after another channel's slot whose code state reaches the
+   write-back register after they have ended (the sample-buffer model accepting the next
+   command early, lane_overrun); every read command's band, start, words and cont against its
+   grant; saturation; close credit stall; RESUME copied into the close message and cleared by
+   the closing write-back (about half the channels start with RESUME set); lane idle gating
+   (lane_idle_gate, LANE_GATE; cp_lane_idle_gate): the gated datapath clock's edges, counted
+   through the gate output, against the power chapter's enable timing cycle by cycle, none in
+   an idle stretch, every edge in test mode, ``active_o`` high with every word and low when
+   idle, results bit-exact
 
 ``test_chan`` (built; configurations: main, small)
    channel unit with lane and engine stubs driven from Python: the shadow rule with an UPDATE
@@ -220,7 +225,10 @@ Unit tests
    epoch is complete (sched_park, SCHED_PARK; cp_park_open_epochs); lane busy counters against
    the models' own count; lane enables (sched_lane_en, SCHED_LANE_EN): no new grant on a lane
    whose lane_en_i is 0, the other lane serving every running channel, none with the only
-   lane off
+   lane off; every grant's cont bit against the model (0 for a channel's first slot after
+   CHEV_START, including restarts with a new generation, and after CHEV_PROP; 1 for its later
+   slots; 0 for OVERRUN grants), with CHEV_PROP events sent to every running channel while
+   parked in sched_park (first grants after a propagation counted)
 
 ``test_trk`` (built; configurations: main, small, main_trkiter, small_trkpipe)
    loop engine with close messages from the model: E_P, E_F, D, filter states, NCO words and
@@ -367,6 +375,12 @@ protocol checkers bound).
    ``top_trk_lag_wrap`` (small): a stalled channel lagging past the buffer wrap gets one
    OVERRUN record, status, OVR_MASK and the error interrupt, never stale samples, while a
    second channel stays bit-exact (cp_lag_at_wrap);
+   ``top_trk_seg_restart`` (small): slots of one buffer word (SLOT_MIN = SLOT_MAX = 1) and a
+   stream restart (CTRL.EN 0, then 1) aimed by the write index into an epoch that starts on a
+   word boundary, so that the new segment starts exactly at a slot start of the tracked
+   channel: the epoch closes as OVERRUN at the segment start (record bit-exact against the
+   model with that discontinuity), STATUS OVERRUN, OVR_MASK, CHAN_OVERRUN and SBUF_OVERRUN,
+   the lane port's RD_OVR_COUNT 1, the ERROR line, and no record after it;
    ``top_trk_axi_err`` (main, small): SLVERR on ring 0 stops the ring, logs, interrupts and
    counts drops while tracking continues; after restart the records are bit-exact again
    (cp_axi_slverr). Each prints TOP_TRK_MEAS (lane busy, epoch close to write-back,

@@ -73,7 +73,7 @@ test_en_i             in   1                            test mode: forces both o
 grant_valid_i         in   1                            a grant is offered
 grant_ready_o         out  1                            the lane's next-slot register is free
 grant_i               in   ``acg_slot_grant_t``         channel, generation, band, start, words,
-                                                        kind
+                                                        kind, cont
 done_o                out  ``acg_slot_done_t``          valid for one cycle at the end of a slot
                                                         (after the write-back is accepted)
 *Context*
@@ -88,7 +88,7 @@ wb_o                  out  ``acg_ctx_wb_t``             write-back beat
 *Sample buffer*
 sb_cmd_valid_o        out  1                            stream command (read port LANE)
 sb_cmd_ready_i        in   1
-sb_cmd_o              out  ``acg_sbuf_cmd_t``           band, start, words
+sb_cmd_o              out  ``acg_sbuf_cmd_t``           band, start, words, cont
 sb_data_valid_i       in   1                            aligned word
 sb_data_ready_o       out  1                            the lane takes the word
 sb_data_i             in   ``acg_sbuf_data_t``          8 samples, overrun, last
@@ -169,9 +169,13 @@ A lane holds at most two slots: the *active* slot and the *next* slot.
    code generator, which loads its next context (memory-code prefetch, or LFSR
    fast-forward for a context with INIT_PENDING).
 3. Stream. The lane issues the next slot's sample-buffer command as soon as the port accepts
-   it, which the sample buffer allows in the cycle after the active stream's last word has
-   been taken (chapter *Sample buffer*, command acceptance). A grant of kind OVERRUN has no
-   stream.
+   it, which the sample buffer allows once the active stream has requested its last entry,
+   while its last words are still being delivered (chapter *Sample buffer*, command
+   acceptance), so the next slot's first word can follow the active slot's last word with no
+   idle cycle. The command's band, start, words
+   and ``cont`` are the grant's: with ``cont = 1`` (the slot continues the channel's previous
+   slot, scheduler chapter, Continuation) a segment that starts exactly at the slot's first
+   sample makes the first word an overrun word. A grant of kind OVERRUN has no stream.
 4. Swap. The next slot becomes active in the cycle in which its first sample word enters
    stage 1, when (a) the active slot has ended at stage 1, (b) the code generator's next
    context is ready, (c) a close credit is free (below) and (d) the write-back register has
@@ -353,6 +357,8 @@ For ``acg_pkg`` (sized for the largest configuration; the lane uses the first
    } acg_slot_kind_e;
 
    typedef struct packed {
+     logic                  cont;                // the slot continues the channel's previous
+                                                 // slot at start (0 for OVERRUN)
      logic [CHAN_ID_W-1:0]  chan;
      logic [GEN_W-1:0]      gen;
      logic [PORT_ID_W-1:0]  band;
@@ -527,9 +533,15 @@ Readings chosen by the RTL where this chapter leaves a point open (RTL in ``rtl/
 * Stage split: the COS/SIN table is read in the stage-3 cycle and registered; the rounding
   constant of ``rhu(M, 7)`` is added in stage 4, so stage 5 is a shift, one 33-bit add and the
   symmetric clamp.
-* Overrun word as the first word of a NORMAL slot: the code generator gets ``swap_i`` without
+* Overrun word as the first word of a NORMAL slot (a continuation whose first sample is a
+  segment start, or an overwritten first word): the code generator gets ``swap_i`` without
   ``adv_i``; the write-back carries the loaded code state and INIT_PENDING. For any overrun
   word ``next_sidx`` is the overrun word's first sample and the carrier phase is not advanced.
+  Such a slot, like an OVERRUN grant, ends without a word and so without an end-of-slot code
+  state or accumulators of its own: the code state and accumulators that arrive while it
+  waits in the active register (up to 7 cycles after the previous slot's last word, when its
+  first word followed that word at once) are the previous slot's and go to the write-back
+  register only (asserted: each code state goes to exactly one slot).
 * A grant of kind OVERRUN is not presented to the code generator; its close message carries
   the loaded accumulators and state, and ``next_sidx`` = the grant's start.
 * An overrun close writes back like a boundary close (zero accumulators and SAT, EPOCH_CNT +

@@ -13,7 +13,8 @@ counts the lanes' busy cycles for the throughput measurement. It runs on the cor
 Function
 --------
 
-* Per channel: scheduling state, band, generation and deadline key in flops; start sample
+* Per channel: scheduling state, band, generation, continuation flag and deadline key in
+  flops; start sample
   index (read pointer), epoch start and EPOCH_SAMPLES (the estimated next boundary is their
   sum) in RAM banks read by the refresh sweep (Per-channel storage below).
 * Eligibility, refreshed for E channels a cycle from the writer status of the bands (``E =
@@ -90,7 +91,7 @@ reg_rsp_o           out  rsp_t
 Per-channel storage
 -------------------
 
-Flops per channel (main: 128 channels x 37 bits): the state and the flags that the
+Flops per channel (main: 128 channels x 38 bits): the state and the flags that the
 comparator tree, the issue stage and the power control read every cycle.
 
 ======== ===== ====================================================================
@@ -99,6 +100,7 @@ Field    Bits  Meaning
 ST       3     OFF, READY, ACTIVE, WB_WAIT, STOPPING, STOPPED
 GEN      4     generation (from the start event)
 BAND     2     band
+CONT     1     START is the channel's last slot end's next_sidx (Continuation below)
 KEY      16    deadline key (comparator tree leaf; Deadline key below)
 ELIG     1     eligibility (refreshed)
 OVR      1     the channel is behind the overrun limit (refreshed)
@@ -277,7 +279,32 @@ read a cycle suffices). A sweep write to the entry being read in the same cycle 
 the entry keeps the previous clean refresh, which is the current one since ELIG is still
 set. If BEST < START (an estimate below the read
 pointer), wb is taken as SLOT_MAX. Lanes whose issue stages are both empty are served in
-round-robin order.
+round-robin order. The grant's ``cont`` is CONT[c] for a NORMAL grant and 0 for an OVERRUN
+grant (Continuation below); like GEN and BAND it is taken from the flops in the decision
+cycle.
+
+Continuation. A channel's epoch is read in several slots, each its own sample-buffer read
+stream, and the read port ends a stream at a segment start (stream discontinuity) only when
+it lies after the stream's first sample, unless the command is a continuation (chapter
+*Sample buffer*, read ports). The grant therefore carries ``cont``, which the lane copies into
+its read command: 1 when the slot goes on with the samples of the channel's previous slot,
+so that a segment that starts exactly at the slot's first sample ends the slot with an
+overrun word (the lane closes the epoch as OVERRUN, and the channel stops as for any overrun
+word). The flag CONT[c] is 0 after reset, set by every applied slot end of the channel's
+generation (START = next_sidx, so the next slot starts where this one stopped, also across
+an epoch boundary), and cleared by CHEV_START (a new generation: a host START or a handover's
+INIT, which the channel unit reports as CHEV_START) and by an applied CHEV_PROP; the event
+wins over a slot end in the same cycle, as for START itself. So a channel's first slot after
+its start event has ``cont = 0`` (its stream may begin at a segment base, as after a stream
+restart), and every later slot of that generation has ``cont = 1``; a commit that changes
+BAND (CHEV_EPS) leaves CONT as it is, so on the new band too a segment that starts exactly
+at the slot's first sample ends the slot. What the read ports then
+detect for a running channel: every segment start after its start sample up to the sample
+it is reading, wherever it falls in a slot or on a slot boundary (the epoch closes as OVERRUN
+at the buffer word holding it). Not detected: a segment start at or before the channel's
+START sample (the stream the channel starts on), and a segment start in an idle gap that a
+propagation skips, from the park boundary up to and including the propagated START (below);
+a discontinuity there is seen only in the sample buffer's DISC_COUNT and SEG_SIDX.
 
 Boundary estimate. ``BEST = next boundary sample + EPS`` with EPS = EPOCH_SAMPLES from the
 configuration (software: ``round(EPOCH_CHIPS * f_s / f_code)``, 4092 for 1 ms of L1 C/A at
@@ -310,8 +337,13 @@ not used then). A channel whose band writer stops in the middle of an epoch keep
 
 CHEV_PROP (power chapter, propagation across an idle gap): for a channel of the event's
 generation that is not OFF or STOPPED, START = ESTART = ``start`` (BEST = ``start +
-epoch_samples``), ELIG and OVR cleared as for every event. The new START is usually ahead of
-the writer (the channel is not eligible until its samples are written).
+epoch_samples``), CONT = 0, ELIG and OVR cleared as for every event. The new START is usually
+ahead of the writer (the channel is not eligible until its samples are written). CONT = 0:
+the samples of the gap are skipped on purpose, so the first slot after the propagation
+continues no read and its stream may start at a segment base; a stream restart during the
+gap therefore goes unnoticed by the channel (Continuation above). A propagate request that
+fails (PROP_ERR) sends no event: the channel continues from its park boundary with CONT = 1,
+reading the gap's samples, so a segment start in the gap is detected.
 
 Registers
 ---------
@@ -399,7 +431,10 @@ Grant valid held with stable payload until ready; at most one issue stage holds 
 channel; a channel in ACTIVE is in exactly one lane's active or next slot; tree output
 channel eligible when it was sampled; words of a NORMAL grant at least 1 and not above the
 words available; refresh index covers every channel every ``NCH / E`` cycles; counters never
-decrease between clears.
+decrease between clears; an OVERRUN grant has ``cont = 0``; a NORMAL decision has CONT = 1
+exactly when the channel was granted before since its last CHEV_START or CHEV_PROP; a NORMAL
+grant starts at the channel's last START write (slot end or event), from a checker copy kept
+in simulation only.
 
 Cover points
 ------------

@@ -2,13 +2,18 @@
 
 LaneTestBase plays the lane's neighbours one cycle at a time:
 - scheduler: offers the planned slot grants in order, a channel only after its previous
-  slot has ended (done_o), and checks every done_o against the model;
+  slot has ended (done_o), and checks every done_o against the model; a NORMAL grant's cont
+  bit is 0 for a channel's first slot and 1 for its later ones, an OVERRUN grant's 0 (as the
+  scheduler gives them), unless the plan sets it;
 - channel unit: answers each context request with the 7 state beats and the 5 lane
   configuration beats of the channel (applying a new carrier word and code step at an epoch
   start, as the channel unit does with the loop engine's write-back), takes the write-back
   beats (random ready) and checks them against the model's write-back state;
 - sample buffer: accepts a stream command only when no stream is open (so the next command is
-  accepted in the cycle after the last word is taken), checks it against the grant, and
+  accepted in the cycle after the last word is taken), or with SB_CMD_EARLY = n > 0 already
+  while the open stream has at most n words left to deliver (the next stream's words then
+  follow its last word, as the sample buffer's read port allows), checks it against the
+  grant (band, start, words and cont), and
   delivers the words SB_DELAY cycles after acceptance (random valid gaps optional);
 - loop engine: takes the epoch-close messages (random ready) and checks them.
 Expected values come from the lane model (acg_model.lane.run_slot), computed at the grant.
@@ -38,14 +43,14 @@ BAND_SAMPLES = 1 << 16
 
 # Flat layouts of the lane package structs (least significant field first).
 GRANT_LAYOUT = [("kind", 2), ("words", 16), ("start", 48), ("band", 2), ("gen", 4),
-                ("chan", 7)]
+                ("chan", 7), ("cont", 1)]
 DONE_LAYOUT = [("overrun", 1), ("closed", 1), ("next_sidx", 48), ("gen", 4), ("chan", 7),
                ("valid", 1)]
 CTX_REQ_LAYOUT = [("gen", 4), ("chan", 7)]
 CTX_BEAT_LAYOUT = [("data", 128), ("idx", 4), ("last", 1), ("valid", 1)]
 WB_LAYOUT = [("data", 128), ("overrun", 1), ("closed", 1), ("last", 1), ("idx", 3),
              ("gen", 4), ("chan", 7)]
-SB_CMD_LAYOUT = [("words", 16), ("start", 48), ("band", 2)]
+SB_CMD_LAYOUT = [("words", 16), ("start", 48), ("band", 2), ("cont", 1)]
 SB_DATA_LAYOUT = [("last", 1), ("overrun", 1), ("smp", 64)]
 
 
@@ -69,6 +74,7 @@ class LaneChan:
     state: lm.LaneState
     busy: bool = False
     epochs: int = 0
+    slots: int = 0  # slots granted
     new_words: object = None  # function(chan) -> (car_fw, code_step) at an epoch start
 
 
@@ -78,6 +84,7 @@ class PlannedSlot:
     words: int
     overrun_at: int = -1  # buffer word sent with overrun = 1 (ends the stream), or -1
     kind: int = 0  # 0 SLOT_NORMAL, 1 SLOT_OVERRUN (no stream)
+    cont: int = None  # grant's cont bit; None: 0 for the channel's first slot, 1 later
 
 
 @dataclass
@@ -87,6 +94,7 @@ class GrantedSlot:
     words: int
     stream_words: int  # words the sample buffer sends (up to the overrun word)
     kind: int
+    cont: int
     load: lm.LaneState  # state sent in the context beats
     res: lm.SlotResult
     wb_beats: list = field(default_factory=list)
@@ -100,6 +108,7 @@ class LaneTestBase(AcgTestBase):
     RESETS = {"rst_ni": "clk_i"}
     WATCHDOG_CYCLES = 200000
     SB_DELAY = 1
+    SB_CMD_EARLY = 0  # accept the next command while the open stream has this many words left
     SB_VALID_PROB = 1.0
     WB_READY_PROB = 1.0
     CLOSE_READY_PROB = 1.0
@@ -182,7 +191,7 @@ class LaneTestBase(AcgTestBase):
         return st
 
     # ---------------------------------------------------------------- grant-time model
-    def grant(self, ps, cycle):
+    def grant(self, ps, cont, cycle):
         ch = ps.ch
         load = ch.state.copy()
         if load.ep_start:
@@ -202,8 +211,9 @@ class LaneTestBase(AcgTestBase):
                 words[ps.overrun_at] = None
         res = lm.run_slot(load, ch.cfg, ch.code, words, start, ch.chan, self.hwd, ch.lfsr_st)
         ch.busy = True
+        ch.slots += 1
         return GrantedSlot(ch=ch, start=start, words=ps.words, stream_words=n_stream,
-                           kind=ps.kind, load=load, res=res, grant_cycle=cycle)
+                           kind=ps.kind, cont=cont, load=load, res=res, grant_cycle=cycle)
 
     # ---------------------------------------------------------------- cycle loop
     async def run_slots(self, plan, limit=None):
@@ -213,11 +223,11 @@ class LaneTestBase(AcgTestBase):
         rng = self.rng
         limit = limit or self.WATCHDOG_CYCLES
         pend = list(plan)
-        offered = None  # (PlannedSlot, grant value)
+        offered = None  # (PlannedSlot, grant value, cont)
         granted = []  # in grant order, waiting for their context request
         ctx_beats = []  # (cycle, beat value) to send
         cmd_q = []  # slots waiting for their stream command
-        stream = None  # dict(slot, k, start_cycle)
+        streams = []  # accepted streams in order, dict(slot, k, start_cycle); [0] delivers
         close_q = []  # slots whose close message is due
         wb_q = []  # slots whose write-back beats are due
         done_q = []  # slots whose done_o is due
@@ -237,9 +247,10 @@ class LaneTestBase(AcgTestBase):
             if offered is None and pend and not pend[0].ch.busy:
                 ps = pend.pop(0)
                 ch = ps.ch
+                cont = int(ch.slots > 0 and ps.kind == 0) if ps.cont is None else ps.cont
                 g = pack(GRANT_LAYOUT, kind=ps.kind, words=ps.words, start=ch.state.next_sidx,
-                         band=ch.cfg.band, gen=ch.state.gen, chan=ch.chan)
-                offered = (ps, g)
+                         band=ch.cfg.band, gen=ch.state.gen, chan=ch.chan, cont=cont)
+                offered = (ps, g, cont)
                 d.grant_i.value = g
             d.grant_valid_i.value = int(offered is not None)
             # ----- channel unit: request ready, beats
@@ -255,7 +266,11 @@ class LaneTestBase(AcgTestBase):
             cl_rdy = int(rng.random() < self.CLOSE_READY_PROB)
             d.close_ready_i.value = cl_rdy
             # ----- sample buffer
-            d.sb_cmd_ready_i.value = int(stream is None)
+            stream = streams[0] if streams else None
+            cmd_rdy = int(not streams or (len(streams) == 1 and self.SB_CMD_EARLY > 0 and
+                                          stream["slot"].stream_words - stream["k"] <=
+                                          self.SB_CMD_EARLY))
+            d.sb_cmd_ready_i.value = cmd_rdy
             sb_valid = 0
             if stream is not None and cycle >= stream["start_cycle"]:
                 if rng.random() < self.SB_VALID_PROB:
@@ -272,7 +287,7 @@ class LaneTestBase(AcgTestBase):
             # ----- outputs of this cycle
             await ReadOnly()
             if offered is not None and int(d.grant_ready_o.value):
-                gs = self.grant(offered[0], cycle)
+                gs = self.grant(offered[0], offered[2], cycle)
                 granted.append(gs)
                 if gs.kind == 0:
                     cmd_q.append(gs)
@@ -294,20 +309,21 @@ class LaneTestBase(AcgTestBase):
                         self.error(f"context request chan {req['chan']} gen {req['gen']}, "
                                    f"expected {gs.ch.chan} gen {gs.load.gen}")
                     self.queue_ctx(ctx_beats, gs, cycle)
-            if int(d.sb_cmd_valid_o.value) and stream is None:
+            if int(d.sb_cmd_valid_o.value) and cmd_rdy:
                 cmd = unpack(SB_CMD_LAYOUT, int(d.sb_cmd_o.value))
                 if not cmd_q:
                     self.error(f"cycle {cycle}: stream command without a grant")
                 else:
                     gs = cmd_q.pop(0)
-                    exp = dict(band=gs.ch.cfg.band, start=gs.start, words=gs.words)
+                    exp = dict(band=gs.ch.cfg.band, start=gs.start, words=gs.words,
+                               cont=gs.cont)
                     if cmd != exp:
                         self.error(f"stream command {cmd}, expected {exp}")
-                    stream = dict(slot=gs, k=0, start_cycle=cycle + self.SB_DELAY)
+                    streams.append(dict(slot=gs, k=0, start_cycle=cycle + self.SB_DELAY))
             if sb_valid and int(d.sb_data_ready_o.value):
                 stream["k"] += 1
                 if stream["k"] == stream["slot"].stream_words:
-                    stream = None
+                    streams.pop(0)
             if int(d.word_o.value):
                 word_cycles.append(cycle)
             if int(d.close_valid_o.value) and cl_rdy:
@@ -318,7 +334,7 @@ class LaneTestBase(AcgTestBase):
             if done["valid"]:
                 self.check_done(done_q, done, cycle)
             if not pend and offered is None and not granted and not cmd_q and \
-                    stream is None and not done_q and not close_q and not wb_q:
+                    not streams and not done_q and not close_q and not wb_q:
                 break
         return self.idle_between(word_cycles, slot_words)
 

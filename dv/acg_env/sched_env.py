@@ -3,7 +3,7 @@
 SchedTestBase plays the scheduler's neighbours one cycle at a time:
 - band writers: a write index W per band that grows by one word (8 samples) every
   'period' cycles, or is set by the test (writer status driven every cycle);
-- channel unit: start, stop and configuration events, one a cycle;
+- channel unit: start, stop, configuration and propagation events, one a cycle;
 - lanes: take grants (random or test-controlled ready), run each slot for its words (two
   cycles a buffer word when a lane word is 4 samples) after a restart time, drive busy and
   word, and report the slot end: closed when the channel's true boundary lies in the slot
@@ -16,9 +16,9 @@ SchedTestBase plays the scheduler's neighbours one cycle at a time:
 Each decision (a grant seen for the first time) is checked against acg_model.sched: the
 channel must be READY and a candidate, no channel that has been a candidate for the whole
 decision window (refresh age plus tree and issue latency) may be earlier by the EDF rule,
-and start, generation, band, kind and words must match the model for a write index that the
-band had inside that window. When the candidate set has been stable for the window this is
-the exact EDF decision; such decisions are counted as exact.
+and start, generation, band, kind, words and the continuation bit cont must match the model
+for a write index that the band had inside that window. When the candidate set has been
+stable for the window this is the exact EDF decision; such decisions are counted as exact.
 
 Cycle loop: inputs of cycle t are driven after the rising edge that starts t, outputs are
 read in its read-only phase; the model applies the inputs of cycle t after the checks of t.
@@ -41,8 +41,8 @@ EV_LAYOUT = [("epoch_samples", 24), ("start", 48), ("band", 2), ("gen", 4), ("ch
              ("kind", 2), ("valid", 1)]
 NCOWB_LAYOUT = [("no_update", 1), ("sec_reset", 1), ("phase_flip", 1), ("code_step", 32),
                 ("car_fw", 32), ("gen", 4), ("chan", 7), ("valid", 1)]
-GRANT_W = 79
-DONE_W = 62
+GRANT_W = sum(w for _, w in GRANT_LAYOUT)
+DONE_W = sum(w for _, w in DONE_LAYOUT)
 
 
 @dataclass
@@ -55,6 +55,7 @@ class Slot:
     words: int
     kind: int
     decided: int
+    cont: int = 0
     taken: int = -1
     first_word: int = -1
     k: int = 0  # lane words entered
@@ -124,6 +125,9 @@ class SchedTestBase(AcgTestBase):
         self.decisions = 0
         self.exact_decisions = 0
         self.kinds = {sm.SLOT_NORMAL: 0, sm.SLOT_OVERRUN: 0}
+        self.conts = {0: 0, 1: 0}  # NORMAL grants by their cont bit
+        self.prop_firsts = 0  # NORMAL grants checked as the first slot after a CHEV_PROP
+        self.prop_since = set()  # channels propagated and not granted since
         self.cover = {}
         self.take_latency = []  # cycles from a take to the next decision on that lane
         self.hold = [False] * self.nl  # test-controlled: lane takes no grant
@@ -198,6 +202,13 @@ class SchedTestBase(AcgTestBase):
 
     def stop_chan(self, c):
         self.ev_q.append(("stop", c))
+
+    def prop_chan(self, c, start, bnd_err=None):
+        """CHEV_PROP for channel c of its current generation: START = start."""
+        ch = self.model.ch[c]
+        self.ev_q.append(("prop", c, ch.gen, ch.band, start, ch.eps))
+        err = self.BND_ERR if bnd_err is None else bnd_err
+        self.true_bnd[c] = start + ch.eps + int(self.rng.integers(-err, err + 1))
 
     def set_writer(self, band, w=None, period=None, active=1):
         if w is not None:
@@ -281,9 +292,15 @@ class SchedTestBase(AcgTestBase):
         if not self.cand[c]:
             self.error(f"{tag}: channel not eligible (START {ch.start}, BEST {ch.best}, "
                        f"W {self.w[ch.band]})")
-        for k, v in (("gen", ch.gen), ("band", ch.band), ("start", ch.start)):
+        for k, v in (("gen", ch.gen), ("band", ch.band), ("start", ch.start),
+                     ("cont", m.grant_cont(c, g["kind"]))):
             if g[k] != v:
                 self.error(f"{tag}: {k} {g[k]}, expected {v}")
+        if g["kind"] == sm.SLOT_NORMAL:
+            self.conts[g["cont"]] = self.conts.get(g["cont"], 0) + 1
+            if c in self.prop_since:
+                self.prop_firsts += 1
+        self.prop_since.discard(c)
         wins = self.w_window(ch.band, t)
         terms = [m.elig(c, w) for w in wins]
         stable = True
@@ -338,7 +355,7 @@ class SchedTestBase(AcgTestBase):
             self.st_changed[c] = t
         self.refresh_chan(c)
         slot = Slot(lane=lane, chan=c, gen=ch.gen, band=ch.band, start=g["start"],
-                    words=g["words"], kind=kind, decided=t)
+                    words=g["words"], kind=kind, decided=t, cont=g["cont"])
         if self.on_decision is not None:
             self.on_decision(slot)
         return slot
@@ -458,6 +475,10 @@ class SchedTestBase(AcgTestBase):
                     _, c, gen, band, eps = ev
                     evv = pack(EV_LAYOUT, valid=1, kind=sm.CHEV_EPS, chan=c, gen=gen,
                                band=band, epoch_samples=eps)
+                elif ev[0] == "prop":
+                    _, c, gen, band, start, eps = ev
+                    evv = pack(EV_LAYOUT, valid=1, kind=sm.CHEV_PROP, chan=c, gen=gen,
+                               band=band, start=start, epoch_samples=eps)
             d.chan_ev_i.value = evv
             # ----- NCO write-back
             wbv = 0
@@ -522,14 +543,14 @@ class SchedTestBase(AcgTestBase):
                     if ln.offered is None:
                         ln.offered = Slot(lane=l, chan=g["chan"], gen=g["gen"],
                                           band=g["band"], start=g["start"], words=g["words"],
-                                          kind=g["kind"], decided=t)
+                                          kind=g["kind"], decided=t, cont=g["cont"])
                     if ln.taken_prev is not False and ln.take_had_cand:
                         self.take_latency.append(t - ln.taken_prev)
                     ln.taken_prev = False
                 elif valid and ln.offered is not None:
                     o = ln.offered
-                    if (g["chan"], g["gen"], g["start"], g["words"], g["kind"]) != (
-                            o.chan, o.gen, o.start, o.words, o.kind):
+                    if (g["chan"], g["gen"], g["start"], g["words"], g["kind"],
+                            g["cont"]) != (o.chan, o.gen, o.start, o.words, o.kind, o.cont):
                         self.error(f"cycle {t}: lane {l} grant payload changed before taken")
                 elif not valid and ln.offered is not None:
                     self.error(f"cycle {t}: lane {l} grant valid dropped before taken")
@@ -583,6 +604,10 @@ class SchedTestBase(AcgTestBase):
                     m.ev_stop(ev[1])
                 elif ev[0] == "eps":
                     m.ev_eps(*ev[1:])
+                elif ev[0] == "prop":
+                    _, c, gen, _band, start, eps = ev
+                    if m.ev_prop(c, gen, start, eps):
+                        self.prop_since.add(c)
                 self.refresh_chan(ev[1])
             if wb is not None:
                 self.trace(f"nco_wb chan {wb[1]} gen {wb[2]}")
@@ -645,7 +670,9 @@ class SchedTestBase(AcgTestBase):
     def report(self, name):
         line = (f"{name} cfg={self.cfg_name} cycles={self.cycle} decisions={self.decisions} "
                 f"exact={self.exact_decisions} normal={self.kinds.get(0, 0)} "
-                f"overrun={self.kinds.get(1, 0)} slot_ends={self.slot_ends} "
+                f"overrun={self.kinds.get(1, 0)} cont0={self.conts.get(0, 0)} "
+                f"cont1={self.conts.get(1, 0)} prop_first={self.prop_firsts} "
+                f"slot_ends={self.slot_ends} "
                 f"issue_wait_max={self.issue_wait_max} "
                 f"cover={sorted(self.cover.items())}")
         self.logger.info(line)

@@ -206,7 +206,15 @@ def run_slot(st0, cfg, code, words, start, chan, hw, lfsr_st=None, word_fn=None)
                    epoch_cnt=st.epoch_cnt, chan=chan, gen=st.gen, band=cfg.band,
                    first=st.first, resume=st.resume, overrun=overrun, cfg_err=st.cfg_err)
     wb = st.copy()
-    context_fields(cfg, wb, code, lfsr_st)
+    if overrun and lane_words == 0:
+        # No word entered (an OVERRUN grant, or an overrun word first): the write-back
+        # carries the loaded code state and INIT_PENDING (lane chapter, clarifications).
+        wb.init_pending = st0.init_pending
+        wb.chip_win = st0.chip_win
+        wb.lfsr1, wb.lfsr2 = st0.lfsr1, st0.lfsr2
+        wb.lfsr1_cnt, wb.lfsr2_cnt = st0.lfsr1_cnt, st0.lfsr2_cnt
+    else:
+        context_fields(cfg, wb, code, lfsr_st)
     if closed or overrun:
         wb.acc = [[0, 0] for _ in range(MAX_FINGERS)]
         wb.acc_sat = 0

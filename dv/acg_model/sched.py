@@ -16,6 +16,11 @@ Readings of the chapter that the model takes where the text leaves a choice (rep
 - The words of an OVERRUN grant are not specified and not checked.
 - ELIG also needs one whole word available (avail >= 8): with the boundary in the buffer and
   avail < 8 the slot-length formula gives 0 words, which a NORMAL grant may not have.
+- Continuation (grant field cont): 1 for a NORMAL grant whose START is the channel's last
+  slot end's next_sidx (a slot end of its generation was applied since its last CHEV_START
+  or CHEV_PROP), 0 for the first slot after a CHEV_START (new generation, also a handover)
+  or a CHEV_PROP (the propagated START skips the gap's samples), and 0 for an OVERRUN grant
+  (no stream).
 """
 
 from dataclasses import dataclass, field
@@ -35,7 +40,7 @@ ST_NAMES = ["OFF", "READY", "ACTIVE", "WB_WAIT", "STOPPING", "STOPPED"]
 
 # Slot kinds (acg_slot_kind_e) and channel events (acg_chan_ev_e)
 SLOT_NORMAL, SLOT_OVERRUN = 0, 1
-CHEV_START, CHEV_STOP, CHEV_EPS = 0, 1, 2
+CHEV_START, CHEV_STOP, CHEV_EPS, CHEV_PROP = 0, 1, 2, 3
 
 # Register offsets (base 0x60000)
 R_SCHED_INFO = 0x000
@@ -105,6 +110,7 @@ class Chan:
     start: int = 0
     best: int = 0
     eps: int = 0
+    cont: bool = False  # START is the last slot end's next_sidx
 
 
 @dataclass
@@ -185,6 +191,19 @@ class SchedModel:
         ch = self.ch[c]
         ch.st, ch.gen, ch.band, ch.start, ch.eps = READY, gen, band, start, eps
         ch.best = (start + eps) & MASK48
+        ch.cont = False
+
+    def ev_prop(self, c, gen, start, eps):
+        """Propagation across an idle gap (CHEV_PROP): START = ESTART = start for a channel of
+        the event's generation that is not OFF or STOPPED. Returns True when applied."""
+        ch = self.ch[c]
+        if gen != ch.gen or ch.st in (OFF, STOPPED):
+            return False
+        ch.start = start
+        ch.eps = eps
+        ch.best = (start + eps) & MASK48
+        ch.cont = False
+        return True
 
     def ev_stop(self, c):
         ch = self.ch[c]
@@ -205,11 +224,17 @@ class SchedModel:
         assert self.ch[c].st == READY
         self.ch[c].st = ACTIVE
 
+    def grant_cont(self, c, kind):
+        """The cont bit of a grant of kind 'kind' to channel c."""
+        return int(kind == SLOT_NORMAL and self.ch[c].cont)
+
     def slot_end(self, c, gen, next_sidx, closed, overrun):
         """Returns True when the slot end was applied (matching state and generation)."""
         ch = self.ch[c]
         if gen != ch.gen:
             return False
+        if ch.st in (ACTIVE, STOPPING):
+            ch.cont = True  # START = next_sidx: the next slot continues this one
         if ch.st == ACTIVE:
             if overrun:
                 ch.st = STOPPED

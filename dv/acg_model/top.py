@@ -396,13 +396,22 @@ class ChannelModel:
             out.append(list(zip(smp_i[a:a + 8].tolist(), smp_q[a:a + 8].tolist())))
         return out
 
-    def run_epoch(self, st, cfg, smp_i, smp_q, split=None):
+    def run_epoch(self, st, cfg, smp_i, smp_q, split=None, disc=None):
         """Lane processing of one epoch from st (loaded state) over the available samples.
         split: list of slot lengths in words (the scheduler's choice; the result must not
-        depend on it). Returns (SlotResult of the closing slot, words_in) or None when the
-        boundary is not in the samples."""
+        depend on it). disc: a segment start (stream discontinuity) at that band sample
+        index: the buffer word of the epoch's word grid that holds it comes back as overrun
+        (architecture, sample path; also when it is the word at a slot's first sample, which
+        continues the channel's read), so the epoch closes as OVERRUN at that word. Returns
+        (SlotResult of the closing slot, words_in) or None when the boundary is not in the
+        samples."""
         code, lst = self._code(cfg)
         avail_words = (len(smp_i) - st.next_sidx) // 8
+        ovr_word = None
+        if disc is not None and disc >= st.next_sidx and (disc - st.next_sidx) // 8 < \
+                avail_words:
+            ovr_word = (disc - st.next_sidx) // 8
+            avail_words = ovr_word
         est = cfg.epoch_samples if cfg.epoch_samples else 1 << 20
         need = min(avail_words, est // 8 + 4)
         words_in = 0
@@ -411,6 +420,10 @@ class ChannelModel:
         while True:
             left = avail_words - (cur.next_sidx - st.next_sidx) // 8
             if left <= 0:
+                if ovr_word is not None:
+                    res = lanem.run_slot(cur, cfg, code, [None], cur.next_sidx, self.s.chan,
+                                         self.hw, lst)
+                    return res, words_in + res.words_in
                 return None
             n = min(sizes.pop(0) if sizes else max(need, 1), left)
             res = lanem.run_slot(cur, cfg, code, self._words(smp_i, smp_q, cur.next_sidx, n),
@@ -427,10 +440,12 @@ class ChannelModel:
         return lanem.run_slot(st, cfg, code, [None], st.next_sidx, self.s.chan, self.hw, lst)
 
     def run(self, smp_i, smp_q, max_epochs=10 ** 6, updates=(), overrun_epoch=None,
-            split=None, gaps=None):
+            split=None, gaps=None, disc=None):
         """Epochs of the channel. updates: HostUpdate list (epoch = first epoch with the new
         configuration). overrun_epoch: the epoch that the scheduler closes as OVERRUN with no
         sample processed (a stalled channel). split(epoch) -> slot sizes (self-check).
+        disc: band sample index of a segment start after the channel's start sample (a
+        stream restart): the epoch whose words reach it closes as OVERRUN there (run_epoch).
         gaps: {epoch: G}, an idle gap of G reference epochs (duty cycle or quiesce) before
         that epoch: the parked state is propagated by G x EPOCH_SAMPLES samples
         (acg_model.pwr) and the epoch is a RESUME epoch."""
@@ -469,7 +484,9 @@ class ChannelModel:
             if overrun_epoch is not None and k == overrun_epoch:
                 res, words_in = self.overrun_close(st, lane_cfg), 0
             else:
-                r = self.run_epoch(st, lane_cfg, smp_i, smp_q, split(k) if split else None)
+                r = self.run_epoch(st, lane_cfg, smp_i, smp_q, split(k) if split else None,
+                                   disc if disc is not None and disc > self.s.next_sidx
+                                   else None)
                 if r is None:
                     break
                 res, words_in = r

@@ -23,6 +23,7 @@ MODULES = [
     ("top_trk.top_trk_l5_e1", ["main"]),
     ("top_trk.top_trk_shadow_same_cycle", ["main", "small"]),
     ("top_trk.top_trk_lag_wrap", ["small"]),
+    ("top_trk.top_trk_seg_restart", ["small"]),
     ("top_trk.top_trk_axi_err", ["main", "small"]),
     ("top_trk.top_trk_lock", ["main", "small"]),
 ]

@@ -4,7 +4,8 @@
 //   the next context becomes the active one. When the active slot has ended at stage 1 its
 //   state moves into the write-back register as soon as that register is free; the code
 //   state (3 cycles after the last word) and the accumulators (7 cycles after) join it there,
-//   or in the active register if they arrive before the move. The write-back register forms
+//   or in the active register if they arrive before the move (a slot that ended without a
+//   word has none: those that arrive then are the previous slot's). The write-back register forms
 //   the end state (carrier phase and sample index after m samples), sends it as 7 beats,
 //   offers the epoch-close message for a slot that closed an epoch, and reports done_o.
 // Latency: context request in the cycle after the grant; the code generator is offered the
@@ -160,12 +161,17 @@ module acg_lane_ctx #(
   logic [NCO_W-1:0] end_phase_q;
   logic act_code_q;  // the ended slot's code state is in the active register
   logic act_acc_q;  // the ended slot's accumulators are final at acc_i
+  logic act_wait;  // the ended slot in the active register waits for its code state
   logic move;
   logic wbr_full_q;
 
-  assign move    = (ended_q || end_i) && !wbr_full_q;
-  assign ended_o = ended_q || end_i;
-  assign move_o  = move;
+  assign move     = (ended_q || end_i) && !wbr_full_q;
+  assign ended_o  = ended_q || end_i;
+  assign move_o   = move;
+  // A slot that ended without a word (OVERRUN grant, or an overrun word first) has no code
+  // state or accumulators in flight: the ones that arrive while it waits in the active
+  // register belong to the slot before it, which is in the write-back register.
+  assign act_wait = ended_q && !move && !end_nowords_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -182,10 +188,10 @@ module acg_lane_ctx #(
         act_code_q <= 1'b0;
         act_acc_q  <= 1'b0;
       end else begin
-        if (code_valid_i && ended_q && !move) begin
+        if (code_valid_i && act_wait) begin
           act_code_q <= 1'b1;
         end
-        if (acc_valid_i && ended_q && !move) begin
+        if (acc_valid_i && act_wait) begin
           act_acc_q <= 1'b1;
         end
       end
@@ -197,7 +203,7 @@ module acg_lane_ctx #(
       act_id_q      <= '{chan: nxt_chan, gen: nxt_gen, band: nxt_band_o};
       act_state_q   <= nxt_state_o;
       act_cfg_err_q <= nxt_weight_err;
-    end else if (code_valid_i && ended_q && !move) begin
+    end else if (code_valid_i && act_wait) begin
       act_state_q.cp_frac   <= code_i.cp_frac;
       act_state_q.cp_idx    <= code_i.cp_idx;
       act_state_q.sec_idx   <= code_i.sec_idx;
@@ -519,6 +525,14 @@ module acg_lane_ctx #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       code_valid_i |-> (ended_q || end_i || (wbr_full_q && !wbr_code_ok_q)))
   else $error("acg_lane_ctx: end-of-slot code state with no slot waiting for it");
+
+  // The code state goes to one slot only: the ended slot in the active register, the slot in
+  // the write-back register, or the slot moving now (a slot without a word takes none).
+  a_code_one_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) code_valid_i |-> $onehot(
+      {act_wait, code_to_wbr, move && !mv_nowords && !act_code_q}
+  ))
+  else $error("acg_lane_ctx: end-of-slot code state taken by two slots or by none");
 `endif
 
 endmodule

@@ -1,11 +1,13 @@
 // acg_sched: channel scheduler (core clock).
 // Function: per channel a scheduling state (OFF, READY, ACTIVE, WB_WAIT, STOPPING, STOPPED),
-//   generation and band in flops; read pointer START, epoch start and EPS (BEST = epoch start
-//   + EPS) in RAM banks (acg_sched_store) read by the eligibility refresh sweep
-//   (acg_sched_elig); earliest-deadline-first comparator tree (acg_sched_tree), per-lane
-//   next-grant registers deciding one slot ahead (acg_sched_issue), registers and counters
-//   (acg_sched_regs). A channel behind the overrun limit gets an OVERRUN slot and is stopped
-//   at its slot end, flagged in OVR_MASK and raises overrun_evt_o (IRQB_CHAN_OVERRUN).
+//   generation, band and continuation flag in flops; read pointer START, epoch start and
+//   EPS (BEST = epoch start + EPS) in RAM banks (acg_sched_store) read by the eligibility
+//   refresh sweep (acg_sched_elig); earliest-deadline-first comparator tree
+//   (acg_sched_tree), per-lane next-grant registers deciding one slot ahead
+//   (acg_sched_issue), registers and counters (acg_sched_regs). A channel behind the overrun
+//   limit gets an OVERRUN slot and is stopped at its slot end, flagged in OVR_MASK and raises
+//   overrun_evt_o (IRQB_CHAN_OVERRUN). A NORMAL grant has cont = 1 when the channel's START
+//   is its last slot end's next_sidx, 0 for its first slot after a START or PROP event.
 //   Park (power control): while park_i is high only channels in the middle of an epoch (OPEN)
 //   are granted; parked_o (a flop) says every channel is at its boundary with nothing open.
 //   A lane whose lane_en_i bit is 0 (clock gated by CG_EN) is given no new grant.
@@ -107,6 +109,7 @@ module acg_sched #(
   logic      [      NCH-1:0]                slot_open_q;
   logic      [      NCH-1:0]                wb_pend_q;
   logic      [      NCH-1:0]                open_q;  // in the middle of an epoch
+  logic      [      NCH-1:0]                cont_q;  // START is the last slot end's next_sidx
   // Next state
   sched_st_e [      NCH-1:0]                st_d;
   logic      [      NCH-1:0][    GEN_W-1:0] gen_d;
@@ -114,6 +117,7 @@ module acg_sched #(
   logic      [      NCH-1:0]                slot_open_d;
   logic      [      NCH-1:0]                wb_pend_d;
   logic      [      NCH-1:0]                open_d;
+  logic      [      NCH-1:0]                cont_d;
   logic      [      NCH-1:0]                mod;
   logic      [      NCH-1:0]                ovr_stop;
   // Store updates
@@ -221,6 +225,7 @@ module acg_sched #(
       slot_open_d[c]  = slot_open_q[c];
       wb_pend_d[c]    = wb_pend_q[c];
       open_d[c]       = open_q[c];
+      cont_d[c]       = cont_q[c];
       ovr_stop[c]     = 1'b0;
       ev_start_hit[c] = 1'b0;
       ev_eps_hit[c]   = 1'b0;
@@ -229,6 +234,8 @@ module acg_sched #(
         if (hit_done[l]) begin
           slot_open_d[c] = 1'b0;
           open_d[c]      = !done_q[l].overrun && !done_q[l].closed;
+          // START becomes next_sidx: the channel's next slot continues this one's read.
+          cont_d[c]      = 1'b1;
           if (done_q[l].overrun) begin
             ovr_stop[c]  = 1'b1;
             wb_pend_d[c] = 1'b1;
@@ -269,6 +276,7 @@ module acg_sched #(
             slot_open_d[c]  = 1'b0;
             wb_pend_d[c]    = 1'b0;
             open_d[c]       = 1'b0;
+            cont_d[c]       = 1'b0;
           end
           CHEV_STOP: begin
             if ((st_d[c] == SST_ACTIVE) || (st_d[c] == SST_WB_WAIT) ||
@@ -285,11 +293,13 @@ module acg_sched #(
             end
           end
           CHEV_PROP: begin
-            // Propagation across an idle gap: the channel continues from the new START.
+            // Propagation across an idle gap: the channel continues from the new START. The
+            // samples of the gap are skipped, so the next slot is no continuation of a read.
             if ((ev_q.gen == gen_q[c]) && (st_d[c] != SST_OFF) && (st_d[c] != SST_STOPPED)) begin
               ev_start_hit[c] = 1'b1;
               ev_eps_hit[c]   = 1'b1;
               open_d[c]       = 1'b0;
+              cont_d[c]       = 1'b0;
             end
           end
           default: ;
@@ -319,6 +329,7 @@ module acg_sched #(
         slot_open_q[c] <= 1'b0;
         wb_pend_q[c]   <= 1'b0;
         open_q[c]      <= 1'b0;
+        cont_q[c]      <= 1'b0;
       end else begin
         st_q[c]        <= st_d[c];
         gen_q[c]       <= gen_d[c];
@@ -326,6 +337,7 @@ module acg_sched #(
         slot_open_q[c] <= slot_open_d[c];
         wb_pend_q[c]   <= wb_pend_d[c];
         open_q[c]      <= open_d[c];
+        cont_q[c]      <= cont_d[c];
       end
     end
 
@@ -490,6 +502,7 @@ module acg_sched #(
       .ovr_i        (ovr),
       .gen_i        (gen_q),
       .band_i       (band_q),
+      .cont_i       (cont_q),
       .gs_rd_o      (iss_rd),
       .gs_chan_o    (iss_chan),
       .gs_start_i   (gs_start),
@@ -597,6 +610,48 @@ module acg_sched #(
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         grant_valid_o[l] |-> slot_open_q[IDXW'(grant_o[l].chan)])
     else $error("acg_sched: grant of a channel without an open slot");
+  end
+
+  // Continuation: checker copies of each channel's last START write (slot end or event) and
+  // of whether it was granted since its last START or PROP event.
+  logic [NCH-1:0][SIDX_W-1:0] chk_start_q;
+  logic [NCH-1:0]             chk_granted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_start_q   <= '0;
+      chk_granted_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NCH; c++) begin
+        for (int unsigned l = 0; l < NL; l++) begin
+          if (done_hit[c][l]) begin
+            chk_start_q[c] <= done_q[l].next_sidx;
+          end
+        end
+        if (dec_valid && (32'(dec_chan) == c)) begin
+          chk_granted_q[c] <= 1'b1;
+        end
+        if (ev_start_hit[c]) begin
+          chk_start_q[c]   <= ev_q.start;
+          chk_granted_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // A NORMAL slot continues the channel's read exactly when it is not the first slot since
+  // the channel's START or PROP event; it starts at the channel's last START write.
+  a_cont_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (dec_valid && !dec_ovr) |-> (cont_q[dec_chan] == chk_granted_q[dec_chan]))
+  else $error("acg_sched: continuation flag differs from the channel's slot history");
+
+  for (genvar l = 0; l < NL; l++) begin : g_start_chk
+    a_grant_start :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (grant_valid_o[l] && (grant_o[l].kind == SLOT_NORMAL)) |->
+        (grant_o[l].start == chk_start_q[IDXW'(grant_o[l].chan)]))
+    else $error("acg_sched: grant start is not the channel's last slot end or event start");
   end
 
   a_dec_one_hot_lane :

@@ -7,9 +7,11 @@
 //   empty the lanes take turns (round robin); one decision a cycle. The decision reads c's
 //   START and slot limit from the grant store; the slot length is
 //   min(max(SLOT_MAX, 1), limit) for a NORMAL slot; an overrun candidate gets an OVERRUN
-//   slot (no words). The decision (dec_*) tells the scheduler to move c to ACTIVE. No
-//   decision is taken in a cycle whose grant-store read is reserved for the register block
-//   (dec_block_i); the tree result of that cycle is skipped like a stale one.
+//   slot (no words). cont of a NORMAL grant is the channel's continuation flag (its START is
+//   its last slot end's next_sidx); an OVERRUN grant has cont = 0. The decision (dec_*)
+//   tells the scheduler to move c to ACTIVE. No decision is taken in a cycle whose
+//   grant-store read is reserved for the register block (dec_block_i); the tree result of
+//   that cycle is skipped like a stale one.
 // Latency: decision in the cycle of the tree result, grant-store read in that cycle; the
 //   grant is offered in the next cycle (START and words straight from the grant store in
 //   that cycle, registered from then on).
@@ -39,6 +41,7 @@ module acg_sched_issue #(
     input  logic   [ NCH-1:0]         ovr_i,
     input  logic   [ NCH-1:0][GW-1:0] gen_i,
     input  logic   [ NCH-1:0][PW-1:0] band_i,
+    input  logic   [ NCH-1:0]         cont_i,
     // Grant store read: START and slot limit of the decided channel, a cycle later
     output logic                      gs_rd_o,
     output logic   [IDXW-1:0]         gs_chan_o,
@@ -124,12 +127,13 @@ module acg_sched_issue #(
     grant_d.chan = CHAN_ID_W'(tree_idx_i);
     grant_d.gen  = gen_i[tree_idx_i];
     grant_d.band = band_i[tree_idx_i];
+    grant_d.cont = cont_i[tree_idx_i] && !tree_ovr_i;
     grant_d.kind = tree_ovr_i ? SLOT_OVERRUN : SLOT_NORMAL;
   end
 
   // ------------------------------------------------------------------------------------------
-  // Grant registers: channel, generation, band and kind at the decision, START and words from
-  // the grant store one cycle later (then the grant is offered).
+  // Grant registers: channel, generation, band, continuation and kind at the decision, START
+  // and words from the grant store one cycle later (then the grant is offered).
   // ------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i) begin
     if (dec_valid_o) begin
@@ -209,6 +213,14 @@ module acg_sched_issue #(
         grant_o[l]
     )))
     else $error("acg_sched_issue: grant dropped or changed before it was taken");
+  end
+
+  // An OVERRUN slot has no stream, so it continues no read.
+  for (genvar l = 0; l < NL; l++) begin : g_cont_chk
+    a_cont_normal :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (grant_valid_o[l] && grant_o[l].cont) |-> (grant_o[l].kind == SLOT_NORMAL))
+    else $error("acg_sched_issue: continuation flag on an OVERRUN grant");
   end
 
   if (NL > 1) begin : g_two_lane_chk

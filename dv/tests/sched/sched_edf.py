@@ -2,7 +2,8 @@
 (one in the smallest configuration) with random epoch lengths, writer rates, start offsets,
 per-band DECIM and T0, boundary estimates off by up to 12 samples either way, pairs of
 channels with equal deadline keys, stops and restarts with a new generation, and write-backs
-of a stale generation that must be ignored.
+of a stale generation that must be ignored. Every grant's continuation bit is checked: 0
+for a channel's first slot after its start event, 1 for the later ones.
 
 Phase 1 takes a grant only when the model's candidate set has been unchanged for the whole
 decision window, so every decision is the exact EDF choice (counted as exact when the band's
@@ -95,6 +96,9 @@ class SchedEdf(SchedTestBase):
             self.error(f"only {exact1} exact decisions in phase 1")
         if self.decisions < 600:
             self.error(f"only {self.decisions} decisions")
+        # every start (24 channels and the restarts) is followed by one grant with cont = 0
+        if self.conts[0] < nchan or self.conts[1] < 500:
+            self.error(f"grants by cont: {self.conts}")
         for cp in ("cp_equal_keys", "cp_boundary_in_buffer_grant", "cp_estimate_low",
                    "cp_estimate_high", "cp_stop_with_slot_open"):
             if cp not in self.cover:

@@ -5,9 +5,13 @@ an epoch. While parked only channels whose last slot end of their generation nei
 an epoch nor overran may be granted (every other decision fails the cycle loop, and the EDF
 and eligibility checks run among those channels only); parked_o must rise once every channel
 has reached its boundary, no slot is open and no write-back is outstanding, and then no
-decision may follow until the release. After the release the scheduling continues against
-the model and the test ends with the drain. Figure line SCHED_PARK: parks, grants of
-channels in the middle of an epoch while parked, cycles from park_i to parked_o."""
+decision may follow until the release. Before two of the four releases every running
+channel receives a CHEV_PROP event (power chapter, propagation across an idle gap) that
+moves its START one to three epochs ahead: its next grant must start there with cont = 0
+(no continuation of the previous slot's read), the later grants with cont = 1. After the
+release the scheduling continues against the model and the test ends with the drain.
+Figure line SCHED_PARK: parks, grants of channels in the middle of an epoch while parked,
+cycles from park_i to parked_o, first grants after a propagation."""
 
 import pyuvm
 
@@ -74,7 +78,7 @@ class SchedPark(SchedTestBase):
                             int(rng.integers(100, 300)))
         await self.run(3000)
         waits = []
-        for _ in range(4):
+        for k in range(4):
             await self.run(int(rng.integers(500, 1500)))
             n_open = sum(1 for c in chans if self.open[c])
             self.park = 1
@@ -102,12 +106,26 @@ class SchedPark(SchedTestBase):
                 self.error("parked_o fell while park_i stayed high")
             if n_open:
                 self.hit("cp_park_open_epochs")
+            if k % 2 == 1:
+                # propagation while parked: every running channel skips one to three epochs
+                m = self.model
+                for c in chans:
+                    if m.ch[c].st not in (sm.OFF, sm.STOPPED):
+                        self.prop_chan(c, m.ch[c].start + int(rng.integers(1, 4)) * m.ch[c].eps)
+                await self.run(until=lambda: not self.ev_q)
+                await self.run(20)
+                if self.decisions != dec0:
+                    self.error(f"{self.decisions - dec0} decisions while propagating")
             self.park = 0
             self.refresh_all()
         if self.open_grants == 0:
             self.error("no channel in the middle of an epoch was granted while parked")
+        if self.prop_firsts < 2 or self.conts[1] == 0:
+            self.error(f"{self.prop_firsts} first grants after a propagation, "
+                       f"{self.conts[1]} continuation grants checked")
         await self.drain()
         self.logger.info(f"SCHED_PARK cfg={self.cfg_name}: {len(waits)} parks, "
                          f"{self.open_grants} grants of channels in the middle of an epoch "
-                         f"while parked, park_i to parked_o {waits} cycles")
+                         f"while parked, park_i to parked_o {waits} cycles, "
+                         f"{self.prop_firsts} first grants after a propagation")
         self.report("SCHED_PARK")
