@@ -271,10 +271,11 @@ through shadow registers:
   during it.
 
 Ordering. A channel has at most one epoch in the engine at a time; records of a channel are
-emitted in epoch order and their time tags (boundary sample indices) increase within a
-channel generation. A generation starts with every start or handover and is carried in every
-record; a channel reused after a release starts a new generation at a start index that
-software or the handover chooses.
+emitted in epoch order and their time tags (boundary sample indices) never decrease within a
+channel generation: each record's tag is above the previous one's, except that an OVERRUN
+record of an epoch that took no sample repeats the previous tag. A generation starts with
+every start or handover and is carried in every record; a channel reused after a release
+starts a new generation at a start index that software or the handover chooses.
 
 Acquisition
 -----------

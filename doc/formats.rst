@@ -420,7 +420,9 @@ acceleration), KF1 (FLL to velocity), KF2 (FLL to acceleration), KD1 (DLL propor
 KD2 (DLL integral). A loop profile (trk chapter) holds two banks and ORDER3. The bank used for
 an epoch is bank 1 when the channel's pessimistic phase lock was set after the previous epoch
 (BANK_MODE = 0, automatic), or the bank forced by BANK_MODE (2: bank 0, 3: bank 1; 1 acts as
-0). With ORDER3 = 0 the terms of KP3 and KF2 are 0 (second order).
+0). A FIRST epoch has no previous epoch and uses bank 0 under BANK_MODE 0, whatever lock the
+channel's previous generation left. With ORDER3 = 0 the terms of KP3 and KF2 are 0 (second
+order).
 
 Units. Carrier states ``a`` (acceleration, per epoch) and ``v`` (frequency) are 64-bit signed in
 units of 2^-64 turn per sample; ``w`` the filter output, likewise. Code state ``ci`` (DLL

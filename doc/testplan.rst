@@ -275,7 +275,17 @@ Unit tests
    components (0, +-1, +-3, +-(2^23 - 1), +-2^24, +-2^30, +-(2^31 - 1)), early and late from the
    same set with the degenerate pairs forced (E = L = 0, one zero, E = L, opposite full
    scale), consecutive extreme prompts for the FLL, saturation flags, full-scale unused
-   fingers; loops on, designed and full-range profiles.
+   fingers; loops on, designed and full-range profiles. ``trk_first_bank``: channels reused
+   for five generations each, the FIRST message arriving with ``pess_lock_i`` = 1 from the
+   previous generation (the lock responses' flag, in the response's cycle), banks 0 and 1
+   different: under BANK_MODE 0 and 1 a FIRST record has BANK = 0 and equals the record with
+   bank 0 forced (CODE_CORR, CAR_LOOP, CAR_FW_NEXT, CODE_STEP_NEXT), the later epochs follow
+   the lock after the previous epoch, BANK_MODE 2 and 3 hold at FIRST. ``trk_overrun_tag``:
+   generations ended by an OVERRUN close of an epoch that took no sample (zero sums, TAG_SIDX
+   equal to the previous record's), others by an OVERRUN close that took samples, one by an
+   OVERRUN at FIRST, then a FIRST below the old tags: no assertion (``a_tag_monotonic``), the
+   environment's tag check (above the previous tag, or equal in an OVERRUN record), records
+   bit-exact, loop state unchanged by the OVERRUN messages.
 
 ``test_lock`` (built; configurations: main, small)
    lock unit with requests from the model: lock counters at the LO and LP thresholds, C/N0
@@ -369,8 +379,12 @@ protocol checkers bound).
    second channel stays bit-exact (cp_lag_at_wrap);
    ``top_trk_axi_err`` (main, small): SLVERR on ring 0 stops the ring, logs, interrupts and
    counts drops while tracking continues; after restart the records are bit-exact again
-   (cp_axi_slverr). Each prints TOP_TRK_MEAS (lane busy, epoch close to write-back,
-   ring-0 utilization) at its light load of one or two channels. Not covered here: DECERR on
+   (cp_axi_slverr); ``top_trk_lock_restart`` (small): a channel tracked with BANK_MODE 0
+   until PESS_LOCK, CMD STOP, new state registers and CMD START while the lock unit still
+   shows the pessimistic lock: the second generation's FIRST record has BANK = 0 and bank 0's
+   loop outputs, both generations bit-exact against the model with one lock model. Each
+   prints TOP_TRK_MEAS (lane busy, epoch close to write-back, ring-0 utilization) at its
+   light load of one or two channels. Not covered here: DECERR on
    ring 0 (covered in test_dma at unit level), a data-bit flip during pull-in at the top level
    (covered by test_trk's closed loop in the model with the RTL bit-exact).
 
@@ -484,7 +498,11 @@ protocol checkers bound).
    full ring-3 staging, DROPS, SNAP_DROP and the DMA's DROP.STAGE).
    ``top_pwr_lane_skip`` (smallest configuration): the only lane gated by CG_EN while a
    channel tracks, no grant and the lane gate enable low through the window, records
-   bit-exact after ungating.
+   bit-exact after ungating. ``top_pwr_lane_overrun`` (smallest configuration): the only
+   lane gated while its channel waits at an epoch start, OVR_MARGIN raised and the writer
+   let run past the overrun distance, the lane enabled again: one OVERRUN record of the
+   epoch with no sample, TAG_SIDX equal to the previous record's, no assertion, records
+   bit-exact, STATUS OVERRUN, OVR_MASK, OVERRUNS, CHAN_OVERRUN without SBUF_OVERRUN.
    Each prints TOP_PWR_MEAS. Not covered: a snapshot overrun by a start index more than the buffer behind the writer
    (it needs a stream longer than the buffer, 16,384 samples in the smallest and 65,536 in
    the main configuration).
@@ -561,7 +579,8 @@ The cover points of each unit are listed in its chapter. They are collected by:
   cp_fll_fold, cp_costas_q_axis, cp_cordic_zero, cp_dll_den_zero, cp_bank_switch, cp_order2,
   cp_order3, cp_override_carr, cp_override_code, cp_aid_fw, cp_aid_dfw, cp_false_lock_applied,
   cp_sec_phase_flip, cp_code_step_clamp, cp_filter_saturation, cp_profile_commit_midrun,
-  cp_overrun_record; the iterative form (smallest configuration, main_trkiter):
+  cp_overrun_record, cp_first_pess_lock (trk_first_bank), cp_overrun_tag_repeated
+  (trk_overrun_tag); the iterative form (smallest configuration, main_trkiter):
   cp_back_to_back (an issue one frame after the previous one), cp_three_in_flight.
 * test_lock (and test_top_lock): cp_opt_lock_set, cp_opt_lock_lost, cp_pess_lock_set,
   cp_pess_lock_lost, cp_cn0_floor, cp_cn0_ceiling, cp_cn0_block_realign, cp_false_lock,

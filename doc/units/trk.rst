@@ -103,7 +103,8 @@ passed since the previous issue. From issue the pipeline has fixed latency and n
 Cycle     Work
 ========= ============================================================================================
 I         message, configuration, loop state and profile registered; bank from ``pess_lock_i``
-          and BANK_MODE; FIRST: loop state replaced by its start values
+          and BANK_MODE (automatic: bank 0 at FIRST); FIRST: loop state replaced by its start
+          values
 I+1       magnitudes, Costas fold, ORs of magnitudes, leading-zero counts (``acg_lzc``)
 I+2       normalization shifts (norm_24 for Costas and E/L, norm_11 for the FLL)
 I+3       CORDIC input 1: Costas (x', y'); FLL products a d, c b, a c, b d (11 x 11)
@@ -526,7 +527,10 @@ Close FIFOs never written full (the lanes' credits guarantee it) and never read 
 at least 8 cycles apart; lock response valid exactly LOCK_LAT cycles after each request with
 the same channel and generation; one record of 8 beats per issue with ``last`` on beat 7;
 configuration beats only for a pending fetch, four per fetch; no loop state write for an
-OVERRUN message.
+OVERRUN message; the time tags of a channel never decrease within a generation
+(``a_tag_monotonic``: a message's TAG_SIDX is above the previous message's of the channel, or
+equal to it in an OVERRUN message, the close of an epoch that took no sample; a FIRST message
+starts anew).
 
 Cover points
 ------------
@@ -544,6 +548,8 @@ cp_costas_q_axis                    I_P = 0 with Q_P != 0
 cp_cordic_zero                      a (0, 0) CORDIC input pair
 cp_dll_den_zero                     E + L = 0
 cp_bank_switch                      bank changes with the pessimistic lock
+cp_first_pess_lock                  FIRST message under automatic selection with
+                                    ``pess_lock_i`` set (bank 0)
 cp_order2, cp_order3                each filter order
 cp_override_carr, cp_override_code  override active
 cp_aid_fw, cp_aid_dfw               each aiding input non-zero
@@ -553,6 +559,7 @@ cp_code_step_clamp                  CODE_STEP_next clamped to 1 or 2^32 - 1
 cp_filter_saturation                a 64-bit state saturates
 cp_profile_commit_midrun            profile COMMIT while channels run
 cp_overrun_record                   OVERRUN message processed
+cp_overrun_tag_repeated             OVERRUN message with the previous message's TAG_SIDX
 =================================== =========================================================
 
 Status
@@ -577,6 +584,9 @@ Readings chosen where this chapter or the formats chapter leaves a choice; the R
   D is reported in the record (D_DLL) whatever DLL_EN, as the formats chapter states; only
   the code filter takes 0 instead of D when DLL_EN = 0.
 * BANK_MODE = 1 acts as BANK_MODE = 0 (automatic selection from ``pess_lock_i``).
+* Automatic selection at FIRST gives bank 0 (formats chapter) whatever ``pess_lock_i`` shows:
+  the lock unit's flag may still hold the previous generation's lock, which only the FIRST
+  message's lock request, after the issue, resets.
 * PROFILE selects profile ``PROFILE mod NPROF`` (its low log2(NPROF) bits).
 * Finger selects: FSEL_P, FSEL_E and FSEL_L select among the configuration's
   ``num_fingers`` fingers; a select at or above ``num_fingers`` (which the channel unit's

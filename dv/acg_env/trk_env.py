@@ -12,7 +12,8 @@ TrkTestBase plays the engine's neighbours one core cycle at a time:
 - channel unit and DMA: take the NCO write-backs and the 8-beat records.
 Every lock request, write-back and record is checked bit-exact against the loop-engine model
 (acg_model.trk): the lock request when it appears, the write-back and record with the lock
-response the test sent. The records' time tags are checked monotonic per channel.
+response the test sent. The records' time tags are checked monotonic per channel: above the
+previous record's, or equal to it in an OVERRUN record (an epoch that took no sample).
 
 Cycle loop: inputs of a cycle are driven just after the rising edge that starts it, outputs
 are read in its read-only phase, a handshake completes when valid and ready are both high.
@@ -83,6 +84,7 @@ class Close:
     lreq_cycle: int = None
     post: tm.Post = None
     wb_cycle: int = None
+    rec_beats: list = None  # the record's beats as the engine sent them
     on_wb: object = None  # callback(test, close)
 
 
@@ -466,6 +468,7 @@ class TrkTestBase(AcgTestBase):
             self.error(f"cycle {cyc}: record not expected")
             return
         cl, exp = self.rec_exp.pop(0)
+        cl.rec_beats = beats
         self.recs += 1
         # record beats 0 .. 7 in the write-back cycle and the 7 cycles after it
         if self.sched["rec_at_wb"] and (self.rec_start != cl.wb_cycle or
@@ -480,9 +483,15 @@ class TrkTestBase(AcgTestBase):
         got = tm.unpack_record(beats)
         key = (got["chan"], got["gen"])
         prev = self.last_tag.get(key)
-        if prev is not None and not (got["tag_sidx"] > prev[0] and got["epoch_cnt"] > prev[1]):
+        # Tags never decrease: each record's is above the previous one, except that an
+        # OVERRUN record of an epoch that took no sample repeats it (architecture, ordering).
+        tag_ok = prev is None or got["tag_sidx"] > prev[0] or \
+            (got["overrun"] and got["tag_sidx"] == prev[0])
+        if prev is not None and not (tag_ok and got["epoch_cnt"] > prev[1]):
             self.error(f"chan {key[0]} gen {key[1]}: record time tag {got['tag_sidx']} / "
-                       f"epoch {got['epoch_cnt']} not after {prev}")
+                       f"epoch {got['epoch_cnt']} (OVERRUN {got['overrun']}) not after {prev}")
+        if prev is not None and got["tag_sidx"] == prev[0]:
+            self.cov("overrun_tag_repeated")
         self.last_tag[key] = (got["tag_sidx"], got["epoch_cnt"])
 
     def note_cover(self, cl):

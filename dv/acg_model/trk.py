@@ -379,11 +379,13 @@ def coef_t(coef, e):
 # ------------------------------------------------------------------------------------------
 # One epoch-close message
 # ------------------------------------------------------------------------------------------
-def bank_of(c, pess_lock):
-    """BANK_MODE 0 and 1: automatic (bank 1 with the pessimistic lock); 2: bank 0; 3: bank 1.
-    The formats chapter's "1 acts as 0" is read as mode 1 acting as mode 0."""
+def bank_of(c, pess_lock, first):
+    """BANK_MODE 0 and 1: automatic (bank 1 with the pessimistic lock set after the previous
+    epoch; a FIRST epoch has none and uses bank 0, whatever pess_lock shows); 2: bank 0; 3:
+    bank 1 (formats chapter, loop filters). The formats chapter's "1 acts as 0" is read as
+    mode 1 acting as mode 0."""
     if c.bank_mode in (0, 1):
-        return int(pess_lock)
+        return int(bool(pess_lock) and not first)
     return 1 if c.bank_mode == 3 else 0
 
 
@@ -433,7 +435,7 @@ def pre_lock(msg, c, state, prof, pess_lock, num_fingers, disc=None):
     resume = int(msg.get("resume", 0)) and not overrun
     hold = int(bool(overrun or resume))
     st = start_state(c, msg["car_fw"]) if msg["first"] else state.copy()
-    bank = bank_of(c, pess_lock)
+    bank = bank_of(c, pess_lock, msg["first"])
     coefs = prof.bank[bank]
     order3 = prof.order3
 

@@ -31,6 +31,7 @@ MODULES = [
     ("top_pwr.top_pwr_cg_test_mode", BOTH),
     ("top_pwr.top_pwr_cg_dma", BOTH),
     ("top_pwr.top_pwr_lane_skip", ["small"]),
+    ("top_pwr.top_pwr_lane_overrun", ["small"]),
     ("top_pwr.top_pwr_reset_qch", BOTH),
     ("top_pwr.top_pwr_reset_duty", BOTH),
     ("top_pwr.top_snap_host", BOTH),

@@ -25,6 +25,7 @@ MODULES = [
     ("top_trk.top_trk_lag_wrap", ["small"]),
     ("top_trk.top_trk_axi_err", ["main", "small"]),
     ("top_trk.top_trk_lock", ["main", "small"]),
+    ("top_trk.top_trk_lock_restart", ["small"]),
 ]
 CASES = [(m, c) for m, cfgs in MODULES for c in cfgs]
 

@@ -35,6 +35,8 @@ TRK_TESTS = [
     "trk.trk_reset",
     "trk.trk_corner",
     "trk.trk_rb_race",
+    "trk.trk_first_bank",
+    "trk.trk_overrun_tag",
 ]
 TRK_CFGS = ["main", "small", "main_trkiter", "small_trkpipe"]
 

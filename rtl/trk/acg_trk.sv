@@ -195,8 +195,10 @@ module acg_trk #(
   // Without one the previous prompt is replaced by 0 (the state word may be unwritten).
   assign prev_ok = st.prev_valid & ~msg.resume;
 
-  // BANK_MODE: 0 (and 1) automatic from the pessimistic lock, 2 bank 0, 3 bank 1.
-  assign bank    = tcfg.bank_mode[1] ? tcfg.bank_mode[0] : pess_lock_i[CH_W'(msg.chan)];
+  // BANK_MODE: 0 (and 1) automatic from the pessimistic lock, 2 bank 0, 3 bank 1. A FIRST
+  // epoch has no previous epoch: automatic selection gives bank 0, because pess_lock_i still
+  // shows the previous generation's lock until this message's lock request resets it.
+  assign bank = tcfg.bank_mode[1] ? tcfg.bank_mode[0] : (pess_lock_i[CH_W'(msg.chan)] & ~msg.first);
 
   always_comb begin
     coef = prof.bank[bank];
@@ -655,7 +657,9 @@ module acg_trk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) (rec_beat_q != '0) |-> rec_o.valid)
   else $error("acg_trk: gap inside a record");
 
-  // Time tags increase per channel within a generation (a FIRST message starts anew).
+  // Time tags never decrease per channel within a generation (a FIRST message starts anew):
+  // a record's tag is above the previous one, except that an OVERRUN record of an epoch that
+  // took no sample (an OVERRUN grant, or an overrun word first at an epoch start) repeats it.
   logic [acg_pkg::SIDX_W-1:0] last_tag_q [NCH];
   logic [            NCH-1:0] tag_seen_q;
 
@@ -676,8 +680,9 @@ module acg_trk #(
   a_tag_monotonic :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (issue && !msg.first && tag_seen_q[CH_W'(msg.chan)]) |->
-      (msg.tag_sidx > last_tag_q[CH_W'(msg.chan)]))
-  else $error("acg_trk: time tag of a channel not increasing");
+      ((msg.tag_sidx > last_tag_q[CH_W'(msg.chan)]) ||
+       (msg.overrun && (msg.tag_sidx == last_tag_q[CH_W'(msg.chan)]))))
+  else $error("acg_trk: time tag of a channel decreasing, or repeated by a record not OVERRUN");
 
   // Cover points
   logic [NCH-1:0] last_bank_q;
@@ -702,6 +707,15 @@ module acg_trk #(
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       issue && !msg.first && tag_seen_q[CH_W'(msg.chan)] &&
       (last_bank_q[CH_W'(msg.chan)] != bank));
+
+  cp_first_pess_lock :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      issue && msg.first && !tcfg.bank_mode[1] && pess_lock_i[CH_W'(msg.chan)]);
+
+  cp_overrun_tag_repeated :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      issue && msg.overrun && !msg.first && tag_seen_q[CH_W'(msg.chan)] &&
+      (msg.tag_sidx == last_tag_q[CH_W'(msg.chan)]));
 
   cp_order2 :
   cover property (@(posedge clk_i) disable iff (!rst_ni) issue && !prof.order3);
