@@ -4,25 +4,19 @@
 //   the code holding register of section s holds N replica samples, tap t = bit t. shift_i
 //   moves every register by one sample (tap t takes tap t + 1, tap N - 1 takes the feeder's
 //   present sample) and advances every feeder, so N shifts after the feeders are ready
-//   preload the registers and one shift per computing cycle sweeps the phase. The feeders'
-//   memory-code clients share one code-RAM client through a round-robin arbiter; a request
-//   that waits for the RAM keeps its selection, so the address stays stable until granted.
-//   Secondary code (sec_i; per section group, SL and first index taken with init_valid_i,
-//   the code rows read during the pass): per section a copy of the feeder's position and its
-//   secondary index, and the chips of the present and the next index; the feeder's sample is
-//   wiped by the present chip before it enters the register, and at the shift that moves the
-//   position from the period's last sample to code index 0 the index steps (modulo SL) and
-//   the next chip becomes the present one. One shared lookup reads both chips of one section
-//   a cycle, round robin, from its group's row: a section's index changes at most once every
-//   LC >= 32 shifts, so both chips are renewed (S <= 16 cycles) before the next wrap.
-// Latency: ready_o when every feeder is ready (acg_code_feed latency) and, with SEC_EN, the
-//   lookup has visited every section since init_valid_i (at most S cycles); code_o
-//   registered.
-//   Code RAM: the grant is combinational through the arbiter, read data return in the cycle
-//   after the grant and go to the feeder that was granted.
-// Handshakes: shift_i only with ready_o (asserted). mem_req_o held until mem_gnt_i, with
-//   mem_addr_o stable. mem_busy_o: a feeder requests the RAM; a restart (init_valid_i) is
-//   allowed only without it, so no feeder withdraws a request.
+//   preload the registers and one shift per computing cycle sweeps the phase. The feeders
+//   share one code-RAM client through a round-robin arbiter that keeps a waiting selection.
+//   Secondary code (sec_i per group; SL and first index taken with init_valid_i): per section
+//   the feeder's position, its secondary index and the chips of the present and next index;
+//   the present chip wipes the feeder's sample before the register, and at the shift from the
+//   period's last sample to code index 0 the index steps (mod SL) and the next chip becomes
+//   present. One shared lookup reads both chips of one section a cycle, round robin: an index
+//   changes at most once in LC >= 32 shifts, so both are renewed (S <= 16) before the next.
+// Latency: ready_o when every feeder is ready and, with SEC_EN, the lookup has visited every
+//   section since init_valid_i (at most S cycles); code_o registered; code RAM data in the
+//   cycle after the (combinational) grant, to the feeder granted.
+// Handshakes: shift_i only with ready_o (asserted); mem_req_o held with mem_addr_o until
+//   mem_gnt_i; init_valid_i only without mem_busy_o (no feeder withdraws a request).
 module acg_acq_code
   import acg_codegen_pkg::*;
 #(

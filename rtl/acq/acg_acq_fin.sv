@@ -1,5 +1,4 @@
-// acg_acq_fin: final computations of the acquisition control (acg_acq_ctl), formats chapter,
-//   section Acquisition engine.
+// acg_acq_fin: final computations of the acquisition control (formats, Acquisition engine).
 // Function: one step at a time, each started by its go input:
 //   noise:  NOISE = trunc(SUM / CNT), saturated to 32 bits (acg_div_iter, one unit).
 //   ratio:  RATIO = trunc(MAG * 256 / NOISE), saturated (2^32 - 1 for NOISE = 0), of the best
@@ -13,13 +12,11 @@
 //           secondary index (SSTART + floor((PHASE_START + ph - 1 + MP) / LC)) mod SL from
 //           floor(MP / LC) mod SL and the two wraps (one conditional correction each).
 //   vratio: RATIO of the verification winner; its carrier word FW_v + beta_v DOP_STEP.
-//   step:   HO_STEP = CODE_STEP + (((CAR_FW - DOP_CENTRE) * CAR_AID) >>> 28), the product by
-//           shift and add, one CAR_AID bit a cycle.
-//   A detection MAG * 256 >= DET * NOISE holds exactly when RATIO >= DET (DET is an integer and
-//   RATIO saturates only above 2^32 - 1), so the control compares the ratios.
+//   step:   HO_STEP = CODE_STEP + (((CAR_FW - DOP_CENTRE) * CAR_AID) >>> 28), shift and add.
+//   MAG * 256 >= DET * NOISE exactly when RATIO >= DET, so the control compares the ratios.
 // Latency: noise, ratio, vratio 35 cycles (divider); vprep 4; step 26.
-// Handshakes: a go only while done_o; done_o falls the cycle after a go and rises when the step's
-//   outputs are valid. flush_i stops a step, even at its go; busy_o is high while the divider runs.
+// Handshakes: a go only while done_o; done_o falls the cycle after a go and rises when the
+//   step's outputs are valid; flush_i stops a step, even at its go; busy_o: the divider runs.
 module acg_acq_fin #(
     parameter  acg_pkg::acg_cfg_t CFG   = acg_pkg::ACG_CFG_MAIN,
     parameter  type               job_t = acg_pkg::acg_acq_job_t,

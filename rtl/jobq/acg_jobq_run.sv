@@ -4,13 +4,11 @@
 //   acg_acq_job_t (START all ones: start_now); hands the job to the engine. A host abort of
 //   this entry before the engine has taken the job ends it at once: the read-out stops, the
 //   offer is withdrawn, the START words are read again for a STATUS 5 record; after that
-//   abort_o is raised until the engine's result. Captures the result; for a
-//   confirmed result (STATUS 2) of a job with HO_EN and valid start values raises the
-//   handover request (template TPL, band and code fields of the job with the peak group's
-//   memory slot and LFSR 2 fields, start values from the result); takes the channel unit's
-//   answer (STATUS 3 with channel and generation, or 4); sends the record of 8 + ceil(S / 2)
-//   beats on ring 1 with the JOB_DONE event (and JOB_ERR for statuses 4 to 7); returns the
-//   entry to DONE.
+//   abort_o is raised until the engine's result. A confirmed result (STATUS 2) of a job with
+//   HO_EN and valid start values raises the handover request (template TPL, the job's band and
+//   code fields with the peak group's memory slot and LFSR 2 fields, the result's start
+//   values); the answer gives STATUS 3 (channel, generation) or 4. Sends the record of
+//   8 + ceil(S / 2) beats on ring 1 with JOB_DONE (JOB_ERR for 4 to 7); the entry is DONE.
 // Latency: start to job_valid_o 17 cycles (15 RAM reads, one cycle of read latency, one to
 //   finish the capture); result to handover request 1 cycle; answer to the first record
 //   beat 1 cycle; record 8 + ceil(S / 2) consecutive cycles; without a handover the first

@@ -5,18 +5,15 @@
 //   Requests the next RAM entry through the bank arbiters while it is written (distance
 //   >= 1), not overwritten (distance <= words) and the prefetch FIFO has room, and with two
 //   or more banks also the entry after it (another bank) when that is written and there is
-//   room for both; an overwritten entry ends the stream with an overrun word. Returned
-//   entries go through acg_sbuf_prefetch (return pipeline, acg_sbuf_align, 8-word prefetch
-//   FIFO), which drives data_o.
+//   room for both; an overwritten entry ends the stream with an overrun word. Entries return
+//   through acg_sbuf_prefetch (return pipeline, acg_sbuf_align, 8-word FIFO) to data_o.
 // Latency: command accepted in cycle A; distance in A+1 and A+2, loaded in A+3, first RAM
 //   request in A+4; a request in cycle t reaches data_o in t+3. First word in A+7 (aligned
 //   start) or A+8 (unaligned start) when the samples are written and the banks are free.
-// Handshakes: valid/ready on cmd_* and data_*; cmd_ready_o is high while no stream is
-//   requesting entries, and in the cycle in which the requesting stream issues its last
-//   entry request (or ends at an overwritten entry), as long as at most one accepted stream
-//   has words still to deliver: the next stream's distance and first requests overlap the
-//   delivery of the previous stream's prefetched words, so the words of back-to-back
-//   streams follow each other on data_o without a gap.
+// Handshakes: valid/ready on cmd_* and data_*; cmd_ready_o is high while no stream requests
+//   entries, and in the cycle the requesting stream issues its last request (or ends at an
+//   overwritten entry), while at most one accepted stream has words to deliver: back-to-back
+//   streams' words follow each other on data_o without a gap.
 //   ram_req_o[s] is held until ram_gnt_i[s]; slot 1 counts only with slot 0 granted.
 //   cancel_i ends every stream at the end of its cycle (requests, entries in flight,
 //   prefetched words); cmd_ready_o is 0 in that cycle and a pending command may be withdrawn.

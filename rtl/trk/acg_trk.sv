@@ -1,16 +1,15 @@
-// acg_trk: tracking-loop engine: Costas PLL, cross-dot FLL and normalized E - L DLL per epoch
-//   close, FLL-assisted carrier filter and carrier-aided code filter, host aiding and
-//   override, NCO write-back, lock-unit request and join, epoch records on ring 0.
+// acg_trk: tracking-loop engine (Costas PLL, cross-dot FLL, normalized E - L DLL, FLL-assisted
+//   carrier and carrier-aided code filters, aiding and override, NCO write-back, lock request).
 // Function: acg_trk_in fetches each close message (configuration, loop state). The datapath
 //   form follows CFG.dp_iter[DPI_TRK]: pipelined (clear), the issue stage starts one message at
-//   most every TRK_II = 8 cycles into a fixed-latency pipeline that never stalls
-//   (acg_trk_disc, acg_trk_filt, acg_trk_out); iterative (set), acg_trk_iter runs one
-//   micro-sequence per message on shared units, one issue per ITER_P = 96 cycles at most. Per-message fields are
-//   written at issue into slot RAMs (acg_trk_slots) and read back at the fixed cycles of
-//   their users. The active profile of the next message is read one cycle before its issue.
-//   The loop state RAM is read at fetch and written at the write-back. A channel cannot be fetched
-//   again before its write-back (it is not scheduled again until then), so the state read never
-//   precedes the previous state write (asserted).
+//   most every TRK_II = 8 cycles into a fixed-latency pipeline that never stalls (acg_trk_disc,
+//   acg_trk_filt, acg_trk_out); iterative (set), acg_trk_iter runs one micro-sequence per
+//   message on shared units, one issue per ITER_P = 96 cycles at most. Records on ring 0.
+//   Per-message fields are written at issue into slot RAMs (acg_trk_slots) and read back at
+//   the fixed cycles of their users. The active profile of the next message is read one
+//   cycle before its issue. The loop state RAM is read at fetch and written at the
+//   write-back. A channel cannot be fetched again before its write-back (it is not scheduled
+//   again until then), so the state read never precedes the previous state write (asserted).
 // Latency (k = cycles after issue), pipelined: lock request k = 47, lock response 143, NCO
 //   write-back and loop state write 150, record beats 150 .. 157; iterative: 71, 167, 187,
 //   187 .. 194. Acceptance to issue: fetch (one cycle to allocate, the configuration read,

@@ -543,7 +543,8 @@ module acg_trk_iter #(
 
     a_lock_rsp_match :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        step_q.rsp_join |-> ((lock_rsp_i.chan == slot_out.chan) && (lock_rsp_i.gen == slot_out.gen)))
+        step_q.rsp_join |->
+        ((lock_rsp_i.chan == slot_out.chan) && (lock_rsp_i.gen == slot_out.gen)))
     else $error("acg_trk_iter: lock response for another channel or generation");
   end
 

@@ -215,7 +215,8 @@ package acg_trk_pkg;
   // ------------------------------------------------------------------------------------------
   // Iterative form (CFG.dp_iter[DPI_TRK] set): one fixed micro-sequence per message, k cycles
   // after its issue, on a modulo-ITER_P schedule (a message may issue every ITER_P cycles; the
-  // steps at k, k + ITER_P and k + 2 ITER_P never share a unit, checked at elaboration in acg_trk_iter).
+  // steps at k, k + ITER_P and k + 2 ITER_P never share a unit, checked at elaboration in
+  // acg_trk_iter).
   // ------------------------------------------------------------------------------------------
   localparam int unsigned ITER_P = 96;  // frame: cycles per update (issue interval)
   localparam int unsigned ITER_AGES = 3;  // messages in flight at once
