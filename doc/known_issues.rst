@@ -27,8 +27,6 @@ Features not yet built
 Failing tests
 -------------
 
-- test_fe fe_mon_spectrum, smallest configuration (``make test``, expected failure in
-  dv/tests/test_fe.py): two tones 1 MHz apart fall in one 1.279 MHz bin of the 64-point monitor.
 - test_top_intf top_intf_cn0, smallest configuration (``make test-long``, expected failure in
   dv/tests/test_top_intf.py): a CW tone 30 dB over the noise captures the port's 2-bit quantizer
   before the notch; with the notch 42.64 dB-Hz against 51.00 clean (-8.36 dB, at most -3 dB).
@@ -197,6 +195,17 @@ Weaknesses
   configuration only for them.
 - Front end: pulse blanking can pass up to W - 1 leading samples of a pulse.
 - Register bridge: answers err for ALIVE_CYCLES destination cycles after a common reset release.
+- Register bridge proof (``make formal`` reg_bridge): proved with at most two destination clock
+  edges between two source edges, which covers both of the block's bridges (bus 400 MHz into
+  core 409.2 MHz and into sample 81.84 MHz); a faster destination clock is not proved.
+- Sample buffer and scheduler: a segment start at or before a channel's START sample, or in an
+  idle gap that propagation skips (up to and including the propagated START), is not seen by
+  that channel (scheduler chapter, Continuation); only a segment inside its read ends it.
+- Sample buffer: an overrun word among the words a lane drains after an epoch boundary would,
+  by reasoning from the read port's rules, be counted in RD_OVR_COUNT and SBUF_OVERRUN although
+  the lane discards it (its next slot then reports the discontinuity again); no test checks it.
+- Job queue: pending_o is checked against the model within two cycles of a submit, cancel or
+  start (``make test`` jobq cases), not cycle-exactly.
 - ``acg_ram_1r1w``'s same-address assertion has no reset, so a testbench must hold the enables
   quiet until reset acts; RAMs fed from reset flops were not examined one by one for this.
 - Common FIFO: test_cc simulates only the flop storage of ``acg_fifo_sync``; the RAM storage
