@@ -132,7 +132,7 @@ that part.
 | layout, job queue | as above | - | 19,044 cells, 41.7%; core +818.6 ps WC / hold +38.4 ps BC; 0 DRC, 0 antenna; 3.40 / 5.38 mW; 2 h 36 min from synthesis with `PNR_CORES=4` (global routing 21 min, detailed 1 h 56 min), 9.1 GB (current) | `make pnr UNIT=jobq` |
 | layout, the other units | as above | - | lane, channel unit, loop engine, lock unit, DMA, front end and acquisition engine not run | `make pnr UNIT=<unit>` |
 | coverage, merged over both configurations | 90% line and branch per unit, every cover point | fails: every unit at or above 90% but `top` 55.6% line (its unhit lines since excluded, not re-measured); next lowest sched 93.6% / 92.6%; 108 of 152 cover points hit, 5 missed, 39 not written (`COV_SUITE=ci`, earlier tree) | (merged) | `make coverage` |
-| mutants | 30 faults, no survivor, at most 2 waived | 31 rows: 28 killed, 1 removed (m25, dead line deleted; m31 stands for it), 2 waived, 0 survived: PASS, 407 s with `MUT_JOBS=4` (current) | (smallest) | `make mutants` |
+| mutants | 30 faults, no survivor, at most 2 waived | 31 rows: 28 killed, 1 removed (m25, dead line deleted; m31 stands for it), 2 waived, 0 survived: PASS, 1,121 s with `MUT_JOBS=2` on a machine shared with two layouts (current) | (smallest) | `make mutants` |
 | formal proofs | every proof passes | 13 of 13 (11 unbounded, DMA ring ordering bmc depth 15 and 10; the register bridge with at most two destination clock edges between two source edges, which covers bus into core), 563 s (current) | - | `make formal` |
 | randomized cases with 20 new seeds | every (case, seed) passes | - | 360 of 360 pairs, 523 s with `JOBS=5` (earlier tree) | `make test-seeds N=20` |
 | gate-level netlist from X: control outputs known after reset, register access | pass | - | gl_reset failed (AXI4 WLAST unknown; now forced to 0, not re-simulated), gl_regs passed (earlier tree's netlist) | `make gl` |
