@@ -25,6 +25,8 @@ from acg_model import trk as trkm
 CH_E1 = 5
 CH_L5 = 9
 SLOT = 2
+GRANT_CONT_W = 1  # acg_slot_grant_t: cont, the top field
+CHAN_ID_W = 7  # acg_slot_grant_t: chan, the field below cont
 XB_I = [1, 0, 1, 1, 0, 0, 1, 0, 1, 0, 1, 1, 1]
 XB_Q = [0, 1, 1, 0, 1, 0, 1, 1, 0, 0, 1, 0, 1]
 N_E1 = 12
@@ -90,7 +92,8 @@ class TopTrkL5E1(TopTrkTestBase):
             await ReadOnly()
             for k, ln in enumerate(self.lanes):
                 if int(ln.grant_valid_i.value) and int(ln.grant_ready_o.value):
+                    # acg_slot_grant_t from its top: cont (1 bit), then chan (CHAN_ID_W)
                     g = ln.grant_i.value
-                    c = (int(g) >> (len(g) - 7)) & 0x7F
+                    c = (int(g) >> (len(g) - GRANT_CONT_W - CHAN_ID_W)) & ((1 << CHAN_ID_W) - 1)
                     if c in self.slots:
                         self.slots[c][k] += 1
