@@ -128,7 +128,7 @@ that part.
 | cells, `acg_top` whole | at most 250,000 (smallest) | not synthesized whole | 667,565 (earlier tree); loop engine alone 51,017 with the iterative form (guide 30,000; before the loop-state readback fix) | `make synth SYN_CFG=small` (SYN_UNITS=trk) |
 | layout, register block: cells, utilization, worst setup / hold slack, DRC, run time | all nets routed, 0 DRC, no negative slack at WC and BC | - | 4,920 cells, 44.1%; setup +1,341.4 ps (crossings; bus +1,344.5) WC / hold +15.2 ps (core) BC; 0 DRC, 0 antenna; 73 min (55 detailed routing) with `PNR_CORES=2`, 2.3 GB (current) | `make pnr UNIT=regs` |
 | layout, time base | as above | - | 1,339 cells, 46.5%; sample +9,336.5 ps WC / hold +30.2 ps BC; 0 DRC, 0 antenna; 18 min, 1.3 GB (earlier tree) | `make pnr UNIT=timebase` |
-| layout, sample buffer with snapshot capture (one fakeram7_2048x39) | as above | - | 14,882 cells, 15.5% of a fixed 190 um core; core +1,014.1 ps WC / hold +5.3 ps BC; 0 DRC, 0 antenna; 2 h 53 min after synthesis (global routing 27 min, detailed 2 h 0 min), 6.2 GB (current) | `make pnr UNIT=sbuf` |
+| layout, sample buffer with snapshot capture (one fakeram7_2048x39) | as above | - | 14,596 cells, 15.3% of a fixed 190 um core; core +980.5 ps WC / hold +5.9 ps BC; 0 DRC, 0 antenna; 2 h 28 min (global routing 14 min, detailed 1 h 31 min) with `PNR_CORES=3`, 6.4 GB (current) | `make pnr UNIT=sbuf` |
 | layout, job queue | as above | - | 19,044 cells, 41.7%; core +818.6 ps WC / hold +38.4 ps BC; 0 DRC, 0 antenna; 3.40 / 5.38 mW; 2 h 36 min from synthesis with `PNR_CORES=4` (global routing 21 min, detailed 1 h 56 min), 9.1 GB (current) | `make pnr UNIT=jobq` |
 | layout, the other units | as above | - | lane, channel unit, loop engine, lock unit, DMA, front end and acquisition engine not run | `make pnr UNIT=<unit>` |
 | coverage, merged over both configurations | 90% line and branch per unit, every cover point | fails: every unit at or above 90% but `top` 55.6% line (its unhit lines since excluded, not re-measured); next lowest sched 93.6% / 92.6%; 108 of 152 cover points hit, 5 missed, 39 not written (`COV_SUITE=ci`, earlier tree) | (merged) | `make coverage` |
@@ -136,7 +136,7 @@ that part.
 | formal proofs | every proof passes | 13 of 13 (11 unbounded, DMA ring ordering bmc depth 15 and 10; the register bridge with at most two destination clock edges between two source edges, which covers bus into core), 563 s (current) | - | `make formal` |
 | randomized cases with 20 new seeds | every (case, seed) passes | - | 360 of 360 pairs, 523 s with `JOBS=5` (earlier tree) | `make test-seeds N=20` |
 | gate-level netlist from X: control outputs known after reset, register access | pass | - | gl_reset failed (AXI4 WLAST unknown; now forced to 0, not re-simulated), gl_regs passed (earlier tree's netlist) | `make gl` |
-| CI command time | 10 minutes (requirements' aim); 60 on two cores (this repository's aim), 120 the CI's limit | 14 min 16 s with `JOBS=8` on 8 cores, 89.6 + 2.8 CPU minutes, 373 passed, 1 expected failure (current; two cores not measured on this tree); 56 min 41 s with `JOBS=2` on two cores, 91.1 CPU minutes, 338 passed (tree before the last merges) | (both in one run) | `bash .ci/run` |
+| CI command time | 10 minutes (requirements' aim); 60 on two cores (this repository's aim), 120 the CI's limit | 23 min 19 s with `JOBS=8` on 8 cores beside one layout run, 124.2 + 3.7 CPU minutes, 406 passed, 0 failed (current; two cores not measured on this tree); 56 min 41 s with `JOBS=2` on two cores, 91.1 CPU minutes, 338 passed (earlier tree) | (both in one run) | `bash .ci/run` |
 
 ## Place and route
 
