@@ -650,6 +650,26 @@ class AcqTestBase(AcgTestBase):
         if got["srch_stall"]:
             self.cov("cp_acq_srch_stall")
 
+    async def check_abort(self, run, where):
+        """A job aborted during its run: the STATUS 5 result (check_ended) within ABORT_LIMIT
+        cycles of the abort and busy_o low two cycles after it. False when the run has no
+        result or ended before the abort (both errors)."""
+        if run.res is None:
+            self.error(f"{where}: no result")
+            return False
+        if run.abort_cycle is None:
+            self.error(f"{where}: the job ended before the abort (test timing)")
+            return False
+        if self.check_ended(run, am.ST_ABORTED, where):
+            self.cov("cp_acq_abort")
+        lat = run.result_cycle - run.abort_cycle
+        if lat > ABORT_LIMIT:
+            self.error(f"{where}: result {lat} cycles after the abort (limit {ABORT_LIMIT})")
+        await self.cycles(2)
+        if int(self.dut.busy_o.value):
+            self.error(f"{where}: busy_o still set after the aborted job's result")
+        return True
+
     def check_ended(self, run, status, where):
         """A job ended by an abort (STATUS 5) or an overrun (STATUS 6): the status, START_SIDX,
         and 0 in every field but STATUS, START_SIDX, CYC_BUSY, CYC_JOB and BLOCKS; no

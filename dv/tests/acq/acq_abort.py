@@ -8,9 +8,8 @@ and reader state of the aborted jobs must be gone, and the read port free)."""
 
 import pyuvm
 
-from acg_env.acq_env import ABORT_LIMIT, AcqTestBase
+from acg_env.acq_env import AcqTestBase
 from acg_env.acq_stim import JobCase, ca_job, fw_of, make_signal, physics, place, rq_for
-from acg_model import acq as am
 from acg_model import signal as sg
 
 FS = 4.092e6
@@ -53,19 +52,3 @@ class AcqAbort(AcqTestBase):
         if exp is not None:
             for e in physics(exp, JobCase("after the aborts", jc, want_status=2)):
                 self.error(e)
-
-    async def check_abort(self, run, where):
-        if run.res is None:
-            self.error(f"{where}: no result")
-            return
-        if run.abort_cycle is None:
-            self.error(f"{where}: the job ended before the abort (test timing)")
-            return
-        if self.check_ended(run, am.ST_ABORTED, where):
-            self.cov("cp_acq_abort")
-        lat = run.result_cycle - run.abort_cycle
-        if lat > ABORT_LIMIT:
-            self.error(f"{where}: result {lat} cycles after the abort (limit {ABORT_LIMIT})")
-        await self.cycles(2)
-        if int(self.dut.busy_o.value):
-            self.error(f"{where}: busy_o still set after the aborted job's result")

@@ -16,7 +16,7 @@ import cocotb
 import pyuvm
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from acg_env.acq_env import ABORT_LIMIT, AcqTestBase
+from acg_env.acq_env import AcqTestBase
 from acg_env.acq_stim import JobCase, ca_job, fw_of, make_signal, physics, place, rq_for
 from acg_model import acq as am
 from acg_model import signal as sg
@@ -98,20 +98,8 @@ class AcqAbortStart(AcqTestBase):
         return run
 
     async def check_abort(self, run, where):
-        if run.res is None:
-            self.error(f"{where}: no result")
+        if not await super().check_abort(run, where):
             return
-        if run.abort_cycle is None:
-            self.error(f"{where}: the job ended before the abort (test timing)")
-            return
-        if self.check_ended(run, am.ST_ABORTED, where):
-            self.cov("cp_acq_abort")
-        lat = run.result_cycle - run.abort_cycle
-        if lat > ABORT_LIMIT:
-            self.error(f"{where}: result {lat} cycles after the abort (limit {ABORT_LIMIT})")
-        await self.cycles(2)
-        if int(self.dut.busy_o.value):
-            self.error(f"{where}: busy_o still set after the aborted job's result")
         # the monitor gives the aborted job's run every command until the next job is offered
         await self.cycles(16)
         late = [c for c in run.rd_cmds if c[0] >= run.abort_cycle]
