@@ -129,7 +129,7 @@ that part.
 | layout, register block: cells, utilization, worst setup / hold slack, DRC, run time | all nets routed, 0 DRC, no negative slack at WC and BC | - | 4,920 cells, 44.1%; setup +1,341.4 ps (crossings; bus +1,344.5) WC / hold +15.2 ps (core) BC; 0 DRC, 0 antenna; 73 min (55 detailed routing) with `PNR_CORES=2`, 2.3 GB (current) | `make pnr UNIT=regs` |
 | layout, time base | as above | - | 1,339 cells, 46.5%; sample +9,336.5 ps WC / hold +30.2 ps BC; 0 DRC, 0 antenna; 18 min, 1.3 GB (earlier tree) | `make pnr UNIT=timebase` |
 | layout, sample buffer with snapshot capture (one fakeram7_2048x39) | as above | - | 14,596 cells, 15.3% of a fixed 190 um core; core +980.5 ps WC / hold +5.9 ps BC; 0 DRC, 0 antenna; 2 h 28 min (global routing 14 min, detailed 1 h 31 min) with `PNR_CORES=3`, 6.4 GB (current) | `make pnr UNIT=sbuf` |
-| layout, job queue | as above | - | 19,044 cells, 41.7%; core +818.6 ps WC / hold +38.4 ps BC; 0 DRC, 0 antenna; 3.40 / 5.38 mW; 2 h 36 min from synthesis with `PNR_CORES=4` (global routing 21 min, detailed 1 h 56 min), 9.1 GB (current) | `make pnr UNIT=jobq` |
+| layout, job queue | as above | - | 19,427 cells, 42.9%; core +766.2 ps WC / hold +37.9 ps BC; 0 DRC, 0 antenna; 5.77 / 9.17 mW (the flow's default activity); 2 h 48 min with `PNR_CORES=3` (global routing 22 min, detailed 1 h 51 min), 7.3 GB (current) | `make pnr UNIT=jobq` |
 | layout, the other units | as above | - | lane, channel unit, loop engine, lock unit, DMA, front end and acquisition engine not run | `make pnr UNIT=<unit>` |
 | coverage, merged over both configurations | 90% line and branch per unit, every cover point | fails: every unit at or above 90% but `top` 55.6% line (its unhit lines since excluded, not re-measured); next lowest sched 93.6% / 92.6%; 108 of 152 cover points hit, 5 missed, 39 not written (`COV_SUITE=ci`, earlier tree) | (merged) | `make coverage` |
 | mutants | 30 faults, no survivor, at most 2 waived | 31 rows: 28 killed, 1 removed (m25, dead line deleted; m31 stands for it), 2 waived, 0 survived: PASS, 1,121 s with `MUT_JOBS=2` on a machine shared with two layouts (current) | (smallest) | `make mutants` |
@@ -148,8 +148,9 @@ macros placed by the flow's macro placer with a 2 um halo, routing on the platfo
 layers M2 to M7 with clocks from M4 (the flow's own ASAP7 design, gcd, overrides none of the
 layer or pin-access settings either), setup and hold at both corners (WC slow, BC fast), the
 clocks at their stated periods and 20% port delays. `PNR_CORES` (default 4) sets the threads
-of each OpenROAD step; the register block, time base and sample buffer ran with `PNR_CORES=2`,
-the job queue with 4, each on a machine shared with other builds (load 10 to 50 on 8 cores).
+of each OpenROAD step; the register block and the time base ran with `PNR_CORES=2`, the sample
+buffer and the job queue with 3 (register block, sample buffer and job queue side by side), each
+on a machine shared with other builds (load 6 to 16 on 8 cores for the three).
 
 ## Documentation
 
