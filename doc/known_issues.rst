@@ -55,7 +55,7 @@ Missed targets
   cp_acq_srch_stall, cp_acq_floor_empty, cp_acq_sec_groups, cp_acq_meas3.
 - CI time: the requirements' 10-minute aim is missed; on two cores 56 min 41 s, 91.1 CPU minutes
   (``JOBS=2 taskset -c 0,1 bash .ci/run``) on an earlier tree; the present tree's run took
-  127.9 CPU minutes (23 min 19 s on eight cores beside a layout run; not measured on two).
+  127.5 CPU minutes (19 min 10 s on eight cores; not measured on two).
 - Smallest configuration size: 667,565 cells against 250,000 (``make synth SYN_CFG=small``,
   earlier tree).
 - Over their guide budgets in that run: acquisition 168,431 (90,000), front end 85,982

@@ -136,7 +136,7 @@ that part.
 | formal proofs | every proof passes | 13 of 13 (11 unbounded, DMA ring ordering bmc depth 15 and 10; the register bridge with at most two destination clock edges between two source edges, which covers bus into core), 563 s (current) | - | `make formal` |
 | randomized cases with 20 new seeds | every (case, seed) passes | - | 360 of 360 pairs, 523 s with `JOBS=5` (earlier tree) | `make test-seeds N=20` |
 | gate-level netlist from X: control outputs known after reset, register access | pass | - | gl_reset failed (AXI4 WLAST unknown; now forced to 0, not re-simulated), gl_regs passed (earlier tree's netlist) | `make gl` |
-| CI command time | 10 minutes (requirements' aim); 60 on two cores (this repository's aim), 120 the CI's limit | 23 min 19 s with `JOBS=8` on 8 cores beside one layout run, 124.2 + 3.7 CPU minutes, 406 passed, 0 failed (current; two cores not measured on this tree); 56 min 41 s with `JOBS=2` on two cores, 91.1 CPU minutes, 338 passed (earlier tree) | (both in one run) | `bash .ci/run` |
+| CI command time | 10 minutes (requirements' aim); 60 on two cores (this repository's aim), 120 the CI's limit | 19 min 10 s with `JOBS=8` on 8 cores, 124.0 + 3.5 CPU minutes, 406 passed, 0 failed (current; two cores not measured on this tree); 56 min 41 s with `JOBS=2` on two cores, 91.1 CPU minutes, 338 passed (earlier tree) | (both in one run) | `bash .ci/run` |
 
 ## Place and route
 
