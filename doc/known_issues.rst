@@ -56,6 +56,10 @@ Missed targets
 - CI time: the requirements' 10-minute aim is missed; on two cores 56 min 41 s, 91.1 CPU minutes
   (``JOBS=2 taskset -c 0,1 bash .ci/run``) on an earlier tree; the present tree's run took
   127.5 CPU minutes (19 min 10 s on eight cores; not measured on two).
+- Smallest configuration, interference monitor: two tones 1 MHz apart (1.5 and 2.5 MHz) fall in
+  the 64-point monitor's adjacent 1.279 MHz bins 1 and 2 and are reported as one detection,
+  against two (``make test``, test_fe fe_mon_spectrum); of two adjacent bins at most one is a
+  local maximum (front-end chapter, section 17.4).
 - Smallest configuration size: 667,565 cells against 250,000 (``make synth SYN_CFG=small``,
   earlier tree).
 - Over their guide budgets in that run: acquisition 168,431 (90,000), front end 85,982

@@ -36,7 +36,8 @@ Built, in `acg_top`, and tested against the reference model (unit and top-level 
   requantization, AGC histograms, time tags; sample time base with time capture;
 - interference mitigation per port (a next-release item, built early): adaptive notch cascade,
   spectrum monitor and detector, jamming indicator, spectrum dump on ring 3 (in the smallest
-  configuration the C/N0 under a tone misses its target: known issues);
+  configuration the C/N0 under a tone misses its target, and two tones 1 MHz apart give one
+  detection, not two: known issues);
 - sample buffer: banked circular band buffers, one read port per lane, acquisition and
   snapshot readers, exact overrun check; snapshot capture on host, time or strobe trigger;
 - code generator: code NCO, programmable dual-LFSR Gold codes, memory codes, BOC(1,1),
